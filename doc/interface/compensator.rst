@@ -1,0 +1,138 @@
+Compensator
+-----------
+
+The compensator is a parallel PID with a first-order filter on the
+derivative,
+
+.. math::
+
+   C(z) = K_p + \frac{K_i}{1 - z^{-1}} + K_d \frac{1 - z^{-1}}{1 - K_f z^{-1}}
+
+run once per decimated sample x (one *update*). Its output is the duty
+command u that every DPWM channel latches. The arithmetic below is exact:
+the reference model must reproduce every bit of u.
+
+Formats
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - x
+     - signed 11, 2 fraction bits
+     - Decimated error, ADC LSB
+   * - Kp
+     - unsigned 16, 12 fraction bits
+     - Duty LSB per ADC LSB
+   * - Ki
+     - unsigned 16, 16 fraction bits
+     - Duty LSB per ADC LSB per update
+   * - Kd
+     - unsigned 16, 8 fraction bits
+     - Duty LSB per ADC LSB
+   * - Kf
+     - unsigned 16, 16 fraction bits
+     - Derivative filter pole, 0 to 0.99998
+   * - P, I, S
+     - signed 32, 16 fraction bits
+     - Duty LSB
+   * - D
+     - signed 16, 4 fraction bits
+     - Duty LSB
+   * - u
+     - unsigned 13, integer
+     - Duty LSB
+
+In the formulas below every quantity is the integer that its bits hold.
+``>>>`` is an arithmetic right shift (floor), ``sat(v, lo, hi)`` clamps,
+and rounding adds half an LSB of the result before the shift.
+
+Normal update
+~~~~~~~~~~~~~
+
+For an update with input x and the coefficients of the bank that the
+update carries:
+
+.. code-block:: text
+
+   P     = (Kp * x) <<< 2
+   dI    = (Ki * x + 2) >>> 2
+   dx    = x - x_prev
+   D     = sat((Kf * D_prev + 2^15) >>> 16 + (Kd * dx + 2^5) >>> 6,
+               -2^15, 2^15 - 1)
+   I_new = sat(I + dI, -2^30, 2^30 - 1)
+   S_new = P + I_new + (D <<< 12)
+   if (S_new >>> 16 > u_max and dI > 0) or (S_new >>> 16 < u_min and dI < 0):
+       I_new = I                                   (conditional integration)
+   S     = P + I_new + (D <<< 12)
+   u     = sat(S >>> 16, u_min, u_max)
+   I <- I_new, D_prev <- D, x_prev <- x
+
+The integrator range of plus or minus 16384 duty LSB is wider than any
+preload needs (u_target - P with u_target at most 8191 and P at most 4096
+in magnitude), so a preload never clamps. ``sat_high`` and ``sat_low`` in
+the status report whether the last S was above u_max or below u_min.
+
+Update kinds
+~~~~~~~~~~~~
+
+Each update takes the values of ``run_i``, ``hold_i`` and
+``active_bank_i`` in the clock in which its ``x_valid_i`` strobe arrives
+(the *entry* clock), and the coefficients of that bank. ``hold_seen`` is
+true when ``hold_i`` was 1 in any clock after the previous update's entry
+clock, up to and including this entry clock. The kind of update is decided
+in this order:
+
+1. ``run_i`` is 0 (stopped): I = 0, D_prev = 0, x_prev = x, u = 0, and the
+   next update with ``run_i`` 1 is the start update. Holding state is
+   cleared.
+2. ``hold_i`` is 1 (held): on the first held update u_hold =
+   sat(I >>> 16, u_min, u_max) is captured. u = u_hold, and I, D_prev and
+   x_prev are unchanged.
+3. The previous update was held, or ``hold_seen`` is true (exit): a preload
+   with u_target = u_hold. When no held update came before it (the hold
+   fell between two entries), u_hold = sat(I >>> 16, u_min, u_max) is
+   taken now.
+4. The first update with ``run_i`` 1 after a stopped update or reset
+   (start): a preload with u_target = sat((vref_i * kff) >>> 16, u_min,
+   u_max), with ``vref_i`` from the entry clock.
+5. The bank differs from the previous update's bank (swap): a preload with
+   u_target = the previous update's u.
+6. Otherwise a normal update.
+
+A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
+<<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
+>>> 16, u_min, u_max), which equals u_target. An exit or swap preload
+therefore moves u by at most 1 LSB from the previous output (exactly 0 with
+these formats), and the derivative restarts from the preload sample. The
+previous bank for rule 5 is the bank of the previous update of any kind,
+and before the first update after reset it is bank 0.
+
+Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
+exactly 12 clocks after its ``x_valid_i`` strobe. Reset clears I, D_prev,
+x_prev and u_hold, sets u to 0 and makes the first update with ``run_i`` 1
+a start update.
+
+Coefficient banks
+~~~~~~~~~~~~~~~~~
+
+There are two banks of (Kp, Ki, Kd, Kf), both reset to the default design,
+with bank 0 active. A swap request is taken at the first cycle start
+strictly after the request clock: ``active_bank_o`` toggles in the clock
+after that cycle-start strobe. A request in the same clock as a cycle start
+waits for the next one, and further requests while one is pending are
+merged into it. Swaps are taken in any fast-response mode.
+
+A coefficient write names a bank, a coefficient and a 16-bit value. It is
+refused when the named bank is the active bank in the clock of the write,
+and accepted otherwise, with ``coef_wr_refused_o`` or ``coef_wr_done_o``
+pulsing in the next clock. A write that meets a swap taking effect in the
+same clock is judged against the bank that was active before the swap.
+
+The default design gives a crossover near 80 kHz with a phase margin of at
+least 45 degrees on the reference plant of the requirements; the design
+description states the exact figures and coefficients.

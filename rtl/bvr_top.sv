@@ -1,0 +1,249 @@
+// Bourges-VRC eight-phase buck controller
+module bvr_top
+  import bvr_pkg::*;
+#(
+  parameter bit PHASE_MGMT = 1'b1,
+  parameter bit TELEMETRY_AVG = 1'b1
+) (
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  logic                       en_i,
+  input  logic                       err_valid_i,
+  input  logic signed [ErrW-1:0]     err_data_i,
+  input  logic [NumPhases-1:0]       isense_valid_i,
+  input  logic [NumPhases-1:0][IsenseW-1:0] isense_data_i,
+  output logic [VrefW-1:0]           vref_o,
+  output logic [NumPhases-1:0]       pwm_o,
+  output logic [NumPhases-1:0]       pwm_oe_o,
+  input  logic                       scl_i,
+  input  logic                       sda_i,
+  output logic                       scl_oe_o,
+  output logic                       sda_oe_o,
+  input  logic [6:0]                 i2c_addr_i,
+  output logic                       pgood_o,
+  output logic                       fault_o
+);
+
+  `include "bvr_assert.svh"
+
+  logic rst_sync_n;
+  logic en_sync;
+
+  bvr_cfg_t cfg;
+
+  logic raw_valid;
+  err_t raw_data;
+  logic dec_valid;
+  dec_t dec_data;
+  logic adc_lost;
+  front_end_status_t front_end_status;
+
+  logic cycle_start;
+  phase_mask_t phase_start;
+  phase_mask_t phase_driven;
+  logic swap_req;
+  logic coef_wr_valid;
+  coef_write_t coef_wr;
+  logic coef_wr_done;
+  logic coef_wr_refused;
+  logic active_bank;
+  pid_coef_t [1:0] bank_coef;
+
+  logic comp_run;
+  logic comp_hold;
+  logic duty_valid;
+  duty_t duty;
+  comp_status_t comp_status;
+
+  ref_cmd_e ref_cmd;
+  avp_t avp_offset;
+  vref_t vref;
+  ref_status_t ref_status;
+
+  logic switching;
+  logic ov_arm;
+  logic uv_arm;
+  logic fault_clear_req;
+  logic fault_clear_cmd;
+  logic pgood;
+  seq_status_t seq_status;
+
+  logic fault;
+  logic fault_hold_low;
+  prot_status_t prot_status;
+
+  fast_mode_e fast_mode;
+  trim_array_t trims;
+  phase_count_t active_count;
+
+  // Reset and pin synchronizers
+  bvr_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_sync_n)
+  );
+
+  bvr_sync #(
+    .Width(1),
+    .ResetValue(1'b0)
+  ) u_en_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_sync_n),
+    .d_i   (en_i),
+    .q_o   (en_sync)
+  );
+
+  // Settings held at their reset values until the register file is built
+  assign cfg = CfgDefault;
+  assign swap_req = 1'b0;
+  assign coef_wr_valid = 1'b0;
+  assign coef_wr = '0;
+  assign fault_clear_cmd = 1'b0;
+
+  // Inputs of units not built yet, held inactive
+  assign fast_mode = MODE_LINEAR;
+  assign comp_hold = 1'b0;
+  assign trims = '0;
+  assign avp_offset = '0;
+  assign active_count = cfg.dpwm.populated;
+
+  bvr_front_end u_front_end (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_sync_n),
+    .cfg_i      (cfg.front_end),
+    .err_valid_i(err_valid_i),
+    .err_data_i (err_data_i),
+    .raw_valid_o(raw_valid),
+    .raw_data_o (raw_data),
+    .dec_valid_o(dec_valid),
+    .dec_data_o (dec_data),
+    .adc_lost_o (adc_lost),
+    .status_o   (front_end_status)
+  );
+
+  bvr_coef_bank u_coef_bank (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_sync_n),
+    .cycle_start_i    (cycle_start),
+    .swap_req_i       (swap_req),
+    .coef_wr_valid_i  (coef_wr_valid),
+    .coef_wr_i        (coef_wr),
+    .coef_wr_done_o   (coef_wr_done),
+    .coef_wr_refused_o(coef_wr_refused),
+    .active_bank_o    (active_bank),
+    .bank_coef_o      (bank_coef)
+  );
+
+  bvr_compensator u_compensator (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_sync_n),
+    .cfg_i        (cfg.comp),
+    .bank_coef_i  (bank_coef),
+    .active_bank_i(active_bank),
+    .x_valid_i    (dec_valid),
+    .x_data_i     (dec_data),
+    .run_i        (comp_run),
+    .hold_i       (comp_hold),
+    .vref_i       (vref),
+    .duty_valid_o (duty_valid),
+    .duty_o       (duty),
+    .status_o     (comp_status)
+  );
+
+  bvr_ref_gen u_ref_gen (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_sync_n),
+    .cfg_i       (cfg.ref_gen),
+    .cmd_i       (ref_cmd),
+    .avp_offset_i(avp_offset),
+    .vref_o      (vref),
+    .status_o    (ref_status)
+  );
+
+  bvr_power_seq u_power_seq (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_sync_n),
+    .cfg_i            (cfg.seq),
+    .ov_level_i       (cfg.prot.ov_level),
+    .en_i             (en_sync),
+    .raw_valid_i      (raw_valid),
+    .raw_data_i       (raw_data),
+    .ref_status_i     (ref_status),
+    .fault_i          (fault),
+    .duty_valid_i     (duty_valid),
+    .ref_cmd_o        (ref_cmd),
+    .comp_run_o       (comp_run),
+    .switching_o      (switching),
+    .ov_arm_o         (ov_arm),
+    .uv_arm_o         (uv_arm),
+    .fault_clear_req_o(fault_clear_req),
+    .pgood_o          (pgood),
+    .status_o         (seq_status)
+  );
+
+  bvr_protection u_protection (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_sync_n),
+    .cfg_i          (cfg.prot),
+    .raw_valid_i    (raw_valid),
+    .raw_data_i     (raw_data),
+    .isense_valid_i (isense_valid_i),
+    .isense_data_i  (isense_data_i),
+    .phase_driven_i (phase_driven),
+    .ov_arm_i       (ov_arm),
+    .uv_arm_i       (uv_arm),
+    .adc_lost_i     (adc_lost),
+    .clear_req_i    (fault_clear_req),
+    .clear_cmd_i    (fault_clear_cmd),
+    .fault_o        (fault),
+    .hold_low_o     (fault_hold_low),
+    .status_o       (prot_status)
+  );
+
+  bvr_dpwm u_dpwm (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_sync_n),
+    .cfg_i         (cfg.dpwm),
+    .duty_valid_i  (duty_valid),
+    .duty_i        (duty),
+    .trim_i        (trims),
+    .active_count_i(active_count),
+    .mode_i        (fast_mode),
+    .switching_i   (switching),
+    .fault_i       (fault),
+    .hold_low_i    (fault_hold_low),
+    .pwm_o         (pwm_o),
+    .pwm_oe_o      (pwm_oe_o),
+    .cycle_start_o (cycle_start),
+    .phase_start_o (phase_start),
+    .driven_o      (phase_driven)
+  );
+
+  // Pin registers
+  always_ff @(posedge clk_i or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      vref_o   <= '0;
+      pgood_o  <= 1'b0;
+      fault_o  <= 1'b0;
+      scl_oe_o <= 1'b0;
+      sda_oe_o <= 1'b0;
+    end else begin
+      vref_o   <= vref;
+      pgood_o  <= pgood;
+      fault_o  <= fault;
+      scl_oe_o <= 1'b0;
+      sda_oe_o <= 1'b0;
+    end
+  end
+
+  // Pins of the I2C target, released until it is built
+  logic unused_pins;
+  assign unused_pins = ^{scl_i, sda_i, i2c_addr_i, PHASE_MGMT, TELEMETRY_AVG,
+                         front_end_status, coef_wr_done, coef_wr_refused, comp_status,
+                         seq_status, prot_status, phase_start};
+
+  `BVR_ASSERT_KNOWN(a_pwm_oe_known, pwm_oe_o, clk_i, rst_sync_n)
+  `BVR_ASSERT_KNOWN(a_pwm_known, pwm_o & pwm_oe_o, clk_i, rst_sync_n)
+  `BVR_ASSERT(a_fault_no_pgood, !(fault_o && pgood_o), clk_i, rst_sync_n)
+
+endmodule
