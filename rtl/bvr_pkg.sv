@@ -267,10 +267,10 @@ package bvr_pkg;
   localparam vref_t BootVid = 11'd1280;
   localparam coef_t KffDefault = 16'd27962;
   localparam pid_coef_t PidCoefDefault = '{
-    kp: 16'd6144,
-    ki: 16'd1638,
-    kd: 16'd7680,
-    kf: 16'd32768
+    kp: 16'd5120,
+    ki: 16'd1475,
+    kd: 16'd3328,
+    kf: 16'd39322
   };
 
   localparam bvr_cfg_t CfgDefault = '{

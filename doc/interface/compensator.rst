@@ -48,8 +48,10 @@ Formats
      - Duty LSB
 
 In the formulas below every quantity is the integer that its bits hold.
-``>>>`` is an arithmetic right shift (floor), ``sat(v, lo, hi)`` clamps,
-and rounding adds half an LSB of the result before the shift.
+``>>>`` is an arithmetic right shift (floor), and rounding adds half an LSB
+of the result before the shift. ``sat(v, lo, hi)`` gives hi when v > hi,
+else lo when v < lo, else v. With u_min above u_max the output is therefore
+u_max or u_min, never anything between.
 
 Normal update
 ~~~~~~~~~~~~~
@@ -62,7 +64,7 @@ update carries:
    P     = (Kp * x) <<< 2
    dI    = (Ki * x + 2) >>> 2
    dx    = x - x_prev
-   D     = sat((Kf * D_prev + 2^15) >>> 16 + (Kd * dx + 2^5) >>> 6,
+   D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
    I_new = sat(I + dI, -2^30, 2^30 - 1)
    S_new = P + I_new + (D <<< 12)
@@ -74,32 +76,35 @@ update carries:
 
 The integrator range of plus or minus 16384 duty LSB is wider than any
 preload needs (u_target - P with u_target at most 8191 and P at most 4096
-in magnitude), so a preload never clamps. ``sat_high`` and ``sat_low`` in
-the status report whether the last S was above u_max or below u_min.
+in magnitude), so a preload never clamps.
 
 Update kinds
 ~~~~~~~~~~~~
 
-Each update takes the values of ``run_i``, ``hold_i`` and
-``active_bank_i`` in the clock in which its ``x_valid_i`` strobe arrives
-(the *entry* clock), and the coefficients of that bank. ``hold_seen`` is
+Each update takes the values of ``run_i``, ``hold_i``, ``active_bank_i``,
+``vref_i`` and the settings u_min, u_max and kff in the clock in which its
+``x_valid_i`` strobe arrives (the *entry* clock), together with the
+coefficients that its bank holds in that clock. ``hold_seen`` is
 true when ``hold_i`` was 1 in any clock after the previous update's entry
-clock, up to and including this entry clock. The kind of update is decided
+clock (after reset, for the first update), up to and including this entry
+clock. The kind of update is decided
 in this order:
 
 1. ``run_i`` is 0 (stopped): I = 0, D_prev = 0, x_prev = x, u = 0, and the
-   next update with ``run_i`` 1 is the start update. Holding state is
-   cleared.
+   next update with ``run_i`` 1 is the start update. The update does not
+   count as held for rule 3.
 2. ``hold_i`` is 1 (held): on the first held update u_hold =
    sat(I >>> 16, u_min, u_max) is captured. u = u_hold, and I, D_prev and
    x_prev are unchanged.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
-   with u_target = u_hold. When no held update came before it (the hold
-   fell between two entries), u_hold = sat(I >>> 16, u_min, u_max) is
-   taken now.
+   with u_target = the previous update's u. That is u_hold when the
+   previous update was held. When the hold fell between two entries, no
+   held update came before it, and the DPWM kept the previous u through
+   the fast mode, so the hand-back is bumpless either way.
 4. The first update with ``run_i`` 1 after a stopped update or reset
    (start): a preload with u_target = sat((vref_i * kff) >>> 16, u_min,
-   u_max), with ``vref_i`` from the entry clock.
+   u_max), with ``vref_i`` from the entry clock. A held or exit update that
+   comes first uses up the start, so no start preload follows it.
 5. The bank differs from the previous update's bank (swap): a preload with
    u_target = the previous update's u.
 6. Otherwise a normal update.
@@ -108,14 +113,32 @@ A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
 >>> 16, u_min, u_max), which equals u_target. An exit or swap preload
 therefore moves u by at most 1 LSB from the previous output (exactly 0 with
-these formats), and the derivative restarts from the preload sample. The
+these formats, as long as u_min and u_max did not change since the previous
+update), and the derivative restarts from the preload sample. The
 previous bank for rule 5 is the bank of the previous update of any kind,
 and before the first update after reset it is bank 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
-exactly 12 clocks after its ``x_valid_i`` strobe. Reset clears I, D_prev,
-x_prev and u_hold, sets u to 0 and makes the first update with ``run_i`` 1
-a start update.
+exactly 12 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
+the next strobe. The status changes with the same strobe:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``duty``
+     - u of the last update
+   * - ``sat_high``, ``sat_low``
+     - S >>> 16 of the last update was above u_max or below u_min. A
+       preload update reports (P + I) >>> 16 the same way, and a held or
+       stopped update clears both.
+   * - ``bank``
+     - Bank of the last update
+
+Reset clears I, D_prev, x_prev and u_hold, sets u and the status to 0 and
+makes the first update with ``run_i`` 1 a start update.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -125,13 +148,18 @@ with bank 0 active. A swap request is taken at the first cycle start
 strictly after the request clock: ``active_bank_o`` toggles in the clock
 after that cycle-start strobe. A request in the same clock as a cycle start
 waits for the next one, and further requests while one is pending are
-merged into it. Swaps are taken in any fast-response mode.
+merged into it. A request in the clock of the cycle start that takes a
+pending swap is not merged, so the bank toggles again at the following
+cycle start. Swaps are taken in any fast-response mode.
 
 A coefficient write names a bank, a coefficient and a 16-bit value. It is
 refused when the named bank is the active bank in the clock of the write,
 and accepted otherwise, with ``coef_wr_refused_o`` or ``coef_wr_done_o``
-pulsing in the next clock. A write that meets a swap taking effect in the
-same clock is judged against the bank that was active before the swap.
+pulsing in the next clock. An accepted write shows on ``bank_coef_o`` in
+the next clock. A write in the clock of the cycle start that takes a swap
+is judged against the bank that was active before the swap (the one that
+``active_bank_o`` still shows), and a write in the clock after it against
+the new active bank.
 
 The default design gives a crossover near 80 kHz with a phase margin of at
 least 45 degrees on the reference plant of the requirements; the design

@@ -1,0 +1,310 @@
+Compensator
+~~~~~~~~~~~
+
+``bvr_compensator`` runs the PID once per decimated sample and
+``bvr_coef_bank`` holds its two coefficient banks. Everything that decides
+how an update behaves (its kind, its bank, the settings and the reference)
+is captured in the entry clock, the clock of the ``x_valid_i`` strobe. The
+arithmetic takes eight more clocks, and a short delay line brings the
+result to ``duty_valid_o`` exactly 12 clocks after entry. The front end
+spaces samples at least 16 clocks apart (64 in normal operation), so the
+state that an update writes back at the end of stage 8 is always settled
+before the next entry reads it, and no forwarding is needed.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``cfg_i``
+     - in
+     - u_min, u_max and kff (``comp_cfg_t``)
+   * - ``bank_coef_i``, ``active_bank_i``
+     - in
+     - Both coefficient banks and the active bank from ``bvr_coef_bank``
+   * - ``x_valid_i``, ``x_data_i``
+     - in
+     - Decimated sample x
+   * - ``run_i``, ``hold_i``
+     - in
+     - Run from the sequencer, hold from the fast-response sequencer
+   * - ``vref_i``
+     - in
+     - Reference code for the start preload
+   * - ``duty_valid_o``, ``duty_o``
+     - out
+     - u, 12 clocks after entry
+   * - ``status_o``
+     - out
+     - Last u, saturation flags and bank (``comp_status_t``)
+
+Pipeline
+^^^^^^^^
+
+Each stage holds at most one 16 x 16 multiply or one wide add, plus a
+compare and a mux. Where a decision needs a sum that is not known yet, we
+compute both candidates side by side and pick one later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Clock
+     - Work
+   * - entry
+     - Update kind, dx = x - x_prev, bank mux of the coefficients, capture of
+       the settings and ``vref_i``
+   * - 1
+     - Products Kp x, Ki x, Kd dx, Kf D_prev and vref kff
+   * - 2
+     - P alignment, rounding of dI and the two derivative terms, the
+       feedforward duty, and sat(I >>> 16, u_min, u_max) for a hold
+   * - 3
+     - I + dI, the derivative sum, the preload target
+   * - 4
+     - Integrator and derivative clamps, u_target << 16 - P
+   * - 5
+     - P + I_new and P + I_old, preload integrator clamp
+   * - 6
+     - S_new and S_old (each plus D << 12), P + I for a preload
+   * - 7
+     - Conditional integration picks S and I
+   * - 8
+     - Output limits, saturation flags, kind mux, state write-back
+   * - 9 to 11
+     - Delay line, its last register drives the outputs in clock 12
+
+With the formats of the specification every sum fits in 32 bits (P below
+2^28, I up to 2^30 and D << 12 up to 2^27 in magnitude). The datapath is
+therefore 32 bits wide, except the two sums that feed the integrator clamp,
+and assertions recompute every other sum two bits wider to show that
+nothing wraps.
+
+Update kinds and state
+^^^^^^^^^^^^^^^^^^^^^^
+
+The kind is decided in the entry clock from the registers below, in the
+order of the specification (stopped, held, exit, start, swap, normal). The
+flags are updated at entry too, and the arithmetic state at stage 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Register
+     - Reset
+     - Content
+   * - ``integ_q``
+     - 0
+     - Integrator I, 32 bits with 16 fraction bits
+   * - ``deriv_prev_q``
+     - 0
+     - Derivative D_prev, 16 bits with 4 fraction bits
+   * - ``x_prev_q``
+     - 0
+     - Previous sample, kept through held updates
+   * - ``u_prev_q``
+     - 0
+     - u of the previous update, the swap target
+   * - ``u_hold_q``
+     - 0
+     - Value held since the first held update
+   * - ``prev_held_q``
+     - 0
+     - Previous update was held
+   * - ``start_pending_q``
+     - 1
+     - Next update with ``run_i`` 1 is the start
+   * - ``prev_bank_q``
+     - 0
+     - Bank of the previous update
+   * - ``hold_seen_q``
+     - 0
+     - ``hold_i`` was 1 since the previous entry
+
+A preload update loads I = u_target << 16 - P, clears D and D_prev and
+sets x_prev to this sample, so the derivative restarts from it. For
+example, after a STEP in which x moved from 40 to -900, the first linear
+update would otherwise see dx = -940, and with the default Kd of 13 the
+derivative would sit at its -2048 duty LSB limit.
+
+Conditional integration keeps I well inside its clamp. Growth is refused
+whenever S_new >>> 16 would pass u_max with dI > 0, and P >= 0 whenever
+dI > 0, so integration never lifts I above u_max + 1 + 2048 duty LSB
+(10240 at most). Below, it never takes I under u_min - 2048. A preload
+sets I = u_target - P, which lies between -4096 and 12287. The clamp at
+plus or minus 16384 therefore can't be reached by any input or setting,
+and we keep it only as the guard that the specification asks for. The
+``integ_extreme`` test drives both ends and reaches -4092 to 12286.
+
+Note that an exit after a hold that fell between two entries preloads to
+sat(I >>> 16), which can differ from the previous u by the P and D terms.
+The step assertion ``a_preload_step`` fires in that case, and the
+``exit_between`` test is kept as a known issue until the rule is settled.
+
+Coefficient banks
+^^^^^^^^^^^^^^^^^
+
+``bvr_coef_bank`` has one pending flag. A request sets it, and a cycle start
+that finds it set toggles the active bank in the next clock and reloads the
+flag with the request of that same clock, so a request on a cycle start is
+kept for the next one. A write compares its bank with the registered active
+bank, which still shows the old bank in the clock of the swapping cycle
+start. Both banks reset to ``PidCoefDefault``. The compensator copies the
+coefficients of the tagged bank into stage 1 at entry, so a write to a bank
+that has just become inactive can never reach an update in flight.
+
+Default design
+^^^^^^^^^^^^^^
+
+The default coefficients come from ``dv/scripts/comp_design.py``, which
+models the reference plant of the requirements (12 V, eight phases of
+150 nH with 0.5 mOhm DCR each, 1.5 mF with 0.3 mOhm ESR) at 0.6 V and
+1.2 V, at no load and at 120 A. The loop gain includes the duty gain
+(12 V / 8192 per duty LSB), the ADC gain (0.625 mV per LSB) and the
+sampled timing below, evaluated exactly as a discrete system at 6 MHz.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Delay
+     - Clocks (2.604 ns)
+   * - ADC conversion, front end and decimator register
+     - 18
+   * - Compensator pipeline
+     - 12
+   * - Wait for the next phase cycle start
+     - 1 to 64
+   * - PWM output register
+     - 1
+   * - Trailing edge after the cycle start
+     - 512 D (26 at 0.6 V, 51 at 1.2 V)
+   * - Boxcar group delay
+     - 24
+
+From the newest sample this adds up to 82 to 170 clocks (212 to 443 ns).
+Each update is latched by one phase and moves that phase's trailing edge,
+so we model the modulator as one volt-second impulse per update. The margins
+below are for the longest latch wait. The shortest wait adds about 5
+degrees.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 22 22 24
+
+   * - Vout
+     - Load
+     - Crossover
+     - Phase margin
+     - Gain margin
+   * - 0.6 V
+     - 0 A
+     - 89.2 kHz
+     - 60.4 deg
+     - 17.2 dB
+   * - 0.6 V
+     - 120 A
+     - 81.6 kHz
+     - 74.6 deg
+     - 17.8 dB
+   * - 1.2 V
+     - 0 A
+     - 89.3 kHz
+     - 58.2 deg
+     - 15.5 dB
+   * - 1.2 V
+     - 120 A
+     - 86.0 kHz
+     - 65.4 deg
+     - 15.9 dB
+
+Every closed-loop pole lies inside radius 0.982, so the rail is stable on
+the reset values alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Coefficient
+     - Design
+     - Register
+     - Format
+   * - Kp
+     - 1.25
+     - 5120
+     - Q4.12
+   * - Ki
+     - 0.0225
+     - 1475
+     - Q0.16
+   * - Kd
+     - 13.0
+     - 3328
+     - Q8.8
+   * - Kf
+     - 0.6
+     - 39322
+     - Q0.16
+
+Rounding the design to the registers changes C(z) by at most 0.003 dB and
+0.013 degrees between 100 Hz and 3 MHz.
+
+Verification
+^^^^^^^^^^^^
+
+The testbench in ``dv/unit/compensator`` checks every update against a
+model of the specified arithmetic on ``longint``. It compares u, the
+status, the latency and the integrator and derivative state, and it checks
+that u moves by at most 1 LSB at every exit and swap preload. The bank model is checked in every
+clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Content
+   * - ``random``, ``random_seed2``
+     - Random coefficients, limits, inputs and spacing, with stops, holds
+       and swaps
+   * - ``limits``
+     - Limits and kff changed on every update, inverted limits included
+   * - ``saturation``
+     - Output pinned at both limits, integrator frozen, immediate recovery
+   * - ``integ_extreme``
+     - Full-scale coefficients and inputs at every limit setting
+   * - ``start_preload``
+     - Start preload from vref and kff
+   * - ``exit_held``, ``exit_between``
+     - Exit after a hold over several updates and between two updates
+   * - ``swap_preload``, ``swap_exit``
+     - Swap preloads, a swap before, on and after the exit update
+   * - ``deriv_pending``
+     - Exit with a large derivative pending
+   * - ``bank_swap``, ``bank_write``
+     - Swap timing around cycle starts, merged requests, writes and refusals
+   * - ``bank_link``
+     - Banks driving the compensator with writes and swaps
+   * - ``reset``
+     - Reset in mid-traffic and a sample in the first clock after it
+   * - ``freq_response``
+     - Target 1
+
+For target 1 the default registers are driven with a sine at 15 points
+from 1 kHz to 3 MHz (four per decade, 3 MHz included). Each point starts
+with a start preload to u = 4096 (u_min = u_max = 4096 for that update),
+then opens the limits to 0 and 8191. The mean error amplitude is 250 ADC
+LSB or less, chosen so that the swing of u stays within 2500 LSB of 4096
+and the swing of D within 1800 of its 2048 range. The sine is switched on
+over 100 updates so the first derivative step stays small too. After 200
+updates we fit u and x by least squares over whole periods (about 2048
+updates, 6000 at 1 kHz) and compare 4U/X with the design C(z). The test
+fails if u reaches 0 or 8191, if D saturates, or if any point misses. The
+worst errors are 0.0026 dB and 0.014 degrees, against limits of 0.1 dB and
+1 degree.

@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+"""Default PID design for the Bourges-VRC reference plant."""
+
+import numpy as np
+from scipy import linalg, signal
+
+# Plant
+VIN = 12.0
+PHASES = 8
+L_PHASE = 150e-9
+DCR_PHASE = 0.5e-3
+C_OUT = 1.5e-3
+R_ESR = 0.3e-3
+LOAD_MAX = 120.0
+VOUT_CORNERS = (0.6, 1.2)
+LOAD_CORNERS = (0.0, LOAD_MAX)
+
+# Converter gains
+DUTY_LSB_VOLTS = VIN / 8192
+ADC_LSB_VOLTS = 0.625e-3
+
+# Timing, in clocks of 384 MHz
+CLOCK = 1 / 384e6
+UPDATE_CLOCKS = 64
+SAMPLE_CLOCKS = 16
+CARRIER_CLOCKS = 512
+DECIMATION = 4
+T_UPDATE = UPDATE_CLOCKS * CLOCK
+
+# Sample instant of the newest ADC sample before the compensator entry:
+# one sample of conversion, front-end register, decimator register.
+SAMPLE_TO_ENTRY = SAMPLE_CLOCKS + 2
+PIPELINE = 12
+PWM_REGISTER = 1
+LATCH_WAIT_WORST = 64
+LATCH_WAIT_BEST = 1
+
+# Design, real-valued
+KP = 1.25
+KI = 0.0225
+KD = 13.0
+KF = 0.6
+
+# Register formats (fraction bits, width 16, unsigned)
+FORMATS = {"kp": 12, "ki": 16, "kd": 8, "kf": 16}
+
+
+def plant_matrices(vout, load):
+    inductance = L_PHASE / PHASES
+    dcr = DCR_PHASE / PHASES
+    resistance = vout / load if load > 0 else 1e6
+    scale = 1 / (1 + R_ESR / resistance)
+
+    # States: inductor current, capacitor voltage
+    a = np.array(
+        [
+            [-(dcr + R_ESR * scale) / inductance, -scale / inductance],
+            [scale / C_OUT, -scale / (resistance * C_OUT)],
+        ]
+    )
+    b = np.array([[1 / inductance], [0.0]])
+    c = np.array([[R_ESR * scale, scale]])
+    return a, b, c
+
+
+def add(first, second):
+    """Sum of two polynomials in z^-1, ascending powers."""
+    size = max(len(first), len(second))
+    return np.pad(first, (0, size - len(first))) + np.pad(second, (0, size - len(second)))
+
+
+def plant_tf(vout, load, latch_wait):
+    """Discrete transfer from u (duty LSB) to the mean ADC code in x."""
+    a, b, c = plant_matrices(vout, load)
+    phi = linalg.expm(a * T_UPDATE)
+    duty = vout / VIN
+    edge = latch_wait + PWM_REGISTER + duty * CARRIER_CLOCKS
+    area = DUTY_LSB_VOLTS * T_UPDATE
+
+    num_total = np.zeros(1)
+    den = None
+    for tap in range(DECIMATION):
+        delay = (SAMPLE_TO_ENTRY + PIPELINE + tap * SAMPLE_CLOCKS + edge) * CLOCK
+        whole = int(np.floor(delay / T_UPDATE))
+        rest = delay - whole * T_UPDATE
+        gamma = linalg.expm(a * (T_UPDATE - rest)) @ b * area
+        num, den = signal.ss2tf(phi, gamma, c, np.zeros((1, 1)))
+        num = np.atleast_1d(np.squeeze(num))
+        num = np.concatenate([np.zeros(whole), num])
+        num_total = add(num_total, num / DECIMATION / ADC_LSB_VOLTS)
+        den_total = den
+    den_total = np.concatenate([den_total, np.zeros(len(num_total) - len(den_total))])
+    return num_total, den_total
+
+
+def pid_tf(kp, ki, kd, kf):
+    """C(z) as polynomials in z^-1."""
+    den = np.polymul([1, -1], [1, -kf])
+    num = add(kp * den, ki * np.array([1, -kf]))
+    num = add(num, kd * np.polymul([1, -1], [1, -1]))
+    return num, den
+
+
+def response(num, den, omega):
+    z_inv = np.exp(-1j * omega)
+    return np.polyval(num[::-1], z_inv) / np.polyval(den[::-1], z_inv)
+
+
+def margins(loop, freq):
+    mag = np.abs(loop)
+    phase = np.unwrap(np.angle(loop))
+    crossing = np.where((mag[:-1] >= 1) & (mag[1:] < 1))[0]
+    fc = pm = None
+    if len(crossing):
+        k = crossing[-1]
+        fc = freq[k]
+        pm = 180 + np.degrees(phase[k])
+        while pm > 180:
+            pm -= 360
+    gm = np.inf
+    for k in range(len(freq) - 1):
+        lower = np.degrees(phase[k]) + 180
+        upper = np.degrees(phase[k + 1]) + 180
+        if np.floor(lower / 360) != np.floor(upper / 360):
+            gm = min(gm, -20 * np.log10(mag[k]))
+    return fc, pm, gm
+
+
+def closed_loop_radius(c_num, c_den, p_num, p_den):
+    poly = add(np.polymul(c_num, p_num), np.polymul(c_den, p_den))
+    roots = np.roots(np.trim_zeros(poly, "b")[::-1])
+    # Roots of the polynomial in z^-1 are 1/z
+    return np.max(1 / np.abs(roots))
+
+
+def quantize():
+    values = {"kp": KP, "ki": KI, "kd": KD, "kf": KF}
+    registers = {}
+    for name, value in values.items():
+        code = int(round(value * 2 ** FORMATS[name]))
+        if not 0 <= code < 2**16:
+            raise SystemExit(f"{name} = {value} does not fit its format")
+        registers[name] = code
+    return registers
+
+
+def main():
+    freq = np.logspace(2, np.log10(3e6), 20000)
+    omega = 2 * np.pi * freq * T_UPDATE
+    c_num, c_den = pid_tf(KP, KI, KD, KF)
+    controller = response(c_num, c_den, omega)
+
+    print(f"design: Kp {KP}  Ki {KI}  Kd {KD}  Kf {KF}")
+    print(
+        "loop delay, newest sample to modulated edge: "
+        f"{SAMPLE_TO_ENTRY + PIPELINE + PWM_REGISTER} clocks + latch wait "
+        f"{LATCH_WAIT_BEST}..{LATCH_WAIT_WORST} clocks + 512 D clocks; "
+        f"boxcar adds {(DECIMATION - 1) * SAMPLE_CLOCKS / 2:.0f} clocks of group delay"
+    )
+    print(f"{'Vout':>5} {'load':>5} {'wait':>5} {'fc kHz':>7} {'PM deg':>7} {'GM dB':>6} {'|pole|':>7}")
+    worst_pm = np.inf
+    worst_gm = np.inf
+    fc_range = []
+    for vout in VOUT_CORNERS:
+        for load in LOAD_CORNERS:
+            for wait in (LATCH_WAIT_BEST, LATCH_WAIT_WORST):
+                p_num, p_den = plant_tf(vout, load, wait)
+                loop = controller * response(p_num, p_den, omega)
+                fc, pm, gm = margins(loop, freq)
+                radius = closed_loop_radius(c_num, c_den, p_num, p_den)
+                print(f"{vout:5.2f} {load:5.0f} {wait:5d} {fc / 1e3:7.1f} {pm:7.1f} {gm:6.1f} {radius:7.4f}")
+                worst_pm = min(worst_pm, pm)
+                worst_gm = min(worst_gm, gm)
+                fc_range.append(fc)
+                if radius >= 1:
+                    raise SystemExit("closed loop unstable")
+    print(
+        f"crossover {min(fc_range) / 1e3:.1f} to {max(fc_range) / 1e3:.1f} kHz, "
+        f"worst phase margin {worst_pm:.1f} deg, worst gain margin {worst_gm:.1f} dB"
+    )
+
+    registers = quantize()
+    print("PidCoefDefault: " + ", ".join(f"{name} {code}" for name, code in registers.items()))
+    c_num_q, c_den_q = pid_tf(*(registers[n] / 2 ** FORMATS[n] for n in ("kp", "ki", "kd", "kf")))
+    error = response(c_num_q, c_den_q, omega) / controller
+    print(
+        "quantization error of C: "
+        f"{np.max(np.abs(20 * np.log10(np.abs(error)))):.4f} dB, "
+        f"{np.max(np.abs(np.degrees(np.angle(error)))):.4f} deg"
+    )
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1145 @@
+// Unit testbench of the compensator and the coefficient banks
+`timescale 1ps / 1ps
+
+module tb_compensator;
+  import bvr_pkg::*;
+
+  localparam int unsigned HalfPeriod = 1302;
+  localparam int unsigned UpdateClocks = 64;
+  localparam int unsigned Latency = 12;
+  localparam longint IntegMin = -(64'sd1 <<< 30);
+  localparam longint IntegMax = (64'sd1 <<< 30) - 1;
+  localparam longint DerivMin = -(64'sd1 <<< 15);
+  localparam longint DerivMax = (64'sd1 <<< 15) - 1;
+
+  // Real-valued design of the default compensator, from dv/scripts/comp_design.py
+  localparam real DesignKp = 1.25;
+  localparam real DesignKi = 0.0225;
+  localparam real DesignKd = 13.0;
+  localparam real DesignKf = 0.6;
+  localparam real UpdateRate = 6.0e6;
+  localparam real Pi = 3.14159265358979323846;
+
+  typedef enum int {
+    KIND_NORMAL,
+    KIND_STOPPED,
+    KIND_HELD,
+    KIND_EXIT,
+    KIND_START,
+    KIND_SWAP
+  } kind_e;
+
+  typedef struct {
+    longint entry_cycle;
+    longint u;
+    bit sat_high;
+    bit sat_low;
+    bit bank;
+    kind_e kind;
+    longint u_before;
+    longint integ;
+    longint deriv;
+  } expect_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // Compensator side
+  comp_cfg_t cfg;
+  pid_coef_t [1:0] tb_coef;
+  logic tb_bank = 1'b0;
+  logic link_bank = 1'b0;
+  logic x_valid = 1'b0;
+  dec_t x_data = '0;
+  logic run = 1'b0;
+  logic hold = 1'b0;
+  vref_t vref = '0;
+  logic duty_valid;
+  duty_t duty;
+  comp_status_t status;
+
+  // Coefficient bank side
+  logic cycle_start = 1'b0;
+  logic swap_req = 1'b0;
+  logic wr_valid = 1'b0;
+  coef_write_t wr = '0;
+  logic wr_done;
+  logic wr_refused;
+  logic active_bank;
+  pid_coef_t [1:0] bank_coef;
+
+  pid_coef_t [1:0] comp_coef;
+  logic comp_bank;
+  assign comp_coef = link_bank ? bank_coef : tb_coef;
+  assign comp_bank = link_bank ? active_bank : tb_bank;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  bvr_coef_bank u_coef_bank (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cycle_start_i    (cycle_start),
+      .swap_req_i       (swap_req),
+      .coef_wr_valid_i  (wr_valid),
+      .coef_wr_i        (wr),
+      .coef_wr_done_o   (wr_done),
+      .coef_wr_refused_o(wr_refused),
+      .active_bank_o    (active_bank),
+      .bank_coef_o      (bank_coef)
+  );
+
+  bvr_compensator u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .bank_coef_i  (comp_coef),
+      .active_bank_i(comp_bank),
+      .x_valid_i    (x_valid),
+      .x_data_i     (x_data),
+      .run_i        (run),
+      .hold_i       (hold),
+      .vref_i       (vref),
+      .duty_valid_o (duty_valid),
+      .duty_o       (duty),
+      .status_o     (status)
+  );
+
+  string test_name;
+  string out_dir;
+  int unsigned seed;
+  longint cycle = 0;
+  longint cycle_limit;
+  int errors = 0;
+  int checks = 0;
+  int preload_checks = 0;
+
+  // Random numbers on a fixed seed
+  function automatic int unsigned rand_below(int unsigned bound);
+    return $urandom % bound;
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic void fail(string reason);
+    errors++;
+    if (errors <= 10) $display("ERROR at cycle %0d: %s", cycle, reason);
+  endfunction
+
+  // Reference model of the update arithmetic, on longint
+  longint m_integ;
+  longint m_deriv;
+  longint m_x_prev;
+  longint m_u_prev;
+  longint m_u_hold;
+  bit m_prev_held;
+  bit m_start_pending;
+  bit m_prev_bank;
+  bit m_hold_seen;
+
+  function automatic longint sat(longint value, longint lo, longint hi);
+    if (value > hi) return hi;
+    if (value < lo) return lo;
+    return value;
+  endfunction
+
+  function automatic void model_reset();
+    m_integ = 0;
+    m_deriv = 0;
+    m_x_prev = 0;
+    m_u_prev = 0;
+    m_u_hold = 0;
+    m_prev_held = 0;
+    m_start_pending = 1;
+    m_prev_bank = 0;
+    m_hold_seen = 0;
+  endfunction
+
+  function automatic expect_t model_update(longint x, bit run_in, bit hold_in, bit bank,
+                                           pid_coef_t coef, comp_cfg_t limits, longint vref_in);
+    expect_t result;
+    longint kp = longint'(coef.kp);
+    longint ki = longint'(coef.ki);
+    longint kd = longint'(coef.kd);
+    longint kf = longint'(coef.kf);
+    longint u_min = longint'(limits.u_min);
+    longint u_max = longint'(limits.u_max);
+    longint prop;
+    longint step;
+    longint deriv;
+    longint integ_new;
+    longint sum;
+    longint target;
+    bit hold_seen = m_hold_seen | hold_in;
+
+    result.u_before = m_u_prev;
+    result.bank = bank;
+    result.sat_high = 0;
+    result.sat_low = 0;
+
+    if (!run_in) result.kind = KIND_STOPPED;
+    else if (hold_in) result.kind = KIND_HELD;
+    else if (m_prev_held || hold_seen) result.kind = KIND_EXIT;
+    else if (m_start_pending) result.kind = KIND_START;
+    else if (bank != m_prev_bank) result.kind = KIND_SWAP;
+    else result.kind = KIND_NORMAL;
+
+    prop = (kp * x) * 4;
+    case (result.kind)
+      KIND_STOPPED: begin
+        m_integ  = 0;
+        m_deriv  = 0;
+        m_x_prev = x;
+        result.u = 0;
+      end
+      KIND_HELD: begin
+        if (!m_prev_held) m_u_hold = sat(m_integ >>> 16, u_min, u_max);
+        result.u = m_u_hold;
+      end
+      KIND_NORMAL: begin
+        step = (ki * x + 2) >>> 2;
+        deriv = ((kf * m_deriv + (1 << 15)) >>> 16) + ((kd * (x - m_x_prev) + (1 << 5)) >>> 6);
+        deriv = sat(deriv, DerivMin, DerivMax);
+        integ_new = sat(m_integ + step, IntegMin, IntegMax);
+        sum = prop + integ_new + deriv * 4096;
+        if (((sum >>> 16) > u_max && step > 0) || ((sum >>> 16) < u_min && step < 0)) begin
+          integ_new = m_integ;
+        end
+        sum = prop + integ_new + deriv * 4096;
+        result.u = sat(sum >>> 16, u_min, u_max);
+        result.sat_high = (sum >>> 16) > u_max;
+        result.sat_low = (sum >>> 16) < u_min;
+        m_integ = integ_new;
+        m_deriv = deriv;
+        m_x_prev = x;
+      end
+      default: begin
+        if (result.kind == KIND_START) begin
+          target = sat((vref_in * longint'(limits.kff)) >>> 16, u_min, u_max);
+        end else begin
+          target = m_u_prev;
+        end
+        m_integ = sat(target * 65536 - prop, IntegMin, IntegMax);
+        m_deriv = 0;
+        m_x_prev = x;
+        sum = prop + m_integ;
+        result.u = sat(sum >>> 16, u_min, u_max);
+        result.sat_high = (sum >>> 16) > u_max;
+        result.sat_low = (sum >>> 16) < u_min;
+      end
+    endcase
+
+    m_prev_held = result.kind == KIND_HELD;
+    m_start_pending = result.kind == KIND_STOPPED;
+    m_prev_bank = bank;
+    m_hold_seen = 0;
+    m_u_prev = result.u;
+    result.integ = m_integ;
+    result.deriv = m_deriv;
+    return result;
+  endfunction
+
+  // Entry monitor and output checker
+  expect_t pending[$];
+  longint outputs[$];
+  kind_e kinds[$];
+  longint integ_min_seen = IntegMax;
+  longint integ_max_seen = IntegMin;
+  longint deriv_peak = 0;
+
+  always @(posedge clk) begin : comp_monitor
+    expect_t expected;
+    longint  step;
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      model_reset();
+      pending.delete();
+    end else begin
+      if (x_valid) begin
+        pending.push_back(
+            model_update(
+            longint'(x_data), run, hold, comp_bank, comp_coef[comp_bank], cfg, longint'(vref)));
+        pending[$].entry_cycle = cycle;
+      end else if (hold) begin
+        m_hold_seen = 1;
+      end
+
+      if (duty_valid) begin
+        if (pending.size() == 0) begin
+          fail("duty strobe without an update");
+        end else begin
+          expected = pending.pop_front();
+          checks++;
+          if (cycle - expected.entry_cycle != Latency) begin
+            fail($sformatf("duty strobe %0d clocks after its entry", cycle - expected.entry_cycle));
+          end
+          if (longint'(duty) != expected.u) begin
+            fail($sformatf("u %0d, model %0d (kind %s)", duty, expected.u, expected.kind.name()));
+          end
+          if (status.duty != duty || status.sat_high != expected.sat_high ||
+              status.sat_low != expected.sat_low || status.bank != expected.bank) begin
+            fail($sformatf(
+                 "status %p, model sat %b%b bank %b",
+                 status,
+                 expected.sat_high,
+                 expected.sat_low,
+                 expected.bank
+                 ));
+          end
+          if (longint'(u_dut.integ_q) != expected.integ || longint'(u_dut.deriv_prev_q) != expected.deriv) begin
+            fail($sformatf(
+                 "state I %0d D %0d, model %0d %0d",
+                 u_dut.integ_q,
+                 u_dut.deriv_prev_q,
+                 expected.integ,
+                 expected.deriv
+                 ));
+          end
+          if (expected.kind inside {KIND_EXIT, KIND_SWAP}) begin
+            step = longint'(duty) - expected.u_before;
+            preload_checks++;
+            if (step > 1 || step < -1) begin
+              fail($sformatf("%s preload moved u by %0d", expected.kind.name(), step));
+            end
+          end
+          if (expected.deriv > deriv_peak) deriv_peak = expected.deriv;
+          if (-expected.deriv > deriv_peak) deriv_peak = -expected.deriv;
+          if (expected.integ < integ_min_seen) integ_min_seen = expected.integ;
+          if (expected.integ > integ_max_seen) integ_max_seen = expected.integ;
+          outputs.push_back(longint'(duty));
+          kinds.push_back(expected.kind);
+        end
+      end
+      if (pending.size() > 0 && cycle - pending[0].entry_cycle > Latency) begin
+        fail("update without a duty strobe");
+        void'(pending.pop_front());
+      end
+    end
+  end
+
+  // Coefficient bank model and checker
+  bit b_active;
+  bit b_pending;
+  pid_coef_t [1:0] b_coef;
+  bit b_done;
+  bit b_refused;
+  int bank_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      b_active = 0;
+      b_pending = 0;
+      b_coef = {PidCoefDefault, PidCoefDefault};
+      b_done = 0;
+      b_refused = 0;
+    end else begin
+      bank_checks++;
+      if (active_bank != b_active || bank_coef != b_coef || wr_done != b_done ||
+          wr_refused != b_refused) begin
+        fail($sformatf(
+             "bank outputs active %b done %b refused %b, model %b %b %b",
+             active_bank,
+             wr_done,
+             wr_refused,
+             b_active,
+             b_done,
+             b_refused
+             ));
+      end
+      b_done = wr_valid && wr.bank != b_active;
+      b_refused = wr_valid && wr.bank == b_active;
+      if (b_done) begin
+        case (wr.sel)
+          COEF_KP: b_coef[wr.bank].kp = wr.data;
+          COEF_KI: b_coef[wr.bank].ki = wr.data;
+          COEF_KD: b_coef[wr.bank].kd = wr.data;
+          default: b_coef[wr.bank].kf = wr.data;
+        endcase
+      end
+      if (cycle_start && b_pending) begin
+        b_active  = !b_active;
+        b_pending = swap_req;
+      end else begin
+        b_pending = b_pending | swap_req;
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cycle > cycle_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  // Stimulus helpers, inputs change on the falling edge
+  task automatic clocks(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic send(int x, int spacing = UpdateClocks);
+    @(negedge clk);
+    x_valid = 1'b1;
+    x_data  = dec_t'(x);
+    @(negedge clk);
+    x_valid = 1'b0;
+    clocks(spacing - 2);
+  endtask
+
+  task automatic drain();
+    clocks(Latency + 4);
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n   = 1'b0;
+    x_valid = 1'b0;
+    clocks(3);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic pid_coef_t random_coef();
+    pid_coef_t coef;
+    coef_t values[4];
+    for (int k = 0; k < 4; k++) begin
+      case (rand_below(
+          4
+      ))
+        0: values[k] = coef_t'(rand_below(256));
+        1: values[k] = coef_t'(rand_below(4096));
+        2: values[k] = coef_t'(rand_below(65536));
+        default: values[k] = coef_t'(rand_below(2) ? 65535 : 0);
+      endcase
+    end
+    coef.kp = values[0];
+    coef.ki = values[1];
+    coef.kd = values[2];
+    coef.kf = values[3];
+    return coef;
+  endfunction
+
+  function automatic comp_cfg_t random_limits(bit allow_inverted);
+    comp_cfg_t limits;
+    int lo = rand_range(0, 8191);
+    int hi = rand_range(0, 8191);
+    if (!allow_inverted || rand_below(8) != 0) begin
+      if (lo > hi) {lo, hi} = {hi, lo};
+    end
+    if (rand_below(4) == 0) begin
+      lo = 0;
+      hi = 8191;
+    end
+    limits.u_min = duty_t'(lo);
+    limits.u_max = duty_t'(hi);
+    limits.kff   = coef_t'(rand_below(65536));
+    return limits;
+  endfunction
+
+  int x_mode;
+  int x_walk;
+
+  function automatic int next_x();
+    case (x_mode)
+      0: return rand_range(-1024, 1023);
+      1: return rand_range(-16, 16);
+      2: begin
+        x_walk = x_walk + rand_range(-40, 40);
+        if (x_walk > 1023) x_walk = 1023;
+        if (x_walk < -1024) x_walk = -1024;
+        return x_walk;
+      end
+      default: return rand_below(2) ? 1023 : -1024;
+    endcase
+  endfunction
+
+  // Random updates with stops, holds and swaps
+  task automatic test_random(int segments, int updates);
+    for (int segment = 0; segment < segments; segment++) begin
+      tb_coef[0] = random_coef();
+      tb_coef[1] = random_coef();
+      cfg = random_limits(1'b0);
+      vref = vref_t'(rand_below(2048));
+      x_mode = rand_below(4);
+      x_walk = 0;
+      run = 1'b0;
+      send(next_x());
+      run = 1'b1;
+      for (int k = 0; k < updates; k++) begin
+        int spacing = rand_below(4) == 0 ? rand_range(16, 80) : UpdateClocks;
+        case (rand_below(
+            24
+        ))
+          0: hold = 1'b1;
+          1: hold = 1'b0;
+          2: tb_bank = !tb_bank;
+          3: run = rand_below(4) != 0;
+          default: ;
+        endcase
+        send(next_x(), spacing);
+      end
+      hold = 1'b0;
+      send(next_x());
+    end
+    drain();
+  endtask
+
+  // Limits and feedforward change on every update
+  task automatic test_limits(int updates);
+    tb_coef[0] = random_coef();
+    for (int k = 0; k < updates; k++) begin
+      if (k % 200 == 0) begin
+        tb_coef[0] = random_coef();
+        x_mode = rand_below(4);
+      end
+      cfg  = random_limits(1'b1);
+      vref = vref_t'(rand_below(2048));
+      run  = k % 97 != 0;
+      send(next_x(), rand_range(16, 70));
+    end
+    drain();
+  endtask
+
+  // Output pinned at either limit, integrator frozen, recovery at once
+  task automatic test_saturation();
+    longint integ_pinned;
+    tb_coef[0] = PidCoefDefault;
+    tb_coef[0].ki = 16'd20000;
+    cfg.u_min = 13'd400;
+    cfg.u_max = 13'd3000;
+    cfg.kff = KffDefault;
+    vref = 11'd1280;
+    run = 1'b1;
+    for (int side = 0; side < 2; side++) begin
+      int drive = side == 0 ? 800 : -800;
+      int limit = side == 0 ? 3000 : 400;
+      // The integrator creeps up to the limit and stops within one step of it
+      for (int k = 0; k < 200; k++) send(drive);
+
+      // A larger error then pins the output with the integrator frozen
+      for (int k = 0; k < 100; k++) begin
+        send(drive * 5 / 4);
+        if (k == 10) integ_pinned = longint'(u_dut.integ_q);
+      end
+      drain();
+      if (outputs[$] != limit) fail($sformatf("output %0d not pinned at %0d", outputs[$], limit));
+      if (side == 0 && (status.sat_high !== 1'b1)) fail("sat_high not set");
+      if (side == 1 && (status.sat_low !== 1'b1)) fail("sat_low not set");
+      if (longint'(u_dut.integ_q) != integ_pinned) begin
+        fail($sformatf("integrator moved while pinned: %0d to %0d", integ_pinned, u_dut.integ_q));
+      end
+
+      // Reverse the error by a little and expect the integrator to follow at once
+      send(-drive / 8);
+      drain();
+      if ((side == 0 && longint'(u_dut.integ_q) >= integ_pinned) ||
+          (side == 1 && longint'(u_dut.integ_q) <= integ_pinned)) begin
+        fail("integrator did not recover when the error reversed");
+      end
+      if (outputs[$] == limit) fail("output stayed pinned after the error reversed");
+      $display("side %0d: pinned at %0d with I %0d, first output after reversal %0d", side, limit,
+               integ_pinned >>> 16, outputs[$]);
+    end
+  endtask
+
+  // Extreme coefficients and inputs, integrator kept inside its clamp
+  task automatic test_integ_extreme();
+    pid_coef_t extreme[4];
+    extreme[0] = '{kp: 16'd0, ki: 16'hFFFF, kd: 16'hFFFF, kf: 16'hFFFF};
+    extreme[1] = '{kp: 16'hFFFF, ki: 16'hFFFF, kd: 16'hFFFF, kf: 16'hFFFF};
+    extreme[2] = '{kp: 16'd0, ki: 16'hFFFF, kd: 16'd0, kf: 16'd0};
+    extreme[3] = '{kp: 16'd1, ki: 16'hFFFF, kd: 16'hFFFF, kf: 16'd0};
+    run = 1'b1;
+    for (int setting = 0; setting < 4; setting++) begin
+      for (int range = 0; range < 3; range++) begin
+        tb_coef[0] = extreme[setting];
+        cfg.u_min  = range == 1 ? 13'd8191 : 13'd0;
+        cfg.u_max  = range == 2 ? 13'd0 : 13'd8191;
+        for (int k = 0; k < 200; k++) send(1023, 16);
+        for (int k = 0; k < 200; k++) send(k % 2 ? 1023 : -1024, 16);
+        for (int k = 0; k < 200; k++) send(-1024, 16);
+        for (int k = 0; k < 100; k++) send((k / 10) % 2 ? 1023 : -1024, 16);
+      end
+    end
+
+    // Preloads at the far ends of the reachable range
+    tb_coef[0] = extreme[1];
+    for (int side = 0; side < 2; side++) begin
+      cfg.u_min = side == 0 ? 13'd8191 : 13'd0;
+      cfg.u_max = cfg.u_min;
+      cfg.kff = 16'hFFFF;
+      vref = 11'd2047;
+      run = 1'b0;
+      send(0, 16);
+      run = 1'b1;
+      for (int k = 0; k < 50; k++) send(side == 0 ? -1024 : 1023, 16);
+    end
+    run = 1'b1;
+    drain();
+    $display("integrator range seen: %0d to %0d duty LSB (clamp +-16384)", integ_min_seen >>> 16,
+             integ_max_seen >>> 16);
+  endtask
+
+  // Start preload from vref * kff
+  task automatic test_start();
+    for (int k = 0; k < 60; k++) begin
+      longint target;
+      tb_coef[0] = random_coef();
+      cfg = random_limits(1'b0);
+      vref = vref_t'(rand_below(2048));
+      run = 1'b0;
+      send(rand_range(-1024, 1023));
+      run = 1'b1;
+      send(rand_range(-1024, 1023));
+      drain();
+      target = sat((longint'(vref) * longint'(cfg.kff)) >>> 16, longint'(cfg.u_min),
+                   longint'(cfg.u_max));
+      if (kinds[$] != KIND_START || outputs[$] != target) begin
+        fail($sformatf("start preload gave %0d, expected %0d", outputs[$], target));
+      end
+      for (int n = 0; n < 5; n++) send(rand_range(-200, 200));
+    end
+  endtask
+
+  task automatic settle_random(int updates, int x_range);
+    for (int k = 0; k < updates; k++) send(rand_range(-x_range, x_range));
+  endtask
+
+  function automatic void check_kind(kind_e expected, string what);
+    if (kinds[$] != expected)
+      fail($sformatf("%s: update kind %s, expected %s", what, kinds[$].name(), expected.name()));
+  endfunction
+
+  // Exit after a hold over several updates
+  task automatic test_exit_held();
+    tb_coef[0] = PidCoefDefault;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    run = 1'b1;
+    for (int trial = 0; trial < 20; trial++) begin
+      longint held;
+      settle_random(20, 300);
+      @(negedge clk);
+      hold = 1'b1;
+      clocks(rand_range(0, 40));
+      for (int k = 0; k < 4; k++) begin
+        send(rand_range(-1024, 1023));
+        drain();
+        check_kind(KIND_HELD, "hold");
+        if (k == 0) held = outputs[$];
+        else if (outputs[$] != held) fail("held output moved");
+      end
+      clocks(rand_range(0, 30));
+      hold = 1'b0;
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(KIND_EXIT, "exit");
+    end
+  endtask
+
+  // Exit after a hold that falls between two entries
+  task automatic test_exit_between();
+    tb_coef[0] = PidCoefDefault;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    run = 1'b1;
+    for (int trial = 0; trial < 20; trial++) begin
+      settle_random(20, 300);
+      send(rand_range(-1024, 1023), 8);
+      hold = 1'b1;
+      clocks(rand_range(1, 40));
+      hold = 1'b0;
+      clocks(10);
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(KIND_EXIT, "exit between entries");
+    end
+  endtask
+
+  // Swap preload on bank change
+  task automatic test_swap();
+    run = 1'b1;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    for (int trial = 0; trial < 40; trial++) begin
+      tb_coef[0] = random_coef();
+      tb_coef[1] = random_coef();
+      if (trial % 2 == 0) tb_coef[tb_bank] = PidCoefDefault;
+      settle_random(10, 200);
+      @(negedge clk);
+      tb_bank = !tb_bank;
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(KIND_SWAP, "swap");
+      settle_random(3, 200);
+    end
+  endtask
+
+  // Swap landing before, on and after the exit update
+  task automatic test_swap_exit();
+    run = 1'b1;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    tb_coef[0] = PidCoefDefault;
+    tb_coef[1] = '{kp: 16'd9000, ki: 16'd3000, kd: 16'd6000, kf: 16'd20000};
+    for (int trial = 0; trial < 30; trial++) begin
+      int position = trial % 3;
+      settle_random(10, 300);
+      @(negedge clk);
+      hold = 1'b1;
+      send(rand_range(-1024, 1023));
+      if (position == 0) tb_bank = !tb_bank;
+      send(rand_range(-1024, 1023));
+      hold = 1'b0;
+      if (position == 1) tb_bank = !tb_bank;
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(KIND_EXIT, "exit");
+      if (position == 2) tb_bank = !tb_bank;
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(position == 2 ? KIND_SWAP : KIND_NORMAL, "update after exit");
+      settle_random(3, 300);
+    end
+  endtask
+
+  // Preload with a large derivative pending
+  task automatic test_deriv_pending();
+    run = 1'b1;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    tb_coef[0] = PidCoefDefault;
+    tb_coef[0].kf = 16'd60000;
+    for (int trial = 0; trial < 10; trial++) begin
+      int level = trial % 2 ? 900 : -900;
+      settle_random(30, 20);
+      send(level);
+      send(level);
+      if (u_dut.deriv_prev_q > -16 && u_dut.deriv_prev_q < 16) fail("no derivative pending");
+      hold = 1'b1;
+      send(-level);
+      hold = 1'b0;
+      send(-level);
+      drain();
+      check_kind(KIND_EXIT, "exit with derivative pending");
+      for (int k = 0; k < 10; k++) send(-level + rand_range(-4, 4));
+    end
+  endtask
+
+  // Swap timing against cycle starts
+  task automatic pulse_cycle_start();
+    cycle_start = 1'b1;
+    @(negedge clk);
+    cycle_start = 1'b0;
+  endtask
+
+  // offset is the request clock minus the cycle-start clock
+  task automatic expect_toggle(int offset, string what);
+    bit bank_then = active_bank;
+    if (offset < 0) begin
+      swap_req = 1'b1;
+      @(negedge clk);
+      swap_req = 1'b0;
+      clocks(-offset - 1);
+    end else begin
+      swap_req = offset == 0;
+      pulse_cycle_start();
+      swap_req = 1'b0;
+      if (offset > 0) begin
+        clocks(offset - 1);
+        swap_req = 1'b1;
+        @(negedge clk);
+        swap_req = 1'b0;
+      end
+      if (active_bank != bank_then)
+        fail($sformatf("%s: taken at the cycle start of the request", what));
+      clocks(3);
+    end
+    if (active_bank != bank_then) fail($sformatf("%s: bank toggled early", what));
+    pulse_cycle_start();
+    if (active_bank == bank_then) fail($sformatf("%s: bank did not toggle", what));
+    clocks(5);
+    pulse_cycle_start();
+    if (active_bank == bank_then) fail($sformatf("%s: bank toggled twice", what));
+  endtask
+
+  task automatic test_bank_swap();
+    expect_toggle(-1, "request one clock before");
+    expect_toggle(-5, "request five clocks before");
+    expect_toggle(0, "request on the cycle start");
+    expect_toggle(1, "request one clock after");
+
+    // Merged requests
+    begin
+      bit bank_then = active_bank;
+      for (int k = 0; k < 4; k++) begin
+        swap_req = 1'b1;
+        @(negedge clk);
+        swap_req = 1'b0;
+        clocks(2);
+      end
+      pulse_cycle_start();
+      clocks(5);
+      pulse_cycle_start();
+      clocks(2);
+      if (active_bank == bank_then) fail("merged requests: no toggle");
+    end
+
+    // Request on the cycle start that takes a pending one gives a second swap
+    begin
+      bit bank_then = active_bank;
+      swap_req = 1'b1;
+      @(negedge clk);
+      swap_req = 1'b0;
+      clocks(2);
+      swap_req = 1'b1;
+      cycle_start = 1'b1;
+      @(negedge clk);
+      swap_req = 1'b0;
+      cycle_start = 1'b0;
+      if (active_bank == bank_then) fail("first swap missing");
+      clocks(4);
+      pulse_cycle_start();
+      @(negedge clk);
+      if (active_bank != bank_then) fail("second swap missing");
+    end
+
+    // Random traffic against the model
+    for (int k = 0; k < 20000; k++) begin
+      @(negedge clk);
+      cycle_start = rand_below(16) == 0;
+      swap_req = rand_below(12) == 0;
+    end
+    cycle_start = 1'b0;
+    swap_req = 1'b0;
+    clocks(4);
+  endtask
+
+  task automatic write(bit bank, coef_sel_e sel, coef_t data);
+    wr_valid = 1'b1;
+    wr.bank  = bank;
+    wr.sel   = sel;
+    wr.data  = data;
+    @(negedge clk);
+    wr_valid = 1'b0;
+  endtask
+
+  task automatic test_bank_write();
+    bit active;
+    // Refused to the active bank, accepted to the other
+    for (int k = 0; k < 8; k++) begin
+      active = active_bank;
+      write(active, coef_sel_e'(k % 4), coef_t'($urandom));
+      if (!wr_refused || wr_done) fail("write to the active bank not refused");
+      write(!active, coef_sel_e'(k % 4), coef_t'($urandom));
+      if (!wr_done || wr_refused) fail("write to the inactive bank not accepted");
+      expect_toggle(-1, "swap between writes");
+    end
+
+    // Writes meeting a swap
+    for (int k = 0; k < 8; k++) begin
+      active   = active_bank;
+      swap_req = 1'b1;
+      @(negedge clk);
+      swap_req = 1'b0;
+      cycle_start = 1'b1;
+      write(k % 2 ? active : !active, COEF_KD, coef_t'($urandom));
+      cycle_start = 1'b0;
+      if ((k % 2 == 1) != wr_refused) fail("write in the swap clock judged against the new bank");
+      write(active, COEF_KP, coef_t'($urandom));
+      if (!wr_done) fail("write to the bank made inactive by the swap refused");
+      write(!active, COEF_KP, coef_t'($urandom));
+      if (!wr_refused) fail("write to the new active bank accepted");
+    end
+
+    // Random traffic against the model
+    for (int k = 0; k < 20000; k++) begin
+      @(negedge clk);
+      cycle_start = rand_below(16) == 0;
+      swap_req = rand_below(12) == 0;
+      wr_valid = rand_below(3) == 0;
+      wr.bank = rand_below(2);
+      wr.sel = coef_sel_e'(rand_below(4));
+      wr.data = coef_t'($urandom);
+    end
+    cycle_start = 1'b0;
+    swap_req = 1'b0;
+    wr_valid = 1'b0;
+    clocks(4);
+  endtask
+
+  // Banks feeding the compensator, swapped at cycle starts
+  task automatic test_bank_link();
+    run = 1'b1;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    link_bank = 1'b1;
+    for (int k = 0; k < 400; k++) begin
+      @(negedge clk);
+      if (rand_below(3) == 0) begin
+        wr_valid = 1'b1;
+        wr.bank  = rand_below(2);
+        wr.sel   = coef_sel_e'(rand_below(4));
+        wr.data  = coef_t'(rand_below(8192));
+      end
+      swap_req = rand_below(6) == 0;
+      cycle_start = rand_below(2) == 0;
+      @(negedge clk);
+      wr_valid = 1'b0;
+      swap_req = 1'b0;
+      cycle_start = 1'b0;
+      send(rand_range(-400, 400), rand_range(16, 64));
+    end
+    drain();
+    link_bank = 1'b0;
+  endtask
+
+  // Reset in mid-traffic, then an access in the first clock after it
+  task automatic test_reset();
+    tb_coef[0] = PidCoefDefault;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    vref = 11'd1280;
+    run = 1'b1;
+    for (int trial = 0; trial < 12; trial++) begin
+      link_bank = trial % 2;
+      settle_random(10, 300);
+      @(negedge clk);
+      x_valid  = 1'b1;
+      x_data   = dec_t'(rand_range(-1024, 1023));
+      swap_req = 1'b1;
+      wr_valid = 1'b1;
+      wr.bank  = !active_bank;
+      wr.sel   = COEF_KI;
+      wr.data  = 16'd1;
+      @(negedge clk);
+      x_valid  = 1'b0;
+      swap_req = 1'b0;
+      wr_valid = 1'b0;
+      clocks(rand_range(0, 11));
+      rst_n = 1'b0;
+      clocks(rand_range(1, 4));
+      rst_n = 1'b1;
+      if (duty_valid || active_bank || wr_done || wr_refused) fail("state survived reset");
+      if (bank_coef != {PidCoefDefault, PidCoefDefault}) fail("banks not back to default");
+      // First clock after reset
+      x_valid  = 1'b1;
+      x_data   = dec_t'(rand_range(-1024, 1023));
+      wr_valid = 1'b1;
+      wr.bank  = 1'b1;
+      wr.sel   = COEF_KP;
+      wr.data  = 16'd4096;
+      @(negedge clk);
+      x_valid  = 1'b0;
+      wr_valid = 1'b0;
+      if (!wr_done) fail("write in the first clock after reset not accepted");
+      clocks(UpdateClocks);
+      drain();
+      check_kind(KIND_START, "first update after reset");
+    end
+    link_bank = 1'b0;
+  endtask
+
+  // Target 1: frequency response by sine injection
+  function automatic void design_response(real omega, output real re, output real im);
+    real c = $cos(omega);
+    real s = $sin(omega);
+    real re_i, im_i, re_d, im_d, den_re, den_im, num_re, num_im, mag;
+    // Ki / (1 - z^-1)
+    den_re = 1.0 - c;
+    den_im = s;
+    mag = den_re * den_re + den_im * den_im;
+    re_i = DesignKi * den_re / mag;
+    im_i = -DesignKi * den_im / mag;
+    // Kd (1 - z^-1) / (1 - Kf z^-1)
+    num_re = 1.0 - c;
+    num_im = s;
+    den_re = 1.0 - DesignKf * c;
+    den_im = DesignKf * s;
+    mag = den_re * den_re + den_im * den_im;
+    re_d = DesignKd * (num_re * den_re + num_im * den_im) / mag;
+    im_d = DesignKd * (num_im * den_re - num_re * den_im) / mag;
+    re = DesignKp + re_i + re_d;
+    im = im_i + im_d;
+  endfunction
+
+  // Sine switched on over a ramp, so the derivative never sees a full-size first step
+  function automatic real envelope(int n, int ramp);
+    return n < ramp ? real'(n) / ramp : 1.0;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real deriv_gain(real omega);
+    real c = $cos(omega);
+    real s = $sin(omega);
+    return DesignKd * $sqrt(
+        (1.0 - c) ** 2 + s ** 2
+    ) / $sqrt(
+        (1.0 - DesignKf * c) ** 2 + (DesignKf * s) ** 2
+    );
+  endfunction
+
+  task automatic test_freq_response();
+    real nominal[$];
+    int file;
+    real worst_gain = 0.0;
+    real worst_phase = 0.0;
+    int misses = 0;
+
+    for (int k = 0; k <= 13; k++) nominal.push_back(1.0e3 * (10.0 ** (k / 4.0)));
+    nominal.push_back(3.0e6);
+
+    file = $fopen({out_dir, "/freq_response.txt"}, "w");
+    $display("  freq_Hz   ampl_LSB  design_dB  design_deg  gain_err_dB  phase_err_deg");
+    $fdisplay(file, "# freq_Hz ampl_LSB design_dB design_deg gain_err_dB phase_err_deg");
+
+    tb_coef[0] = PidCoefDefault;
+    tb_bank = 1'b0;
+    cfg.kff = 16'hFFFF;
+    vref = 11'd2047;
+
+    foreach (nominal[index]) begin
+      int  cycles;
+      int  window;
+      int  settle = 200;
+      int  ramp = 100;
+      real freq;
+      real omega;
+      real design_re, design_im, design_mag;
+      real amplitude;
+      int x_seq[$];
+      real sum_x_cos = 0.0, sum_x_sin = 0.0, sum_u_cos = 0.0, sum_u_sin = 0.0;
+      real x_re, x_im, u_re, u_im, h_re, h_im, ratio_re, ratio_im;
+      real gain_err, phase_err;
+      int first;
+      bit nyquist;
+
+      // Whole periods in the fit window
+      cycles = int'($ceil(2048.0 * nominal[index] / UpdateRate));
+      window = int'(cycles * UpdateRate / nominal[index]);
+      nyquist = 2 * cycles == window;
+      freq = cycles * UpdateRate / window;
+      omega = 2.0 * Pi * cycles / window;
+      design_response(omega, design_re, design_im);
+      design_mag = $sqrt(design_re ** 2 + design_im ** 2);
+
+      // Mean error amplitude in ADC LSB, keeping u, D and x inside their ranges
+      amplitude  = 250.0;
+      if (2500.0 / design_mag < amplitude) amplitude = 2500.0 / design_mag;
+      if (1800.0 / deriv_gain(omega) < amplitude) amplitude = 1800.0 / deriv_gain(omega);
+
+      // Start preload at mid-range, then full-range limits
+      cfg.u_min = 13'd4096;
+      cfg.u_max = 13'd4096;
+      run = 1'b0;
+      send(0);
+      run = 1'b1;
+      drain();
+      first = outputs.size();
+      for (int n = 0; n < settle + window; n++) begin
+        x_seq.push_back(int'($floor(4.0 * amplitude * envelope(n, ramp) * $cos(omega * n) + 0.5)));
+        send(x_seq[n]);
+        if (n == 0) begin
+          cfg.u_min = 13'd0;
+          cfg.u_max = 13'd8191;
+        end
+      end
+      drain();
+
+      for (int n = settle; n < settle + window; n++) begin
+        real c = $cos(omega * n);
+        real s = $sin(omega * n);
+        longint u = outputs[first+n];
+        if (u <= 0 || u >= 8191) fail($sformatf("output saturated at %0.0f Hz", freq));
+        sum_x_cos += x_seq[n] * c;
+        sum_x_sin += x_seq[n] * s;
+        sum_u_cos += u * c;
+        sum_u_sin += u * s;
+      end
+      if (nyquist) begin
+        x_re = sum_x_cos / window;
+        u_re = sum_u_cos / window;
+        x_im = 0.0;
+        u_im = 0.0;
+      end else begin
+        x_re = 2.0 * sum_x_cos / window;
+        x_im = -2.0 * sum_x_sin / window;
+        u_re = 2.0 * sum_u_cos / window;
+        u_im = -2.0 * sum_u_sin / window;
+      end
+
+      // Measured H = 4 U / X, because x carries two fraction bits
+      h_re = 4.0 * (u_re * x_re + u_im * x_im) / (x_re ** 2 + x_im ** 2);
+      h_im = 4.0 * (u_im * x_re - u_re * x_im) / (x_re ** 2 + x_im ** 2);
+      ratio_re = (h_re * design_re + h_im * design_im) / design_mag ** 2;
+      ratio_im = (h_im * design_re - h_re * design_im) / design_mag ** 2;
+      gain_err = 10.0 * $log10(ratio_re ** 2 + ratio_im ** 2);
+      phase_err = $atan2(ratio_im, ratio_re) * 180.0 / Pi;
+
+      $display("%9.0f %9.1f %10.3f %11.3f %12.4f %14.4f", freq, amplitude, 20.0 * $log10
+               (design_mag), $atan2(design_im, design_re) * 180.0 / Pi, gain_err, phase_err);
+      $fdisplay(file, "%0.1f %0.2f %0.4f %0.4f %0.5f %0.5f", freq, amplitude, 20.0 * $log10
+                (design_mag), $atan2(design_im, design_re) * 180.0 / Pi, gain_err, phase_err);
+      if (magnitude(gain_err) > magnitude(worst_gain)) worst_gain = gain_err;
+      if (magnitude(phase_err) > magnitude(worst_phase)) worst_phase = phase_err;
+      if (magnitude(gain_err) > 0.1 || magnitude(phase_err) > 1.0) misses++;
+    end
+    $fclose(file);
+    if (deriv_peak >= DerivMax) fail("derivative saturated during the sweep");
+    $display("derivative peak %0d of %0d", deriv_peak, DerivMax);
+    $display("worst gain error %0.4f dB, worst phase error %0.4f deg, %0d points missed",
+             worst_gain, worst_phase, misses);
+    if (misses > 0) fail($sformatf("%0d frequency points outside 0.1 dB and 1 deg", misses));
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = ".";
+    cycle_limit = test_name == "freq_response" ? 6_000_000 : 2_000_000;
+    void'($urandom(seed));
+
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    cfg = CfgDefault.comp;
+    model_reset();
+    clocks(4);
+    rst_n = 1'b1;
+    clocks(2);
+
+    case (test_name)
+      "random", "random_seed2": test_random(60, 120);
+      "limits": test_limits(3000);
+      "saturation": test_saturation();
+      "integ_extreme": test_integ_extreme();
+      "start_preload": test_start();
+      "exit_held": test_exit_held();
+      "exit_between": test_exit_between();
+      "swap_preload": test_swap();
+      "swap_exit": test_swap_exit();
+      "deriv_pending": test_deriv_pending();
+      "bank_swap": test_bank_swap();
+      "bank_write": test_bank_write();
+      "bank_link": test_bank_link();
+      "reset": test_reset();
+      "freq_response": test_freq_response();
+      default: fail({"unknown test ", test_name});
+    endcase
+    drain();
+
+    $display("%0d updates checked, %0d preload steps checked, %0d bank clocks checked", checks,
+             preload_checks, bank_checks);
+    if (checks == 0 && bank_checks == 0) fail("nothing checked");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule
