@@ -4,10 +4,11 @@ Protection
 Fault detectors
 ~~~~~~~~~~~~~~~
 
-Each detector counts consecutive samples beyond its level, and a fault
-latches in the clock after the count reaches the detector's debounce
-setting (a setting of 0 acts as 1). A sample inside the level resets the
-count. Comparisons are strict: a sample exactly at the level is inside.
+Each detector counts consecutive samples beyond its level (the count
+saturates at 15), and a fault latches in the clock after the sample that
+brings the count to the detector's debounce setting (a setting of 0 acts
+as 1). A sample inside the level resets the count. Comparisons are strict:
+a sample exactly at the level is inside.
 
 .. list-table::
    :header-rows: 1
@@ -33,21 +34,38 @@ count. Comparisons are strict: a sample exactly at the level is inside.
      - ADC lost asserted
      - Latches at once, its timeout is its debounce
 
-A phase's latest current code is cleared when the phase stops being driven,
-so a tri-stated phase adds nothing to the total. The counts of a detector
-that is disarmed are held at 0.
+A per-phase, OV or UV sample in clock t latches its cause in clock t + 1,
+and ADC lost asserted in clock t latches in clock t + 1. An error code of
+-256 counts as -e = 256, beyond any OV level. OV and UV samples count only
+when their arm is high in the strobe clock, and the count of a detector
+whose arm is low is held at 0.
+
+A current code is taken into the total only if its phase is driven in the
+clock of its strobe, and a phase's latest code is cleared in the clock
+after it stops being driven, so a tri-stated phase adds nothing. The total
+is a three-stage adder tree. For a clock t with at least one current
+strobe, the total of the latest codes as they stand after clock t is
+compared in clock t + 3, and an ``oc_total`` fault latches in clock t + 4.
+For example, with 200 on each of phases 0 to 5 driven and phases 6 and 7
+tri-stated, the total is 1200 and is inside the default level, whatever
+codes phases 6 and 7 report.
 
 Latch and pins
 ~~~~~~~~~~~~~~
 
 The fault latch collects every cause that latches, also while a fault is
-already latched, and records the first. ``fault_o`` is the latch, one
-clock later at the pin. While the fault is latched no PWM pin rises. A
-pulse that is high ends at the later of now and its minimum on time. Then,
-if OV is among the latched causes and no raw sample has yet shown
--e < ``ov_clear_level``, the phases are held low (driven, ``pwm_o`` 0). At
-the first raw sample with -e < ``ov_clear_level`` they are tri-stated and
-stay tri-stated. For every other cause they are tri-stated at once.
+already latched, and records the first: the causes that latched in the
+clock in which the latch went from empty to set (more than one if they
+latched together). ``fault_o`` is the latch, one clock later at the pin.
+While the fault is latched no PWM pin rises. A pulse that is high ends at
+the later of now and its minimum on time. Then, if OV is among the latched
+causes and no raw sample has yet shown -e < ``ov_clear_level``, the phases
+are held low (driven, ``pwm_o`` 0). The hold starts in the clock in which
+OV latches, also when another cause latched before it. It ends in the
+clock after the first raw sample with -e < ``ov_clear_level`` (a sample
+exactly at the clear level keeps it), and the phases are then tri-stated
+and stay tri-stated. For every other cause they are tri-stated at once.
+The ``oc_phases`` status marks every phase whose own count tripped.
 
 Clear
 ~~~~~
@@ -67,8 +85,18 @@ A clear is granted only when no latched cause persists:
    * - ``oc_phase``, ``oc_total``, ``uv``
      - any phase is still driven
 
+Persistence in clock t is judged from the latest raw sample accepted
+before clock t, and from ADC lost and the driven phases in clock t. The
+sequencer's clear request is a level, granted at the first clock in which
+it is high and nothing persists. The I2C clear command is a one-clock
+pulse, granted or refused in its own clock. A command that meets a
+persisting cause is refused and sets the ``clear_refused`` status flag,
+which any grant resets. A command with nothing latched is granted and only
+resets that flag.
+
 Overcurrent and undervoltage cannot be re-evaluated once the phases are off,
 because current samples stop and the output decays, so their condition is
-taken to have ended when every phase is tri-stated. A granted clear empties
-the latch, the cause record and every count. A refused I2C clear sets the
-``clear_refused`` status flag, which a granted clear resets.
+taken to have ended when every phase is tri-stated. A grant in clock t
+empties the latch, the first record, ``oc_phases``, the OV hold and every
+count, so the latch is clear in clock t + 1. A sample in clock t itself is
+counted from the emptied counts, and a cause that it latches is kept.

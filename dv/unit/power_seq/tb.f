@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bvr_pkg.sv
+rtl/bvr_power_seq.sv
+dv/unit/power_seq/tb_power_seq.sv

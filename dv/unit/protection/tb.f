@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bvr_pkg.sv
+rtl/bvr_protection.sv
+dv/unit/protection/tb_protection.sv
