@@ -1,0 +1,207 @@
+Design review
+=============
+
+The architecture was reviewed before design work started, by reviewers who
+had only the requirements and the architecture. Each row below is a fault
+they could show with a concrete case, the change made to the architecture,
+and the test that covers it. Rows A to C come from a second review of the
+verification plan. A test in a unit that is not built yet is marked
+*planned* and has not run yet. Test names are written as area/test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 31 8 30 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covering test or run
+   * - R1
+     - A 40 A step arrives with one phase active at 5 A. STEP turns on all
+       eight, but adds were deferred during fast mode and lockout, so
+       phases 1 to 7 are tri-stated at exit and their current (about 36 A)
+       freewheels away within 0.5 us. A second, deeper dip follows.
+     - high
+     - STEP sets the active count to every populated phase at once, with
+       no deferral and no wait for a cycle start. Phases driven in STEP
+       stay active after exit at the populated count's offsets. The drop
+       dwell restarts at exit.
+     - top/step_from_one_phase (planned): no phase driven in STEP is
+       tri-stated afterwards, and target 3 measured from that state
+   * - R2
+     - The exit preload I = u_hold - P - D absorbs the derivative of the
+       recovery, so u climbs by about Kd times the error change (160 LSB
+       at Kd = 8) as D decays, adding current while RELEASE is locked
+       out. Taking u_hold from the output also keeps the load ramp's
+       derivative kick.
+     - high
+     - u_hold is the integrator value at entry. A preload update clears
+       the derivative path (D = 0) and loads I = u_target - P.
+     - compensator/deriv_pending, compensator/exit_held, model/update_kinds.
+       An exit whose hold fell between two entries steps u by P + D, which
+       conflicts with the 1 LSB rule (compensator/exit_between, a known
+       issue).
+   * - R3
+     - The detector sees e = vref - Vout, so reference motion reaches d.
+       A 20 mV/us up-slew adds about 11, which with noise starts STEP. A
+       down-slew gives a false RELEASE, and so do AVP moves after a step.
+     - high
+     - All reference changes go through one slew limiter, and the
+       detector removes the predicted error response to it (the R11 fix).
+       The threshold raise first proposed was dropped, because it stays
+       on after the slew and delays a real step. Detecting on -Vout was
+       rejected, since a tracking output carries the slew for its whole
+       length.
+     - ref_gen/vid_slew, ref_gen/exact_rate for the limiter.
+       top/slew_no_trigger and top/step_during_slew (planned)
+   * - R4
+     - Balance trims driven by I_k minus a truncated or table-scaled mean
+       sum to a nonzero value every update. The PID hides the common
+       mode, so all the trims walk to their clamp and sharing fails.
+     - high
+     - Trims are driven by N I_k - sum(I) over the active phases, which is
+       exact and sums to zero. The mean trim is removed on each update
+       and the trims are re-centred when the count changes.
+     - balance/long_run (planned): N = 3, 5, 6 and 7 with unequal DCRs,
+       mean trim stays 0 and the phase currents converge
+   * - R5
+     - Clamping u + trim to {0} and [Ton_min, 512 - Toff_min] before the
+       dither gives 1-count pulses at u = 0.5 count in soft start and an
+       off time of Toff_min - 1 at the top.
+     - high
+     - The dither is added first and the integer count is clamped last,
+       just before the compare.
+     - dpwm/clamp_edges, dpwm/clamp_edges_wide, dpwm/dither, and the
+       pulse-width monitor of the top-level tests
+   * - R6
+     - en_i falls, soft stop reaches 0.7 V and en_i rises. The held and
+       next samples were converted before the ramp restarted and read
+       e near 0, so switching starts at vref near 0, the low sides
+       discharge 0.7 V (about 200 A reverse), and a false OV latches.
+       A reset with en_i high can read a stale sample the same way.
+     - high
+     - Only a sample converted after the ramp restarted counts. Reset and
+       SOFT_START entry clear the sample-valid flag and skip the next
+       ``seq.fresh_skip`` strobes. The ADC-lost timer starts at the first
+       strobe after reset.
+     - top/restart_partial_stop, top/enable_through_reset,
+       top/late_adc_start, power_seq/reenable, power_seq/prebias
+   * - R7
+     - Boot VID 0.8 V with the output held at 1.0 V. e stays at -256,
+       switching does not start, OV is not armed, UV is masked and
+       SOFT_START does not end. Clearing a latched OV while its cause
+       persists reopens the hole.
+     - high
+     - OV is armed at switch-on or when the reference reaches its target.
+       Beyond the OV level, OV latches and the phases are held low.
+       Negative but inside it, switching starts with the preload. A clear
+       is refused while the cause persists.
+     - top/ov_start_beyond, top/ov_start_inside,
+       power_seq/above_target_beyond, power_seq/above_target_inside,
+       protection/ov_clear
+   * - R8
+     - A bank swap is taken at a cycle start and STEP exits one count
+       later. The first update after exit has the old bank and gets the
+       exit preload, the next one has the new bank and gets none, so u
+       jumps by the change in P + D.
+     - medium
+     - An update is a preload when it is the first after an exit or the
+       first whose bank differs from the previous update's, each with
+       its own P. An assertion checks that u moves by at most 1 LSB at
+       every preload.
+     - compensator/swap_exit, compensator/swap_preload,
+       model/update_kinds. top/swap_at_exit (planned, needs the fast
+       response)
+   * - R9
+     - Detection time depends on where the step falls within a sample
+       period. With a threshold of 24 and two confirmations, a step
+       28 ns after a sample with -8 noise reaches the pins at 253 ns.
+     - high
+     - Detection is budgeted as crossing time plus (C + 1) samples plus
+       the pipeline, worst case over step positions. Defaults are M = 4,
+       D = 2, C = 1, step threshold 16 and release threshold 20.
+     - top/step_detect_positions (planned): each of the 16 clock
+       positions, 4 and 8 phases, 0.6 and 1.2 V
+   * - R10
+     - With fast mode the peak undershoot is about 16 mV. Without it the
+       peak depends on the linear loop's tuning, so the 35 % cut can be
+       met or missed by retuning.
+     - high
+     - The default compensator is designed from the plant to a stated
+       crossover and phase margin before target 3 is measured, and both
+       runs use it unchanged.
+     - compensator/freq_response for the fixed-point design.
+       top/undershoot_on_off (planned)
+   * - R11
+     - The output keeps moving after a slew ends, so d swings the other
+       way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
+       about 15 in d against a threshold of 16. A fixed or one-sided
+       threshold raise either fires or delays a real step past 250 ns.
+     - high
+     - The detector works on e minus the predicted error response to
+       reference motion (the delayed reference minus a first-order lag of
+       it). The AVP code has hysteresis. There is no fixed threshold
+       raise.
+     - top/slew_no_trigger (planned) at 1, 4 and 8 phases, and
+       top/step_during_slew (planned) with the step at the start, middle
+       and end of a slew
+   * - R12
+     - Dropping from 5 to 4 phases at 60 A and 1.2 V dumps the dropped
+       phase's 12 A into its diode, and d reaches about 10 plus noise
+       (16 with no noise for 8 to 4 at once). A false STEP re-adds every
+       phase and the drop repeats after the dwell.
+     - high
+     - Phases drop one per dwell. The leaving phase's current is steered
+       to zero through its trim and it is tri-stated at the end of a
+       pulse, or after a time-out.
+     - top/phase_drop_sweep (planned): no fast-mode entry
+   * - R13
+     - 40 A steps at 1 MHz and 0.6 V. All-on current rises at about
+       600 A/us while the error path lags 100 ns or more, so each STEP
+       ends late. Removal is at most 32 A/us, so surplus grows by about
+       13 A per cycle and OV latches within about six cycles.
+     - high
+     - Each STEP is sized at entry from the deficit estimate, bounded by
+       the minimum and maximum times, with the derivative's return as an
+       earlier exit. A surplus gives a STEP of minimum length.
+     - top/repetitive_steps (planned): 40 A at 1 MHz, 0.6 and 1.2 V, at
+       least 50 us, no fault, fast mode entered on each step
+   * - R14
+     - AVP code changes of 1 LSB toggle the reference continuously, each
+       a small reference move seen by the detector and the loop.
+     - medium
+     - AVP output hysteresis of at least one code, and AVP moves go
+       through the slew limiter and the predicted-response removal.
+     - ref_gen/avp_hysteresis. load_line/steady_vref (planned)
+   * - A
+     - An OC or UV fault cannot be cleared, because once the phases
+       are tri-stated no current samples arrive and the output decays, so
+       the condition does not end.
+     - high
+     - OC and UV conditions end once every phase is tri-stated. Clears are
+       refused only while OV or ADC lost persists. The reference is held
+       in FAULT and restarts from zero after a clear.
+     - top/prot_oc_phase, top/prot_oc_total, top/prot_uv, top/prot_ov,
+       top/prot_adc_lost, protection/oc_uv_clear
+   * - B
+     - STEP sized before the load ramp ends comes up short on a slow
+       120 A step, and re-entry while d is still high is undefined, so a
+       40 A step could fire twice.
+     - high
+     - Planned in the fast-response sequencer: the deficit is updated on
+       every sample during STEP, less the current already delivered, and
+       STEP is extended to match. After an exit, d must fall below the
+       step exit threshold before another STEP.
+     - fast_seq/step_slow_ramp and fast_seq/step_reentry (planned, not
+       built yet)
+   * - C
+     - A real load step during or just after RELEASE is locked out, which
+       loses the fast response for repetitive steps at 1 MHz.
+     - high
+     - Planned in the fast-response sequencer: during RELEASE and its
+       lockout a step is accepted above ``relock_step_level`` (default 24)
+       without confirmation and goes straight to STEP. The full lockout
+       stays only for a RELEASE after a STEP.
+     - fast_seq/relock_in_release (planned, not built yet) and
+       top/repetitive_steps (planned)

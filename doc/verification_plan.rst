@@ -1,0 +1,219 @@
+Verification plan
+=================
+
+Bourges-VRC is verified at two levels. The units with the most arithmetic
+or timing rules (front end, compensator, DPWM, protection, sequencer,
+reference generator) have testbenches of their own. The top-level
+testbench closes the loop through a plant in real arithmetic, an ADC model
+and a current-sense model, and every top-level test runs the reference
+model scoreboard and the PWM monitor. Expected values come from the
+reference model, from a model inside a unit testbench or from an
+independent calculation, not from the design. Random tests use fixed
+seeds, and all tests run with assertions on and from a random initial
+state.
+
+Tests are named area/test below, where the area is the folder of the
+``tests.txt`` that lists it (``top`` is ``dv/top``, ``model`` is
+``dv/model/tb_model``, the others are under ``dv/unit``). A test marked
+*planned* belongs to a unit that is not built yet and has not run.
+
+Built units
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature or rule
+     - Tests
+   * - Strobe spacing, dropped-strobe count and its saturation
+     - front_end/normal_spacing, front_end/spacing_edges, front_end/burst,
+       front_end/count_saturation, model/front_end
+   * - Raw stream one clock after the pin strobe
+     - front_end/decimation_random, the scoreboard in every top test
+   * - Decimation in groups of four from reset
+     - front_end/decimation_random, front_end/decimation_random_seed2,
+       top/decimator_scipy (boxcar and its response checked with SciPy)
+   * - ADC lost from the first accepted strobe
+     - front_end/adc_lost, front_end/adc_lost_200, front_end/adc_lost_255,
+       top/late_adc_start, top/prot_adc_lost
+   * - Compensator arithmetic, bit-exact
+     - compensator/random, compensator/random_seed2, model/update_kinds,
+       model/rounding, the scoreboard in every top test
+   * - Output limits, conditional integration, derivative clamp
+     - compensator/limits, compensator/saturation,
+       compensator/integ_extreme, model/saturation
+   * - Start, exit and swap preloads, held updates
+     - compensator/start_preload, compensator/exit_held,
+       compensator/exit_between, compensator/swap_preload,
+       compensator/swap_exit, compensator/deriv_pending, model/update_kinds
+   * - Bank swap at a cycle start, writes to the active bank refused
+     - compensator/bank_swap, compensator/bank_write, compensator/bank_link
+   * - Fixed-point response within 0.1 dB and 1 degree (target 1)
+     - compensator/freq_response
+   * - Reference ramps, exact rate, VID range, AVP hysteresis
+     - ref_gen/soft_start_ramp, ref_gen/exact_rate, ref_gen/vid_slew,
+       ref_gen/retarget_ramp, ref_gen/soft_stop, ref_gen/zero_hold,
+       ref_gen/vid_range, ref_gen/avp_hysteresis, ref_gen/random
+   * - Sequencer states, pre-bias start, fresh-sample rule
+     - power_seq/prebias, power_seq/enable_drop, power_seq/reenable,
+       power_seq/operation_off, power_seq/random, top/soft_start,
+       top/prebias_start, top/restart_partial_stop,
+       top/enable_through_reset
+   * - OV armed at switch-on or at target
+     - power_seq/above_target_inside, power_seq/above_target_beyond,
+       top/ov_start_inside, top/ov_start_beyond
+   * - Fault detectors, debounce, latch, first cause
+     - protection/oc_phase, protection/oc_total, protection/ov,
+       protection/uv, protection/adc_lost, protection/debounce_zero,
+       protection/multi_cause, top/prot_oc_phase, top/prot_oc_total,
+       top/prot_ov, top/prot_uv, top/prot_adc_lost
+   * - Fault clear and the conditions that refuse it
+     - protection/ov_clear, protection/oc_uv_clear, protection/i2c_clear,
+       power_seq/fault_states
+   * - Interleave offsets, dither over 16 cycles
+     - dpwm/interleave, dpwm/dither
+   * - Clamp after dither, minimum on and off times
+     - dpwm/clamp_edges, dpwm/clamp_edges_wide, dpwm/min_times,
+       dpwm/min_times_seed2
+   * - Offset change without a skipped or doubled pulse
+     - dpwm/count_change
+   * - Fault, fast-mode and not-switching overrides
+     - dpwm/fault, dpwm/fast_modes, dpwm/switching
+   * - Closed-loop regulation (target 2)
+     - top/steady_state_5a, top/steady_state_120a
+
+Units still to come
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature or rule
+     - Tests (all planned)
+   * - Detector d[n] = S_M[n] - S_M[n-D], thresholds, confirmation,
+       predicted-response removal, bit-exact against the model
+     - detector/model_random, detector/thresholds, detector/fill_restart
+   * - Fewer than one false trigger per million samples (target 4)
+     - detector/false_trigger_rate, top/slew_no_trigger,
+       top/phase_drop_sweep
+   * - Fast mode within 250 ns of a 40 A step at 400 A/us, undershoot
+       cut of 35 % or more (target 3)
+     - top/step_detect_positions, top/undershoot_on_off
+   * - STEP sizing, update during STEP, re-entry rule, RELEASE,
+       lockouts, relock during RELEASE
+     - fast_seq/step_sizing, fast_seq/step_slow_ramp,
+       fast_seq/step_reentry, fast_seq/release, fast_seq/lockout,
+       fast_seq/relock_in_release
+   * - Active count set to every populated phase at STEP
+     - top/step_from_one_phase
+   * - Balance trims zero-sum, mean removal, re-centring
+     - balance/long_run, balance/count_change
+   * - Load line and AVP offset
+     - load_line/avp_offset, load_line/steady_vref
+   * - Phase add, drop one per dwell, current steering, drop time-out,
+       deferral during fast mode
+     - phase_mgr/add_drop, phase_mgr/drop_timeout, phase_mgr/deferral
+   * - I2C target: addressing, repeated START, clock stretching, spike
+       filter, NACK of read-only, unmapped and out-of-range writes
+     - i2c/protocol, i2c/stretch, i2c/spike_filter, i2c/nack
+   * - Register map, register header against the package
+     - regfile/map, regfile/header
+   * - Telemetry averaging
+     - telemetry/average, telemetry/latest (stripped build)
+   * - Coefficient write during fast mode
+     - top/bank_write_in_fast_mode
+   * - Swap landing before, on and after the exit update
+     - top/swap_at_exit
+
+Invariants and corner cases
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant or case
+     - Checked by
+   * - No PWM rises while a fault is latched
+     - The PWM monitor in every top test, dpwm/fault, top/prot_*
+   * - Integrators saturate and never wrap
+     - compensator/integ_extreme, compensator/saturation, model/saturation
+   * - Minimum on and off times outside fast mode
+     - The PWM monitor in every top test, dpwm/min_times, dpwm/clamp_edges
+   * - u steps by at most 1 LSB at a fast-mode exit
+     - compensator/exit_held, compensator/swap_exit,
+       compensator/exit_between (known issue, the exit whose hold fell
+       between two updates steps by P + D)
+   * - Load step during a VID slew
+     - top/step_during_slew (planned)
+   * - Release coinciding with a phase drop
+     - top/release_at_drop (planned)
+   * - Repetitive steps at 1 MHz
+     - top/repetitive_steps (planned)
+   * - Error ADC pinned at full scale
+     - top/adc_pinned_high, top/adc_pinned_low
+   * - Coefficient-bank write during fast mode
+     - compensator/bank_write, top/bank_write_in_fast_mode (planned)
+   * - Reset alone, in mid-traffic, and a sample in the first clock after
+       reset
+     - front_end/reset_mid_traffic, compensator/reset, power_seq/reset_mid,
+       protection/reset_mid, ref_gen/reset_mid_ramp, dpwm/reset,
+       top/reset_mid_pulse, top/reset_mid_soft_start,
+       top/reset_first_clock, model/scoreboard
+   * - Stripped builds
+     - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
+       top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg, and
+       ``make lint`` on every build
+
+Reference model
+---------------
+
+The model itself is checked against hand-computed cases before it judges
+the design (model/front_end, model/update_kinds, model/saturation,
+model/rounding), and the scoreboard is checked against a behavioural
+stand-in, with one injected error that it must report
+(model/scoreboard, model/scoreboard_inject, model/scoreboard_dump).
+
+Cover points
+------------
+
+These are collected once coverage runs in CI. Line and branch coverage
+must reach 90 %, with every exclusion given a reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Cover points
+   * - Front end
+     - Strobe at a spacing of 15 and of 16, spacing count at 255,
+       ADC lost asserted and dropped again, a group cut by reset
+   * - Compensator
+     - Each update kind, hold falling between two entries, swap on the
+       exit update, sat_high and sat_low, conditional integration on both
+       sides, derivative clamp at both ends, start at ``vref`` 0 and 1920.
+       The integrator clamp cannot be reached with 13-bit limits, so its
+       cover point must stay empty.
+   * - DPWM
+     - Each clamp branch, each dither position, transition cycle with a
+       positive and a negative offset change, fast-mode entry on a high
+       and on a low pin, fault during a pulse shorter than ``ton_min``
+   * - Protection
+     - Each cause latched, a second cause while latched, clear refused,
+       clear granted, OV hold-low followed by tri-state
+   * - Sequencer and reference
+     - Each state transition, switch-on by e >= 0 and at target, OV
+       armed before switch-on, each goal reached, VID out of range
+   * - Detector and fast response
+     - Step and release confirmed at each confirmation setting, fill
+       restart, each STEP exit reason (sized time, derivative, maximum),
+       relock during RELEASE, lockout after STEP
+   * - Balance, load line, phase management
+     - Re-centring at a count change, trim at its limit, phase added,
+       dropped and timed out, deferral during fast mode
+   * - I2C and registers
+     - Repeated START, clock stretching on read and write, NACK of each
+       refused write kind, each register read and written

@@ -1,0 +1,338 @@
+// Scoreboard of the raw, decimated and duty streams against the reference model
+module bvr_tb_scoreboard
+  import bvr_pkg::*;
+  import bvr_ref_model_pkg::*;
+(
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic                    err_valid_i,
+    input logic signed [ ErrW-1:0] err_data_i,
+    input logic                    raw_valid_i,
+    input logic signed [ ErrW-1:0] raw_data_i,
+    input logic                    dec_valid_i,
+    input logic signed [ DecW-1:0] dec_data_i,
+    input logic                    x_valid_i,
+    input logic signed [ DecW-1:0] x_data_i,
+    input logic                    run_i,
+    input logic                    hold_i,
+    input logic                    bank_i,
+    input logic        [VrefW-1:0] vref_i,
+    input logic                    duty_valid_i,
+    input logic        [DutyW-1:0] duty_i
+);
+
+  localparam longint PrintLimit = 10;
+
+  typedef struct {
+    longint due;
+    longint pin_clock;
+    int     value;
+  } expect_t;
+
+  typedef struct {
+    longint      due;
+    longint      entry_clock;
+    update_in_t  stimulus;
+    update_out_t result;
+  } expect_duty_t;
+
+  front_end_model   front_end;
+  compensator_model comp;
+
+  expect_t          raw_queue          [$];
+  expect_t          dec_queue          [$];
+  expect_duty_t     duty_queue         [$];
+
+  // Counts
+  longint           clock_count;
+  longint           raw_compared;
+  longint           dec_compared;
+  longint           duty_compared;
+  longint           accepted_total;
+  longint           dropped_total;
+  longint           mismatches;
+  string            first_mismatch;
+  bit               expect_comparisons;
+
+  // Own copy of the reset synchronizer
+  logic             rst_meta_q;
+  logic             rst_sync_q;
+  bit               seen_reset;
+  bit               hold_since_entry;
+
+  // Sample dump
+  bit               dump_dec;
+  int               raw_file;
+  int               dec_file;
+  longint           raw_dump_index;
+  longint           dec_dump_index;
+
+  initial begin
+    string outdir;
+    int dump_arg;
+
+    front_end = new();
+    comp = new();
+    clock_count = 0;
+    raw_compared = 0;
+    dec_compared = 0;
+    duty_compared = 0;
+    accepted_total = 0;
+    dropped_total = 0;
+    mismatches = 0;
+    first_mismatch = "";
+    expect_comparisons = 1'b1;
+    seen_reset = 1'b0;
+    hold_since_entry = 1'b0;
+    raw_dump_index = 0;
+    dec_dump_index = 0;
+    raw_file = 0;
+    dec_file = 0;
+
+    dump_dec = 1'b0;
+    if ($value$plusargs("DUMP_DEC=%d", dump_arg) && dump_arg != 0) begin
+      if (!$value$plusargs("OUTDIR=%s", outdir)) outdir = ".";
+      raw_file = $fopen({outdir, "/raw.txt"}, "w");
+      dec_file = $fopen({outdir, "/dec.txt"}, "w");
+      if (raw_file == 0 || dec_file == 0) begin
+        $error("scoreboard: cannot open dump files in %s", outdir);
+        mismatches++;
+        first_mismatch = {"cannot open dump files in ", outdir};
+      end else begin
+        dump_dec = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_meta_q <= 1'b0;
+      rst_sync_q <= 1'b0;
+    end else begin
+      rst_meta_q <= 1'b1;
+      rst_sync_q <= rst_meta_q;
+    end
+  end
+
+  function automatic void mismatch(string what);
+    string line;
+
+    line = $sformatf("%0t clock %0d: %s", $time, clock_count, what);
+    if (mismatches == 0) first_mismatch = line;
+    mismatches++;
+    if (mismatches <= PrintLimit) $display("SCOREBOARD MISMATCH %s", line);
+    if (mismatches == PrintLimit) $display("SCOREBOARD further mismatches are counted only");
+  endfunction
+
+  function automatic string describe_update(expect_duty_t entry);
+    return $sformatf(
+        "update at clock %0d (x %0d run %0d hold %0d hold_seen %0d bank %0d vref %0d, %s)",
+        entry.entry_clock,
+        entry.stimulus.x,
+        entry.stimulus.run,
+        entry.stimulus.hold,
+        entry.stimulus.hold_seen,
+        entry.stimulus.bank,
+        entry.stimulus.vref,
+        kind_name(
+            entry.result.kind
+        )
+    );
+  endfunction
+
+  // Sample streams in the clock they are due
+  function automatic void check_raw();
+    bit due;
+
+    due = raw_queue.size() > 0 && raw_queue[0].due == clock_count;
+    if (due && raw_valid_i) begin
+      raw_compared++;
+      if (int'(raw_data_i) != raw_queue[0].value) begin
+        mismatch($sformatf(
+                 "raw sample of pin clock %0d: expected %0d, seen %0d",
+                 raw_queue[0].pin_clock,
+                 raw_queue[0].value,
+                 raw_data_i
+                 ));
+      end
+    end else if (due) begin
+      mismatch($sformatf(
+               "raw sample of pin clock %0d (code %0d) missing",
+               raw_queue[0].pin_clock,
+               raw_queue[0].value
+               ));
+    end else if (raw_valid_i) begin
+      mismatch($sformatf("unexpected raw strobe, code %0d", raw_data_i));
+    end
+    if (due) void'(raw_queue.pop_front());
+
+    if (raw_valid_i && dump_dec) begin
+      raw_dump_index++;
+      $fdisplay(raw_file, "%0d %0d", raw_dump_index, raw_data_i);
+    end
+  endfunction
+
+  function automatic void check_dec();
+    bit due;
+
+    due = dec_queue.size() > 0 && dec_queue[0].due == clock_count;
+    if (due && dec_valid_i) begin
+      dec_compared++;
+      if (int'(dec_data_i) != dec_queue[0].value) begin
+        mismatch($sformatf(
+                 "decimated sample ending at pin clock %0d: expected %0d, seen %0d",
+                 dec_queue[0].pin_clock,
+                 dec_queue[0].value,
+                 dec_data_i
+                 ));
+      end
+    end else if (due) begin
+      mismatch($sformatf(
+               "decimated sample ending at pin clock %0d (x %0d) missing",
+               dec_queue[0].pin_clock,
+               dec_queue[0].value
+               ));
+    end else if (dec_valid_i) begin
+      mismatch($sformatf("unexpected decimated strobe, x %0d", dec_data_i));
+    end
+    if (due) void'(dec_queue.pop_front());
+
+    if (dec_valid_i && dump_dec) begin
+      dec_dump_index++;
+      $fdisplay(dec_file, "%0d %0d", dec_dump_index, dec_data_i);
+    end
+  endfunction
+
+  function automatic void check_duty();
+    bit due;
+
+    due = duty_queue.size() > 0 && duty_queue[0].due == clock_count;
+    if (due && duty_valid_i) begin
+      duty_compared++;
+      if (longint'(duty_i) != duty_queue[0].result.u) begin
+        mismatch($sformatf(
+                 "%s: expected u %0d, seen %0d",
+                 describe_update(
+                     duty_queue[0]
+                 ),
+                 duty_queue[0].result.u,
+                 duty_i
+                 ));
+      end
+    end else if (due) begin
+      mismatch($sformatf(
+               "%s: no duty strobe %0d clocks after entry (expected u %0d)",
+               describe_update(
+                   duty_queue[0]
+               ),
+               CompLatencyClocks,
+               duty_queue[0].result.u
+               ));
+    end else if (duty_valid_i) begin
+      mismatch(
+          $sformatf(
+          "duty strobe with no update entered %0d clocks before, u %0d", CompLatencyClocks, duty_i
+          ));
+    end
+    if (due) void'(duty_queue.pop_front());
+  endfunction
+
+  function automatic void enter_update();
+    expect_duty_t entry;
+
+    entry.due = clock_count + CompLatencyClocks;
+    entry.entry_clock = clock_count;
+    entry.stimulus.x = int'(x_data_i);
+    entry.stimulus.run = run_i;
+    entry.stimulus.hold = hold_i;
+    entry.stimulus.hold_seen = hold_since_entry;
+    entry.stimulus.bank = bank_i;
+    entry.stimulus.vref = int'(vref_i);
+    entry.result = comp.update(entry.stimulus);
+    duty_queue.push_back(entry);
+    hold_since_entry = 1'b0;
+  endfunction
+
+  // Logic in reset
+  function automatic void reset_clock();
+    raw_dump_index = 0;
+    dec_dump_index = 0;
+    front_end.reset();
+    comp.reset();
+    raw_queue.delete();
+    dec_queue.delete();
+    duty_queue.delete();
+    hold_since_entry = 1'b0;
+    clock_count = 0;
+    if (raw_valid_i === 1'b1 || dec_valid_i === 1'b1 || duty_valid_i === 1'b1) begin
+      mismatch("strobe on an observed stream while the logic is in reset");
+    end
+  endfunction
+
+  // Logic out of reset
+  function automatic void run_clock();
+    bit      accepted;
+    bit      dec_done;
+    int      dec_value;
+    expect_t entry;
+
+    check_raw();
+    check_dec();
+
+    if (hold_i) hold_since_entry = 1'b1;
+    if (x_valid_i) enter_update();
+    check_duty();
+
+    accepted = front_end.tick(err_valid_i, int'(err_data_i), int'(vref_i), dec_done, dec_value);
+    if (err_valid_i && !accepted) dropped_total++;
+    if (accepted) begin
+      accepted_total++;
+      entry.due = clock_count + 1;
+      entry.pin_clock = clock_count;
+      entry.value = int'(err_data_i);
+      raw_queue.push_back(entry);
+    end
+    if (dec_done) begin
+      entry.due = clock_count + 2;
+      entry.pin_clock = clock_count;
+      entry.value = dec_value;
+      dec_queue.push_back(entry);
+    end
+
+    clock_count++;
+  endfunction
+
+  // Values read here are the ones before the edge, as the design's flops see them.
+  // Nothing is judged before the first pin reset, because the synchronizer
+  // flops of the design and of this copy start from different random values.
+  always @(negedge rst_ni) seen_reset = 1'b1;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) seen_reset = 1'b1;
+    if (!seen_reset) clock_count = 0;
+    else if (!rst_sync_q) reset_clock();
+    else run_clock();
+  end
+
+  function automatic longint compared_count();
+    return raw_compared + dec_compared + duty_compared;
+  endfunction
+
+  function automatic void set_expect_comparisons(bit expect_some);
+    expect_comparisons = expect_some;
+  endfunction
+
+  task automatic report(output bit ok);
+    ok = mismatches == 0 && (!expect_comparisons || compared_count() > 0);
+    $display("SCOREBOARD raw %0d, decimated %0d, duty %0d compared, %0d mismatches", raw_compared,
+             dec_compared, duty_compared, mismatches);
+    $display("SCOREBOARD accepted %0d, dropped %0d error strobes", accepted_total, dropped_total);
+    if (mismatches != 0) $display("SCOREBOARD first mismatch: %s", first_mismatch);
+    if (expect_comparisons && compared_count() == 0) $display("SCOREBOARD nothing was compared");
+    if (dump_dec) begin
+      $fflush(raw_file);
+      $fflush(dec_file);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/bvr_pkg.sv
+dv/model/bvr_ref_model_pkg.sv
+dv/model/bvr_tb_scoreboard.sv
+dv/model/tb_model/tb_model.sv
