@@ -6,6 +6,11 @@ strobe. A strobe that comes fewer than 16 clocks after the previous
 accepted one is dropped: it is not forwarded, not decimated and not seen by
 protection or sequencing, and the 8-bit spacing-error count (saturating at
 255) goes up by one. The first strobe after reset is always accepted.
+Spacing is counted between the clocks in which the pins show the strobes,
+so after an accepted strobe in clock t a strobe in clock t + 15 is dropped
+and one in clock t + 16 is accepted. A dropped strobe does not restart the
+spacing. The count includes a dropped strobe of clock t from clock t + 1
+on.
 
 An accepted strobe at the pins in clock t appears on ``raw_valid_o`` and
 ``raw_data_o`` in clock t + 1 with the same code.
@@ -24,3 +29,13 @@ so a slow ADC start is not a fault. From then on ADC lost is asserted while
 ``front_end.adc_lost_clocks`` or more clocks have passed since the last
 accepted strobe (with the reset value, the 64th clock after a strobe with
 no newer accepted strobe). It drops again with the next accepted strobe.
+In clock terms, with N = ``front_end.adc_lost_clocks`` and the last
+accepted strobe at the pins in clock t, ``adc_lost_o`` is high from clock
+t + N on. An accepted strobe at the pins in clock t' clears it in clock
+t' + 1, the clock in which that strobe appears on ``raw_valid_o``. A
+dropped strobe does not clear it. With a setting of 16 or less,
+``adc_lost_o`` is therefore high for at least one clock in every normal
+16-clock interval.
+
+The status of the front end holds the spacing-error count and the
+``adc_lost_o`` level.

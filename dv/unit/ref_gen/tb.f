@@ -1,0 +1,5 @@
++incdir+rtl
+rtl/bvr_pkg.sv
+rtl/bvr_rst_sync.sv
+rtl/bvr_ref_gen.sv
+dv/unit/ref_gen/tb_ref_gen.sv
