@@ -1,0 +1,326 @@
+Top-level testbench
+===================
+
+The top-level testbench ``tb_top`` (``dv/top``) closes the loop around
+``bvr_top``. A power stage in real arithmetic turns the PWM pins into
+inductor currents and an output voltage, an ADC model turns the DAC code
+and that voltage into error samples, and a current-sense model returns
+one sample per pulse of each phase. Checks run on every clock of every
+test: a PWM pin monitor, a few sequencer and protection watches, and the
+reference-model scoreboard on the front end and compensator streams. The
+tests themselves are tasks in the same module, picked with ``+TEST``.
+
+Everything is module-based SystemVerilog with tasks, built by Verilator
+with ``--timing``. The clock runs at 384 MHz (2.604 ns, delays in ps), and
+every model steps once per clock.
+
+Files
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``tb_top.sv``
+     - Clock, DUT, models, monitor, scoreboard, test selection
+   * - ``tb_top_checks.svh``
+     - Helpers, watchdog, always-on checks, end-of-test report
+   * - ``tb_top_tests.svh``
+     - One task per test and the ``run_test`` dispatch
+   * - ``bvr_tb_plant.sv``
+     - Power stage and output filter
+   * - ``bvr_tb_adc.sv``
+     - Reference DAC and error ADC
+   * - ``bvr_tb_isense.sv``
+     - Per-phase current sense
+   * - ``bvr_tb_pwm_monitor.sv``
+     - Pin rules of ``pwm_o`` and ``pwm_oe_o``
+   * - ``tb.f``, ``tests.txt``
+     - File list and test list for the runner
+   * - ``FAILURES.md``
+     - Failing cases that we believe are design faults
+
+Plant
+-----
+
+Each phase k has an inductor current i_k, and the output node has the
+capacitor voltage v_c. With the switch-node voltage v_sw,k of the clock
+that just ended, one step of dt = 2.604 ns is
+
+.. code-block:: text
+
+   i_k  += (v_sw,k - R_dcr,k * i_k - v_out) * dt / L
+   i_c   = sum(i_k) - i_load
+   v_c  += i_c * dt / C
+   v_out = v_c + R_esr * i_c
+
+The currents are updated first with the old v_out, then the capacitor with
+the new currents (semi-implicit Euler). The fastest pole of this system,
+8 R_esr / L = 16,000 per second, is far below 1 / dt, so the step is
+stable, and the switching ripple comes straight out of the integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Quantity
+     - Default
+     - Notes
+   * - Input voltage
+     - 12 V
+     - ``vin``
+   * - Inductance per phase
+     - 150 nH
+     - ``inductance``
+   * - DCR per phase
+     - 0.5 mOhm
+     - ``dcr[k]``, settable per phase for mismatch
+   * - Output capacitance
+     - 1.5 mF
+     - ``capacitance``
+   * - ESR
+     - 0.3 mOhm
+     - ``esr``
+   * - Body-diode drop
+     - 0.7 V
+     - ``diode_drop``
+
+The switch node follows the pins. A driven phase (``pwm_oe_o`` 1) sits at
+12 V with ``pwm_o`` high and at 0 V with it low, so negative current flows
+through the low side as in a synchronous stage. A tri-stated phase
+freewheels through a body diode: the node is at -0.7 V while the current
+is positive and at 12.7 V while it is negative, and the current stops at
+zero and stays there.
+
+The load is a current source that moves to a new value at once or at a
+given slew (``set_load(amps, amps_per_us)``), plus an optional resistor
+(``set_resistor``). The source part fades out below 50 mV, so an output
+left without drive decays to zero instead of going negative.
+``set_output`` sets a pre-bias, ``set_phase_current`` an initial inductor
+current, and ``force_output(1, volts)`` makes an external source hold the
+output (the back-feed cases). ``override_on`` lets the testbench drive the
+switch nodes itself instead of the DUT pins.
+
+The plant keeps an energy ledger: input energy, load energy, DCR, ESR and
+diode losses, the energy taken by a forcing source and the stored energy
+of the inductors and the capacitor. The inductor terms use the mean of the
+old and new current of each step, which makes them exact for this update.
+
+Error ADC and DAC
+-----------------
+
+The DAC output is ``vref_o`` times 0.625 mV with no delay. Every 16 clocks,
+at the clock given by ``strobe_phase`` (0 to 15), the ADC takes the DAC
+voltage minus v_out at mid-clock, rounds it to 0.625 mV, adds uniform
+integer noise of -2 to +2 LSB and clamps the result to -256..255. The code
+comes out on ``err_valid_i``/``err_data_i`` 16 clocks later. The noise
+comes from its own xorshift generator, seeded from ``+SEED``
+(``seed_noise``), and ``noise_on`` switches it off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Control
+     - Effect
+   * - ``late_start_clocks``
+     - No strobe for this many clocks after ``rst_ni`` rises
+   * - ``pin(1, code)``
+     - Every strobe carries ``code`` until ``pin(0)``
+   * - ``override_next(code, n)``
+     - The next n strobes carry ``code`` (queued)
+   * - ``strobes_stopped``
+     - Conversions go on, strobes are not sent
+   * - ``inject(code)``
+     - One extra strobe in the next clock
+
+For samples in one exact clock, ``tb_top`` can also take the error and
+current pins over with ``direct_err`` and ``direct_isense``.
+
+Current sense
+-------------
+
+While a phase is high the model records its inductor current every clock.
+When the pulse ends it takes the current at the middle of the pulse,
+converts it at 0.125 A per LSB (rounded, clamped to 0..255) and reports it
+on ``isense_valid_i[k]``/``isense_data_i[k]`` 4 clocks later. A phase that
+does not pulse gets no sample. ``add_offset(phase, amount, n)`` adds an
+offset to the next n samples of one phase, which is how the overcurrent
+tests reach their levels.
+
+Checks on every clock
+---------------------
+
+The PWM monitor takes ``ton_min`` (8), ``toff_min`` (16) and the populated
+count from ``CfgDefault``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Rule
+     - Detail
+   * - Minimum on time
+     - Every high pulse lasts at least ``ton_min`` clocks, except a pulse
+       cut by reset or one that overlaps fast mode
+   * - Minimum off time
+     - Every low gap between two pulses lasts at least ``toff_min`` clocks,
+       except a gap that contains tri-state or reset
+   * - Fast mode
+     - Seen at the pins as every populated phase high at once, which never
+       happens in interleaved operation
+   * - Fault
+     - No rising edge of ``pwm_o`` while ``fault_o`` is high
+   * - Tri-state
+     - ``pwm_o`` is 0 whenever ``pwm_oe_o`` is 0
+   * - Reset
+     - Every output at its reset value right after ``rst_ni`` falls and
+       during reset
+   * - Known values
+     - No X or Z on any output from the third clock after ``rst_ni`` rises.
+       Verilator is two-state, so this rule can only fire in a four-state
+       simulator. Under Verilator the build randomizes initial values
+       instead (``--x-initial unique`` with ``+verilator+rand+reset+2``)
+   * - Other pins
+     - ``pgood_o`` and ``fault_o`` never high together, I2C lines released
+
+``tb_top`` adds its own watches:
+
+* Switch-on. From SOFT_START entry (``u_power_seq.status_o``) no phase may
+  start to drive until an error sample converted after the entry shows
+  e >= 0, or shows -e within the OV level once ``vref_o`` is at the boot
+  VID. Phases still driven at entry must be off within ``ton_min`` plus 4
+  clocks.
+* Unexpected faults. A rise of ``fault_o`` fails the test unless the test
+  expects a fault, and every rise is logged with its first cause.
+* Compensator range. Every ``duty_o`` strobe is known and inside
+  ``u_min``..``u_max``.
+* Overcurrent shadow. From the pins, the testbench keeps the latest code of
+  every driven phase and counts consecutive current samples above the
+  per-phase level and consecutive evaluations of the total above its level.
+  The protection tests use it to prove that their stimulus gave exactly the
+  intended count.
+* PWM cycles. Every fully driven cycle of an active phase must start at
+  its own cycle start (offset 64 k clocks from the carrier, which starts in
+  the first clock out of reset) and last exactly n clocks, with n computed
+  from the latest ``duty_o``, the dither and the final clamp of the DPWM
+  section. A duty strobe in the cycle-start clock itself may or may not be
+  taken, so either value passes then. By default either dither bit is
+  accepted, which still checks the interleave, the integer part and both
+  clamp edges. With ``dpwm_strict`` set the dither bit must follow the
+  phase's cycle count exactly.
+* Scoreboard. ``u_scoreboard`` (``bvr_tb_scoreboard``) predicts the raw,
+  decimated and duty streams bit for bit, and ``report`` at the end of each
+  test must return ok.
+* Watchdog. Each test sets a clock limit, and passing it ends the test
+  with ``TEST FAILED``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it does
+   * - ``plant_open_loop``
+     - Drives the plant from the testbench with 35-clock pulses at 60 A
+       and checks the average output, the output and phase ripple and the
+       energy ledger against hand calculation, then the current-sense codes
+   * - ``soft_start``
+     - Soft start from 0 V to the boot VID and soft stop. Checks the clock
+       of every reference code against the rate (r moves by the rate each
+       clock from 0, or from the target), output tracking, ``pgood_o``
+       timing and the tri-state at the end
+   * - ``dpwm_dither``
+     - ``soft_start`` with the exact dither check, which sweeps u through
+       the low clamp edge where the dither bit alone decides each pulse
+   * - ``steady_state_5a``, ``steady_state_120a``
+     - Target 2. Average of v_out minus the DAC voltage over 1,000
+       switching cycles, written to ``steady_state.txt``
+   * - ``prebias_start``
+     - Start into 0.5 V. No drive before the reference reaches the output,
+       no discharge beyond 5 mV
+   * - ``restart_partial_stop``
+     - ``en_i`` falls, the reference falls to 0.5 V, ``en_i`` rises. No
+       early switch-on, no collapse, no reverse current dump
+   * - ``enable_through_reset``
+     - Reset in ON with ``en_i`` high. Output kept, clean restart
+   * - ``late_adc_start``
+     - First ADC strobe 5 us after reset. No fault, normal start
+   * - ``ov_start_beyond``
+     - Output held at 1.0 V. OV latches at target, phases held low, a clear
+       is refused while the output is held and granted after release
+   * - ``ov_start_inside``
+     - Output held at 0.85 V. Switching starts at target with no fault
+   * - ``adc_pinned_high``, ``adc_pinned_low``
+     - ADC pinned at 255 or -256 in ON. UV or OV latches, the fault state
+       shows at the pins, ``duty_o`` stays in range
+   * - ``prot_oc_phase``, ``prot_oc_total``, ``prot_ov``, ``prot_uv``,
+       ``prot_adc_lost``
+     - Each cause at one below its debounce (no fault) and at it (fault),
+       with the exact clock of ``fault_o``, then a clear and a restart
+   * - ``reset_mid_pulse``, ``reset_mid_soft_start``
+     - Reset inside a pulse in ON and in mid soft start
+   * - ``reset_first_clock``
+     - Error and current samples in the first clock out of reset
+   * - ``random_seed1`` to ``random_seed3``
+     - Random pre-bias, inductor currents, DCRs and ADC strobe phase, then
+       random load steps (up to 40 A at once), ramps (up to 120 A) and
+       ``en_i`` toggles for 3.4 ms. A fault must match the plant state
+   * - ``decimator_scipy``
+     - ``soft_start`` with the sample dump, checked by
+       ``dv/scripts/check_decimator.py``
+
+The stripped builds (``-GPHASE_MGMT=0`` and ``-GTELEMETRY_AVG=0``) each run
+``soft_start`` and one random seed.
+
+A few numbers in these tests come from the design rules rather than from
+the plant. The DPWM clamp gives the same ``ton_min`` pulse for every u from
+16 to 143 duty LSB, so near 0.19 V the loop stalls while the integrator
+crosses that flat zone. The soft-start and soft-stop tests allow 15 mV of
+tracking error above 0.3 V and 50 mV below. When switching starts with
+the reference already at the output (after a reset in ON), every inductor
+starts from zero at its own cycle start and the output rises about 25 mV,
+so the first 100 us of ON are allowed 60 mV.
+
+Results
+-------
+
+The suite was run with the project runner at ``-j 2`` on the RTL of this
+revision. Every test passed except ``dpwm_dither`` and ``ov_start_beyond``,
+whose cases are written up in ``FAILURES.md``. The whole run, with its
+three builds, took about 100 s of wall time. The load line is not built
+yet, so the setpoint of target 2 is the DAC voltage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measurement
+     - Result
+     - Target
+   * - Average error at 5 A
+     - -0.012 mV (-0.019 LSB)
+     - within 1 LSB
+   * - Average error at 120 A
+     - -0.010 mV (-0.016 LSB)
+     - within 1 LSB
+   * - Plant energy residual
+     - below 0.001 %
+     - below 0.2 %
+
+Adding a test
+-------------
+
+Write a task ``test_<name>`` in ``tb_top_tests.svh``, start it with
+``begin_test(<clock limit>)``, add a line to ``run_test``, and add a line to
+``tests.txt`` with ``+TEST=<name>`` and any plusargs. Use ``check`` for
+every expected value and compute that value from the plant or the
+specification, never from the design. A test that expects a fault sets
+``fault_expected`` before the fault can rise. ``finish_test`` prints the
+single ``TEST PASSED`` or ``TEST FAILED`` line after the scoreboard and
+monitor reports.

@@ -1,0 +1,94 @@
+// Per-phase current sense, sampled at mid on-time
+module bvr_tb_isense
+  import bvr_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic [NumPhases-1:0]              pwm_i,
+    input  logic [NumPhases-1:0]              pwm_oe_i,
+    input  real                               il_i          [NumPhases],
+    output logic [NumPhases-1:0]              isense_valid_o,
+    output logic [NumPhases-1:0][IsenseW-1:0] isense_data_o
+);
+
+  localparam real Lsb = 0.125;
+  localparam int MaxOnClocks = 1024;
+
+  int unsigned report_delay = 4;
+
+  // Offset added to the next samples of a phase
+  int offset[NumPhases];
+  int offset_count[NumPhases];
+
+  // Pulse in progress
+  int on_clocks[NumPhases];
+  real on_current[NumPhases][MaxOnClocks];
+
+  // Sample waiting to be reported
+  bit pending[NumPhases];
+  int pending_code[NumPhases];
+  int pending_wait[NumPhases];
+  int last_code[NumPhases];
+  real last_current[NumPhases];
+  longint unsigned sample_count[NumPhases];
+
+  initial begin
+    for (int k = 0; k < NumPhases; k++) begin
+      offset[k] = 0;
+      offset_count[k] = 0;
+      on_clocks[k] = 0;
+      pending[k] = 1'b0;
+      last_code[k] = 0;
+      sample_count[k] = 0;
+    end
+    isense_valid_o = '0;
+    isense_data_o  = '0;
+  end
+
+  task automatic add_offset(input int phase, input int amount, input int count);
+    offset[phase] = amount;
+    offset_count[phase] = count;
+  endtask
+
+  // Sample at mid-clock, after the plant has stepped
+  always @(negedge clk_i) begin
+    real mid;
+    int  code;
+    for (int k = 0; k < NumPhases; k++) begin
+      if (pwm_i[k] === 1'b1 && pwm_oe_i[k] === 1'b1) begin
+        if (on_clocks[k] < MaxOnClocks) on_current[k][on_clocks[k]] = il_i[k];
+        on_clocks[k]++;
+      end else if (on_clocks[k] > 0) begin
+        mid  = on_current[k][(on_clocks[k]<MaxOnClocks?on_clocks[k] : MaxOnClocks)/2];
+        code = int'($floor(mid / Lsb + 0.5));
+        if (offset_count[k] > 0) begin
+          code += offset[k];
+          offset_count[k]--;
+        end
+        if (code < 0) code = 0;
+        if (code > 255) code = 255;
+        last_current[k] = mid;
+        pending[k] = 1'b1;
+        pending_code[k] = code;
+        pending_wait[k] = report_delay;
+        on_clocks[k] = 0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (int k = 0; k < NumPhases; k++) begin
+      if (pending[k] && pending_wait[k] <= 1) begin
+        pending[k] = 1'b0;
+        isense_valid_o[k] <= 1'b1;
+        isense_data_o[k]  <= IsenseW'(pending_code[k]);
+        last_code[k] = pending_code[k];
+        sample_count[k]++;
+      end else begin
+        if (pending[k]) pending_wait[k]--;
+        isense_valid_o[k] <= 1'b0;
+        isense_data_o[k]  <= '0;
+      end
+    end
+  end
+
+endmodule

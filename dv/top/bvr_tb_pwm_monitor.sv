@@ -1,0 +1,143 @@
+// Pin rules of the PWM outputs, checked on every clock
+module bvr_tb_pwm_monitor
+  import bvr_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NumPhases-1:0] pwm_i,
+    input logic [NumPhases-1:0] pwm_oe_i,
+    input logic [    VrefW-1:0] vref_i,
+    input logic                 pgood_i,
+    input logic                 fault_i,
+    input logic                 scl_oe_i,
+    input logic                 sda_oe_i
+);
+
+  int unsigned ton_min = CfgDefault.dpwm.ton_min;
+  int unsigned toff_min = CfgDefault.dpwm.toff_min;
+  int unsigned populated = CfgDefault.dpwm.populated;
+
+  int unsigned error_count = 0;
+  int unsigned max_reports = 10;
+  string first_error = "";
+
+  // Statistics
+  longint unsigned pulses = 0;
+  longint unsigned fast_clocks = 0;
+  longint unsigned fault_rise_clocks = 0;
+  int unsigned min_pulse = 0;
+  int unsigned min_gap = 0;
+
+  // Per-phase state
+  int unsigned high_clocks[NumPhases];
+  int unsigned low_clocks[NumPhases];
+  bit pulse_exempt[NumPhases];
+  bit gap_exempt[NumPhases];
+  logic [NumPhases-1:0] pwm_q;
+
+  int unsigned clocks_out_of_reset = 0;
+  bit fast_now = 1'b0;
+
+  task automatic flag(input string msg);
+    error_count++;
+    if (first_error == "") first_error = msg;
+    if (error_count <= max_reports) $display("%t monitor: %s", $time, msg);
+  endtask
+
+  initial begin
+    for (int k = 0; k < NumPhases; k++) begin
+      high_clocks[k]  = 0;
+      low_clocks[k]   = 0;
+      pulse_exempt[k] = 1'b1;
+      gap_exempt[k]   = 1'b1;
+    end
+    pwm_q = '0;
+    min_pulse = 1 << 30;
+    min_gap = 1 << 30;
+  end
+
+  // Outputs take their reset values as soon as the pin reset is asserted
+  always @(negedge rst_ni) begin
+    #1;
+    if (pwm_i !== '0 || pwm_oe_i !== '0 || vref_i !== '0 || pgood_i !== 1'b0 ||
+        fault_i !== 1'b0 || scl_oe_i !== 1'b0 || sda_oe_i !== 1'b0)
+      flag("outputs not at reset values right after reset assertion");
+  end
+
+  always @(posedge clk_i) begin
+    logic [NumPhases-1:0] high;
+    logic [NumPhases-1:0] populated_mask;
+    bit fast;
+
+    populated_mask = (NumPhases'(1) << populated) - 1;
+    if (populated >= NumPhases) populated_mask = '1;
+
+    if (!rst_ni) begin
+      clocks_out_of_reset = 0;
+      if (pwm_i !== '0 || pwm_oe_i !== '0 || vref_i !== '0 || pgood_i !== 1'b0 || fault_i !== 1'b0)
+        flag("outputs not at reset values during reset");
+      for (int k = 0; k < NumPhases; k++) begin
+        pulse_exempt[k] = 1'b1;
+        gap_exempt[k]   = 1'b1;
+        high_clocks[k]  = 0;
+        low_clocks[k]   = 0;
+      end
+      pwm_q = '0;
+    end else begin
+      clocks_out_of_reset++;
+
+      // No X outside reset (two clocks of synchronizer after the pin)
+      if (clocks_out_of_reset > 2 && $isunknown(
+              {pwm_i, pwm_oe_i, vref_i, pgood_i, fault_i, scl_oe_i, sda_oe_i}
+          ))
+        flag("X or Z on an output outside reset");
+
+      high = pwm_i & pwm_oe_i;
+      fast = ((high & populated_mask) == populated_mask) && populated > 1;
+      if (fast) fast_clocks++;
+      fast_now = fast;
+
+      if (pgood_i === 1'b1 && fault_i === 1'b1) flag("pgood_o and fault_o both high");
+      if (scl_oe_i !== 1'b0 || sda_oe_i !== 1'b0) flag("I2C line pulled while target absent");
+
+      for (int k = 0; k < NumPhases; k++) begin
+        if (pwm_oe_i[k] === 1'b0 && pwm_i[k] !== 1'b0)
+          flag($sformatf("phase %0d: pwm_o high while tri-stated", k));
+
+        if (fault_i === 1'b1 && pwm_i[k] === 1'b1 && pwm_q[k] !== 1'b1)
+          flag($sformatf("phase %0d: rising edge while fault_o is high", k));
+
+        if (high[k]) begin
+          if (!pwm_q[k]) begin
+            // Rising edge, judge the gap before it
+            if (!gap_exempt[k]) begin
+              if (low_clocks[k] < min_gap) min_gap = low_clocks[k];
+              if (low_clocks[k] < toff_min)
+                flag($sformatf("phase %0d: off time %0d < %0d clocks", k, low_clocks[k], toff_min));
+            end
+            high_clocks[k]  = 0;
+            pulse_exempt[k] = 1'b0;
+          end
+          high_clocks[k]++;
+          if (fast) pulse_exempt[k] = 1'b1;
+        end else begin
+          if (pwm_q[k]) begin
+            // Falling edge, judge the pulse
+            pulses++;
+            if (!pulse_exempt[k]) begin
+              if (high_clocks[k] < min_pulse) min_pulse = high_clocks[k];
+              if (high_clocks[k] < ton_min)
+                flag($sformatf("phase %0d: on time %0d < %0d clocks", k, high_clocks[k], ton_min));
+            end
+            low_clocks[k] = 0;
+            gap_exempt[k] = 1'b0;
+          end
+          if (pwm_oe_i[k] === 1'b1) low_clocks[k]++;
+          else gap_exempt[k] = 1'b1;
+        end
+      end
+      pwm_q = high;
+    end
+  end
+
+endmodule

@@ -1,0 +1,510 @@
+// Test bookkeeping, helpers and always-on checks of tb_top
+
+localparam int TonMin = CfgDefault.dpwm.ton_min;
+
+string test_name;
+string out_dir;
+int unsigned test_seed;
+
+string fail_reason = "";
+int unsigned fail_count = 0;
+longint unsigned clock_count = 0;
+longint unsigned cycle_limit = 4_000_000;
+
+// Faults the running test is allowed to see
+bit fault_expected = 1'b0;
+
+// Stimulus random numbers, one stream per seed
+int unsigned rng_state = 32'h2545_f491;
+
+function automatic int unsigned random_range(input int unsigned high);
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 17;
+  rng_state ^= rng_state << 5;
+  return rng_state % (high + 1);
+endfunction
+
+// Check results
+task automatic fail(input string reason);
+  fail_count++;
+  if (fail_reason == "") fail_reason = reason;
+  $display("%t ERROR: %s", $time, reason);
+endtask
+
+task automatic check(input bit condition, input string reason);
+  if (!condition) fail(reason);
+endtask
+
+task automatic note(input string text);
+  $display("%t %s: %s", $time, test_name, text);
+endtask
+
+// Time
+task automatic wait_clocks(input longint unsigned count);
+  repeat (count) @(posedge clk);
+endtask
+
+task automatic wait_us(input real us);
+  wait_clocks(longint'(us * ClocksPerUs));
+endtask
+
+// Watchdog
+always @(posedge clk) begin
+  clock_count++;
+  if (clock_count > cycle_limit) begin
+    $display("TEST FAILED: watchdog, %0d clocks exceeded (%s)", cycle_limit,
+             fail_reason == "" ? "no earlier error" : fail_reason);
+    $fatal(1, "watchdog");
+  end
+end
+
+// Reset and enable
+task automatic assert_reset();
+  #1;
+  rst_n = 1'b0;
+endtask
+
+// The logic leaves reset on the second edge after the pin, so its first
+// clock (carrier 0) is the one seen at the second mid-clock from here
+longint unsigned logic_start_clock = 0;
+
+task automatic release_reset();
+  @(negedge clk);
+  rst_n = 1'b1;
+  logic_start_clock = clock_count + 2;
+endtask
+
+task automatic pulse_reset(input int clocks = 8);
+  assert_reset();
+  wait_clocks(clocks);
+  release_reset();
+  wait_clocks(2);
+endtask
+
+task automatic set_enable(input bit value);
+  @(negedge clk);
+  en = value;
+endtask
+
+// Waits that fail the test on time-out
+task automatic wait_pgood(input longint unsigned limit, output bit ok);
+  longint unsigned start;
+  start = clock_count;
+  ok = 1'b0;
+  while (clock_count - start < limit) begin
+    @(posedge clk);
+    if (pgood === 1'b1) begin
+      ok = 1'b1;
+      return;
+    end
+  end
+  fail($sformatf("pgood_o not high within %0d clocks", limit));
+endtask
+
+task automatic wait_state(input seq_state_e state, input longint unsigned limit, output bit ok);
+  longint unsigned start;
+  start = clock_count;
+  ok = 1'b0;
+  while (clock_count - start < limit) begin
+    @(posedge clk);
+    if (seq_status.state == state) begin
+      ok = 1'b1;
+      return;
+    end
+  end
+  fail($sformatf("sequencer not in %s within %0d clocks", state.name(), limit));
+endtask
+
+task automatic wait_fault(input longint unsigned limit, output bit ok);
+  longint unsigned start;
+  start = clock_count;
+  ok = 1'b0;
+  while (clock_count - start < limit) begin
+    @(posedge clk);
+    if (fault === 1'b1) begin
+      ok = 1'b1;
+      return;
+    end
+  end
+endtask
+
+// Fault rise sampled mid-clock, to get its exact clock
+task automatic wait_fault_exact(input longint unsigned limit, output bit ok,
+                                output longint unsigned rise_clock);
+  longint unsigned start;
+  start = clock_count;
+  ok = 1'b0;
+  rise_clock = 0;
+  while (clock_count - start < limit) begin
+    @(negedge clk);
+    if (fault === 1'b1) begin
+      ok = 1'b1;
+      rise_clock = clock_count;
+      return;
+    end
+  end
+endtask
+
+// Clock of the n-th error strobe with a given code at the pins
+task automatic wait_err_code(input int code, input int count, output longint unsigned strobe_clock);
+  int seen;
+  seen = 0;
+  strobe_clock = 0;
+  while (seen < count && clock_count < cycle_limit) begin
+    @(negedge clk);
+    if (err_valid === 1'b1 && int'(err_data) == code) begin
+      seen++;
+      strobe_clock = clock_count;
+    end
+  end
+endtask
+
+task automatic wait_all_tristate(input longint unsigned limit, output bit ok);
+  longint unsigned start;
+  start = clock_count;
+  ok = 1'b0;
+  while (clock_count - start < limit) begin
+    @(posedge clk);
+    if (pwm_oe === '0) begin
+      ok = 1'b1;
+      return;
+    end
+  end
+endtask
+
+// Soft start from the current plant state up to ON
+localparam longint unsigned SoftStartClocks =
+    (longint'(BootVid) << 16) / CfgDefault.ref_gen.soft_start_rate;
+
+task automatic start_rail(output bit ok);
+  set_enable(1'b1);
+  wait_pgood(SoftStartClocks + 20_000, ok);
+endtask
+
+// Voltages
+function automatic real setpoint();
+  return real'(vref) * AdcLsb;
+endfunction
+
+function automatic real boot_voltage();
+  return real'(BootVid) * AdcLsb;
+endfunction
+
+// Sequencer watch: switch-on only after a fresh sample with e >= 0
+// A sample counts as fresh when its conversion started after the DAC pin
+// had taken the restarted reference (SOFT_START entry plus the pin delay).
+// Phases still driven at entry (from SOFT_STOP) get ton_min plus a few clocks
+// to wind down, but no phase may start driving before a fresh e >= 0.
+seq_state_e state_q = SEQ_OFF;
+longint unsigned soft_start_entry = 0;
+bit switch_on_allowed = 1'b0;
+int unsigned switch_on_errors = 0;
+logic [NumPhases-1:0] oe_q = '0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    state_q <= SEQ_OFF;
+    switch_on_allowed = 1'b0;
+    oe_q <= '0;
+  end else begin
+    if (seq_status.state == SEQ_SOFT_START && state_q != SEQ_SOFT_START) begin
+      soft_start_entry  = clock_count;
+      switch_on_allowed = 1'b0;
+    end
+    if (err_valid === 1'b1 && !direct_err && seq_status.state == SEQ_SOFT_START &&
+        u_adc.last_conversion_clock > soft_start_entry + 3) begin
+      if (err_data >= 0) switch_on_allowed = 1'b1;
+      if (vref == BootVid && -int'(err_data) <= OvLevel) switch_on_allowed = 1'b1;
+    end
+    if (seq_status.state == SEQ_SOFT_START && !switch_on_allowed) begin
+      if ((pwm_oe & ~oe_q) !== '0) begin
+        switch_on_errors++;
+        if (switch_on_errors == 1)
+          fail($sformatf(
+               "PWM driven in SOFT_START before a fresh sample with e >= 0 (vref %0d, vout %.4f V)",
+               vref,
+               u_plant.vout
+               ));
+      end
+      if (pwm_oe !== '0 && clock_count > soft_start_entry + TonMin + 4) begin
+        switch_on_errors++;
+        if (switch_on_errors == 1)
+          fail($sformatf(
+               "phases still driven %0d clocks after SOFT_START entry (oe %b)",
+               clock_count - soft_start_entry,
+               pwm_oe
+               ));
+      end
+    end
+    state_q <= seq_status.state;
+    oe_q <= pwm_oe;
+  end
+end
+
+// Faults the test did not ask for, and a record of every fault_o rise
+logic fault_q = 1'b0;
+int unsigned fault_rises = 0;
+fault_cause_t fault_rise_first = '0;
+
+always @(posedge clk) begin
+  if (rst_n && fault === 1'b1 && fault_q !== 1'b1) begin
+    fault_rises++;
+    fault_rise_first = prot_status.first;
+    if (!fault_expected)
+      fail($sformatf(
+           "unexpected fault, causes %b (adc_lost uv ov oc_total oc_phase), vout %.4f V",
+           prot_status.latched,
+           u_plant.vout
+           ));
+  end
+  fault_q <= fault;
+end
+
+// Compensator output inside its limits at every update
+always @(posedge clk) begin
+  if (rst_n && duty_valid === 1'b1) begin
+    if ($isunknown(duty)) fail("duty_o unknown at a duty strobe");
+    else if (int'(duty) < UMin || int'(duty) > UMax)
+      fail($sformatf("duty_o %0d outside %0d..%0d", duty, UMin, UMax));
+  end
+end
+
+// Total overcurrent shadow from the pins, the sum of the latest codes of driven phases
+int shadow_code[NumPhases];
+int unsigned shadow_total_run = 0;
+int unsigned shadow_total_max_run = 0;
+int unsigned shadow_phase_run[NumPhases];
+int unsigned shadow_phase_max_run[NumPhases];
+
+task automatic clear_shadow_runs();
+  shadow_total_max_run = 0;
+  foreach (shadow_phase_max_run[k]) shadow_phase_max_run[k] = 0;
+endtask
+
+initial begin
+  foreach (shadow_code[k]) begin
+    shadow_code[k] = 0;
+    shadow_phase_run[k] = 0;
+    shadow_phase_max_run[k] = 0;
+  end
+end
+
+longint unsigned shadow_total_trip_clock = 0;
+longint unsigned shadow_phase_trip_clock = 0;
+
+always @(negedge clk) begin
+  int sum;
+  for (int k = 0; k < NumPhases; k++) if (pwm_oe[k] !== 1'b1) shadow_code[k] = 0;
+  if (rst_n && isense_valid !== '0) begin
+    for (int k = 0; k < NumPhases; k++) begin
+      if (isense_valid[k] === 1'b1) begin
+        if (pwm_oe[k] === 1'b1) shadow_code[k] = int'(isense_data[k]);
+        if (int'(isense_data[k]) > CfgDefault.prot.oc_phase_level) shadow_phase_run[k]++;
+        else shadow_phase_run[k] = 0;
+        if (shadow_phase_run[k] == CfgDefault.prot.oc_phase_debounce)
+          shadow_phase_trip_clock = clock_count;
+        if (shadow_phase_run[k] > shadow_phase_max_run[k])
+          shadow_phase_max_run[k] = shadow_phase_run[k];
+      end
+    end
+    sum = 0;
+    foreach (shadow_code[k]) sum += shadow_code[k];
+    if (sum > CfgDefault.prot.oc_total_level) shadow_total_run++;
+    else shadow_total_run = 0;
+    if (shadow_total_run == CfgDefault.prot.oc_total_debounce)
+      shadow_total_trip_clock = clock_count;
+    if (shadow_total_run > shadow_total_max_run) shadow_total_max_run = shadow_total_run;
+  end
+end
+
+// End of test
+task automatic finish_test();
+  bit scoreboard_ok;
+
+  u_scoreboard.report(scoreboard_ok);
+  if (!scoreboard_ok) fail("scoreboard reports a mismatch or compared nothing");
+  if (u_monitor.error_count != 0)
+    fail($sformatf(
+         "PWM monitor: %0d errors, first: %s", u_monitor.error_count, u_monitor.first_error));
+  $display(
+      "tb_top: %0d clocks, %0d pulses, shortest pulse %0d, shortest gap %0d, fast-mode clocks %0d",
+      clock_count, u_monitor.pulses, u_monitor.min_pulse, u_monitor.min_gap, u_monitor.fast_clocks);
+  $display("tb_top: %0d driven PWM cycles checked (%s), %0d errors", dpwm_cycles_checked,
+           dpwm_strict ? "exact dither" : "either dither bit", dpwm_errors);
+
+  if (fail_reason == "") begin
+    $display("TEST PASSED");
+    $finish;
+  end else begin
+    $display("TEST FAILED: %s", fail_reason);
+    $fatal(1, "test failed");
+  end
+endtask
+
+// Optional trace of the plant, +TRACE=<clocks between lines>
+int trace_every = 0;
+int trace_file = 0;
+
+initial begin
+  string dir;
+  if ($value$plusargs("TRACE=%d", trace_every) && trace_every > 0) begin
+    if (!$value$plusargs("OUTDIR=%s", dir)) dir = ".";
+    trace_file = $fopen({dir, "/trace.txt"}, "w");
+    $fdisplay(trace_file, "clock vref vout_mv i_total i_load oe pwm state fault");
+  end
+end
+
+always @(negedge clk) begin
+  if (trace_file != 0 && clock_count % trace_every == 0)
+    $fdisplay(
+        trace_file,
+        "%0d %0d %.3f %.2f %.2f %b %b %0d %b",
+        clock_count,
+        vref,
+        u_plant.vout * 1e3,
+        u_plant.i_total,
+        u_plant.i_load,
+        pwm_oe,
+        pwm,
+        seq_status.state,
+        fault
+    );
+end
+
+logic [NumPhases-1:0] pwm_oe_q_mid = '0;
+
+// DPWM pulse check at the pins
+// Every fully driven cycle of an active phase must start at its own cycle
+// start and last exactly n clocks, with n computed from the latched u, the
+// dither of the phase's cycle count and the final clamp. A duty strobe in the
+// cycle-start clock itself may or may not be taken, so both values pass then.
+// Without dpwm_strict the dither bit may be either value, which still checks
+// the interleave, the integer part and the clamp in every test.
+localparam int DutyHistory = 4;
+localparam int ToffMin = CfgDefault.dpwm.toff_min;
+
+longint unsigned duty_clock[DutyHistory];
+int duty_value[DutyHistory];
+bit dpwm_strict = 1'b0;
+longint unsigned dpwm_cycles_checked = 0;
+int unsigned dpwm_errors = 0;
+
+longint unsigned cycle_begin[NumPhases];
+int cycle_width[NumPhases];
+int cycle_first_high[NumPhases];
+bit cycle_clean[NumPhases];
+int cycle_expect_a[NumPhases];
+int cycle_expect_b[NumPhases];
+bit cycle_open[NumPhases];
+
+initial begin
+  foreach (duty_clock[i]) begin
+    duty_clock[i] = 0;
+    duty_value[i] = 0;
+  end
+  foreach (cycle_open[k]) cycle_open[k] = 1'b0;
+end
+
+function automatic int bit_reverse4(input int value);
+  return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3);
+endfunction
+
+function automatic int pulse_count(input int v, input int cycle, input int dither_mode);
+  int n;
+  if (dither_mode == 0) n = (v >> DutyFracW) + (((v & 15) > bit_reverse4(cycle & 15)) ? 1 : 0);
+  else if (dither_mode == 1) n = v >> DutyFracW;
+  else n = (v >> DutyFracW) + ((v & 15) != 0 ? 1 : 0);
+  if (n == 0) return 0;
+  if (n < TonMin) return TonMin;
+  if (n > ClocksPerCycle - ToffMin) return ClocksPerCycle - ToffMin;
+  return n;
+endfunction
+
+// Latest u taken before a given clock
+function automatic int duty_before(input longint unsigned clock);
+  longint unsigned best;
+  int value;
+  best  = 0;
+  value = 0;
+  for (int i = 0; i < DutyHistory; i++) begin
+    if (duty_clock[i] < clock && duty_clock[i] >= best && duty_clock[i] != 0) begin
+      best  = duty_clock[i];
+      value = duty_value[i];
+    end
+  end
+  return value;
+endfunction
+
+always @(negedge clk) begin
+  longint unsigned since;
+  longint unsigned cycle;
+  bit judge;
+  int active;
+  int offset;
+
+  if (!rst_n) begin
+    foreach (cycle_open[k]) cycle_open[k] = 1'b0;
+    foreach (duty_clock[i]) duty_clock[i] = 0;
+  end else if (clock_count >= logic_start_clock) begin
+    if (duty_valid === 1'b1) begin
+      for (int i = DutyHistory - 1; i > 0; i--) begin
+        duty_clock[i] = duty_clock[i-1];
+        duty_value[i] = duty_value[i-1];
+      end
+      duty_clock[0] = clock_count;
+      duty_value[0] = int'(duty);
+    end
+
+    active = CfgDefault.dpwm.populated;
+    for (int k = 0; k < active; k++) begin
+      offset = PhaseOffsetTable[active][k];
+      since  = clock_count - logic_start_clock;
+
+      // A decision in the cycle-start clock shows at the pins one clock later
+      if (since >= offset + 1 && (since - offset - 1) % ClocksPerCycle == 0) begin
+        judge = cycle_open[k] && cycle_clean[k];
+        if (judge) begin
+          dpwm_cycles_checked++;
+          if (!((cycle_width[k] == cycle_expect_a[k] || cycle_width[k] == cycle_expect_b[k]) &&
+                (cycle_width[k] == 0 || cycle_first_high[k] == 0))) begin
+            dpwm_errors++;
+            if (dpwm_errors <= 5)
+              fail($sformatf(
+                   "phase %0d cycle at clock %0d: pulse %0d clocks from offset %0d, expected %0d or %0d",
+                   k,
+                   cycle_begin[k],
+                   cycle_width[k],
+                   cycle_first_high[k],
+                   cycle_expect_a[k],
+                   cycle_expect_b[k]
+                   ));
+          end
+        end
+        cycle = (since - offset - 1) / ClocksPerCycle;
+        cycle_open[k] = 1'b1;
+        cycle_clean[k] = pwm_oe_q_mid[k] === 1'b1;
+        cycle_begin[k] = clock_count;
+        cycle_width[k] = 0;
+        cycle_first_high[k] = -1;
+        if (dpwm_strict) begin
+          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 1), int'(cycle), 0);
+          cycle_expect_b[k] = pulse_count(duty_before(clock_count), int'(cycle), 0);
+        end else begin
+          // Loose: one duty value only, either dither bit
+          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 1), 0, 1);
+          cycle_expect_b[k] = pulse_count(duty_before(clock_count - 1), 0, 2);
+          if (duty_before(clock_count - 1) != duty_before(clock_count)) cycle_open[k] = 1'b0;
+        end
+      end
+
+      if (cycle_open[k]) begin
+        if (pwm_oe[k] !== 1'b1 || fault !== 1'b0 || u_monitor.fast_now) cycle_clean[k] = 1'b0;
+        if (pwm[k] === 1'b1) begin
+          if (cycle_first_high[k] < 0) cycle_first_high[k] = int'(clock_count - cycle_begin[k]);
+          cycle_width[k]++;
+        end
+      end
+    end
+    pwm_oe_q_mid = pwm_oe;
+  end
+end
