@@ -129,7 +129,9 @@ the default compensator.
      - Meaning
    * - ``front_end.adc_lost_clocks``
      - 64
-     - Clocks without an accepted error strobe that make ADC lost
+     - Clocks without an accepted error strobe that make ADC lost. Values
+       of 16 or less flag normal traffic, so the register file will refuse
+       them.
    * - ``comp.u_min``, ``comp.u_max``
      - 0, 2047
      - Compensator output limits, duty LSB
@@ -229,3 +231,4 @@ The testbench may read these signals of the instance hierarchy below
 .. include:: interface/sequencing.rst
 .. include:: interface/protection.rst
 .. include:: interface/dpwm.rst
+.. include:: interface/fast_response.rst

@@ -236,11 +236,12 @@ module bvr_top
     end
   end
 
-  // Pins of the I2C target, released until it is built
-  logic unused_pins;
-  assign unused_pins = ^{scl_i, sda_i, i2c_addr_i, PHASE_MGMT, TELEMETRY_AVG,
-                         front_end_status, coef_wr_done, coef_wr_refused, comp_status,
-                         seq_status, prot_status, phase_start};
+  // Inputs, settings and status that wait for units not built yet
+  logic unused_inputs;
+  assign unused_inputs = ^{scl_i, sda_i, i2c_addr_i, PHASE_MGMT, TELEMETRY_AVG,
+                           cfg.detect, cfg.fast, cfg.balance, cfg.load_line, cfg.phase,
+                           cfg.telemetry, front_end_status, coef_wr_done, coef_wr_refused,
+                           comp_status, seq_status, prot_status, phase_start};
 
   `BVR_ASSERT_KNOWN(a_pwm_oe_known, pwm_oe_o, clk_i, rst_sync_n)
   `BVR_ASSERT_KNOWN(a_pwm_known, pwm_o & pwm_oe_o, clk_i, rst_sync_n)
