@@ -5,7 +5,7 @@ The architecture was reviewed before design work started, by reviewers who
 had only the requirements and the architecture. Each row below is a fault
 they could show with a concrete case, the change made to the architecture,
 and the test that covers it. Rows A to C come from a second review of the
-verification plan. A test in a unit that is not built yet is marked
+architecture. A test in a unit that is not built yet is marked
 *planned* and has not run yet. Test names are written as area/test.
 
 .. list-table::
@@ -38,10 +38,10 @@ verification plan. A test in a unit that is not built yet is marked
      - high
      - u_hold is the integrator value at entry. A preload update clears
        the derivative path (D = 0) and loads I = u_target - P.
-     - compensator/deriv_pending, compensator/exit_held, model/update_kinds.
-       An exit whose hold fell between two entries steps u by P + D, which
-       conflicts with the 1 LSB rule (compensator/exit_between, a known
-       issue).
+     - compensator/deriv_pending, compensator/exit_held,
+       compensator/exit_between, model/update_kinds. An exit whose hold
+       fell between two updates hands back at the previous output, so no
+       exit moves u by more than 1 LSB.
    * - R3
      - The detector sees e = vref - Vout, so reference motion reaches d.
        A 20 mV/us up-slew adds about 11, which with noise starts STEP. A

@@ -9,7 +9,9 @@ after reset. The cycle-start strobe is high in every clock in which the
 carrier is 0. With N active phases, phases 0 to N-1 are active and phase k
 runs its own counter p_k = (carrier - o_k) mod 512 with the offset
 o_k = round(k * 512 / N) from the table below. Phase k's own cycle starts
-when p_k is 0.
+in the clock in which p_k is 0. A phase that is not switching follows the
+offset of the present active count (0 for a phase outside it), so its
+counter is always defined.
 
 .. list-table::
    :header-rows: 1
@@ -33,12 +35,45 @@ when p_k is 0.
    * - 8
      - 0 64 128 192 256 320 384 448
 
+Sampling point
+~~~~~~~~~~~~~~
+
+Everything that decides a cycle of phase k is taken at its *sampling
+point*, the clock in which p_k = L_k - 4, four clocks before the cycle
+start (L_k is the length of the cycle that is ending). These are u, the
+phase's trim, the active count, ``switching_i`` and ``fault_i``. The
+settings ``dither_en`` and ``toff_min`` are read two clocks later and
+``ton_min`` three clocks later, so a settings write applies in full to every
+cycle that starts at least four clocks after it. The guards below use the
+settings of the present clock.
+
+In steady state phase k rises in the clock o_k + 1 after the cycle-start
+strobe, and its pulse of n counts ends n clocks later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock (strobe at 0)
+     - Event for phase k
+   * - o_k - 4
+     - sampling point (a ``duty_valid`` strobe in this clock is used)
+   * - o_k
+     - cycle start, p_k = 0
+   * - o_k + 1
+     - pin rises (``pwm_o`` and ``pwm_oe_o`` at the pins)
+   * - o_k + 1 + n
+     - pin falls
+
+A ``duty_valid`` strobe in clock t is therefore used by every cycle that
+starts in clock t + 4 or later, and the earliest pin edge it moves is in
+clock t + 5.
+
 Duty latch, dither and clamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The DPWM keeps the latest compensator output u (it takes each
-``duty_valid`` strobe). At its own cycle start, phase k computes its count
-for the cycle:
+``duty_valid`` strobe). At its sampling point phase k computes its count
+for the next cycle:
 
 .. code-block:: text
 
@@ -47,14 +82,17 @@ for the cycle:
    n      = (v >>> 4) + dither
    n      = 0                    if n = 0
           = ton_min              if 0 < n < ton_min
-          = L_k - toff_min       if n > L_k - toff_min
+          = L_k - toff_min       if n > L_k - toff_min   (0 if negative)
           = n                    otherwise
 
-where c_k is the phase's 4-bit cycle count (0 after reset, one up at each of
-its cycle starts, after use), bitrev4 reverses its bits, and L_k is the
-length of this cycle (512 except in a transition cycle). Over 16 cycles the
-dither adds exactly (v mod 16) counts, so the average duty has 13 bits.
-Clamping comes after the dither, so dither can never produce a pulse
+where c_k is the phase's 4-bit cycle count, bitrev4 reverses its bits, and
+L_k is the length of the cycle being computed (512 except in a transition
+cycle). c_k is 0 after reset and counts one up at each of the phase's
+cycle starts (every clock with p_k = 0, also while it is tri-stated), after
+its use. With a steady active count, the cycle of phase k that starts in
+clock o_k + 512 m after reset therefore uses c_k = m mod 16. Over any 16
+consecutive cycles the dither adds exactly (v mod 16) counts, so the
+average duty has 13 bits. Clamping comes after the dither, so dither can never produce a pulse
 shorter than ``ton_min`` or an off time shorter than ``toff_min``.
 
 Pulses and guards
@@ -70,35 +108,49 @@ counts as having been low long enough.
 Offset changes
 ~~~~~~~~~~~~~~
 
-When the active count changes, each phase that stays active takes its new
-offset at its own next cycle start. That transition cycle has length
-L = 512 + delta, where delta = o_new - o_old wrapped into -256 to 255, so it
-never skips or doubles a pulse. A phase that becomes active stays
-tri-stated until its p_k under the new offset is 0 and starts there. A phase
-that becomes inactive ends its pulse (under the guards) and is tri-stated
-at its next cycle start.
+When the active count seen at a phase's sampling point gives it a new
+offset, the cycle that starts next is its transition cycle. It has length
+L = 512 + delta, where delta = o_new - o_old wrapped into -256 to 255, so
+it never skips or doubles a pulse, and from its end the phase runs at
+o_new. A count change applied at a master cycle start therefore moves
+every phase at its own next cycle start. A phase that becomes active stays
+tri-stated until its first cycle start under the new offset whose sampling
+point sees it active, and starts there. A phase whose sampling point sees
+it inactive finishes the pulse of its present cycle and is tri-stated at
+the cycle start that follows (the pins show it one clock later).
 
 Driving, fault and fast modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In priority order:
+In priority order, each clock:
 
-1. Fault latched: no rising edge. A high pin falls once it has been high
-   for ``ton_min`` clocks (at once if it already has). A low pin is held
-   low while the protection asks for it (OV hold), and tri-stated otherwise.
-2. Not switching (OFF, SOFT_START before switch-on, FAULT, after
-   SOFT_STOP): a high pin falls under the on-time guard, then every phase
-   is tri-stated. When switching starts, each active phase drives from its
-   own next cycle start.
+1. Fault latched (``fault_i``): no rising edge. A high pin falls once it
+   has been high for ``ton_min`` clocks (at once if it already has). Every
+   other populated phase, including one that was tri-stated, is driven low
+   while ``hold_low_i`` is high (OV hold), and every phase that is not high
+   is tri-stated otherwise. A high pin that falls goes straight to that
+   state (low under the hold, tri-stated without it).
+2. Not switching (``switching_i`` low in OFF, SOFT_START before
+   switch-on, FAULT, and after SOFT_STOP): a high pin falls to tri-state
+   under the on-time guard, and every other phase is tri-stated at once.
+   When switching starts, each active phase drives from its first cycle
+   start whose sampling point sees ``switching_i`` high and ``fault_i``
+   low. A fault or a stop also ends the present cycle's drive, so a phase
+   restarts the same way after either.
 3. STEP: every populated phase is driven high in the next clock, whatever
-   its carrier position. The guards do not apply.
+   its carrier position. The guards do not apply. A populated phase that
+   was tri-stated keeps following the offset of the present active count
+   while STEP lasts, so it resumes at the offset of the count in force when
+   STEP ends. Phases that are not populated follow the rules below.
 4. RELEASE: every driven phase is driven low in the next clock, and a
    tri-stated phase stays tri-stated. The guards do not apply.
 5. LINEAR: the pulses and guards above.
 
 When a fast mode ends, each phase resumes its carrier. A phase that is high
 and inside its on-window (p_k < n) stays high, any other high phase falls at
-once, and its off-time count starts from that fall.
+once, and its off-time count starts from that fall. A phase that STEP drove
+without being active keeps switching until its next sampling point, where
+the active count decides as in Offset changes.
 
 Outputs
 ~~~~~~~
@@ -106,3 +158,16 @@ Outputs
 ``pwm_o`` and ``pwm_oe_o`` come from flops inside each channel. ``pwm_o`` is
 0 whenever ``pwm_oe_o`` is 0. The channel's decision in clock t reaches the
 pins in clock t + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``cycle_start_o``
+     - High in every clock in which the master carrier is 0
+   * - ``phase_start_o[k]``
+     - High in the clock in which p_k = 0 when phase k drives the cycle
+       that starts there
+   * - ``driven_o[k]``
+     - Equal to ``pwm_oe_o[k]`` at the pin

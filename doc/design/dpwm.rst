@@ -1,0 +1,332 @@
+Multiphase DPWM
+~~~~~~~~~~~~~~~
+
+``bvr_dpwm`` holds the master carrier, the duty register and the offset
+lookup, and hands everything else to eight ``bvr_dpwm_channel`` instances
+(``g_channel[k].u_channel``). A channel is self-contained. It has its own
+phase counter, its own four-stage pipeline that computes the on-count of
+the next cycle, and its own pin flops, so the only shared logic is a
+9-bit counter, a 13-bit register and a row select of a constant table.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``cfg_i``
+     - in
+     - ``ton_min``, ``toff_min``, ``dither_en``, ``populated`` (``dpwm_cfg_t``)
+   * - ``duty_valid_i``, ``duty_i``
+     - in
+     - Compensator output u, unsigned 9.4
+   * - ``trim_i``
+     - in
+     - Signed balance trim per phase, duty LSB
+   * - ``active_count_i``
+     - in
+     - Number of active phases N, 0 to 8
+   * - ``mode_i``
+     - in
+     - LINEAR, STEP or RELEASE from the fast-response sequencer
+   * - ``switching_i``
+     - in
+     - The sequencer lets the phases switch
+   * - ``fault_i``, ``hold_low_i``
+     - in
+     - Fault latched, and OV hold from the protection unit
+   * - ``pwm_o``, ``pwm_oe_o``
+     - out
+     - Pin level and drive enable per phase, from flops
+   * - ``cycle_start_o``
+     - out
+     - Carrier at 0, registered
+   * - ``phase_start_o``
+     - out
+     - Per phase, the clock in which it starts a cycle that it drives
+   * - ``driven_o``
+     - out
+     - Same as ``pwm_oe_o``, for the protection unit
+
+Carrier, duty register and offsets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The carrier is a 9-bit counter that wraps on its own. ``cycle_start_o`` is
+a flop loaded with ``carrier_d == 0``, and it resets high because the
+carrier is 0 in the first clock after reset.
+
+The duty register takes every ``duty_valid_i`` strobe. The channels read
+its next value (``duty_d``) rather than the flop, so a strobe that lands
+exactly on a sampling point is used. This costs one mux in front of the
+first pipeline adder.
+
+The active count selects a row of ``PhaseOffsetTable`` with one equality
+compare per row, so a count of 0 or above 8 just gives all-zero offsets and
+never indexes outside the table. The same count gives the active mask
+(k < N) and ``cfg_i.populated`` gives the populated mask.
+
+Phase counter
+^^^^^^^^^^^^^
+
+Each channel keeps ``position_q`` (p_k, 10 bits because a transition cycle
+can be up to 767 counts long), ``last_q`` and ``decide_q`` (the positions
+of the cycle end and of the sampling point in the present cycle) and
+``end_offset_q`` (the carrier position at which the present cycle ends).
+
+A phase that is neither switching nor committed to its next cycle
+*tracks*: its position is computed as carrier minus the offset of the
+present active count, with a nominal length of 512. That lets an idle
+phase join at its new slot straight away, without a transition cycle, and
+it means an idle phase still passes its sampling point every cycle. As
+soon as the phase commits at a sampling point (or STEP forces it on), the
+counter runs on its own and only changes offset through a transition
+cycle. A phase that STEP pulls out of tracking (``step_join_q``) keeps tracking
+until STEP ends. The phase manager raises the active count at STEP entry,
+but possibly a clock or two after the mode, and the phase must leave STEP
+at the new count's offset. The dither count steps at every p_k = 0 of this
+counter, tracking or not, so the count that a phase starts with depends only on the clock and
+the active count, never on when switching began.
+
+On-count pipeline
+^^^^^^^^^^^^^^^^^
+
+We compute the on-count of each cycle in the four clocks before it starts,
+so no stage holds more than one add or compare of at most 15 bits and a
+mux. T is the clock of the cycle start (p_k = 0) and L the length of the
+cycle that is ending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 50 30
+
+   * - Clock
+     - p_k
+     - Work
+     - Registers loaded
+   * - T - 4
+     - L - 4
+     - Sampling point: v = sat(u + trim), serve = active and switching and
+       no fault, delta = o_new - end offset (0 while tracking)
+     - ``level_q``, ``serve_next_q``, ``offset_next_q``, ``delta_q``
+   * - T - 3
+     - L - 3
+     - Dither compare against bitrev4(c) and add to v >> 4, next length
+       512 + delta
+     - ``count_raw_q``, ``length_next_q``
+   * - T - 2
+     - L - 2
+     - limit = length - ``toff_min`` (0 if negative), next cycle's last
+       and sampling positions
+     - ``limit_q``, ``last_next_q``, ``decide_next_q``
+   * - T - 1
+     - L - 1
+     - Clamp into {0} or [``ton_min``, limit], cycle end
+     - ``on_count_q``, counter, ``in_service_q``
+   * - T
+     - 0
+     - Pin decision p_k < n, dither count c steps
+     - ``pwm_q``, ``oe_q``, ``dither_cycle_q``
+   * - T + 1
+     - 1
+     - Pin rises
+     -
+
+The middle two stages run every clock from the held registers, and only
+the sampling point and the cycle end are enabled loads. The clamp at T - 1
+therefore sees the dither and limit computed at T - 2, with
+``dither_en`` and ``toff_min`` of that clock. A sampling point
+lies at least 252 clocks after the previous cycle start, so the pipeline
+never overlaps itself.
+
+Pin logic
+^^^^^^^^^
+
+The pin state is the pair ``oe_q``/``pwm_q`` (tri-state, low or high), and
+the next state follows the priority of the specification: fault, not
+switching, STEP (populated phases only), RELEASE, a phase not in service,
+then the normal p_k < n rule. Two small registers carry the guards.
+
+* ``guard_q`` counts the clocks that the pin has held its present level,
+  saturating at 511. A tri-stated pin holds it saturated, which is how a
+  phase out of tri-state counts as having been low long enough.
+* ``fast_pulse_q`` is set while a fast mode drives or carries a high pin.
+  When the mode ends, such a pulse falls at once outside its on-window,
+  because the on-time guard does not apply to a pulse that a fast mode
+  started.
+
+``in_service_q`` says that the phase drives its present cycle. It is set at
+a cycle end from the sampling-point decision or at once by STEP for a
+populated phase, and it is cleared at once by a fault or a stop. A cleared
+phase therefore restarts only at a cycle start whose sampling point saw
+``switching_i`` high and ``fault_i`` low.
+
+Transition cycle example
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Take eight phases at n = 150 and a change to four, applied one clock after
+the master cycle start at clock 2048 (carrier 0). Phase 1 moves from 64 to
+128.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Phase 1
+   * - 2049
+     - ``active_count_i`` becomes 4
+   * - 2108
+     - Sampling point (p = 508), sees offset 128, delta = +64
+   * - 2112
+     - Transition cycle starts, L = 576
+   * - 2113 to 2262
+     - Pulse of 150 clocks
+   * - 2688
+     - Next cycle start, carrier 128, phase 1 now runs at 128
+
+Phase 3 moves from 192 to 384 with L = 704 in the same way. Phase 4 has its
+sampling point at 2300, sees itself inactive, and is tri-stated at its
+cycle start at 2304 (pins at 2305). Its last pulse was the one that rose at
+1793. Going back from four to eight shortens the cycles instead. Phase 3
+moves from 384 to 192 with L = 320, and at n = 440 the clamp cuts that one
+pulse to 320 - 16 = 304, which keeps the 16-clock off time before the next
+rise.
+
+With the present table no phase ever moves by more than 192 counts, so the
+wrap of delta into -256 to 255 is never exercised by the offset table. It
+is kept because it is what the specification asks for.
+
+Assertions
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Checks
+   * - ``a_min_on_time``
+     - Every pulse whose edges were both decided in LINEAR, with no fast
+       mode in between, lasts at least ``ton_min`` clocks
+   * - ``a_min_off_time``
+     - The same for every driven low gap and ``toff_min``
+   * - ``a_no_rise_in_fault``
+     - No rise of ``pwm_o`` after a clock with ``fault_i`` high
+   * - ``a_pwm_needs_oe``, ``a_pwm_within_oe``
+     - ``pwm_o`` is 0 whenever ``pwm_oe_o`` is 0
+   * - ``a_cycle_start_at_zero``
+     - The strobe matches the carrier
+   * - ``a_active_in_range``, ``a_populated_in_range``
+     - Counts of at most 8
+   * - ``a_*_known``
+     - Outputs and control inputs are never X
+
+Verification
+^^^^^^^^^^^^
+
+The unit testbench (``dv/unit/dpwm``) runs ``bvr_dpwm`` next to a
+behavioural model of the pins written from the specification
+(``tb_dpwm_model``). Every clock of every test compares ``pwm_o``,
+``pwm_oe_o`` and ``phase_start_o`` with the model and ``cycle_start_o``
+with the clock count, and a monitor checks the minimum times and the fault
+rule on every edge. On top of that each directed test computes its own
+expectation from the spec formulas (offsets by rounding, widths by the
+clamp formula, transition lengths from delta) and checks the logged edges
+against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``interleave``
+     - Every N from 1 to 8, rises of phase k at round(k * 512 / N) + 1
+       after the strobe, inactive phases never driven
+   * - ``dither``
+     - 40 settings of u and trims (320 levels), on-time over 16 cycles is
+       16 * (v >> 4) + (v mod 16), and 16 * (v >> 4) with dither off
+   * - ``clamp_edges``, ``clamp_edges_wide``
+     - Every v mod 16 near ``ton_min`` * 16 and from
+       (512 - ``toff_min`` - 2) * 16 to 8191, plus saturated levels, every
+       pulse width against the formula with its own c (8/16 and 20/40)
+   * - ``min_times``
+     - Random duty, trims and counts with random guard settings
+   * - ``count_change``
+     - 8 to 4, 4 to 8, 3 to 5, 6 to 2, 2 to 7, 5 to 1, 1 to 8, 7 to 3 at
+       n = 150 and 440: exact rise list, transition length, clamped width,
+       join and leave clocks
+   * - ``fault``
+     - Fault 3 and 20 clocks into a pulse, OV hold of every populated phase
+       (also the tri-stated ones) then release to tri-state, restart, fault
+       over every rise of a cycle
+   * - ``fast_modes``
+     - STEP entry and exit from four of eight phases with the count raised
+       at entry and five clocks later, exit falls and the delayed rise, RELEASE with tri-stated phases, STEP under fault and
+       while stopped, STEP straight into RELEASE
+   * - ``switching``
+     - Start at each phase's own cycle start, stop mid-pulse, restart with
+       a duty strobe in the same clock, two-clock stop
+   * - ``reset``
+     - Reset in the middle of a pulse, duty strobe in the first clock
+       after reset
+   * - ``random``
+     - Three seeds of 400,000 clocks of everything at once, with resets
+
+Every test passes in the unit build (Verilator 5.052, ``--assert``). The
+clean pulses and gaps are those whose edges were both decided in LINEAR,
+which the monitor checks against ``ton_min`` and ``toff_min``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Test
+     - Clocks
+     - Result
+   * - ``interleave``
+     - 24,611
+     - pass
+   * - ``dither``
+     - 369,159
+     - pass
+   * - ``clamp_edges``
+     - 461,319
+     - pass
+   * - ``clamp_edges_wide``
+     - 903,687
+     - pass
+   * - ``min_times``, ``min_times_seed2``
+     - 204,870 and 204,959
+     - pass, 1,684 and 1,646 clean pulses
+   * - ``count_change``
+     - 73,795
+     - pass
+   * - ``fault``
+     - 8,822
+     - pass
+   * - ``fast_modes``
+     - 16,373
+     - pass
+   * - ``switching``
+     - 4,464
+     - pass
+   * - ``reset``
+     - 3,102
+     - pass
+   * - ``random``, ``random_seed2``, ``random_seed3``
+     - about 400,000 each
+     - pass, 1,022, 1,569 and 1,318 clean pulses
+
+We also ran the stock OpenROAD flow on ``bvr_dpwm`` alone, with the
+project's clock and port budgets (520 ps input and output delay), up to
+detailed placement at the slow corner with an ideal clock. It synthesizes
+to 7,831 cells (1,140 square micrometres) and places with no setup, hold,
+slew or capacitance violation. The worst setup path starts at
+``active_count_i`` and runs through the offset row select into
+``delta_q``, arriving at 1.54 ns against 2.57 ns required, and the
+register-to-register paths are shorter. Clock tree, routing, coverage and
+formal proofs have not been run for this unit.

@@ -1,0 +1,7 @@
++incdir+rtl
++incdir+dv/unit/dpwm
+rtl/bvr_pkg.sv
+rtl/bvr_dpwm_channel.sv
+rtl/bvr_dpwm.sv
+dv/unit/dpwm/tb_dpwm_model.sv
+dv/unit/dpwm/tb_dpwm.sv

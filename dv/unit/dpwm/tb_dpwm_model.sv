@@ -1,0 +1,225 @@
+// Behavioural model of the DPWM pins, clock by clock
+module tb_dpwm_model
+  import bvr_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  dpwm_cfg_t                    cfg,
+    input  logic                         duty_valid,
+    input  duty_t                        duty,
+    input  trim_array_t                  trim,
+    input  phase_count_t                 active_count,
+    input  fast_mode_e                   mode,
+    input  logic                         switching,
+    input  logic                         fault,
+    input  logic                         hold_low,
+    output logic         [NumPhases-1:0] pwm,
+    output logic         [NumPhases-1:0] oe,
+    output logic         [NumPhases-1:0] phase_start,
+    output logic                         cycle_start
+);
+
+  localparam int Period = 512;
+  localparam int Lead = 4;
+  localparam int LongAgo = -1_000_000;
+
+  typedef enum int {
+    PIN_TRI,
+    PIN_LOW,
+    PIN_HIGH
+  } pin_e;
+
+  // Phase state
+  int now;
+  duty_t duty_held;
+  pin_e pin[NumPhases];
+  int level_since[NumPhases];
+  bit fast_pulse[NumPhases];
+  bit serving[NumPhases];
+  bit serve_next[NumPhases];
+  bit step_join[NumPhases];
+  int cycle_begin[NumPhases];
+  int cycle_length[NumPhases];
+  int end_offset[NumPhases];
+  int on_count[NumPhases];
+  int dither_cycle[NumPhases];
+  int next_offset[NumPhases];
+  int next_length[NumPhases];
+  int next_count[NumPhases];
+
+  function automatic int spec_offset(int count, int phase);
+    if (count < 1 || count > NumPhases || phase >= count) return 0;
+    return (2 * phase * Period + count) / (2 * count);
+  endfunction
+
+  function automatic int bitrev4(int value);
+    return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3);
+  endfunction
+
+  function automatic int wrap_delta(int delta);
+    int wrapped = ((delta % Period) + Period) % Period;
+    return (wrapped >= Period / 2) ? wrapped - Period : wrapped;
+  endfunction
+
+  function automatic int cycle_count(int level, int dither_index, bit dither_on, int ton, int toff,
+                                     int length);
+    int count = (level >> 4);
+    if (dither_on && (level % 16) > bitrev4(dither_index)) count++;
+    if (count == 0) return 0;
+    if (count < ton) return ton;
+    if (count > length - toff) return (length - toff < 0) ? 0 : length - toff;
+    return count;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now = 0;
+      duty_held = '0;
+      for (int k = 0; k < NumPhases; k++) begin
+        pin[k] = PIN_TRI;
+        level_since[k] = LongAgo;
+        fast_pulse[k] = 0;
+        serving[k] = 0;
+        serve_next[k] = 0;
+        step_join[k] = 0;
+        cycle_begin[k] = 0;
+        cycle_length[k] = Period;
+        end_offset[k] = 0;
+        on_count[k] = 0;
+        dither_cycle[k] = 0;
+        next_offset[k] = 0;
+        next_length[k] = Period;
+        next_count[k] = 0;
+      end
+      pwm <= '0;
+      oe <= '0;
+      phase_start <= '0;
+      cycle_start <= 1'b1;
+    end else begin
+      int carrier;
+      int latest;
+      bit run;
+      carrier = now % Period;
+      latest = duty_valid ? int'(duty) : int'(duty_held);
+      run = switching && !fault;
+
+      for (int k = 0; k < NumPhases; k++) begin
+        bit   idle;
+        bit   unused;
+        bit   populated;
+        bit   active;
+        bit   step_drive;
+        bit   release_drive;
+        bit   want;
+        bit   start;
+        int   target;
+        int   position;
+        int   length;
+        int   ending;
+        int   held;
+        pin_e next;
+
+        target = spec_offset(int'(active_count), k);
+        active = k < int'(active_count);
+        populated = k < int'(cfg.populated);
+        // A phase that STEP drove out of tracking follows the active count until STEP ends
+        unused = !serving[k] && !serve_next[k];
+        idle = unused || step_join[k];
+        if (idle) begin
+          position = ((carrier - target) % Period + Period) % Period;
+          length   = Period;
+          ending   = target;
+        end else begin
+          position = now - cycle_begin[k];
+          length   = cycle_length[k];
+          ending   = end_offset[k];
+        end
+        held = (pin[k] == PIN_TRI) ? Period : now - level_since[k] + 1;
+        want = position < on_count[k];
+        step_drive = mode == MODE_STEP && populated;
+        release_drive = mode == MODE_RELEASE;
+
+        // Pin rules in priority order
+        next = pin[k];
+        if (fault) begin
+          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min)) begin
+            next = (populated && hold_low) ? PIN_LOW : PIN_TRI;
+          end
+        end else if (!switching) begin
+          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min)) next = PIN_TRI;
+        end else if (step_drive) begin
+          next = PIN_HIGH;
+        end else if (release_drive) begin
+          if (pin[k] != PIN_TRI) next = PIN_LOW;
+        end else if (!serving[k]) begin
+          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min) || fast_pulse[k]) next = PIN_TRI;
+        end else begin
+          case (pin[k])
+            PIN_HIGH: if (!want && (held >= int'(cfg.ton_min) || fast_pulse[k])) next = PIN_LOW;
+            PIN_LOW:  if (want && held >= int'(cfg.toff_min)) next = PIN_HIGH;
+            default:  next = want ? PIN_HIGH : PIN_LOW;
+          endcase
+        end
+
+        fast_pulse[k] = next == PIN_HIGH &&
+            ((run && (step_drive || release_drive)) || (pin[k] == PIN_HIGH && fast_pulse[k]));
+        if (next == PIN_TRI) level_since[k] = LongAgo;
+        else if ((next == PIN_HIGH) != (pin[k] == PIN_HIGH)) level_since[k] = now + 1;
+        pin[k] = next;
+
+        // Counter leaves tracking when the phase commits or is forced on by STEP
+        if (idle) begin
+          cycle_begin[k]  = now - position;
+          cycle_length[k] = Period;
+          end_offset[k]   = target;
+        end
+
+        // Sampling point
+        if (position == length - Lead) begin
+          int level;
+          serve_next[k] = active && run;
+          next_offset[k] = target;
+          next_length[k] = Period + (idle ? 0 : wrap_delta(target - ending));
+          level = latest + int'(trim[k]);
+          if (level < 0) level = 0;
+          if (level > 8191) level = 8191;
+          next_count[k] = cycle_count(
+            level,
+            dither_cycle[k],
+            cfg.dither_en,
+            int'(cfg.ton_min),
+            int'(cfg.toff_min),
+            next_length[k]
+          );
+        end
+        if (!run) serve_next[k] = 0;
+
+        if (position == 0) dither_cycle[k] = (dither_cycle[k] + 1) % 16;
+
+        // Cycle start
+        start = 0;
+        if (position == length - 1) begin
+          start = serve_next[k] && run;
+          cycle_begin[k] = now + 1;
+          cycle_length[k] = next_length[k];
+          end_offset[k] = next_offset[k];
+          on_count[k] = next_count[k];
+        end
+        if (!run || !step_drive) step_join[k] = 0;
+        else if (unused) step_join[k] = 1;
+        if (!run) serving[k] = 0;
+        else if (step_drive) serving[k] = 1;
+        else if (position == length - 1) serving[k] = serve_next[k];
+
+        phase_start[k] <= start;
+        pwm[k] <= next == PIN_HIGH;
+        oe[k] <= next != PIN_TRI;
+      end
+
+      if (duty_valid) duty_held = duty;
+      cycle_start <= ((now + 1) % Period) == 0;
+      now++;
+    end
+  end
+
+endmodule

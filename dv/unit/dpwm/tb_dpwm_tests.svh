@@ -1,0 +1,660 @@
+// Directed and random tests of tb_dpwm
+
+// Pulse of phase k in the cycle that starts at clock start, against its expected width
+task automatic check_cycle(int phase, int start, int width, string what, int length = Period);
+  int found = count_between(rise_log[phase], start + 1, start + 1 + length);
+  if (width == 0) begin
+    if (found != 0)
+      fail($sformatf("%s: phase %0d cycle %0d has a pulse, expected none", what, phase, start));
+    return;
+  end
+  if (found != 1 || !has_value(rise_log[phase], start + 1)) begin
+    fail($sformatf(
+         "%s: phase %0d cycle %0d has %0d pulses, expected one at %0d",
+         what,
+         phase,
+         start,
+         found,
+         start + 1
+         ));
+  end
+  if (width_of(phase, start + 1) != width) begin
+    fail($sformatf(
+         "%s: phase %0d cycle %0d width %0d, expected %0d",
+         what,
+         phase,
+         start,
+         width_of(
+             phase, start + 1
+         ),
+         width
+         ));
+  end
+endtask
+
+// Clock of the first cycle that phase k drives after switching started at clock 0
+function automatic int first_served(int phase, int count);
+  return first_start_after(0, spec_offset(count, phase));
+endfunction
+
+// Every N from 1 to 8: phase k rises at round(k * 512 / N) after the cycle start
+task automatic test_interleave();
+  for (int count = 1; count <= NumPhases; count++) begin
+    int base;
+    start_switching(count, 100 * 16 + 3 * count);
+    clear_logs();
+    base = 3 * Period;
+    wait_clock(base + 3 * Period);
+    for (int k = 0; k < NumPhases; k++) begin
+      if (k < count) begin
+        for (int cycle = 0; cycle < 3; cycle++) begin
+          int rise = base + cycle * Period + spec_offset(count, k) + 1;
+          if (!has_value(rise_log[k], rise)) begin
+            fail($sformatf("N=%0d phase %0d: no rise at %0d", count, k, rise));
+          end
+        end
+        if (count_between(rise_log[k], base, base + 3 * Period) != 3) begin
+          fail($sformatf("N=%0d phase %0d: wrong number of rises", count, k));
+        end
+      end else if (oe_on_log[k].size() != 0) begin
+        fail($sformatf("N=%0d phase %0d is inactive but was driven", count, k));
+      end
+    end
+  end
+endtask
+
+// Average duty over 16 cycles carries all 13 bits
+task automatic test_dither();
+  int settings = 40;
+  start_switching(NumPhases, 0);
+  clear_logs();
+  for (int setting = 0; setting < settings; setting++) begin
+    int u;
+    int levels[NumPhases];
+    int change;
+    int master;
+    bit dither_on = setting != settings - 1;
+    if (setting < 16) u = 16 * (45 + 26 * setting) + setting;
+    else u = $urandom_range(16 * 45, 16 * 460);
+    wait_carrier(1);
+    change = clock_count;
+    cfg.dither_en = dither_on;
+    for (int k = 0; k < NumPhases; k++) begin
+      int t = (setting < 16) ? 67 * k - 240 + setting : $urandom_range(0, 1000) - 500;
+      trim[k]   = trim_t'(t);
+      levels[k] = saturate_level(u, t);
+    end
+    strobe_duty(u);
+    master = (change / Period + 1) * Period;
+    wait_clock(master + 17 * Period);
+    for (int k = 0; k < NumPhases; k++) begin
+      int from = master + spec_offset(NumPhases, k) + 1;
+      int total = 0;
+      int expected = 16 * (levels[k] / 16) + (dither_on ? levels[k] % 16 : 0);
+      int pulses = 0;
+      foreach (rise_log[k][i]) begin
+        if (rise_log[k][i] >= from && rise_log[k][i] < from + 16 * Period) begin
+          total += width_of(k, rise_log[k][i]);
+          pulses++;
+        end
+      end
+      if (pulses != 16 || total != expected) begin
+        fail($sformatf(
+             "phase %0d v=%0d: %0d pulses, on-time %0d, expected 16 and %0d",
+             k,
+             levels[k],
+             pulses,
+             total,
+             expected
+             ));
+      end
+    end
+    clear_logs();
+  end
+endtask
+
+// Every dither phase near both clamp edges, every pulse checked
+task automatic test_clamp_edges();
+  int ton;
+  int toff;
+  int values [$];
+  int chunks;
+  if (!$value$plusargs("TON=%d", ton)) ton = int'(CfgDefault.dpwm.ton_min);
+  if (!$value$plusargs("TOFF=%d", toff)) toff = int'(CfgDefault.dpwm.toff_min);
+  cfg.ton_min  = count_t'(ton);
+  cfg.toff_min = count_t'(toff);
+
+  // Low edge, then high edge up to full scale
+  for (int q = 0; q < Period; q++) begin
+    if (q <= 1 || (q >= ton - 2 && q <= ton + 1) || q >= Period - toff - 2) begin
+      for (int r = 0; r < 16; r++) values.push_back(16 * q + r);
+    end
+  end
+  while (values.size() % NumPhases != 0) values.push_back(values[values.size()-1]);
+  chunks = values.size() / NumPhases;
+
+  start_switching(NumPhases, 0);
+  clear_logs();
+  for (int chunk = 0; chunk < chunks + 2; chunk++) begin
+    int u;
+    int trims  [NumPhases];
+    int levels [NumPhases];
+    int change;
+    int master;
+    if (chunk < chunks) begin
+      u = values[chunk*NumPhases];
+      for (int k = 0; k < NumPhases; k++) trims[k] = values[chunk*NumPhases+k] - u;
+    end else if (chunk == chunks) begin
+      u = 8100;
+      trims = '{91, 200, 511, -1, -50, 0, 5, 100};
+    end else begin
+      u = 30;
+      trims = '{-30, -31, -512, 0, 5, -5, 100, -100};
+    end
+    wait_carrier(1);
+    change = clock_count;
+    for (int k = 0; k < NumPhases; k++) begin
+      trim[k]   = trim_t'(trims[k]);
+      levels[k] = saturate_level(u, trims[k]);
+    end
+    strobe_duty(u);
+    master = (change / Period + 1) * Period;
+    wait_clock(master + 17 * Period);
+    for (int k = 0; k < NumPhases; k++) begin
+      for (int cycle = 0; cycle < 16; cycle++) begin
+        int start = master + spec_offset(NumPhases, k) + cycle * Period;
+        int index = (start - spec_offset(NumPhases, k)) / Period;
+        check_cycle(k, start, spec_width(levels[k], index, 1'b1, ton, toff), $sformatf(
+                    "v=%0d", levels[k]));
+      end
+    end
+    clear_logs();
+  end
+endtask
+
+// Random duty, trims and active counts with random guard settings
+task automatic test_min_times();
+  cfg.ton_min  = count_t'($urandom_range(1, 40));
+  cfg.toff_min = count_t'($urandom_range(1, 60));
+  start_switching($urandom_range(1, NumPhases), $urandom_range(0, 8191));
+  while (clock_count < 400 * Period) begin
+    int pick = $urandom_range(0, 99);
+    wait_clocks($urandom_range(1, 200));
+    if (pick < 50) begin
+      int choice = $urandom_range(0, 9);
+      strobe_duty(choice == 0 ? 0 : choice == 1 ? 8191 : $urandom_range(0, 8191));
+    end else if (pick < 75) begin
+      for (int k = 0; k < NumPhases; k++) trim[k] = trim_t'($urandom_range(0, 1023) - 512);
+    end else if (pick < 90) begin
+      active_count = phase_count_t'($urandom_range(1, NumPhases));
+    end else begin
+      wait_carrier(1);
+      active_count = phase_count_t'($urandom_range(1, NumPhases));
+    end
+  end
+  $display("%0d pulses and %0d gaps checked", checked_pulses, checked_gaps);
+  if (checked_pulses < 1000 || checked_gaps < 1000) fail("too few pulses checked");
+endtask
+
+// Active-count changes: no skipped or doubled pulse, transition cycle of 512 + delta
+task automatic test_count_change();
+  int pairs[8][2] = '{'{8, 4}, '{4, 8}, '{3, 5}, '{6, 2}, '{2, 7}, '{5, 1}, '{1, 8}, '{7, 3}};
+  int duties[2] = '{150 * 16, 440 * 16};
+  foreach (pairs[pair]) begin
+    foreach (duties[level]) begin
+      int from = pairs[pair][0];
+      int to = pairs[pair][1];
+      int change = 4 * Period + 1;
+      int window_end = 8 * Period;
+      int n = duties[level] / 16;
+      start_switching(from, duties[level]);
+      clear_logs();
+      wait_clock(change);
+      active_count = phase_count_t'(to);
+      wait_clock(window_end + Period);
+      for (int k = 0; k < NumPhases; k++) begin
+        int old_offset = spec_offset(from, k);
+        int new_offset = spec_offset(to, k);
+        string what = $sformatf("%0d to %0d, n=%0d, phase %0d", from, to, n, k);
+        if (k < from && k < to) begin
+          int starts[$];
+          int lengths[$];
+          int delta = new_offset - old_offset;
+          int shift_start = first_start_after(change, old_offset);
+          if (delta >= Period / 2) delta -= Period;
+          if (delta < -Period / 2) delta += Period;
+          for (int start = 3 * Period + old_offset; start < shift_start; start += Period) begin
+            starts.push_back(start);
+            lengths.push_back(Period);
+          end
+          starts.push_back(shift_start);
+          lengths.push_back(Period + delta);
+          for (int start = shift_start + Period + delta; start < window_end; start += Period) begin
+            starts.push_back(start);
+            lengths.push_back(Period);
+          end
+          if (count_between(rise_log[k], 3 * Period, window_end + 1) != starts.size()) begin
+            fail($sformatf(
+                 "%s: %0d rises, expected %0d",
+                 what,
+                 count_between(
+                     rise_log[k], 3 * Period, window_end + 1
+                 ),
+                 starts.size()
+                 ));
+          end
+          foreach (starts[i]) begin
+            check_cycle(k, starts[i], spec_width(
+                        16 * n, 0, 1'b1, int'(cfg.ton_min), int'(cfg.toff_min), lengths[i]), what,
+                        lengths[i]);
+          end
+        end else if (k < from) begin
+          int leave = first_start_after(change, old_offset);
+          if (count_between(rise_log[k], leave, window_end + Period) != 0) begin
+            fail($sformatf("%s: pulse after leaving", what));
+          end
+          check_cycle(k, leave - Period, n, what);
+          if (oe_off_log[k].size() != 1 || oe_off_log[k][0] != leave + 1) begin
+            fail($sformatf("%s: not tri-stated at %0d", what, leave + 1));
+          end
+        end else if (k < to) begin
+          int joined = first_start_after(change, new_offset);
+          if (oe_on_log[k].size() != 1 || oe_on_log[k][0] != joined + 1) begin
+            fail($sformatf("%s: not driven first at %0d", what, joined + 1));
+          end
+          for (int start = joined; start < window_end; start += Period)
+          check_cycle(k, start, n, what);
+        end else if (oe_on_log[k].size() != 0) begin
+          fail($sformatf("%s: inactive phase driven", what));
+        end
+      end
+    end
+  end
+endtask
+
+// Last rise of phase k at or before clock, from the logs
+function automatic int rise_before(int phase, int clock);
+  int rise = -1;
+  foreach (rise_log[phase][i]) if (rise_log[phase][i] <= clock) rise = rise_log[phase][i];
+  return rise;
+endfunction
+
+// Fault in clock at: high pins fall at the later of now and ton_min, then low or tri-state
+task automatic raise_fault(int at, bit hold, string what);
+  int ends[NumPhases];
+  bit was_high[NumPhases];
+  bit was_driven[NumPhases];
+  int last_end = at + 1;
+  wait_clock(at);
+  fault = 1'b1;
+  hold_low = hold;
+  for (int k = 0; k < NumPhases; k++) begin
+    was_high[k] = pwm[k];
+    was_driven[k] = pwm_oe[k];
+    ends[k] = at + 1;
+    if (was_high[k]) begin
+      int rise = rise_before(k, at);
+      if (rise + int'(cfg.ton_min) > ends[k]) ends[k] = rise + int'(cfg.ton_min);
+    end
+    if (ends[k] > last_end) last_end = ends[k];
+  end
+  wait_clock(last_end + 2);
+  for (int k = 0; k < NumPhases; k++) begin
+    if (was_high[k] && !has_value(fall_log[k], ends[k])) begin
+      fail($sformatf("%s: phase %0d did not fall at %0d", what, k, ends[k]));
+    end
+    if (was_driven[k] && !hold && !has_value(oe_off_log[k], ends[k])) begin
+      fail($sformatf("%s: phase %0d not tri-stated at %0d", what, k, ends[k]));
+    end
+    if (hold && !pwm_oe[k] && k < int'(cfg.populated)) begin
+      fail($sformatf("%s: phase %0d not held low", what, k));
+    end
+    if (!hold && pwm_oe[k]) fail($sformatf("%s: phase %0d still driven", what, k));
+  end
+endtask
+
+task automatic check_resume(int from, int count, string what);
+  for (int k = 0; k < count; k++) begin
+    int start = first_start_after(from, spec_offset(count, k));
+    wait_clock(start + 2);
+    if (count_between(
+            rise_log[k], from, start + 1
+        ) != 0 || !has_value(
+            rise_log[k], start + 1
+        )) begin
+      fail($sformatf("%s: phase %0d did not resume at %0d", what, k, start + 1));
+    end
+  end
+endtask
+
+task automatic test_fault();
+  int rise;
+  int release_at;
+
+  // Fault after 3 clocks of a pulse: the pulse still lasts ton_min
+  start_switching(NumPhases, 100 * 16);
+  clear_logs();
+  wait_clock(3 * Period + 1);
+  rise = 3 * Period + 1;
+  raise_fault(rise + 2, 1'b0, "short");
+  if (width_of(0, rise) != int'(cfg.ton_min)) fail("short: phase 0 pulse not ton_min");
+  wait_clocks(600);
+  release_at = clock_count;
+  fault = 1'b0;
+  check_resume(release_at, NumPhases, "short release");
+
+  // Fault late in a pulse: falls in the next clock
+  start_switching(NumPhases, 100 * 16);
+  clear_logs();
+  rise = 3 * Period + 1;
+  raise_fault(rise + 19, 1'b0, "long");
+  if (width_of(0, rise) != 20) fail("long: phase 0 pulse not cut at 20");
+
+  // Held low, then released to tri-state, then cleared through a stop
+  start_switching(6, 100 * 16);
+  clear_logs();
+  rise = 3 * Period + spec_offset(6, 2) + 1;
+  raise_fault(rise + 3, 1'b1, "hold");
+  wait_clocks(200);
+  hold_low   = 1'b0;
+  release_at = clock_count;
+  wait_clocks(2);
+  if (pwm_oe != '0) fail("hold: phases not tri-stated after hold_low fell");
+  wait_clocks(100);
+  fault = 1'b0;
+  switching = 1'b0;
+  wait_clocks(50);
+  switching  = 1'b1;
+  release_at = clock_count;
+  check_resume(release_at, 6, "hold restart");
+
+  // Fault in the clock before every rise of one master cycle
+  start_switching(NumPhases, 100 * 16);
+  clear_logs();
+  wait_clock(3 * Period);
+  fault = 1'b1;
+  wait_clock(4 * Period + 8);
+  if (count_between(rise_log[0], 3 * Period, 4 * Period + 8) != 0) fail("rise during fault");
+  fault = 1'b0;
+endtask
+
+task automatic test_fast_modes();
+  int master;
+  int start;
+  int exit_at;
+
+  // STEP from four phases with the count raised to all eight, short enough to cut pulses
+  cfg.populated = phase_count_t'(NumPhases);
+  start_switching(4, 100 * 16);
+  clear_logs();
+  master = 3 * Period;
+  start  = master + 10;
+  wait_clock(start);
+  mode = MODE_STEP;
+  active_count = phase_count_t'(NumPhases);
+  wait_clock(start + 1);
+  if (pwm != '1 || pwm_oe != '1) fail("STEP: not every populated phase high in the next clock");
+  exit_at = start + 3;
+  wait_clock(exit_at);
+  mode = MODE_LINEAR;
+  wait_clock(exit_at + 1);
+  // Phase 7 is inside its on-window at its new offset of 448
+  if (pwm != 8'b1000_0001 || pwm_oe != '1) begin
+    fail($sformatf("STEP exit: pins %b, expected phases 0 and 7 high", pwm));
+  end
+  wait_clock(master + Period + 2 * Period);
+  if (!has_value(rise_log[4], master + 256 + 1)) fail("STEP exit: phase 4 not at its new slot");
+  if (!has_value(rise_log[7], master + 448 + 1)) fail("STEP exit: phase 7 not at its new slot");
+  check_cycle(1, master + 128, 100, "STEP exit shift_start", 448);
+  if (!has_value(rise_log[1], master + 128 + 448 + 1)) fail("STEP exit: phase 1 shift_start");
+  if (width_of(1, start + 1) != 3) fail("STEP exit: phase 1 pulse not cut at once");
+
+  // The same with the count raised five clocks into STEP
+  start_switching(4, 100 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 10);
+  mode = MODE_STEP;
+  wait_clock(master + 15);
+  active_count = phase_count_t'(NumPhases);
+  wait_clock(master + 20);
+  mode = MODE_LINEAR;
+  wait_clock(master + 21);
+  if (pwm != 8'b1000_0001 || pwm_oe != '1) begin
+    fail($sformatf("late count: pins %b at STEP exit, expected phases 0 and 7 high", pwm));
+  end
+  wait_clock(master + 3 * Period);
+  for (int k = 4; k < NumPhases; k++) begin
+    check_cycle(k, master + Period + spec_offset(NumPhases, k), 100, "late count");
+  end
+
+  // STEP ending just before a cycle start: the rise waits for toff_min
+  start_switching(NumPhases, 100 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 50);
+  mode = MODE_STEP;
+  wait_clock(master + 61);
+  mode = MODE_LINEAR;
+  wait_clock(master + 200);
+  if (!has_value(fall_log[1], master + 62)) fail("STEP exit: phase 1 did not fall at once");
+  if (!has_value(rise_log[1], master + 62 + int'(cfg.toff_min))) begin
+    fail("STEP exit: phase 1 rise not delayed to toff_min");
+  end
+  if (width_of(0, master + 1) != 100) fail("STEP exit: phase 0 left its on-window");
+
+  // RELEASE holds driven phases low and leaves tri-stated ones alone
+  start_switching(6, 100 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 30);
+  mode = MODE_RELEASE;
+  wait_clock(master + 31);
+  if (pwm != '0 || pwm_oe != 8'b0011_1111) fail("RELEASE: pins not low");
+  wait_clock(master + 60);
+  mode = MODE_LINEAR;
+  wait_clock(master + 200);
+  if (!has_value(rise_log[0], master + 61) || width_of(0, master + 61) != 40) begin
+    fail("RELEASE exit: phase 0 did not resume its on-window");
+  end
+
+  // RELEASE shorter than toff_min
+  start_switching(6, 100 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 30);
+  mode = MODE_RELEASE;
+  wait_clock(master + 35);
+  mode = MODE_LINEAR;
+  wait_clock(master + 200);
+  if (!has_value(rise_log[0], master + 31 + int'(cfg.toff_min))) begin
+    fail("RELEASE exit: phase 0 rise not delayed to toff_min");
+  end
+
+  // STEP under fault and while stopped, then STEP straight into RELEASE
+  start_switching(NumPhases, 100 * 16);
+  clear_logs();
+  wait_clock(3 * Period + 200);
+  fault = 1'b1;
+  mode  = MODE_STEP;
+  wait_clocks(40);
+  if (pwm != '0) fail("STEP under fault drove a pin high");
+  mode = MODE_LINEAR;
+  fault = 1'b0;
+  switching = 1'b0;
+  wait_clocks(20);
+  mode = MODE_STEP;
+  wait_clocks(20);
+  if (pwm_oe != '0) fail("STEP while stopped drove a pin");
+  mode = MODE_LINEAR;
+  switching = 1'b1;
+  wait_clocks(3 * Period);
+  mode = MODE_STEP;
+  wait_clocks(25);
+  mode = MODE_RELEASE;
+  wait_clocks(1);
+  if (pwm != '0 || pwm_oe != '1) fail("STEP to RELEASE: pins not low");
+  wait_clocks(80);
+  mode = MODE_LINEAR;
+  wait_clocks(3 * Period);
+endtask
+
+task automatic test_switching();
+  int on_at;
+  int off_at;
+  int rise;
+
+  // Start: each phase from its own next cycle start
+  apply_reset();
+  clear_logs();
+  wait_clock(5);
+  strobe_duty(100 * 16);
+  on_at = 1000;
+  wait_clock(on_at);
+  switching = 1'b1;
+  wait_clock(on_at + 2 * Period);
+  for (int k = 0; k < NumPhases; k++) begin
+    int start = first_start_after(on_at, spec_offset(NumPhases, k));
+    if (oe_on_log[k].size() != 1 || oe_on_log[k][0] != start + 1) begin
+      fail($sformatf("start: phase %0d not driven first at %0d", k, start + 1));
+    end
+    check_cycle(k, start, 100, "start");
+  end
+
+  // Stop 2 clocks into a pulse: it lasts ton_min, then every phase is tri-stated
+  rise = (clock_count / Period + 1) * Period + 1;
+  wait_clock(rise + 1);
+  switching = 1'b0;
+  off_at = clock_count;
+  wait_clock(off_at + 20);
+  if (width_of(0, rise) != int'(cfg.ton_min)) fail("stop: pulse shorter than ton_min");
+  for (int k = 1; k < NumPhases; k++) begin
+    if (!has_value(oe_off_log[k], off_at + 1)) fail($sformatf("stop: phase %0d not released", k));
+  end
+  if (pwm_oe != '0) fail("stop: a phase is still driven");
+
+  // Restart with a new duty in the same clock: first cycles use it
+  wait_clocks(300);
+  clear_logs();
+  on_at = clock_count;
+  switching = 1'b1;
+  strobe_duty(200 * 16);
+  wait_clock(on_at + 2 * Period);
+  for (int k = 0; k < NumPhases; k++) begin
+    int start = first_start_after(on_at, spec_offset(NumPhases, k));
+    check_cycle(k, start, 200, "restart");
+  end
+
+  // Off for two clocks
+  clear_logs();
+  wait_clocks(37);
+  switching = 1'b0;
+  wait_clocks(2);
+  switching = 1'b1;
+  on_at = clock_count;
+  wait_clock(on_at + 2 * Period);
+  for (int k = 0; k < NumPhases; k++) begin
+    int start = first_start_after(on_at, spec_offset(NumPhases, k));
+    if (count_between(rise_log[k], on_at, start + 1) != 0) fail("toggle: early rise");
+    check_cycle(k, start, 200, "toggle");
+  end
+endtask
+
+task automatic test_reset();
+  int value = 123 * 16 + 5;
+
+  // Reset in the middle of a pulse releases every pin at once
+  start_switching(NumPhases, 100 * 16);
+  wait_clock(3 * Period + 20);
+  @(posedge clk);
+  #0.3;
+  if (pwm[0] !== 1'b1) fail("reset: phase 0 not high before reset");
+  rst_n = 1'b0;
+  #0.1;
+  if (pwm !== '0 || pwm_oe !== '0 || phase_start !== '0) fail("reset: pins not released at once");
+  repeat (3) begin
+    @(negedge clk);
+    if (pwm !== '0 || pwm_oe !== '0) fail("reset: pins driven during reset");
+  end
+
+  // Duty strobe and switching in the first clock after reset
+  clear_logs();
+  rst_n = 1'b1;
+  duty_valid = 1'b1;
+  duty = duty_t'(value);
+  @(negedge clk);
+  duty_valid = 1'b0;
+  wait_clock(3 * Period);
+  for (int k = 0; k < NumPhases; k++) begin
+    // The dither count also moved at cycle starts before switching began
+    int first = first_served(k, NumPhases);
+    int index = (first - spec_offset(NumPhases, k)) / Period;
+    check_cycle(k, first, spec_width(value, index, 1'b1, int'(cfg.ton_min), int'(cfg.toff_min)),
+                "first cycle after reset");
+    check_cycle(k, first + Period, spec_width(
+                value, index + 1, 1'b1, int'(cfg.ton_min), int'(cfg.toff_min)),
+                "second cycle after reset");
+  end
+endtask
+
+// Everything at random against the model
+task automatic test_random();
+  int length;
+  if (!$value$plusargs("CLOCKS=%d", length)) length = 400_000;
+  while (total_clocks < length) begin
+    int pick;
+    if (clock_count == 0 || $urandom_range(0, 199) == 0) begin
+      rst_n = 1'b0;
+      set_idle_inputs();
+      cfg.ton_min   = count_t'($urandom_range(0, 30));
+      cfg.toff_min  = count_t'($urandom_range(0, 40));
+      cfg.populated = phase_count_t'($urandom_range(1, NumPhases));
+      cfg.dither_en = $urandom_range(0, 3) != 0;
+      apply_reset();
+      active_count = phase_count_t'($urandom_range(0, int'(cfg.populated)));
+      switching = 1'b1;
+      strobe_duty($urandom_range(0, 8191));
+    end
+    wait_clocks($urandom_range(1, 600));
+    pick = $urandom_range(0, 99);
+    if (pick < 30) begin
+      strobe_duty($urandom_range(0, 8191));
+    end else if (pick < 40) begin
+      for (int k = 0; k < NumPhases; k++) trim[k] = trim_t'($urandom_range(0, 1023) - 512);
+    end else if (pick < 52) begin
+      active_count = phase_count_t'($urandom_range(0, int'(cfg.populated)));
+    end else if (pick < 62) begin
+      mode = MODE_STEP;
+      if ($urandom_range(0, 3) != 0) active_count = cfg.populated;
+      wait_clocks($urandom_range(1, 60));
+      if ($urandom_range(0, 3) == 0) begin
+        mode = MODE_RELEASE;
+        wait_clocks($urandom_range(1, 200));
+      end
+      mode = MODE_LINEAR;
+    end else if (pick < 70) begin
+      mode = MODE_RELEASE;
+      wait_clocks($urandom_range(1, 300));
+      mode = MODE_LINEAR;
+    end else if (pick < 76) begin
+      fault = 1'b1;
+      hold_low = $urandom_range(0, 1);
+      wait_clocks($urandom_range(1, 300));
+      hold_low = 1'b0;
+      wait_clocks($urandom_range(1, 300));
+      if ($urandom_range(0, 1)) switching = 1'b0;
+      fault = 1'b0;
+      wait_clocks($urandom_range(1, 100));
+      switching = 1'b1;
+    end else if (pick < 82) begin
+      switching = 1'b0;
+      wait_clocks($urandom_range(1, 1000));
+      switching = 1'b1;
+    end else if (pick < 86) begin
+      strobe_duty($urandom_range(0, 8191));
+      strobe_duty($urandom_range(0, 8191));
+    end
+  end
+  $display("%0d pulses and %0d gaps checked", checked_pulses, checked_gaps);
+  if (checked_pulses < 1000) fail("too few pulses checked");
+endtask

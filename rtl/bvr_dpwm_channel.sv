@@ -1,0 +1,397 @@
+// One phase of the multiphase DPWM.
+// The phase counter follows the master carrier at the phase's offset and moves to a new offset
+// through one transition cycle of 512 + delta counts. The on-count of each cycle is computed in
+// a four-stage pipeline that starts four clocks ahead of the cycle start, and the pin follows
+// p < n under the minimum on and off time guards, behind the fault, stop and fast-mode overrides.
+module bvr_dpwm_channel
+  import bvr_pkg::*;
+(
+    input  logic       clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff of the assertion macros
+    input  logic       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  count_t     ton_min_i,
+    input  count_t     toff_min_i,
+    input  logic       dither_en_i,
+    input  count_t     carrier_i,
+    input  duty_t      duty_i,
+    input  trim_t      trim_i,
+    input  logic       active_i,
+    input  count_t     offset_i,
+    input  logic       populated_i,
+    input  fast_mode_e mode_i,
+    input  logic       switching_i,
+    input  logic       fault_i,
+    input  logic       hold_low_i,
+    output logic       pwm_o,
+    output logic       pwm_oe_o,
+    output logic       phase_start_o
+);
+
+  `include "bvr_assert.svh"
+
+  localparam int unsigned LengthW = CarrierW + 1;
+  localparam int unsigned LeadClocks = 4;
+  localparam int unsigned DitherW = DutyFracW;
+
+  typedef logic [LengthW-1:0] length_t;
+  typedef logic signed [DutyW+1:0] level_sum_t;
+
+  localparam length_t NominalLength = length_t'(CarrierCounts);
+  localparam length_t NominalLast = length_t'(CarrierCounts - 1);
+  localparam length_t NominalDecide = length_t'(CarrierCounts - LeadClocks);
+  localparam count_t GuardSaturated = '1;
+  localparam level_sum_t LevelMax = level_sum_t'((1 << DutyW) - 1);
+
+  // Phase counter
+  count_t track_position;
+  count_t track_next;
+  length_t position_q, position_d;
+  length_t last_q, last_d;
+  length_t decide_q, decide_d;
+  count_t end_offset_q, end_offset_d, end_offset_now;
+  logic idle;
+  logic tracking;
+  logic step_join_q, step_join_d;
+  logic decide_point;
+  logic cycle_end;
+  logic cycle_begin;
+  logic run;
+  logic start_service;
+
+  // Sampling point
+  level_sum_t level_sum;
+  logic serve_next_q, serve_next_d;
+  count_t offset_next_q, offset_next_d;
+  count_t delta_q, delta_d;
+  duty_t level_q, level_d;
+
+  // On-count pipeline
+  logic [DitherW-1:0] dither_cycle_q, dither_cycle_d;
+  logic [DitherW-1:0] dither_threshold;
+  logic dither_add;
+  length_t count_raw_q, count_raw_d;
+  length_t length_next_q, length_next_d;
+  length_t limit_q, limit_d;
+  length_t last_next_q, last_next_d;
+  length_t decide_next_q, decide_next_d;
+  length_t on_count_q, on_count_d;
+
+  // Pin
+  logic in_service_q, in_service_d;
+  logic pwm_q, pwm_d;
+  logic oe_q, oe_d;
+  count_t guard_q, guard_d;
+  logic fast_pulse_q, fast_pulse_d;
+  logic phase_start_q;
+  logic pin_high;
+  logic pin_low;
+  logic want_high;
+  logic fall_ok;
+  logic rise_ok;
+  logic step_override;
+  logic release_override;
+
+  assign run = switching_i && !fault_i;
+
+  // A phase that is neither switching nor committed to its next cycle tracks the offset of the
+  // current active count directly, so it can join at that offset without a transition cycle.
+  // A phase that STEP pulled out of tracking keeps tracking until STEP ends, because the phase
+  // manager may raise the active count a few clocks after STEP starts.
+  assign idle = !in_service_q && !serve_next_q;
+  assign tracking = idle || step_join_q;
+  assign track_position = carrier_i - offset_i;
+  assign track_next = carrier_i + count_t'(1) - offset_i;
+  assign end_offset_now = tracking ? offset_i : end_offset_q;
+
+  always_comb begin
+    if (tracking) begin
+      decide_point = track_position == count_t'(NominalDecide);
+      cycle_end = track_position == count_t'(NominalLast);
+      cycle_begin = track_position == '0;
+    end else begin
+      decide_point = position_q == decide_q;
+      cycle_end = position_q == last_q;
+      cycle_begin = position_q == '0;
+    end
+  end
+
+  assign start_service = cycle_end && serve_next_q && run;
+
+  always_comb begin
+    position_d = position_q + length_t'(1);
+    last_d = last_q;
+    decide_d = decide_q;
+    end_offset_d = end_offset_now;
+    if (tracking) begin
+      position_d = {1'b0, track_next};
+      last_d = NominalLast;
+      decide_d = NominalDecide;
+    end
+    if (cycle_end) begin
+      position_d = '0;
+      last_d = last_next_q;
+      decide_d = decide_next_q;
+      end_offset_d = offset_next_q;
+    end
+  end
+
+  // Sampling point, four clocks before the cycle start
+  assign level_sum = level_sum_t'(duty_i) + level_sum_t'(trim_i);
+
+  always_comb begin
+    serve_next_d = serve_next_q;
+    offset_next_d = offset_next_q;
+    delta_d = delta_q;
+    level_d = level_q;
+    if (decide_point) begin
+      serve_next_d = active_i && run;
+      offset_next_d = offset_i;
+      delta_d = offset_i - end_offset_now;
+      if (level_sum < 0) begin
+        level_d = '0;
+      end else if (level_sum > LevelMax) begin
+        level_d = '1;
+      end else begin
+        level_d = duty_t'(level_sum);
+      end
+    end
+    if (!run) begin
+      serve_next_d = 1'b0;
+    end
+  end
+
+  // Dither and length stage
+  always_comb begin
+    for (int unsigned bit_index = 0; bit_index < DitherW; bit_index++) begin
+      dither_threshold[bit_index] = dither_cycle_q[DitherW-1-bit_index];
+    end
+    dither_add = dither_en_i && (level_q[DutyFracW-1:0] > dither_threshold);
+    count_raw_d = length_t'(level_q[DutyW-1:DutyFracW]) + length_t'(dither_add);
+    length_next_d = NominalLength + {delta_q[CarrierW-1], delta_q};
+  end
+
+  // Limit stage
+  always_comb begin
+    limit_d = '0;
+    if (length_next_q > length_t'(toff_min_i)) begin
+      limit_d = length_next_q - length_t'(toff_min_i);
+    end
+    last_next_d   = length_next_q - length_t'(1);
+    decide_next_d = length_next_q - length_t'(LeadClocks);
+  end
+
+  // Clamp stage, loaded into the on-count at the cycle start
+  always_comb begin
+    on_count_d = on_count_q;
+    if (cycle_end) begin
+      if (count_raw_q == '0) begin
+        on_count_d = '0;
+      end else if (count_raw_q < length_t'(ton_min_i)) begin
+        on_count_d = length_t'(ton_min_i);
+      end else if (count_raw_q > limit_q) begin
+        on_count_d = limit_q;
+      end else begin
+        on_count_d = count_raw_q;
+      end
+    end
+  end
+
+  // The dither count moves at every cycle start of the counter, also while the phase is idle
+  assign dither_cycle_d = cycle_begin ? dither_cycle_q + 1'b1 : dither_cycle_q;
+
+  // Service state
+  assign step_override = mode_i == MODE_STEP && populated_i;
+  assign release_override = mode_i == MODE_RELEASE;
+
+  always_comb begin
+    step_join_d = step_join_q;
+    if (!run || !step_override) begin
+      step_join_d = 1'b0;
+    end else if (idle) begin
+      step_join_d = 1'b1;
+    end
+  end
+
+  always_comb begin
+    in_service_d = in_service_q;
+    if (!run) begin
+      in_service_d = 1'b0;
+    end else if (step_override) begin
+      in_service_d = 1'b1;
+    end else if (cycle_end) begin
+      in_service_d = serve_next_q;
+    end
+  end
+
+  // Pin decision
+  assign pin_high  = oe_q && pwm_q;
+  assign pin_low   = oe_q && !pwm_q;
+  assign want_high = position_q < on_count_q;
+  assign fall_ok   = guard_q >= ton_min_i;
+  assign rise_ok   = guard_q >= toff_min_i;
+
+  always_comb begin
+    oe_d  = oe_q;
+    pwm_d = pwm_q;
+    if (fault_i) begin
+      // The OV hold also drives phases that were tri-stated, to pull the output down
+      if (!pin_high || fall_ok) begin
+        oe_d  = populated_i && hold_low_i;
+        pwm_d = 1'b0;
+      end
+    end else if (!switching_i) begin
+      if (!pin_high || fall_ok) begin
+        oe_d  = 1'b0;
+        pwm_d = 1'b0;
+      end
+    end else if (step_override) begin
+      oe_d  = 1'b1;
+      pwm_d = 1'b1;
+    end else if (release_override) begin
+      pwm_d = 1'b0;
+    end else if (!in_service_q) begin
+      if (!pin_high || fall_ok || fast_pulse_q) begin
+        oe_d  = 1'b0;
+        pwm_d = 1'b0;
+      end
+    end else if (pin_high) begin
+      // A pulse that a fast mode started or carried ends at once outside its on-window
+      if (!want_high && (fall_ok || fast_pulse_q)) begin
+        pwm_d = 1'b0;
+      end
+    end else if (pin_low) begin
+      if (want_high && rise_ok) begin
+        pwm_d = 1'b1;
+      end
+    end else begin
+      oe_d  = 1'b1;
+      pwm_d = want_high;
+    end
+  end
+
+  assign fast_pulse_d = oe_d && pwm_d &&
+      ((run && (step_override || release_override)) || (pin_high && fast_pulse_q));
+
+  // Clocks at the present level, saturated, and saturated while tri-stated
+  always_comb begin
+    guard_d = guard_q;
+    if (!oe_d) begin
+      guard_d = GuardSaturated;
+    end else if (pwm_d != pwm_q) begin
+      guard_d = count_t'(1);
+    end else if (guard_q != GuardSaturated) begin
+      guard_d = guard_q + count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_q <= '0;
+      last_q <= NominalLast;
+      decide_q <= NominalDecide;
+      end_offset_q <= '0;
+      serve_next_q <= 1'b0;
+      offset_next_q <= '0;
+      delta_q <= '0;
+      level_q <= '0;
+      dither_cycle_q <= '0;
+      count_raw_q <= '0;
+      length_next_q <= NominalLength;
+      limit_q <= '0;
+      last_next_q <= NominalLast;
+      decide_next_q <= NominalDecide;
+      on_count_q <= '0;
+      in_service_q <= 1'b0;
+      step_join_q <= 1'b0;
+      pwm_q <= 1'b0;
+      oe_q <= 1'b0;
+      guard_q <= GuardSaturated;
+      fast_pulse_q <= 1'b0;
+      phase_start_q <= 1'b0;
+    end else begin
+      position_q <= position_d;
+      last_q <= last_d;
+      decide_q <= decide_d;
+      end_offset_q <= end_offset_d;
+      serve_next_q <= serve_next_d;
+      offset_next_q <= offset_next_d;
+      delta_q <= delta_d;
+      level_q <= level_d;
+      dither_cycle_q <= dither_cycle_d;
+      count_raw_q <= count_raw_d;
+      length_next_q <= length_next_d;
+      limit_q <= limit_d;
+      last_next_q <= last_next_d;
+      decide_next_q <= decide_next_d;
+      on_count_q <= on_count_d;
+      in_service_q <= in_service_d;
+      step_join_q <= step_join_d;
+      pwm_q <= pwm_d;
+      oe_q <= oe_d;
+      guard_q <= guard_d;
+      fast_pulse_q <= fast_pulse_d;
+      phase_start_q <= start_service;
+    end
+  end
+
+  assign pwm_o = pwm_q;
+  assign pwm_oe_o = oe_q;
+  assign phase_start_o = phase_start_q;
+
+`ifndef SYNTHESIS
+  // Pulse and gap monitors for the guard assertions. A pulse or gap is checked only when both
+  // of its edges were decided in MODE_LINEAR with no fast mode in between, and a gap only when
+  // the pin stayed driven.
+  logic [LengthW-1:0] high_run_q;
+  logic [LengthW-1:0] low_run_q;
+  logic high_clean_q;
+  logic low_clean_q;
+  logic rise_now;
+  logic fall_now;
+  logic linear_now;
+
+  assign rise_now   = !pwm_q && pwm_d;
+  assign fall_now   = pwm_q && !pwm_d;
+  assign linear_now = mode_i == MODE_LINEAR;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_run_q <= '0;
+      low_run_q <= '0;
+      high_clean_q <= 1'b0;
+      low_clean_q <= 1'b0;
+    end else begin
+      if (rise_now) begin
+        high_run_q   <= length_t'(1);
+        high_clean_q <= linear_now;
+      end else begin
+        if (high_run_q != '1) begin
+          high_run_q <= high_run_q + length_t'(1);
+        end
+        high_clean_q <= high_clean_q && linear_now;
+      end
+      if (fall_now) begin
+        low_run_q   <= length_t'(1);
+        low_clean_q <= linear_now && oe_d;
+      end else begin
+        if (low_run_q != '1) begin
+          low_run_q <= low_run_q + length_t'(1);
+        end
+        low_clean_q <= low_clean_q && linear_now && oe_d;
+      end
+    end
+  end
+`endif
+
+  `BVR_ASSERT(a_min_on_time,
+              (fall_now && linear_now && high_clean_q) |-> (high_run_q >= length_t'(ton_min_i)))
+  `BVR_ASSERT(a_min_off_time,
+              (rise_now && linear_now && low_clean_q) |-> (low_run_q >= length_t'(toff_min_i)))
+  `BVR_ASSERT(a_no_rise_in_fault, $past(fault_i) |-> !(pwm_o && !$past(pwm_o)))
+  `BVR_ASSERT(a_pwm_needs_oe, pwm_o |-> pwm_oe_o)
+  `BVR_ASSERT_KNOWN(a_oe_known, pwm_oe_o)
+  `BVR_ASSERT_KNOWN(a_pwm_known, pwm_o)
+  `BVR_ASSERT_KNOWN(a_start_known, phase_start_o)
+
+endmodule
