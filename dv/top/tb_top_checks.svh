@@ -486,14 +486,15 @@ always @(negedge clk) begin
         cycle_begin[k] = clock_count;
         cycle_width[k] = 0;
         cycle_first_high[k] = -1;
+        // The phase samples u four clocks before its cycle start, which is
+        // five clocks before the pin rises here
         if (dpwm_strict) begin
-          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 1), int'(cycle), 0);
-          cycle_expect_b[k] = pulse_count(duty_before(clock_count), int'(cycle), 0);
+          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 4), int'(cycle), 0);
+          cycle_expect_b[k] = cycle_expect_a[k];
         end else begin
-          // Loose: one duty value only, either dither bit
-          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 1), 0, 1);
-          cycle_expect_b[k] = pulse_count(duty_before(clock_count - 1), 0, 2);
-          if (duty_before(clock_count - 1) != duty_before(clock_count)) cycle_open[k] = 1'b0;
+          // Loose: either dither bit
+          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 4), 0, 1);
+          cycle_expect_b[k] = pulse_count(duty_before(clock_count - 4), 0, 2);
         end
       end
 
