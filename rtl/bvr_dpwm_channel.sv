@@ -340,9 +340,10 @@ module bvr_dpwm_channel
   assign phase_start_o = phase_start_q;
 
 `ifndef SYNTHESIS
-  // Pulse and gap monitors for the guard assertions. A pulse or gap is checked only when both
-  // of its edges were decided in MODE_LINEAR with no fast mode in between, and a gap only when
-  // the pin stayed driven.
+  // Pulse and gap monitors for the guard assertions. A pulse is checked only when both of its
+  // edges were decided in MODE_LINEAR with no fast mode in between. A gap is checked at every
+  // rise decided in MODE_LINEAR while the pin stayed driven, because the off-time count also
+  // runs from a fall that a fast mode forced.
   logic [LengthW-1:0] high_run_q;
   logic [LengthW-1:0] low_run_q;
   logic high_clean_q;
@@ -373,12 +374,12 @@ module bvr_dpwm_channel
       end
       if (fall_now) begin
         low_run_q   <= length_t'(1);
-        low_clean_q <= linear_now && oe_d;
+        low_clean_q <= oe_d;
       end else begin
         if (low_run_q != '1) begin
           low_run_q <= low_run_q + length_t'(1);
         end
-        low_clean_q <= low_clean_q && linear_now && oe_d;
+        low_clean_q <= low_clean_q && oe_d;
       end
     end
   end

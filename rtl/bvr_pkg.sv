@@ -24,6 +24,25 @@ package bvr_pkg;
   localparam int unsigned DetectW = 13;
   localparam int unsigned ThreshW = 12;
   localparam int unsigned AvpW = 9;
+  localparam int unsigned I2cAddrW = 7;
+
+  // Setting widths
+  localparam int unsigned DebounceW = 4;
+  localparam int unsigned ErrLevelW = 8;
+  localparam int unsigned SkipW = 3;
+  localparam int unsigned TimeoutW = 8;
+  localparam int unsigned HysteresisW = 4;
+  localparam int unsigned WindowW = 4;
+  localparam int unsigned ConfirmW = 3;
+  localparam int unsigned ShiftW = 4;
+  localparam int unsigned LatencyW = 3;
+  localparam int unsigned ShortClocksW = 8;
+  localparam int unsigned LongClocksW = 10;
+  localparam int unsigned GainW = 8;
+  localparam int unsigned ResistanceW = 8;
+  localparam int unsigned DwellW = 16;
+  localparam int unsigned ErrorCountW = 8;
+  localparam int unsigned EventCountW = 16;
 
   // Compensator internal formats (fraction bits, u LSB units)
   localparam int unsigned KpFracW = 12;
@@ -54,6 +73,24 @@ package bvr_pkg;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
+  typedef logic [I2cAddrW-1:0] i2c_addr_t;
+
+  typedef logic [DebounceW-1:0] debounce_t;
+  typedef logic [ErrLevelW-1:0] err_level_t;
+  typedef logic [SkipW-1:0] skip_t;
+  typedef logic [TimeoutW-1:0] timeout_t;
+  typedef logic [HysteresisW-1:0] hysteresis_t;
+  typedef logic [WindowW-1:0] window_t;
+  typedef logic [ConfirmW-1:0] confirm_t;
+  typedef logic [ShiftW-1:0] shift_t;
+  typedef logic [LatencyW-1:0] latency_t;
+  typedef logic [ShortClocksW-1:0] short_clocks_t;
+  typedef logic [LongClocksW-1:0] long_clocks_t;
+  typedef logic [GainW-1:0] gain_t;
+  typedef logic [ResistanceW-1:0] resistance_t;
+  typedef logic [DwellW-1:0] dwell_t;
+  typedef logic [ErrorCountW-1:0] error_count_t;
+  typedef logic [EventCountW-1:0] event_count_t;
 
   typedef isense_t [NumPhases-1:0] isense_array_t;
   typedef trim_t [NumPhases-1:0] trim_array_t;
@@ -82,11 +119,11 @@ package bvr_pkg;
 
   // Reference generator command from the sequencer
   typedef enum logic [2:0] {
-    REF_ZERO   = 3'd0,
+    REF_ZERO = 3'd0,
     REF_SOFT_START = 3'd1,
-    REF_TRACK  = 3'd2,
+    REF_TRACK = 3'd2,
     REF_SOFT_STOP = 3'd3,
-    REF_HOLD   = 3'd4
+    REF_HOLD = 3'd4
   } ref_cmd_e;
 
   typedef struct packed {
@@ -112,9 +149,7 @@ package bvr_pkg;
   } coef_write_t;
 
   // Unit settings
-  typedef struct packed {
-    logic [7:0] adc_lost_clocks;
-  } front_end_cfg_t;
+  typedef struct packed {timeout_t adc_lost_clocks;} front_end_cfg_t;
 
   typedef struct packed {
     duty_t u_min;
@@ -123,28 +158,28 @@ package bvr_pkg;
   } comp_cfg_t;
 
   typedef struct packed {
-    vref_t      vid;
-    rate_t      soft_start_rate;
-    rate_t      slew_rate;
-    rate_t      soft_stop_rate;
-    logic [3:0] avp_hysteresis;
+    vref_t       vid;
+    rate_t       soft_start_rate;
+    rate_t       slew_rate;
+    rate_t       soft_stop_rate;
+    hysteresis_t avp_hysteresis;
   } ref_cfg_t;
 
   typedef struct packed {
-    logic       operation;
-    logic [2:0] fresh_skip;
+    logic  operation;
+    skip_t fresh_skip;
   } seq_cfg_t;
 
   typedef struct packed {
     isense_t     oc_phase_level;
-    logic [3:0]  oc_phase_debounce;
+    debounce_t   oc_phase_debounce;
     isense_sum_t oc_total_level;
-    logic [3:0]  oc_total_debounce;
-    logic [7:0]  ov_level;
-    logic [7:0]  ov_clear_level;
-    logic [3:0]  ov_debounce;
-    logic [7:0]  uv_level;
-    logic [3:0]  uv_debounce;
+    debounce_t   oc_total_debounce;
+    err_level_t  ov_level;
+    err_level_t  ov_clear_level;
+    debounce_t   ov_debounce;
+    err_level_t  uv_level;
+    debounce_t   uv_debounce;
   } prot_cfg_t;
 
   typedef struct packed {
@@ -155,53 +190,51 @@ package bvr_pkg;
   } dpwm_cfg_t;
 
   typedef struct packed {
-    logic [3:0] window;
-    logic [3:0] delay;
-    logic [2:0] confirm;
-    thresh_t    step_level;
-    thresh_t    step_exit_level;
-    thresh_t    release_level;
-    thresh_t    release_exit_level;
-    thresh_t    relock_step_level;
-    logic [3:0] predict_shift;
-    logic [2:0] predict_latency;
-    logic       predict_en;
+    window_t  window;
+    window_t  delay;
+    confirm_t confirm;
+    thresh_t  step_level;
+    thresh_t  step_exit_level;
+    thresh_t  release_level;
+    thresh_t  release_exit_level;
+    thresh_t  relock_step_level;
+    shift_t   predict_shift;
+    latency_t predict_latency;
+    logic     predict_en;
   } detect_cfg_t;
 
   typedef struct packed {
-    logic       enable;
-    logic [7:0] step_min_clocks;
-    logic [7:0] step_max_clocks;
-    logic [9:0] release_max_clocks;
-    logic [9:0] lockout_clocks;
-    logic [7:0] step_gain;
-    logic [7:0] slope_gain;
+    logic          enable;
+    short_clocks_t step_min_clocks;
+    short_clocks_t step_max_clocks;
+    long_clocks_t  release_max_clocks;
+    long_clocks_t  lockout_clocks;
+    gain_t         step_gain;
+    gain_t         slope_gain;
   } fast_cfg_t;
 
   typedef struct packed {
-    logic       enable;
-    logic [3:0] gain_shift;
-    trim_t      trim_limit;
+    logic   enable;
+    shift_t gain_shift;
+    trim_t  trim_limit;
   } balance_cfg_t;
 
   typedef struct packed {
-    logic       enable;
-    logic [7:0] resistance;
-    logic [3:0] filter_shift;
+    logic        enable;
+    resistance_t resistance;
+    shift_t      filter_shift;
   } load_line_cfg_t;
 
   typedef struct packed {
     logic        enable;
     isense_sum_t add_level;
     isense_sum_t drop_level;
-    logic [15:0] dwell_cycles;
-    logic [7:0]  drop_timeout_cycles;
+    dwell_t      dwell_cycles;
+    timeout_t    drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
-  typedef struct packed {
-    logic [3:0] average_shift;
-  } telemetry_cfg_t;
+  typedef struct packed {shift_t average_shift;} telemetry_cfg_t;
 
   typedef struct packed {
     front_end_cfg_t front_end;
@@ -220,8 +253,8 @@ package bvr_pkg;
 
   // Unit status
   typedef struct packed {
-    logic [7:0] spacing_errors;
-    logic       adc_lost;
+    error_count_t spacing_errors;
+    logic         adc_lost;
   } front_end_status_t;
 
   typedef struct packed {
@@ -254,94 +287,92 @@ package bvr_pkg;
   } prot_status_t;
 
   typedef struct packed {
-    fast_mode_e  mode;
-    logic [15:0] step_count;
-    logic [15:0] release_count;
+    fast_mode_e   mode;
+    event_count_t step_count;
+    event_count_t release_count;
   } fast_status_t;
 
-  typedef struct packed {
-    phase_count_t active;
-  } phase_status_t;
+  typedef struct packed {phase_count_t active;} phase_status_t;
 
   // Register defaults
   localparam vref_t BootVid = 11'd1280;
   localparam coef_t KffDefault = 16'd27962;
   localparam pid_coef_t PidCoefDefault = '{
-    kp: 16'd5120,
-    ki: 16'd1475,
-    kd: 16'd3328,
-    kf: 16'd39322
+      kp: 16'd5120,
+      ki: 16'd1475,
+      kd: 16'd3328,
+      kf: 16'd39322
   };
 
   localparam bvr_cfg_t CfgDefault = '{
-    front_end: '{adc_lost_clocks: 8'd64},
-    comp: '{u_min: 13'd0, u_max: 13'd2047, kff: KffDefault},
-    ref_gen: '{
-      vid: BootVid,
-      soft_start_rate: 16'd683,
-      slew_rate: 16'd5461,
-      soft_stop_rate: 16'd683,
-      avp_hysteresis: 4'd1
-    },
-    seq: '{operation: 1'b1, fresh_skip: 3'd3},
-    prot: '{
-      oc_phase_level: 8'd240,
-      oc_phase_debounce: 4'd3,
-      oc_total_level: 11'd1200,
-      oc_total_debounce: 4'd4,
-      ov_level: 8'd160,
-      ov_clear_level: 8'd80,
-      ov_debounce: 4'd2,
-      uv_level: 8'd200,
-      uv_debounce: 4'd8
-    },
-    dpwm: '{ton_min: 9'd8, toff_min: 9'd16, dither_en: 1'b1, populated: 4'd8},
-    detect: '{
-      window: 4'd4,
-      delay: 4'd2,
-      confirm: 3'd1,
-      step_level: 12'd16,
-      step_exit_level: 12'd6,
-      release_level: 12'd20,
-      release_exit_level: 12'd8,
-      relock_step_level: 12'd24,
-      predict_shift: 4'd3,
-      predict_latency: 3'd2,
-      predict_en: 1'b1
-    },
-    fast: '{
-      enable: 1'b1,
-      step_min_clocks: 8'd8,
-      step_max_clocks: 8'd96,
-      release_max_clocks: 10'd384,
-      lockout_clocks: 10'd192,
-      step_gain: 8'd16,
-      slope_gain: 8'd16
-    },
-    balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
-    load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},
-    phase: '{
-      enable: 1'b1,
-      add_level: 11'd0,
-      drop_level: 11'd0,
-      dwell_cycles: 16'd750,
-      drop_timeout_cycles: 8'd16,
-      zero_level: 8'd8
-    },
-    telemetry: '{average_shift: 4'd6}
+      front_end: '{adc_lost_clocks: 8'd64},
+      comp: '{u_min: 13'd0, u_max: 13'd2047, kff: KffDefault},
+      ref_gen: '{
+          vid: BootVid,
+          soft_start_rate: 16'd683,
+          slew_rate: 16'd5461,
+          soft_stop_rate: 16'd683,
+          avp_hysteresis: 4'd1
+      },
+      seq: '{operation: 1'b1, fresh_skip: 3'd3},
+      prot: '{
+          oc_phase_level: 8'd240,
+          oc_phase_debounce: 4'd3,
+          oc_total_level: 11'd1200,
+          oc_total_debounce: 4'd4,
+          ov_level: 8'd160,
+          ov_clear_level: 8'd80,
+          ov_debounce: 4'd2,
+          uv_level: 8'd200,
+          uv_debounce: 4'd8
+      },
+      dpwm: '{ton_min: 9'd8, toff_min: 9'd16, dither_en: 1'b1, populated: 4'd8},
+      detect: '{
+          window: 4'd4,
+          delay: 4'd2,
+          confirm: 3'd1,
+          step_level: 12'd16,
+          step_exit_level: 12'd6,
+          release_level: 12'd20,
+          release_exit_level: 12'd8,
+          relock_step_level: 12'd24,
+          predict_shift: 4'd3,
+          predict_latency: 3'd2,
+          predict_en: 1'b1
+      },
+      fast: '{
+          enable: 1'b1,
+          step_min_clocks: 8'd8,
+          step_max_clocks: 8'd96,
+          release_max_clocks: 10'd384,
+          lockout_clocks: 10'd192,
+          step_gain: 8'd16,
+          slope_gain: 8'd16
+      },
+      balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
+      load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},
+      phase: '{
+          enable: 1'b1,
+          add_level: 11'd0,
+          drop_level: 11'd0,
+          dwell_cycles: 16'd750,
+          drop_timeout_cycles: 8'd16,
+          zero_level: 8'd8
+      },
+      telemetry: '{average_shift: 4'd6}
   };
 
   // Interleave offsets, round(k * 512 / n) for phase k of n active phases
   typedef count_t [NumPhases-1:0] offset_row_t;
   localparam offset_row_t [NumPhases:1] PhaseOffsetTable = '{
-    '{9'd448, 9'd384, 9'd320, 9'd256, 9'd192, 9'd128, 9'd64, 9'd0},
-    '{9'd0, 9'd439, 9'd366, 9'd293, 9'd219, 9'd146, 9'd73, 9'd0},
-    '{9'd0, 9'd0, 9'd427, 9'd341, 9'd256, 9'd171, 9'd85, 9'd0},
-    '{9'd0, 9'd0, 9'd0, 9'd410, 9'd307, 9'd205, 9'd102, 9'd0},
-    '{9'd0, 9'd0, 9'd0, 9'd0, 9'd384, 9'd256, 9'd128, 9'd0},
-    '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd341, 9'd171, 9'd0},
-    '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd256, 9'd0},
-    '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0}
+      '{9'd448, 9'd384, 9'd320, 9'd256, 9'd192, 9'd128, 9'd64, 9'd0},
+      '{9'd0, 9'd439, 9'd366, 9'd293, 9'd219, 9'd146, 9'd73, 9'd0},
+      '{9'd0, 9'd0, 9'd427, 9'd341, 9'd256, 9'd171, 9'd85, 9'd0},
+      '{9'd0, 9'd0, 9'd0, 9'd410, 9'd307, 9'd205, 9'd102, 9'd0},
+      '{9'd0, 9'd0, 9'd0, 9'd0, 9'd384, 9'd256, 9'd128, 9'd0},
+      '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd341, 9'd171, 9'd0},
+      '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd256, 9'd0},
+      '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0}
   };
 
 endpackage

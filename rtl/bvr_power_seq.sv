@@ -7,35 +7,36 @@
 module bvr_power_seq
   import bvr_pkg::*;
 (
-    input  logic                                              clk_i,
+    input  logic        clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff of the assertion macros
-    input  logic                                              rst_ni,
+    input  logic        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  seq_cfg_t                                          cfg_i,
-    input  logic        [$bits(CfgDefault.prot.ov_level)-1:0] ov_level_i,
-    input  logic                                              en_i,
-    input  logic                                              raw_valid_i,
-    input  err_t                                              raw_data_i,
-    input  ref_status_t                                       ref_status_i,
-    input  logic                                              fault_i,
-    input  logic                                              duty_valid_i,
-    output ref_cmd_e                                          ref_cmd_o,
-    output logic                                              comp_run_o,
-    output logic                                              switching_o,
-    output logic                                              ov_arm_o,
-    output logic                                              uv_arm_o,
-    output logic                                              fault_clear_req_o,
-    output logic                                              pgood_o,
-    output seq_status_t                                       status_o
+    input  seq_cfg_t    cfg_i,
+    input  err_level_t  ov_level_i,
+    input  logic        en_i,
+    input  logic        raw_valid_i,
+    input  err_t        raw_data_i,
+    input  ref_status_t ref_status_i,
+    input  logic        fault_i,
+    input  logic        duty_valid_i,
+    output ref_cmd_e    ref_cmd_o,
+    output logic        comp_run_o,
+    output logic        switching_o,
+    output logic        ov_arm_o,
+    output logic        uv_arm_o,
+    output logic        fault_clear_req_o,
+    output logic        pgood_o,
+    output seq_status_t status_o
 );
 
   `include "bvr_assert.svh"
 
-  // A decimated update is due every 64 clocks, plus the pipeline and margin
-  localparam int unsigned SwitchWatchClocks = SampleSpacing * DecimFactor + SampleSpacing;
+  // Bound for the first running output. Strobes may legally be spaced up to
+  // the largest ADC-lost setting, so four of them can take 4 x 256 clocks.
+  localparam int unsigned MaxStrobeSpacing = 256;
+  localparam int unsigned SwitchWatchClocks = DecimFactor * MaxStrobeSpacing + CompLatency + 1;
   localparam int unsigned RunAgeW = $clog2(SwitchWatchClocks + 1);
 
-  typedef logic [$bits(CfgDefault.seq.fresh_skip)-1:0] skip_t;
   typedef logic [RunAgeW-1:0] run_age_t;
   typedef logic signed [ErrW:0] wide_err_t;
 

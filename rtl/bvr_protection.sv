@@ -33,7 +33,6 @@ module bvr_protection
   localparam int unsigned NumQuads = NumPhases / 4;
   localparam int unsigned TotalStages = 3;
 
-  typedef logic [$bits(CfgDefault.prot.ov_debounce)-1:0] debounce_t;
   typedef logic [IsenseW:0] pair_sum_t;
   typedef logic [IsenseW+1:0] quad_sum_t;
   typedef logic signed [ErrW:0] wide_err_t;
@@ -225,6 +224,11 @@ module bvr_protection
   // Assertions
   `BVR_ASSERT(a_fault_is_latch, fault_q == (latched_q != '0))
   `BVR_ASSERT(a_fall_needs_grant, $fell(fault_q) |-> $past(clear_grant))
+  `BVR_ASSERT(a_cause_kept_until_grant, ((~latched_q & $past(latched_q)) != '0) |-> $past
+                                        (clear_grant))
+  `BVR_ASSERT(a_first_kept_until_grant, ((~first_q & $past(first_q)) != '0) |-> $past(clear_grant))
+  `BVR_ASSERT(a_phases_kept_until_grant, ((~oc_phases_q & $past(oc_phases_q)) != '0) |-> $past
+                                         (clear_grant))
   `BVR_ASSERT(a_grant_when_clear, clear_grant |-> !persists)
   `BVR_ASSERT(a_hold_low_needs_ov, hold_low_q |-> latched_q.ov)
   `BVR_ASSERT(a_first_is_latched, (first_q & ~latched_q) == '0)

@@ -29,6 +29,6 @@ module bvr_sync #(
   assign q_o = sync_q;
 
   `BVR_ASSERT_INIT(a_width_nonzero, Width > 0)
-  `BVR_ASSERT(a_two_stage, $past(meta_q) == sync_q)
+  `BVR_ASSERT_KNOWN(a_output_known, q_o)
 
 endmodule

@@ -2,26 +2,26 @@
 module bvr_top
   import bvr_pkg::*;
 #(
-  parameter bit PHASE_MGMT = 1'b1,
-  parameter bit TELEMETRY_AVG = 1'b1
+    parameter bit PHASE_MGMT = 1'b1,
+    parameter bit TELEMETRY_AVG = 1'b1
 ) (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       en_i,
-  input  logic                       err_valid_i,
-  input  logic signed [ErrW-1:0]     err_data_i,
-  input  logic [NumPhases-1:0]       isense_valid_i,
-  input  logic [NumPhases-1:0][IsenseW-1:0] isense_data_i,
-  output logic [VrefW-1:0]           vref_o,
-  output logic [NumPhases-1:0]       pwm_o,
-  output logic [NumPhases-1:0]       pwm_oe_o,
-  input  logic                       scl_i,
-  input  logic                       sda_i,
-  output logic                       scl_oe_o,
-  output logic                       sda_oe_o,
-  input  logic [6:0]                 i2c_addr_i,
-  output logic                       pgood_o,
-  output logic                       fault_o
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          en_i,
+    input  logic          err_valid_i,
+    input  err_t          err_data_i,
+    input  phase_mask_t   isense_valid_i,
+    input  isense_array_t isense_data_i,
+    output vref_t         vref_o,
+    output phase_mask_t   pwm_o,
+    output phase_mask_t   pwm_oe_o,
+    input  logic          scl_i,
+    input  logic          sda_i,
+    output logic          scl_oe_o,
+    output logic          sda_oe_o,
+    input  i2c_addr_t     i2c_addr_i,
+    output logic          pgood_o,
+    output logic          fault_o
 );
 
   `include "bvr_assert.svh"
@@ -78,19 +78,19 @@ module bvr_top
 
   // Reset and pin synchronizers
   bvr_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_sync_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_sync_n)
   );
 
   bvr_sync #(
-    .Width(1),
-    .ResetValue(1'b0)
+      .Width(1),
+      .ResetValue(1'b0)
   ) u_en_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_sync_n),
-    .d_i   (en_i),
-    .q_o   (en_sync)
+      .clk_i (clk_i),
+      .rst_ni(rst_sync_n),
+      .d_i   (en_i),
+      .q_o   (en_sync)
   );
 
   // Settings held at their reset values until the register file is built
@@ -108,115 +108,115 @@ module bvr_top
   assign active_count = cfg.dpwm.populated;
 
   bvr_front_end u_front_end (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_sync_n),
-    .cfg_i      (cfg.front_end),
-    .err_valid_i(err_valid_i),
-    .err_data_i (err_data_i),
-    .raw_valid_o(raw_valid),
-    .raw_data_o (raw_data),
-    .dec_valid_o(dec_valid),
-    .dec_data_o (dec_data),
-    .adc_lost_o (adc_lost),
-    .status_o   (front_end_status)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .cfg_i      (cfg.front_end),
+      .err_valid_i(err_valid_i),
+      .err_data_i (err_data_i),
+      .raw_valid_o(raw_valid),
+      .raw_data_o (raw_data),
+      .dec_valid_o(dec_valid),
+      .dec_data_o (dec_data),
+      .adc_lost_o (adc_lost),
+      .status_o   (front_end_status)
   );
 
   bvr_coef_bank u_coef_bank (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .cycle_start_i    (cycle_start),
-    .swap_req_i       (swap_req),
-    .coef_wr_valid_i  (coef_wr_valid),
-    .coef_wr_i        (coef_wr),
-    .coef_wr_done_o   (coef_wr_done),
-    .coef_wr_refused_o(coef_wr_refused),
-    .active_bank_o    (active_bank),
-    .bank_coef_o      (bank_coef)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cycle_start_i    (cycle_start),
+      .swap_req_i       (swap_req),
+      .coef_wr_valid_i  (coef_wr_valid),
+      .coef_wr_i        (coef_wr),
+      .coef_wr_done_o   (coef_wr_done),
+      .coef_wr_refused_o(coef_wr_refused),
+      .active_bank_o    (active_bank),
+      .bank_coef_o      (bank_coef)
   );
 
   bvr_compensator u_compensator (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_sync_n),
-    .cfg_i        (cfg.comp),
-    .bank_coef_i  (bank_coef),
-    .active_bank_i(active_bank),
-    .x_valid_i    (dec_valid),
-    .x_data_i     (dec_data),
-    .run_i        (comp_run),
-    .hold_i       (comp_hold),
-    .vref_i       (vref),
-    .duty_valid_o (duty_valid),
-    .duty_o       (duty),
-    .status_o     (comp_status)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .cfg_i        (cfg.comp),
+      .bank_coef_i  (bank_coef),
+      .active_bank_i(active_bank),
+      .x_valid_i    (dec_valid),
+      .x_data_i     (dec_data),
+      .run_i        (comp_run),
+      .hold_i       (comp_hold),
+      .vref_i       (vref),
+      .duty_valid_o (duty_valid),
+      .duty_o       (duty),
+      .status_o     (comp_status)
   );
 
   bvr_ref_gen u_ref_gen (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_sync_n),
-    .cfg_i       (cfg.ref_gen),
-    .cmd_i       (ref_cmd),
-    .avp_offset_i(avp_offset),
-    .vref_o      (vref),
-    .status_o    (ref_status)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_sync_n),
+      .cfg_i       (cfg.ref_gen),
+      .cmd_i       (ref_cmd),
+      .avp_offset_i(avp_offset),
+      .vref_o      (vref),
+      .status_o    (ref_status)
   );
 
   bvr_power_seq u_power_seq (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_sync_n),
-    .cfg_i            (cfg.seq),
-    .ov_level_i       (cfg.prot.ov_level),
-    .en_i             (en_sync),
-    .raw_valid_i      (raw_valid),
-    .raw_data_i       (raw_data),
-    .ref_status_i     (ref_status),
-    .fault_i          (fault),
-    .duty_valid_i     (duty_valid),
-    .ref_cmd_o        (ref_cmd),
-    .comp_run_o       (comp_run),
-    .switching_o      (switching),
-    .ov_arm_o         (ov_arm),
-    .uv_arm_o         (uv_arm),
-    .fault_clear_req_o(fault_clear_req),
-    .pgood_o          (pgood),
-    .status_o         (seq_status)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cfg_i            (cfg.seq),
+      .ov_level_i       (cfg.prot.ov_level),
+      .en_i             (en_sync),
+      .raw_valid_i      (raw_valid),
+      .raw_data_i       (raw_data),
+      .ref_status_i     (ref_status),
+      .fault_i          (fault),
+      .duty_valid_i     (duty_valid),
+      .ref_cmd_o        (ref_cmd),
+      .comp_run_o       (comp_run),
+      .switching_o      (switching),
+      .ov_arm_o         (ov_arm),
+      .uv_arm_o         (uv_arm),
+      .fault_clear_req_o(fault_clear_req),
+      .pgood_o          (pgood),
+      .status_o         (seq_status)
   );
 
   bvr_protection u_protection (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_sync_n),
-    .cfg_i          (cfg.prot),
-    .raw_valid_i    (raw_valid),
-    .raw_data_i     (raw_data),
-    .isense_valid_i (isense_valid_i),
-    .isense_data_i  (isense_data_i),
-    .phase_driven_i (phase_driven),
-    .ov_arm_i       (ov_arm),
-    .uv_arm_i       (uv_arm),
-    .adc_lost_i     (adc_lost),
-    .clear_req_i    (fault_clear_req),
-    .clear_cmd_i    (fault_clear_cmd),
-    .fault_o        (fault),
-    .hold_low_o     (fault_hold_low),
-    .status_o       (prot_status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.prot),
+      .raw_valid_i   (raw_valid),
+      .raw_data_i    (raw_data),
+      .isense_valid_i(isense_valid_i),
+      .isense_data_i (isense_data_i),
+      .phase_driven_i(phase_driven),
+      .ov_arm_i      (ov_arm),
+      .uv_arm_i      (uv_arm),
+      .adc_lost_i    (adc_lost),
+      .clear_req_i   (fault_clear_req),
+      .clear_cmd_i   (fault_clear_cmd),
+      .fault_o       (fault),
+      .hold_low_o    (fault_hold_low),
+      .status_o      (prot_status)
   );
 
   bvr_dpwm u_dpwm (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_sync_n),
-    .cfg_i         (cfg.dpwm),
-    .duty_valid_i  (duty_valid),
-    .duty_i        (duty),
-    .trim_i        (trims),
-    .active_count_i(active_count),
-    .mode_i        (fast_mode),
-    .switching_i   (switching),
-    .fault_i       (fault),
-    .hold_low_i    (fault_hold_low),
-    .pwm_o         (pwm_o),
-    .pwm_oe_o      (pwm_oe_o),
-    .cycle_start_o (cycle_start),
-    .phase_start_o (phase_start),
-    .driven_o      (phase_driven)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.dpwm),
+      .duty_valid_i  (duty_valid),
+      .duty_i        (duty),
+      .trim_i        (trims),
+      .active_count_i(active_count),
+      .mode_i        (fast_mode),
+      .switching_i   (switching),
+      .fault_i       (fault),
+      .hold_low_i    (fault_hold_low),
+      .pwm_o         (pwm_o),
+      .pwm_oe_o      (pwm_oe_o),
+      .cycle_start_o (cycle_start),
+      .phase_start_o (phase_start),
+      .driven_o      (phase_driven)
   );
 
   // Pin registers

@@ -117,7 +117,10 @@ every phase at its own next cycle start. A phase that becomes active stays
 tri-stated until its first cycle start under the new offset whose sampling
 point sees it active, and starts there. A phase whose sampling point sees
 it inactive finishes the pulse of its present cycle and is tri-stated at
-the cycle start that follows (the pins show it one clock later).
+the cycle start that follows (the pins show it one clock later). A RELEASE
+in progress at that cycle start takes priority (rule 4 below), so the
+phase stays driven low and is tri-stated when RELEASE ends. A release that
+meets a drop therefore blanks first and drops afterwards.
 
 Driving, fault and fast modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
