@@ -4,7 +4,18 @@ Cases where a top-level test fails and we believe the design is wrong. Each
 names its test, the stimulus, what the specification expects and what the
 design does.
 
-## OV latched before switch-on leaves the phases tri-stated
+## Open
+
+None.
+
+## Settled
+
+Both cases below were fixed in the DPWM, and the specification now states
+the rules they rely on (every populated phase is driven low during the OV
+hold, and the dither count steps at every cycle start of the phase). Both
+tests pass.
+
+#### OV latched before switch-on leaves the phases tri-stated
 
 Test: `ov_start_beyond`.
 
@@ -33,7 +44,7 @@ The Protection section does not allow that reading, but the DPWM wording
 should say that a tri-stated active phase is also driven low during the OV
 hold.
 
-## Dither cycle count stands still while a phase is tri-stated
+### Dither cycle count stands still while a phase is tri-stated
 
 Test: `dpwm_dither`.
 
