@@ -15,7 +15,7 @@ the rules they rely on (every populated phase is driven low during the OV
 hold, and the dither count steps at every cycle start of the phase). Both
 tests pass.
 
-#### OV latched before switch-on leaves the phases tri-stated
+### OV latched before switch-on leaves the phases tri-stated
 
 Test: `ov_start_beyond`.
 
