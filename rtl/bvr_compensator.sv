@@ -30,35 +30,41 @@ module bvr_compensator
 
   // Widths
   localparam int unsigned IntW = AccW - AccFracW;
-  localparam int unsigned DiffW = DecW + 1;
-  localparam int unsigned PropProdW = CoefW + 1 + DecW;
-  localparam int unsigned DiffProdW = CoefW + 1 + DiffW;
-  localparam int unsigned FiltProdW = CoefW + 1 + DerivW;
-  localparam int unsigned FfProdW = VrefW + CoefW;
-  localparam int unsigned DerivSumW = DiffProdW - (KdFracW - DerivFracW + 2) + 1;
+  localparam int unsigned DifferenceW = DecW + 1;
+  localparam int unsigned SampleProductW = CoefW + 1 + DecW;
+  localparam int unsigned DifferenceProductW = CoefW + 1 + DifferenceW;
+  localparam int unsigned FilterProductW = CoefW + 1 + DerivW;
+  localparam int unsigned FeedforwardProductW = VrefW + CoefW;
+  localparam int unsigned DerivativeSumW = DifferenceProductW - (KdFracW - DerivFracW + 2) + 1;
   localparam int unsigned WideW = AccW + 2;
-  localparam int unsigned OutDelay = CompLatency - 8;
+  localparam int unsigned PipelineStages = 8;
+  localparam int unsigned OutDelay = CompLatency - PipelineStages;
 
   // Shifts between formats
-  localparam int unsigned PropShift = AccFracW - KpFracW - 2;
-  localparam int unsigned IntegShift = KiFracW + 2 - AccFracW;
-  localparam int unsigned FiltShift = KfFracW;
-  localparam int unsigned DiffShift = KdFracW + 2 - DerivFracW;
-  localparam int unsigned DerivShift = AccFracW - DerivFracW;
+  localparam int unsigned ProportionalShift = AccFracW - KpFracW - 2;
+  localparam int unsigned IntegralShift = KiFracW + 2 - AccFracW;
+  localparam int unsigned FilterShift = KfFracW;
+  localparam int unsigned DifferenceShift = KdFracW + 2 - DerivFracW;
+  localparam int unsigned DerivativeShift = AccFracW - DerivFracW;
+
+  // Half an LSB of each rounded result
+  localparam int IntegralRound = 1 << (IntegralShift - 1);
+  localparam int FilterRound = 1 << (FilterShift - 1);
+  localparam int DifferenceRound = 1 << (DifferenceShift - 1);
 
   // Integrator clamp, plus or minus 2^30
-  localparam acc_t IntegMax = acc_t'((64'sd1 <<< (AccW - 2)) - 1);
-  localparam acc_t IntegMin = acc_t'(-(64'sd1 <<< (AccW - 2)));
-  localparam logic signed [DerivW-1:0] DerivMax = {1'b0, {(DerivW - 1) {1'b1}}};
-  localparam logic signed [DerivW-1:0] DerivMin = {1'b1, {(DerivW - 1) {1'b0}}};
+  localparam acc_t IntegralMax = acc_t'((64'sd1 <<< (AccW - 2)) - 1);
+  localparam acc_t IntegralMin = acc_t'(-(64'sd1 <<< (AccW - 2)));
+  localparam logic signed [DerivW-1:0] DerivativeMax = {1'b0, {(DerivW - 1) {1'b1}}};
+  localparam logic signed [DerivW-1:0] DerivativeMin = {1'b1, {(DerivW - 1) {1'b0}}};
 
   typedef enum logic [2:0] {
-    UPD_NORMAL  = 3'd0,
-    UPD_STOPPED = 3'd1,
-    UPD_HELD    = 3'd2,
-    UPD_EXIT    = 3'd3,
-    UPD_START   = 3'd4,
-    UPD_SWAP    = 3'd5
+    UPDATE_NORMAL  = 3'd0,
+    UPDATE_STOPPED = 3'd1,
+    UPDATE_HELD    = 3'd2,
+    UPDATE_EXIT    = 3'd3,
+    UPDATE_START   = 3'd4,
+    UPDATE_SWAP    = 3'd5
   } update_kind_e;
 
   typedef logic signed [IntW-1:0] int_t;
@@ -68,32 +74,32 @@ module bvr_compensator
     duty_t u_max;
   } limits_t;
 
-  // Clamp to [lo, hi], upper bound checked first
-  function automatic duty_t sat_duty(int_t value, duty_t lo, duty_t hi);
-    int_t lo_ext;
-    int_t hi_ext;
-    lo_ext = int_t'({1'b0, lo});
-    hi_ext = int_t'({1'b0, hi});
-    if (value > hi_ext) begin
-      return hi;
-    end else if (value < lo_ext) begin
-      return lo;
+  // Clamp to [low, high], upper bound checked first
+  function automatic duty_t sat_duty(int_t value, duty_t low, duty_t high);
+    int_t low_extended;
+    int_t high_extended;
+    low_extended  = int_t'({1'b0, low});
+    high_extended = int_t'({1'b0, high});
+    if (value > high_extended) begin
+      return high;
+    end else if (value < low_extended) begin
+      return low;
     end
     return duty_t'(value);
   endfunction
 
-  function automatic acc_t sat_integ(logic signed [WideW-1:0] value);
-    if (value > WideW'(IntegMax)) begin
-      return IntegMax;
-    end else if (value < WideW'(IntegMin)) begin
-      return IntegMin;
+  function automatic acc_t sat_integral(logic signed [WideW-1:0] value);
+    if (value > WideW'(IntegralMax)) begin
+      return IntegralMax;
+    end else if (value < WideW'(IntegralMin)) begin
+      return IntegralMin;
     end
     return acc_t'(value);
   endfunction
 
   // Loop state
-  acc_t integ_q, integ_d;
-  logic signed [DerivW-1:0] deriv_prev_q, deriv_prev_d;
+  acc_t integral_q, integral_d;
+  logic signed [DerivW-1:0] derivative_prev_q, derivative_prev_d;
   dec_t x_prev_q, x_prev_d;
   duty_t u_prev_q, u_prev_d;
   duty_t u_hold_q, u_hold_d;
@@ -107,17 +113,17 @@ module bvr_compensator
 
   always_comb begin
     if (!run_i) begin
-      entry_kind = UPD_STOPPED;
+      entry_kind = UPDATE_STOPPED;
     end else if (hold_i) begin
-      entry_kind = UPD_HELD;
+      entry_kind = UPDATE_HELD;
     end else if (prev_held_q || hold_seen_q) begin
-      entry_kind = UPD_EXIT;
+      entry_kind = UPDATE_EXIT;
     end else if (start_pending_q) begin
-      entry_kind = UPD_START;
+      entry_kind = UPDATE_START;
     end else if (active_bank_i != prev_bank_q) begin
-      entry_kind = UPD_SWAP;
+      entry_kind = UPDATE_SWAP;
     end else begin
-      entry_kind = UPD_NORMAL;
+      entry_kind = UPDATE_NORMAL;
     end
   end
 
@@ -128,11 +134,11 @@ module bvr_compensator
     prev_bank_d = prev_bank_q;
     hold_seen_d = hold_seen_q | hold_i;
     if (x_valid_i) begin
-      if (entry_kind != UPD_HELD) begin
+      if (entry_kind != UPDATE_HELD) begin
         x_prev_d = x_data_i;
       end
-      prev_held_d = entry_kind == UPD_HELD;
-      start_pending_d = entry_kind == UPD_STOPPED;
+      prev_held_d = entry_kind == UPDATE_HELD;
+      start_pending_d = entry_kind == UPDATE_STOPPED;
       prev_bank_d = active_bank_i;
       hold_seen_d = 1'b0;
     end
@@ -144,18 +150,18 @@ module bvr_compensator
   logic s1_hold_stored_q;
   logic s1_bank_q;
   dec_t s1_x_q;
-  logic signed [DiffW-1:0] s1_dx_q;
+  logic signed [DifferenceW-1:0] s1_dx_q;
   pid_coef_t s1_coef_q;
   comp_cfg_t s1_cfg_q;
   vref_t s1_vref_q;
 
-  logic signed [DiffW-1:0] entry_dx;
-  assign entry_dx = DiffW'(x_data_i) - DiffW'(x_prev_q);
+  logic signed [DifferenceW-1:0] entry_dx;
+  assign entry_dx = DifferenceW'(x_data_i) - DifferenceW'(x_prev_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_kind_q <= UPD_NORMAL;
+      s1_kind_q <= UPDATE_NORMAL;
       s1_hold_stored_q <= 1'b0;
       s1_bank_q <= 1'b0;
       s1_x_q <= '0;
@@ -181,41 +187,50 @@ module bvr_compensator
   end
 
   // Stage 1: products
-  logic signed [PropProdW-1:0] prop_prod;
-  logic signed [PropProdW-1:0] integ_prod;
-  logic signed [DiffProdW-1:0] diff_prod;
-  logic signed [FiltProdW-1:0] filt_prod;
-  logic [FfProdW-1:0] ff_prod;
+  logic signed [SampleProductW-1:0] proportional_product;
+  logic signed [SampleProductW-1:0] integral_product;
+  logic signed [DifferenceProductW-1:0] difference_product;
+  logic signed [FilterProductW-1:0] filter_product;
+  logic [FeedforwardProductW-1:0] feedforward_product;
+  logic signed [CoefW:0] kp_operand;
+  logic signed [CoefW:0] ki_operand;
+  logic signed [CoefW:0] kd_operand;
+  logic signed [CoefW:0] kf_operand;
 
-  assign prop_prod = PropProdW'($signed({1'b0, s1_coef_q.kp})) * PropProdW'(s1_x_q);
-  assign integ_prod = PropProdW'($signed({1'b0, s1_coef_q.ki})) * PropProdW'(s1_x_q);
-  assign diff_prod = DiffProdW'($signed({1'b0, s1_coef_q.kd})) * DiffProdW'(s1_dx_q);
-  assign filt_prod = FiltProdW'($signed({1'b0, s1_coef_q.kf})) * FiltProdW'(deriv_prev_q);
-  assign ff_prod = FfProdW'(s1_vref_q) * FfProdW'(s1_cfg_q.kff);
+  assign kp_operand = $signed({1'b0, s1_coef_q.kp});
+  assign ki_operand = $signed({1'b0, s1_coef_q.ki});
+  assign kd_operand = $signed({1'b0, s1_coef_q.kd});
+  assign kf_operand = $signed({1'b0, s1_coef_q.kf});
+
+  assign proportional_product = SampleProductW'(kp_operand) * SampleProductW'(s1_x_q);
+  assign integral_product = SampleProductW'(ki_operand) * SampleProductW'(s1_x_q);
+  assign difference_product = DifferenceProductW'(kd_operand) * DifferenceProductW'(s1_dx_q);
+  assign filter_product = FilterProductW'(kf_operand) * FilterProductW'(derivative_prev_q);
+  assign feedforward_product = FeedforwardProductW'(s1_vref_q) * FeedforwardProductW'(s1_cfg_q.kff);
 
   logic s2_valid_q;
   update_kind_e s2_kind_q;
   logic s2_hold_stored_q;
   logic s2_bank_q;
   limits_t s2_limits_q;
-  logic signed [PropProdW-1:0] s2_prop_prod_q;
-  logic signed [PropProdW-1:0] s2_integ_prod_q;
-  logic signed [DiffProdW-1:0] s2_diff_prod_q;
-  logic signed [FiltProdW-1:0] s2_filt_prod_q;
-  logic [FfProdW-1:0] s2_ff_prod_q;
+  logic signed [SampleProductW-1:0] s2_proportional_product_q;
+  logic signed [SampleProductW-1:0] s2_integral_product_q;
+  logic signed [DifferenceProductW-1:0] s2_difference_product_q;
+  logic signed [FilterProductW-1:0] s2_filter_product_q;
+  logic [FeedforwardProductW-1:0] s2_feedforward_product_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_kind_q <= UPD_NORMAL;
+      s2_kind_q <= UPDATE_NORMAL;
       s2_hold_stored_q <= 1'b0;
       s2_bank_q <= 1'b0;
       s2_limits_q <= '0;
-      s2_prop_prod_q <= '0;
-      s2_integ_prod_q <= '0;
-      s2_diff_prod_q <= '0;
-      s2_filt_prod_q <= '0;
-      s2_ff_prod_q <= '0;
+      s2_proportional_product_q <= '0;
+      s2_integral_product_q <= '0;
+      s2_difference_product_q <= '0;
+      s2_filter_product_q <= '0;
+      s2_feedforward_product_q <= '0;
     end else begin
       s2_valid_q <= s1_valid_q;
       if (s1_valid_q) begin
@@ -223,60 +238,60 @@ module bvr_compensator
         s2_hold_stored_q <= s1_hold_stored_q;
         s2_bank_q <= s1_bank_q;
         s2_limits_q <= '{u_min: s1_cfg_q.u_min, u_max: s1_cfg_q.u_max};
-        s2_prop_prod_q <= prop_prod;
-        s2_integ_prod_q <= integ_prod;
-        s2_diff_prod_q <= diff_prod;
-        s2_filt_prod_q <= filt_prod;
-        s2_ff_prod_q <= ff_prod;
+        s2_proportional_product_q <= proportional_product;
+        s2_integral_product_q <= integral_product;
+        s2_difference_product_q <= difference_product;
+        s2_filter_product_q <= filter_product;
+        s2_feedforward_product_q <= feedforward_product;
       end
     end
   end
 
   // Stage 2: rounding and alignment
-  acc_t prop;
-  acc_t integ_step;
-  logic signed [DerivSumW-1:0] filt_term;
-  logic signed [DerivSumW-1:0] diff_term;
-  duty_t ff_duty;
+  acc_t proportional;
+  acc_t integral_step;
+  logic signed [DerivativeSumW-1:0] filter_term;
+  logic signed [DerivativeSumW-1:0] difference_term;
+  duty_t feedforward_duty;
   duty_t hold_now;
-  logic signed [FiltProdW-1:0] filt_rounded;
-  logic signed [DiffProdW-1:0] diff_rounded;
-  logic signed [PropProdW-1:0] integ_rounded;
+  logic signed [FilterProductW-1:0] filter_rounded;
+  logic signed [DifferenceProductW-1:0] difference_rounded;
+  logic signed [SampleProductW-1:0] integral_rounded;
 
-  assign prop = acc_t'(s2_prop_prod_q) <<< PropShift;
-  assign integ_rounded = s2_integ_prod_q + PropProdW'(1 <<< (IntegShift - 1));
-  assign integ_step = acc_t'(integ_rounded) >>> IntegShift;
-  assign filt_rounded = s2_filt_prod_q + FiltProdW'(1 <<< (FiltShift - 1));
-  assign filt_term = DerivSumW'(filt_rounded >>> FiltShift);
-  assign diff_rounded = s2_diff_prod_q + DiffProdW'(1 <<< (DiffShift - 1));
-  assign diff_term = DerivSumW'(diff_rounded >>> DiffShift);
-  assign ff_duty = duty_t'(s2_ff_prod_q >> KffFracW);
-  assign hold_now = sat_duty(int_t'(integ_q >>> AccFracW), s2_limits_q.u_min, s2_limits_q.u_max);
+  assign proportional = acc_t'(s2_proportional_product_q) <<< ProportionalShift;
+  assign integral_rounded = s2_integral_product_q + SampleProductW'(IntegralRound);
+  assign integral_step = acc_t'(integral_rounded) >>> IntegralShift;
+  assign filter_rounded = s2_filter_product_q + FilterProductW'(FilterRound);
+  assign filter_term = DerivativeSumW'(filter_rounded >>> FilterShift);
+  assign difference_rounded = s2_difference_product_q + DifferenceProductW'(DifferenceRound);
+  assign difference_term = DerivativeSumW'(difference_rounded >>> DifferenceShift);
+  assign feedforward_duty = duty_t'(s2_feedforward_product_q >> KffFracW);
+  assign hold_now = sat_duty(int_t'(integral_q >>> AccFracW), s2_limits_q.u_min, s2_limits_q.u_max);
 
   logic s3_valid_q;
   update_kind_e s3_kind_q;
   logic s3_hold_stored_q;
   logic s3_bank_q;
   limits_t s3_limits_q;
-  acc_t s3_prop_q;
-  acc_t s3_integ_step_q;
-  logic signed [DerivSumW-1:0] s3_filt_term_q;
-  logic signed [DerivSumW-1:0] s3_diff_term_q;
-  duty_t s3_ff_duty_q;
+  acc_t s3_proportional_q;
+  acc_t s3_integral_step_q;
+  logic signed [DerivativeSumW-1:0] s3_filter_term_q;
+  logic signed [DerivativeSumW-1:0] s3_difference_term_q;
+  duty_t s3_feedforward_duty_q;
   duty_t s3_hold_now_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
-      s3_kind_q <= UPD_NORMAL;
+      s3_kind_q <= UPDATE_NORMAL;
       s3_hold_stored_q <= 1'b0;
       s3_bank_q <= 1'b0;
       s3_limits_q <= '0;
-      s3_prop_q <= '0;
-      s3_integ_step_q <= '0;
-      s3_filt_term_q <= '0;
-      s3_diff_term_q <= '0;
-      s3_ff_duty_q <= '0;
+      s3_proportional_q <= '0;
+      s3_integral_step_q <= '0;
+      s3_filter_term_q <= '0;
+      s3_difference_term_q <= '0;
+      s3_feedforward_duty_q <= '0;
       s3_hold_now_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
@@ -285,31 +300,32 @@ module bvr_compensator
         s3_hold_stored_q <= s2_hold_stored_q;
         s3_bank_q <= s2_bank_q;
         s3_limits_q <= s2_limits_q;
-        s3_prop_q <= prop;
-        s3_integ_step_q <= integ_step;
-        s3_filt_term_q <= filt_term;
-        s3_diff_term_q <= diff_term;
-        s3_ff_duty_q <= ff_duty;
+        s3_proportional_q <= proportional;
+        s3_integral_step_q <= integral_step;
+        s3_filter_term_q <= filter_term;
+        s3_difference_term_q <= difference_term;
+        s3_feedforward_duty_q <= feedforward_duty;
         s3_hold_now_q <= hold_now;
       end
     end
   end
 
   // Stage 3: sums and preload target
-  logic signed [WideW-1:0] integ_sum;
-  logic signed [DerivSumW-1:0] deriv_sum;
+  logic signed [WideW-1:0] integral_sum;
+  logic signed [DerivativeSumW-1:0] derivative_sum;
   duty_t target;
   duty_t held_duty;
 
-  assign integ_sum = WideW'(integ_q) + WideW'(s3_integ_step_q);
-  assign deriv_sum = s3_filt_term_q + s3_diff_term_q;
+  assign integral_sum = WideW'(integral_q) + WideW'(s3_integral_step_q);
+  assign derivative_sum = s3_filter_term_q + s3_difference_term_q;
   assign held_duty = s3_hold_stored_q ? u_hold_q : s3_hold_now_q;
 
   always_comb begin
     unique case (s3_kind_q)
-      UPD_EXIT, UPD_SWAP: target = u_prev_q;
-      UPD_START: target = sat_duty(int_t'(s3_ff_duty_q), s3_limits_q.u_min, s3_limits_q.u_max);
-      default:   target = '0;
+      UPDATE_EXIT, UPDATE_SWAP: target = u_prev_q;
+      UPDATE_START:
+      target = sat_duty(int_t'(s3_feedforward_duty_q), s3_limits_q.u_min, s3_limits_q.u_max);
+      default: target = '0;
     endcase
   end
 
@@ -317,23 +333,23 @@ module bvr_compensator
   update_kind_e s4_kind_q;
   logic s4_bank_q;
   limits_t s4_limits_q;
-  acc_t s4_prop_q;
-  acc_t s4_integ_step_q;
-  logic signed [WideW-1:0] s4_integ_sum_q;
-  logic signed [DerivSumW-1:0] s4_deriv_sum_q;
+  acc_t s4_proportional_q;
+  acc_t s4_integral_step_q;
+  logic signed [WideW-1:0] s4_integral_sum_q;
+  logic signed [DerivativeSumW-1:0] s4_derivative_sum_q;
   duty_t s4_target_q;
   duty_t s4_held_duty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
-      s4_kind_q <= UPD_NORMAL;
+      s4_kind_q <= UPDATE_NORMAL;
       s4_bank_q <= 1'b0;
       s4_limits_q <= '0;
-      s4_prop_q <= '0;
-      s4_integ_step_q <= '0;
-      s4_integ_sum_q <= '0;
-      s4_deriv_sum_q <= '0;
+      s4_proportional_q <= '0;
+      s4_integral_step_q <= '0;
+      s4_integral_sum_q <= '0;
+      s4_derivative_sum_q <= '0;
       s4_target_q <= '0;
       s4_held_duty_q <= '0;
     end else begin
@@ -342,10 +358,10 @@ module bvr_compensator
         s4_kind_q <= s3_kind_q;
         s4_bank_q <= s3_bank_q;
         s4_limits_q <= s3_limits_q;
-        s4_prop_q <= s3_prop_q;
-        s4_integ_step_q <= s3_integ_step_q;
-        s4_integ_sum_q <= integ_sum;
-        s4_deriv_sum_q <= deriv_sum;
+        s4_proportional_q <= s3_proportional_q;
+        s4_integral_step_q <= s3_integral_step_q;
+        s4_integral_sum_q <= integral_sum;
+        s4_derivative_sum_q <= derivative_sum;
         s4_target_q <= target;
         s4_held_duty_q <= held_duty;
       end
@@ -353,20 +369,22 @@ module bvr_compensator
   end
 
   // Stage 4: clamps and preload difference
-  acc_t integ_new;
-  logic signed [DerivW-1:0] deriv;
-  logic signed [WideW-1:0] preload_diff;
+  acc_t integral_new;
+  logic signed [DerivW-1:0] derivative;
+  logic signed [WideW-1:0] target_scaled;
+  logic signed [WideW-1:0] preload_difference;
 
-  assign integ_new = sat_integ(s4_integ_sum_q);
-  assign preload_diff = (WideW'($signed({1'b0, s4_target_q})) <<< AccFracW) - WideW'(s4_prop_q);
+  assign integral_new = sat_integral(s4_integral_sum_q);
+  assign target_scaled = WideW'($signed({1'b0, s4_target_q})) <<< AccFracW;
+  assign preload_difference = target_scaled - WideW'(s4_proportional_q);
 
   always_comb begin
-    if (s4_deriv_sum_q > DerivSumW'(DerivMax)) begin
-      deriv = DerivMax;
-    end else if (s4_deriv_sum_q < DerivSumW'(DerivMin)) begin
-      deriv = DerivMin;
+    if (s4_derivative_sum_q > DerivativeSumW'(DerivativeMax)) begin
+      derivative = DerivativeMax;
+    end else if (s4_derivative_sum_q < DerivativeSumW'(DerivativeMin)) begin
+      derivative = DerivativeMin;
     end else begin
-      deriv = DerivW'(s4_deriv_sum_q);
+      derivative = DerivW'(s4_derivative_sum_q);
     end
   end
 
@@ -374,24 +392,24 @@ module bvr_compensator
   update_kind_e s5_kind_q;
   logic s5_bank_q;
   limits_t s5_limits_q;
-  acc_t s5_prop_q;
-  acc_t s5_integ_step_q;
-  acc_t s5_integ_new_q;
-  logic signed [DerivW-1:0] s5_deriv_q;
-  logic signed [WideW-1:0] s5_preload_diff_q;
+  acc_t s5_proportional_q;
+  acc_t s5_integral_step_q;
+  acc_t s5_integral_new_q;
+  logic signed [DerivW-1:0] s5_derivative_q;
+  logic signed [WideW-1:0] s5_preload_difference_q;
   duty_t s5_held_duty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s5_valid_q <= 1'b0;
-      s5_kind_q <= UPD_NORMAL;
+      s5_kind_q <= UPDATE_NORMAL;
       s5_bank_q <= 1'b0;
       s5_limits_q <= '0;
-      s5_prop_q <= '0;
-      s5_integ_step_q <= '0;
-      s5_integ_new_q <= '0;
-      s5_deriv_q <= '0;
-      s5_preload_diff_q <= '0;
+      s5_proportional_q <= '0;
+      s5_integral_step_q <= '0;
+      s5_integral_new_q <= '0;
+      s5_derivative_q <= '0;
+      s5_preload_difference_q <= '0;
       s5_held_duty_q <= '0;
     end else begin
       s5_valid_q <= s4_valid_q;
@@ -399,11 +417,11 @@ module bvr_compensator
         s5_kind_q <= s4_kind_q;
         s5_bank_q <= s4_bank_q;
         s5_limits_q <= s4_limits_q;
-        s5_prop_q <= s4_prop_q;
-        s5_integ_step_q <= s4_integ_step_q;
-        s5_integ_new_q <= integ_new;
-        s5_deriv_q <= deriv;
-        s5_preload_diff_q <= preload_diff;
+        s5_proportional_q <= s4_proportional_q;
+        s5_integral_step_q <= s4_integral_step_q;
+        s5_integral_new_q <= integral_new;
+        s5_derivative_q <= derivative;
+        s5_preload_difference_q <= preload_difference;
         s5_held_duty_q <= s4_held_duty_q;
       end
     end
@@ -412,38 +430,38 @@ module bvr_compensator
   // Stage 5: P + I, new and old
   acc_t pi_new;
   acc_t pi_old;
-  acc_t integ_preload;
+  acc_t integral_preload;
 
-  assign pi_new = s5_prop_q + s5_integ_new_q;
-  assign pi_old = s5_prop_q + integ_q;
-  assign integ_preload = sat_integ(s5_preload_diff_q);
+  assign pi_new = s5_proportional_q + s5_integral_new_q;
+  assign pi_old = s5_proportional_q + integral_q;
+  assign integral_preload = sat_integral(s5_preload_difference_q);
 
   logic s6_valid_q;
   update_kind_e s6_kind_q;
   logic s6_bank_q;
   limits_t s6_limits_q;
-  acc_t s6_prop_q;
-  acc_t s6_integ_step_q;
-  acc_t s6_integ_new_q;
-  logic signed [DerivW-1:0] s6_deriv_q;
+  acc_t s6_proportional_q;
+  acc_t s6_integral_step_q;
+  acc_t s6_integral_new_q;
+  logic signed [DerivW-1:0] s6_derivative_q;
   acc_t s6_pi_new_q;
   acc_t s6_pi_old_q;
-  acc_t s6_integ_preload_q;
+  acc_t s6_integral_preload_q;
   duty_t s6_held_duty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s6_valid_q <= 1'b0;
-      s6_kind_q <= UPD_NORMAL;
+      s6_kind_q <= UPDATE_NORMAL;
       s6_bank_q <= 1'b0;
       s6_limits_q <= '0;
-      s6_prop_q <= '0;
-      s6_integ_step_q <= '0;
-      s6_integ_new_q <= '0;
-      s6_deriv_q <= '0;
+      s6_proportional_q <= '0;
+      s6_integral_step_q <= '0;
+      s6_integral_new_q <= '0;
+      s6_derivative_q <= '0;
       s6_pi_new_q <= '0;
       s6_pi_old_q <= '0;
-      s6_integ_preload_q <= '0;
+      s6_integral_preload_q <= '0;
       s6_held_duty_q <= '0;
     end else begin
       s6_valid_q <= s5_valid_q;
@@ -451,55 +469,55 @@ module bvr_compensator
         s6_kind_q <= s5_kind_q;
         s6_bank_q <= s5_bank_q;
         s6_limits_q <= s5_limits_q;
-        s6_prop_q <= s5_prop_q;
-        s6_integ_step_q <= s5_integ_step_q;
-        s6_integ_new_q <= s5_integ_new_q;
-        s6_deriv_q <= s5_deriv_q;
+        s6_proportional_q <= s5_proportional_q;
+        s6_integral_step_q <= s5_integral_step_q;
+        s6_integral_new_q <= s5_integral_new_q;
+        s6_derivative_q <= s5_derivative_q;
         s6_pi_new_q <= pi_new;
         s6_pi_old_q <= pi_old;
-        s6_integ_preload_q <= integ_preload;
+        s6_integral_preload_q <= integral_preload;
         s6_held_duty_q <= s5_held_duty_q;
       end
     end
   end
 
   // Stage 6: full sums
-  acc_t deriv_aligned;
+  acc_t derivative_aligned;
   acc_t sum_new;
   acc_t sum_old;
   acc_t sum_preload;
 
-  assign deriv_aligned = acc_t'(s6_deriv_q) <<< DerivShift;
-  assign sum_new = s6_pi_new_q + deriv_aligned;
-  assign sum_old = s6_pi_old_q + deriv_aligned;
-  assign sum_preload = s6_prop_q + s6_integ_preload_q;
+  assign derivative_aligned = acc_t'(s6_derivative_q) <<< DerivativeShift;
+  assign sum_new = s6_pi_new_q + derivative_aligned;
+  assign sum_old = s6_pi_old_q + derivative_aligned;
+  assign sum_preload = s6_proportional_q + s6_integral_preload_q;
 
   logic s7_valid_q;
   update_kind_e s7_kind_q;
   logic s7_bank_q;
   limits_t s7_limits_q;
-  acc_t s7_integ_step_q;
-  acc_t s7_integ_new_q;
-  logic signed [DerivW-1:0] s7_deriv_q;
+  acc_t s7_integral_step_q;
+  acc_t s7_integral_new_q;
+  logic signed [DerivW-1:0] s7_derivative_q;
   acc_t s7_sum_new_q;
   acc_t s7_sum_old_q;
   acc_t s7_sum_preload_q;
-  acc_t s7_integ_preload_q;
+  acc_t s7_integral_preload_q;
   duty_t s7_held_duty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s7_valid_q <= 1'b0;
-      s7_kind_q <= UPD_NORMAL;
+      s7_kind_q <= UPDATE_NORMAL;
       s7_bank_q <= 1'b0;
       s7_limits_q <= '0;
-      s7_integ_step_q <= '0;
-      s7_integ_new_q <= '0;
-      s7_deriv_q <= '0;
+      s7_integral_step_q <= '0;
+      s7_integral_new_q <= '0;
+      s7_derivative_q <= '0;
       s7_sum_new_q <= '0;
       s7_sum_old_q <= '0;
       s7_sum_preload_q <= '0;
-      s7_integ_preload_q <= '0;
+      s7_integral_preload_q <= '0;
       s7_held_duty_q <= '0;
     end else begin
       s7_valid_q <= s6_valid_q;
@@ -507,13 +525,13 @@ module bvr_compensator
         s7_kind_q <= s6_kind_q;
         s7_bank_q <= s6_bank_q;
         s7_limits_q <= s6_limits_q;
-        s7_integ_step_q <= s6_integ_step_q;
-        s7_integ_new_q <= s6_integ_new_q;
-        s7_deriv_q <= s6_deriv_q;
+        s7_integral_step_q <= s6_integral_step_q;
+        s7_integral_new_q <= s6_integral_new_q;
+        s7_derivative_q <= s6_derivative_q;
         s7_sum_new_q <= sum_new;
         s7_sum_old_q <= sum_old;
         s7_sum_preload_q <= sum_preload;
-        s7_integ_preload_q <= s6_integ_preload_q;
+        s7_integral_preload_q <= s6_integral_preload_q;
         s7_held_duty_q <= s6_held_duty_q;
       end
     end
@@ -521,27 +539,27 @@ module bvr_compensator
 
   // Stage 7: conditional integration
   int_t sum_new_int;
-  logic integ_frozen;
+  logic integral_frozen;
   logic preload;
   acc_t sum_final;
-  acc_t integ_final;
+  acc_t integral_final;
 
   assign sum_new_int = int_t'(s7_sum_new_q >>> AccFracW);
-  assign integ_frozen =
-      (sum_new_int > int_t'({1'b0, s7_limits_q.u_max}) && s7_integ_step_q > 0) ||
-      (sum_new_int < int_t'({1'b0, s7_limits_q.u_min}) && s7_integ_step_q < 0);
-  assign preload = s7_kind_q inside {UPD_EXIT, UPD_START, UPD_SWAP};
+  assign integral_frozen =
+      (sum_new_int > int_t'({1'b0, s7_limits_q.u_max}) && s7_integral_step_q > 0) ||
+      (sum_new_int < int_t'({1'b0, s7_limits_q.u_min}) && s7_integral_step_q < 0);
+  assign preload = s7_kind_q inside {UPDATE_EXIT, UPDATE_START, UPDATE_SWAP};
 
   always_comb begin
     if (preload) begin
-      sum_final   = s7_sum_preload_q;
-      integ_final = s7_integ_preload_q;
-    end else if (integ_frozen) begin
-      sum_final   = s7_sum_old_q;
-      integ_final = integ_q;
+      sum_final = s7_sum_preload_q;
+      integral_final = s7_integral_preload_q;
+    end else if (integral_frozen) begin
+      sum_final = s7_sum_old_q;
+      integral_final = integral_q;
     end else begin
-      sum_final   = s7_sum_new_q;
-      integ_final = s7_integ_new_q;
+      sum_final = s7_sum_new_q;
+      integral_final = s7_integral_new_q;
     end
   end
 
@@ -550,19 +568,19 @@ module bvr_compensator
   logic s8_bank_q;
   limits_t s8_limits_q;
   acc_t s8_sum_q;
-  acc_t s8_integ_q;
-  logic signed [DerivW-1:0] s8_deriv_q;
+  acc_t s8_integral_q;
+  logic signed [DerivW-1:0] s8_derivative_q;
   duty_t s8_held_duty_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s8_valid_q <= 1'b0;
-      s8_kind_q <= UPD_NORMAL;
+      s8_kind_q <= UPDATE_NORMAL;
       s8_bank_q <= 1'b0;
       s8_limits_q <= '0;
       s8_sum_q <= '0;
-      s8_integ_q <= '0;
-      s8_deriv_q <= '0;
+      s8_integral_q <= '0;
+      s8_derivative_q <= '0;
       s8_held_duty_q <= '0;
     end else begin
       s8_valid_q <= s7_valid_q;
@@ -571,8 +589,8 @@ module bvr_compensator
         s8_bank_q <= s7_bank_q;
         s8_limits_q <= s7_limits_q;
         s8_sum_q <= sum_final;
-        s8_integ_q <= integ_final;
-        s8_deriv_q <= s7_deriv_q;
+        s8_integral_q <= integral_final;
+        s8_derivative_q <= s7_derivative_q;
         s8_held_duty_q <= s7_held_duty_q;
       end
     end
@@ -590,11 +608,11 @@ module bvr_compensator
     u = sat_duty(sum_int, s8_limits_q.u_min, s8_limits_q.u_max);
     sat_high = sum_int > int_t'({1'b0, s8_limits_q.u_max});
     sat_low = sum_int < int_t'({1'b0, s8_limits_q.u_min});
-    if (s8_kind_q == UPD_STOPPED) begin
+    if (s8_kind_q == UPDATE_STOPPED) begin
       u = '0;
       sat_high = 1'b0;
       sat_low = 1'b0;
-    end else if (s8_kind_q == UPD_HELD) begin
+    end else if (s8_kind_q == UPDATE_HELD) begin
       u = s8_held_duty_q;
       sat_high = 1'b0;
       sat_low = 1'b0;
@@ -602,27 +620,27 @@ module bvr_compensator
   end
 
   always_comb begin
-    integ_d = integ_q;
-    deriv_prev_d = deriv_prev_q;
+    integral_d = integral_q;
+    derivative_prev_d = derivative_prev_q;
     u_prev_d = u_prev_q;
     u_hold_d = u_hold_q;
     if (s8_valid_q) begin
       u_prev_d = u;
       unique case (s8_kind_q)
-        UPD_STOPPED: begin
-          integ_d = '0;
-          deriv_prev_d = '0;
+        UPDATE_STOPPED: begin
+          integral_d = '0;
+          derivative_prev_d = '0;
         end
-        UPD_HELD: begin
+        UPDATE_HELD: begin
           u_hold_d = s8_held_duty_q;
         end
-        UPD_EXIT, UPD_START, UPD_SWAP: begin
-          integ_d = s8_integ_q;
-          deriv_prev_d = '0;
+        UPDATE_EXIT, UPDATE_START, UPDATE_SWAP: begin
+          integral_d = s8_integral_q;
+          derivative_prev_d = '0;
         end
         default: begin
-          integ_d = s8_integ_q;
-          deriv_prev_d = s8_deriv_q;
+          integral_d = s8_integral_q;
+          derivative_prev_d = s8_derivative_q;
         end
       endcase
     end
@@ -630,8 +648,8 @@ module bvr_compensator
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      integ_q <= '0;
-      deriv_prev_q <= '0;
+      integral_q <= '0;
+      derivative_prev_q <= '0;
       x_prev_q <= '0;
       u_prev_q <= '0;
       u_hold_q <= '0;
@@ -640,8 +658,8 @@ module bvr_compensator
       prev_bank_q <= 1'b0;
       hold_seen_q <= 1'b0;
     end else begin
-      integ_q <= integ_d;
-      deriv_prev_q <= deriv_prev_d;
+      integral_q <= integral_d;
+      derivative_prev_q <= derivative_prev_d;
       x_prev_q <= x_prev_d;
       u_prev_q <= u_prev_d;
       u_hold_q <= u_hold_d;
@@ -697,6 +715,27 @@ module bvr_compensator
     end
   end
 
+  // Preload step check
+  limits_t limits_prev_q;
+  logic    step_checked;
+  duty_t   step_size;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      limits_prev_q <= '0;
+    end else if (s8_valid_q) begin
+      limits_prev_q <= s8_limits_q;
+    end
+  end
+
+  // A limit write between two updates lets a preload clamp u, and so can a held u_hold that
+  // predates a write made during the hold, or inverted limits. We only check the step when the
+  // limits match the previous update's and its u lies inside them.
+  assign step_checked = (s8_kind_q == UPDATE_EXIT || s8_kind_q == UPDATE_SWAP) &&
+      s8_limits_q == limits_prev_q &&
+      u_prev_q >= s8_limits_q.u_min && u_prev_q <= s8_limits_q.u_max;
+  assign step_size = u >= u_prev_q ? u - u_prev_q : u_prev_q - u;
+
   // Exact sums, to show that the 32-bit ones never wrap
   logic signed [WideW-1:0] pi_new_exact;
   logic signed [WideW-1:0] pi_old_exact;
@@ -704,29 +743,28 @@ module bvr_compensator
   logic signed [WideW-1:0] sum_old_exact;
   logic signed [WideW-1:0] sum_preload_exact;
 
-  assign pi_new_exact = WideW'(s5_prop_q) + WideW'(s5_integ_new_q);
-  assign pi_old_exact = WideW'(s5_prop_q) + WideW'(integ_q);
-  assign sum_new_exact = WideW'(s6_pi_new_q) + WideW'(deriv_aligned);
-  assign sum_old_exact = WideW'(s6_pi_old_q) + WideW'(deriv_aligned);
-  assign sum_preload_exact = WideW'(s6_prop_q) + WideW'(s6_integ_preload_q);
+  assign pi_new_exact = WideW'(s5_proportional_q) + WideW'(s5_integral_new_q);
+  assign pi_old_exact = WideW'(s5_proportional_q) + WideW'(integral_q);
+  assign sum_new_exact = WideW'(s6_pi_new_q) + WideW'(derivative_aligned);
+  assign sum_old_exact = WideW'(s6_pi_old_q) + WideW'(derivative_aligned);
+  assign sum_preload_exact = WideW'(s6_proportional_q) + WideW'(s6_integral_preload_q);
 `endif
 
-  `BVR_ASSERT_INIT(a_latency_fits, CompLatency > 8 && CompLatency < SampleSpacing)
+  `BVR_ASSERT_INIT(a_latency_fits, CompLatency > PipelineStages && CompLatency < SampleSpacing)
   `BVR_ASSERT_KNOWN(a_x_valid_known, x_valid_i)
   `BVR_ASSERT_KNOWN(a_duty_valid_known, duty_valid_o)
   `BVR_ASSERT(a_x_known, x_valid_i |-> !$isunknown({x_data_i, run_i, hold_i, active_bank_i}))
   `BVR_ASSERT(a_duty_known, duty_valid_o |-> !$isunknown(duty_o))
-  `BVR_ASSERT(a_integ_range, integ_q >= IntegMin && integ_q <= IntegMax)
-  `BVR_ASSERT(a_integ_sum_fits, s3_valid_q |-> integ_sum == WideW'(acc_t'(integ_sum)))
-  `BVR_ASSERT(a_preload_no_clamp, s5_valid_q |-> integ_preload == acc_t'(s5_preload_diff_q))
+  `BVR_ASSERT(a_integral_range, integral_q >= IntegralMin && integral_q <= IntegralMax)
+  `BVR_ASSERT(a_integral_sum_fits, s3_valid_q |-> integral_sum == WideW'(acc_t'(integral_sum)))
+  `BVR_ASSERT(a_preload_no_clamp,
+              s5_valid_q |-> integral_preload == acc_t'(s5_preload_difference_q))
   `BVR_ASSERT(a_pi_fits,
               s5_valid_q |-> pi_new_exact == WideW'(pi_new) && pi_old_exact == WideW'(pi_old))
   `BVR_ASSERT(a_sum_fits,
               s6_valid_q |-> sum_new_exact == WideW'(sum_new) && sum_old_exact == WideW'(sum_old))
   `BVR_ASSERT(a_preload_sum_fits, s6_valid_q |-> sum_preload_exact == WideW'(sum_preload))
-  `BVR_ASSERT(
-      a_preload_step,
-      s8_valid_q && (s8_kind_q == UPD_EXIT || s8_kind_q == UPD_SWAP) |-> (u >= u_prev_q ? u - u_prev_q : u_prev_q - u) <= duty_t'(1))
+  `BVR_ASSERT(a_preload_step, s8_valid_q && step_checked |-> step_size <= duty_t'(1))
   `BVR_ASSERT(a_latency, duty_valid_o == (since_entry_q == SinceW'(CompLatency - 1)))
   `BVR_ASSERT(a_x_spacing, x_valid_i |-> since_entry_q >= SinceW'(SampleSpacing - 1))
 

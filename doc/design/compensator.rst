@@ -99,10 +99,10 @@ flags are updated at entry too, and the arithmetic state at stage 8.
    * - Register
      - Reset
      - Content
-   * - ``integ_q``
+   * - ``integral_q``
      - 0
      - Integrator I, 32 bits with 16 fraction bits
-   * - ``deriv_prev_q``
+   * - ``derivative_prev_q``
      - 0
      - Derivative D_prev, 16 bits with 4 fraction bits
    * - ``x_prev_q``
@@ -142,10 +142,15 @@ plus or minus 16384 therefore can't be reached by any input or setting,
 and we keep it only as the guard that the specification asks for. The
 ``integ_extreme`` test drives both ends and reaches -4092 to 12286.
 
-Note that an exit after a hold that fell between two entries preloads to
-sat(I >>> 16), which can differ from the previous u by the P and D terms.
-The step assertion ``a_preload_step`` fires in that case, and the
-``exit_between`` test is kept as a known issue until the rule is settled.
+The step assertion ``a_preload_step`` checks that an exit or swap preload
+moves u by at most 1 LSB. It only checks an update whose u_min and u_max
+equal those of the previous update and whose previous u lies inside them.
+A limit write between two updates lets the preload clamp u, and so does a
+held update after a write made during the hold, because it still outputs
+the u_hold captured under the old limits. For example, with u_hold = 1500
+captured at u_max = 2047 and u_max written to 1000 during the hold, the
+next held update reports 1500 at u_max = 1000 and the exit gives 1000.
+Inverted limits also move u at every preload.
 
 Coefficient banks
 ^^^^^^^^^^^^^^^^^
@@ -261,8 +266,8 @@ Verification
 The testbench in ``dv/unit/compensator`` checks every update against a
 model of the specified arithmetic on ``longint``. It compares u, the
 status, the latency and the integrator and derivative state, and it checks
-that u moves by at most 1 LSB at every exit and swap preload. The bank model is checked in every
-clock.
+that u moves by at most 1 LSB at every exit and swap preload that the step
+assertion checks. The bank model is checked in every clock.
 
 .. list-table::
    :header-rows: 1
@@ -287,6 +292,9 @@ clock.
      - Swap preloads, a swap before, on and after the exit update
    * - ``deriv_pending``
      - Exit with a large derivative pending
+   * - ``limit_change_exit``
+     - Limits written during a hold, between the last held update and the
+       exit, and before a swap
    * - ``bank_swap``, ``bank_write``
      - Swap timing around cycle starts, merged requests, writes and refusals
    * - ``bank_link``

@@ -113,8 +113,8 @@ A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
 >>> 16, u_min, u_max), which equals u_target. An exit or swap preload
 therefore moves u by at most 1 LSB from the previous output (exactly 0 with
-these formats, as long as u_min and u_max did not change since the previous
-update), and the derivative restarts from the preload sample. The
+these formats, as long as the previous u lies between u_min and u_max of
+this update, which a limit written during a hold can break), and the derivative restarts from the preload sample. The
 previous bank for rule 5 is the bank of the previous update of any kind,
 and before the first update after reset it is bank 0.
 

@@ -37,6 +37,7 @@ module tb_compensator;
     bit bank;
     kind_e kind;
     longint u_before;
+    bit step_checked;
     longint integ;
     longint deriv;
   } expect_t;
@@ -112,6 +113,7 @@ module tb_compensator;
   int errors = 0;
   int checks = 0;
   int preload_checks = 0;
+  int preload_skips = 0;
 
   // Random numbers on a fixed seed
   function automatic int unsigned rand_below(int unsigned bound);
@@ -137,6 +139,8 @@ module tb_compensator;
   bit m_start_pending;
   bit m_prev_bank;
   bit m_hold_seen;
+  longint m_u_min_prev;
+  longint m_u_max_prev;
 
   function automatic longint sat(longint value, longint lo, longint hi);
     if (value > hi) return hi;
@@ -154,6 +158,8 @@ module tb_compensator;
     m_start_pending = 1;
     m_prev_bank = 0;
     m_hold_seen = 0;
+    m_u_min_prev = 0;
+    m_u_max_prev = 0;
   endfunction
 
   function automatic expect_t model_update(longint x, bit run_in, bit hold_in, bit bank,
@@ -230,11 +236,18 @@ module tb_compensator;
       end
     endcase
 
+    // The 1 LSB step holds only while the limits stay put and the previous u lies inside them
+    result.step_checked = result.kind inside {KIND_EXIT, KIND_SWAP} &&
+        u_min == m_u_min_prev && u_max == m_u_max_prev &&
+        m_u_prev >= u_min && m_u_prev <= u_max;
+
     m_prev_held = result.kind == KIND_HELD;
     m_start_pending = result.kind == KIND_STOPPED;
     m_prev_bank = bank;
     m_hold_seen = 0;
     m_u_prev = result.u;
+    m_u_min_prev = u_min;
+    m_u_max_prev = u_max;
     result.integ = m_integ;
     result.deriv = m_deriv;
     return result;
@@ -287,21 +300,24 @@ module tb_compensator;
                  expected.bank
                  ));
           end
-          if (longint'(u_dut.integ_q) != expected.integ || longint'(u_dut.deriv_prev_q) != expected.deriv) begin
+          if (longint'(u_dut.integral_q) != expected.integ ||
+              longint'(u_dut.derivative_prev_q) != expected.deriv) begin
             fail($sformatf(
                  "state I %0d D %0d, model %0d %0d",
-                 u_dut.integ_q,
-                 u_dut.deriv_prev_q,
+                 u_dut.integral_q,
+                 u_dut.derivative_prev_q,
                  expected.integ,
                  expected.deriv
                  ));
           end
-          if (expected.kind inside {KIND_EXIT, KIND_SWAP}) begin
+          if (expected.step_checked) begin
             step = longint'(duty) - expected.u_before;
             preload_checks++;
             if (step > 1 || step < -1) begin
               fail($sformatf("%s preload moved u by %0d", expected.kind.name(), step));
             end
+          end else if (expected.kind inside {KIND_EXIT, KIND_SWAP}) begin
+            preload_skips++;
           end
           if (expected.deriv > deriv_peak) deriv_peak = expected.deriv;
           if (-expected.deriv > deriv_peak) deriv_peak = -expected.deriv;
@@ -520,21 +536,22 @@ module tb_compensator;
       // A larger error then pins the output with the integrator frozen
       for (int k = 0; k < 100; k++) begin
         send(drive * 5 / 4);
-        if (k == 10) integ_pinned = longint'(u_dut.integ_q);
+        if (k == 10) integ_pinned = longint'(u_dut.integral_q);
       end
       drain();
       if (outputs[$] != limit) fail($sformatf("output %0d not pinned at %0d", outputs[$], limit));
       if (side == 0 && (status.sat_high !== 1'b1)) fail("sat_high not set");
       if (side == 1 && (status.sat_low !== 1'b1)) fail("sat_low not set");
-      if (longint'(u_dut.integ_q) != integ_pinned) begin
-        fail($sformatf("integrator moved while pinned: %0d to %0d", integ_pinned, u_dut.integ_q));
+      if (longint'(u_dut.integral_q) != integ_pinned) begin
+        fail($sformatf("integrator moved while pinned: %0d to %0d", integ_pinned, u_dut.integral_q
+             ));
       end
 
       // Reverse the error by a little and expect the integrator to follow at once
       send(-drive / 8);
       drain();
-      if ((side == 0 && longint'(u_dut.integ_q) >= integ_pinned) ||
-          (side == 1 && longint'(u_dut.integ_q) <= integ_pinned)) begin
+      if ((side == 0 && longint'(u_dut.integral_q) >= integ_pinned) ||
+          (side == 1 && longint'(u_dut.integral_q) <= integ_pinned)) begin
         fail("integrator did not recover when the error reversed");
       end
       if (outputs[$] == limit) fail("output stayed pinned after the error reversed");
@@ -716,7 +733,8 @@ module tb_compensator;
       settle_random(30, 20);
       send(level);
       send(level);
-      if (u_dut.deriv_prev_q > -16 && u_dut.deriv_prev_q < 16) fail("no derivative pending");
+      if (u_dut.derivative_prev_q > -16 && u_dut.derivative_prev_q < 16)
+        fail("no derivative pending");
       hold = 1'b1;
       send(-level);
       hold = 1'b0;
@@ -724,6 +742,77 @@ module tb_compensator;
       drain();
       check_kind(KIND_EXIT, "exit with derivative pending");
       for (int k = 0; k < 10; k++) send(-level + rand_range(-4, 4));
+    end
+  endtask
+
+  // Limits written between a held update and the exit. The held value comes from a start
+  // preload with x = 0, so we know it exactly and can also expect the clamped u directly.
+  task automatic test_limit_change_exit();
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    cfg.kff = 16'hFFFF;
+    for (int trial = 0; trial < 60; trial++) begin
+      int variant = trial % 6;
+      int held = trial == 0 ? 1500 : rand_range(100, 2046);
+      int low = 0;
+      int high = 8191;
+      int expected;
+
+      case (variant)
+        0: high = trial == 0 ? 1000 : rand_range(0, held - 1);
+        1: high = rand_range(0, held - 1);
+        2: low = rand_range(held + 1, 8191);
+        3: high = rand_range(0, held - 1);
+        4: high = rand_range(held + 1, 8191);
+        default: begin
+          low  = rand_range(0, held);
+          high = rand_range(held, 8191);
+        end
+      endcase
+      expected = held > high ? high : held < low ? low : held;
+
+      // Start preload to the held value
+      cfg.u_min = 13'd0;
+      cfg.u_max = 13'd2047;
+      vref = vref_t'(held + 1);
+      run = 1'b0;
+      send(0);
+      run = 1'b1;
+      for (int k = 0; k < 3; k++) send(0);
+
+      // Variant 1 writes the limits during the hold
+      hold = 1'b1;
+      send(rand_range(-1024, 1023));
+      if (variant == 1) begin
+        cfg.u_min = duty_t'(low);
+        cfg.u_max = duty_t'(high);
+      end
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(KIND_HELD, "hold");
+      if (outputs[$] != held) fail($sformatf("held u %0d, expected %0d", outputs[$], held));
+
+      // Variant 3 exits at the old limits and writes them before a swap
+      if (variant == 3) begin
+        hold = 1'b0;
+        send(0);
+        cfg.u_min = duty_t'(low);
+        cfg.u_max = duty_t'(high);
+        tb_bank   = !tb_bank;
+        send(rand_range(-1024, 1023));
+        drain();
+        check_kind(KIND_SWAP, "swap after a limit change");
+      end else begin
+        cfg.u_min = duty_t'(low);
+        cfg.u_max = duty_t'(high);
+        hold = 1'b0;
+        send(rand_range(-1024, 1023));
+        drain();
+        check_kind(KIND_EXIT, "exit after a limit change");
+      end
+      if (outputs[$] != expected) begin
+        fail($sformatf("u %0d after the limit change, expected %0d", outputs[$], expected));
+      end
+      settle_random(3, 200);
     end
   endtask
 
@@ -1121,6 +1210,7 @@ module tb_compensator;
       "swap_preload": test_swap();
       "swap_exit": test_swap_exit();
       "deriv_pending": test_deriv_pending();
+      "limit_change_exit": test_limit_change_exit();
       "bank_swap": test_bank_swap();
       "bank_write": test_bank_write();
       "bank_link": test_bank_link();
@@ -1130,8 +1220,9 @@ module tb_compensator;
     endcase
     drain();
 
-    $display("%0d updates checked, %0d preload steps checked, %0d bank clocks checked", checks,
-             preload_checks, bank_checks);
+    $display("%0d updates checked, %0d preload steps checked, %0d left out after a limit change",
+             checks, preload_checks, preload_skips);
+    $display("%0d bank clocks checked", bank_checks);
     if (checks == 0 && bank_checks == 0) fail("nothing checked");
     if (errors == 0) begin
       $display("TEST PASSED");
