@@ -1,0 +1,272 @@
+Build and test
+==============
+
+Everything is driven from the root ``Makefile``. The test command is::
+
+   make ci
+
+It runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order. Each of
+them runs even when an earlier one has failed, so one CI run reports every
+failure, and ``make ci`` exits nonzero if any of them failed. A missing tool,
+file or report is a failure, never a skip. ``make synth`` runs the
+synthesis flow and is kept out of CI. In CI the entry point is ``.ci/run``.
+It installs what a fresh machine may lack, runs ``make ci`` and repeats the
+test runner's closing line at the end of its output.
+
+Tools
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - Tool
+     - Version
+     - Used by
+   * - Verilator
+     - 5.052
+     - ``lint``, ``test``, ``mutants``
+   * - slang
+     - 11.0
+     - ``lint``
+   * - Yosys with ``read_slang``
+     - 0.69
+     - ``elab``, ``synth``
+   * - Python with NumPy and SciPy
+     - 3.11
+     - test runner, mutant scripts, test post-checks
+   * - OpenROAD flow scripts and OpenSTA
+     - from ``$FLOW_HOME``
+     - ``synth``
+
+Shipped builds
+--------------
+
+The ``lint`` and ``elab`` targets check each shipped build of ``bvr_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Build
+     - Top-level parameters
+   * - ``default``
+     - ``PHASE_MGMT=1``, ``TELEMETRY_AVG=1``
+   * - ``no_phase_mgmt``
+     - ``PHASE_MGMT=0``
+   * - ``no_telemetry_avg``
+     - ``TELEMETRY_AVG=0``
+   * - ``stripped``
+     - ``PHASE_MGMT=0``, ``TELEMETRY_AVG=0``
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 40
+
+   * - Target
+     - What it runs
+     - It fails on
+   * - ``lint``
+     - ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``rtl/bvr.f``
+       with top ``bvr_top``, for every build
+     - any warning or error from either tool
+   * - ``elab``
+     - Yosys ``read_slang -D SYNTHESIS`` of the whole design, then
+       ``hierarchy -check``, ``proc``, a latch select, ``check -assert`` and
+       ``syn/check_undriven.py`` on the netlist, for every build
+     - a latch (``$dlatch``, ``$adlatch``, ``$dlatchsr``, ``$sr``), a
+       combinational loop, an undriven or a multiply driven net
+   * - ``test``
+     - ``python3 dv/run_tests.py``
+     - a failing test that is not a known issue, or a failed build
+   * - ``mutants``
+     - ``python3 dv/mutants/run.py``
+     - a surviving mutant without a waiver, or a mutant that cannot be judged
+   * - ``synth``
+     - the OpenROAD flow through synthesis, then ``syn/synth_timing.tcl`` in
+       OpenSTA
+     - a flow error or a negative setup slack
+
+``make test`` and ``make mutants`` take ``JOBS=N`` for the number of parallel
+jobs. Yosys runs with ``TMPDIR=/tmp`` because its abc step can hang on a
+long temporary path.
+
+Note that ``read_slang`` ties a variable that nothing assigns to a constant
+x rather than leaving it without a driver, so ``check`` alone never reports
+it. ``syn/check_undriven.py`` reads the JSON netlist that ``elab`` writes
+under ``build/elab/`` and fails on every named net bit tied to x. We tried
+each kind of fault on a small example (an incomplete ``always_comb``, an
+``always_latch``, a loop through two assigns, an unassigned variable and
+output, a half-assigned struct, two assigns and two instance outputs on one
+net), and each one fails the target.
+
+Tests
+-----
+
+The runner finds every ``tests.txt`` under ``dv/``. The folder holding it is
+a test area, and its ``tb.f`` lists the RTL and testbench files, with the
+top module ``tb_<area>`` (a folder that is already named ``tb_<area>`` keeps
+its name). Each line of ``tests.txt`` is one test, and ``#`` starts a
+comment::
+
+   NAME [+plusarg ...] [-GPARAM=VALUE ...] [known_issue] [timeout=SECONDS] [post=SCRIPT]
+
+For example, ``decimation_random +SEED=11`` in ``dv/unit/front_end`` runs
+``tb_front_end`` with ``+TEST=decimation_random +SEED=11``. A line without a
+``+TEST=`` plusarg gets ``+TEST=NAME``. Every distinct set of ``-G``
+parameters of an area is built once, with::
+
+   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+     --x-assign unique --x-initial unique -Irtl -f <tb.f> --top-module tb_<area>
+
+Each test runs from the repository root with ``+verilator+rand+reset+2``,
+its plusargs and ``+OUTDIR=build/tests/out/<area>/<test>``. Its log is
+``test.log`` in that folder, and the build log is ``build.log`` in
+``build/tests/<area>/<build>/``. A test passes when it exits with 0 and the
+last line that reports a result is exactly ``TEST PASSED``. A ``post=``
+script then runs as ``python3 SCRIPT <outdir>`` and must exit with 0 too.
+The wall-clock limit is 600 s per test unless ``timeout=`` sets another,
+and a test that reaches it fails. A build that fails fails every test of
+that build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runner option
+     - Meaning
+   * - ``FILTER``
+     - regular expression matched against ``area/test``
+   * - ``-j N``
+     - parallel builds and tests, default 4 or the number of cores if fewer
+   * - ``--list``
+     - print the selected tests and exit
+   * - ``--results FILE``
+     - write every test's result as JSON
+
+The runner prints one line per test (``PASS``, ``FAIL``,
+``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of
+known-issue tests that ran and failed, and ends with the closing line
+``N passed, N failed``. A failing known-issue test counts in neither number
+and does not fail the run. A known-issue test that passes counts as passed.
+
+Mutants
+-------
+
+The mutants are deliberate one-line faults planted in copies of the RTL to
+measure the tests. They are never part of the product. The table is
+``dv/mutants/mutants.tsv``, with one row per mutant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Meaning
+   * - ``id``
+     - ``m01``, ``m02`` and so on, never reused
+   * - ``unit``, ``file``, ``line``
+     - the module, its file and the line number of the fault
+   * - ``class``
+     - ``control`` (conditions, state, enables, flags) or ``data``
+       (arithmetic)
+   * - ``operator``
+     - one of the operators in ``dv/mutants/operators.txt``
+   * - ``old``, ``new``
+     - the line before and after the fault, without indentation
+   * - ``test``
+     - ``area/test``, or ``area/*`` for every test of the area
+   * - ``waiver``
+     - ``-``, or the reason a survivor is accepted (at most two rows)
+
+``dv/mutants/draw.py`` draws the table. It lists the candidate lines of every
+unit file except ``bvr_pkg.sv`` and ``bvr_top.sv`` and classifies each one.
+A line is control when it holds an ``if`` condition, a reset value, a
+comparison, a logical operator or an assignment without arithmetic, and data
+otherwise. The script shuffles the lines with ``shuf`` from a fixed random
+source and takes the first 15 control and 15 data lines. For each line it
+shuffles the operators that apply and keeps the first whose mutant still
+compiles. Checker code under ```ifndef SYNTHESIS``, assertion lines,
+declarations, plain register loads and the reset values of data registers
+are never drawn. The draw is reproducible for a given RTL. Once the table
+exists the script only adds rows (``--add``), and a row is removed only when
+it no longer builds or its line is gone.
+
+``dv/mutants/run.py`` runs the rows whose unit is listed in
+``dv/mutants/ci_units.txt``. A unit is added there in the landing where its
+own tests first pass. The script refuses a table with changes that git has
+not committed, because every row must be in the table before it runs. Every
+test named in the table is first run on an unchanged copy, and a test that
+fails there makes its mutants errors. Each mutant is then applied to its own
+copy of ``rtl/`` and ``dv/`` under ``build/mutants/<id>/``, after checking
+that the old text is exactly on its line, and the named test runs there with
+the test runner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Result
+     - Meaning
+   * - killed
+     - a test failed, including by its cycle watchdog
+   * - survived
+     - every test passed
+   * - waived
+     - survived, with a reason in the table
+   * - error
+     - the mutant does not build, its line has moved, no test ran, or a test
+       hit the wall-clock time-out
+
+The run fails on any survivor without a waiver and on any error.
+
+Synthesis
+---------
+
+``make synth`` runs the stock flow
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk``) with its
+work folders under ``build/syn/``. The design is ``bvr_top`` on ASAP7 at the
+slow corner, read with the slang front end, and ``syn/constraint.sdc``
+clocks ``clk_i`` at 2604 ps (384 MHz).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Setting
+     - Value and reason
+   * - ``SYNTH_ARGS``
+     - ``-noabc``. The flow maps to the Liberty cells with its own abc pass
+       after ``synth``, so the generic abc pass inside ``synth`` is skipped.
+   * - ``ADDER_MAP_FILE``
+     - empty, so abc maps the adders with the rest of the logic instead of
+       the platform's full-adder cells
+   * - ``CORNER``
+     - ``WC`` for synthesis; ``CORNERS = WC BC`` for timing after placement
+   * - input delay
+     - 520 ps maximum, 100 ps minimum, on every input except ``clk_i``
+   * - output delay
+     - 520 ps maximum, -50 ps minimum, on every output
+   * - ``rst_ni``
+     - false path from the pin, because reset asserts asynchronously and
+       its release is re-timed by the reset synchronizer
+
+After synthesis, ``syn/synth_timing.tcl`` times the netlist
+``1_2_yosys.v`` in OpenSTA with the slow-corner (SS) Liberty files. The
+reset tree has no buffers before placement, so recovery and removal checks
+are off and only data pins are timed. The script prints the critical path,
+the worst setup slack, the total negative slack and the cell count, and
+the report is saved as ``build/syn/synth_timing.rpt``.
+
+Lint waivers
+------------
+
+There is no ``rtl/bvr.vlt``, since no waiver is needed outside the RTL
+files. Every module carries one inline waiver,
+``/* verilator lint_off SYNCASYNCNET */`` on its ``rst_ni`` port. The
+assertion macros read ``rst_ni`` in ``disable iff``, and Verilator takes
+that for a synchronous use of an asynchronous reset. The reset is used
+correctly in the logic.
