@@ -216,6 +216,8 @@ The testbench may read these signals of the instance hierarchy below
      - Accepted error sample, one clock after its pin strobe
    * - ``u_front_end.dec_valid_o``, ``dec_data_o``
      - Decimated sample x
+   * - ``u_front_end.status_o``
+     - Spacing-error count and ADC-lost level
    * - ``u_compensator.x_valid_i``, ``x_data_i``, ``run_i``, ``hold_i``,
        ``active_bank_i``, ``vref_i``
      - Compensator inputs

@@ -57,9 +57,13 @@ that just ended, one step of dt = 2.604 ns is
    v_out = v_c + R_esr * i_c
 
 The currents are updated first with the old v_out, then the capacitor with
-the new currents (semi-implicit Euler). The fastest pole of this system,
-8 R_esr / L = 16,000 per second, is far below 1 / dt, so the step is
-stable, and the switching ripple comes straight out of the integration.
+the new currents (semi-implicit Euler). The fastest motion of this system is
+the resonance of the eight inductors in parallel (18.75 nH) with the output
+capacitor, at 1 / sqrt(L C / 8), about 1.9e5 rad/s. That gives
+omega dt of about 5e-4, far inside the stable range of the method, so the
+step is accurate and the switching ripple comes straight out of the
+integration. The damping terms are slower still (8 R_esr / L is 16,000 per
+second and R_dcr / L is 3,300 per second).
 
 .. list-table::
    :header-rows: 1
@@ -131,6 +135,8 @@ comes from its own xorshift generator, seeded from ``+SEED``
      - Every strobe carries ``code`` until ``pin(0)``
    * - ``override_next(code, n)``
      - The next n strobes carry ``code`` (queued)
+   * - ``cancel_overrides()``
+     - Drops the codes still queued by ``override_next``
    * - ``strobes_stopped``
      - Conversions go on, strobes are not sent
    * - ``inject(code)``
@@ -142,13 +148,20 @@ current pins over with ``direct_err`` and ``direct_isense``.
 Current sense
 -------------
 
-While a phase is high the model records its inductor current every clock.
-When the pulse ends it takes the current at the middle of the pulse,
-converts it at 0.125 A per LSB (rounded, clamped to 0..255) and reports it
-on ``isense_valid_i[k]``/``isense_data_i[k]`` 4 clocks later. A phase that
-does not pulse gets no sample. ``add_offset(phase, amount, n)`` adds an
-offset to the next n samples of one phase, which is how the overcurrent
-tests reach their levels.
+While a phase is high (and driven) the model records its inductor current
+at every mid-clock. It keeps only the second half of the record, so a pulse
+of any length is handled, which matters for the long pulses of STEP. For a
+pulse of n clocks the sample is the current of clock n / 2 (rounded down,
+counting from 0 at the first high clock), converted at 0.125 A per LSB,
+rounded and clamped to 0..255.
+
+The sample is reported 4 clocks after the pulse ends. If f is the first
+clock in which the pin is low or tri-stated again, ``isense_valid_i[k]`` is
+high in clock f + 4 with the code on ``isense_data_i[k]``. A phase that
+does not pulse gets no sample, and a pulse cut by a reset is still reported
+(the strobe is lost if the logic is still in reset).
+``add_offset(phase, amount, n)`` adds an offset to the next n samples of
+one phase, which is how the overcurrent tests reach their levels.
 
 Checks on every clock
 ---------------------
@@ -188,13 +201,26 @@ count from ``CfgDefault``.
 
 ``tb_top`` adds its own watches:
 
-* Switch-on. From SOFT_START entry (``u_power_seq.status_o``) no phase may
-  start to drive until an error sample converted after the entry shows
-  e >= 0, or shows -e within the OV level once ``vref_o`` is at the boot
-  VID. Phases still driven at entry must be off within ``ton_min`` plus 4
-  clocks.
-* Unexpected faults. A rise of ``fault_o`` fails the test unless the test
-  expects a fault, and every rise is logged with its first cause.
+* Error strobes. A copy of the front-end acceptance rule works from the
+  pins alone. A strobe is accepted when it is the first one out of reset or
+  comes 16 or more clocks after the last accepted one, and it reaches the
+  logic one clock later. The copy counts dropped strobes and notes every
+  clock in which ADC lost is due (64 or more clocks since the last accepted
+  strobe).
+* Switch-on. From SOFT_START entry (``u_power_seq.status_o``) the watch
+  counts the accepted samples that reach the sequencer. The first
+  ``seq.fresh_skip`` (3) are stale. No phase may start to drive until a
+  later sample, also converted after the DAC took the restarted reference,
+  shows e >= 0, or shows -e within the OV level once ``vref_o`` is at the
+  boot VID. Phases still driven at entry must be off within ``ton_min``
+  plus 4 clocks. The watch records the codes of the skipped samples, the
+  first fresh code and the reference at switch-on, which the restart tests
+  check.
+* Faults. By default a rise of ``fault_o`` fails the test unless the test
+  expects a fault, and every rise is logged with its first cause. The
+  random tests set ``fault_judged`` instead, and each rise is then judged
+  against the plant and the stimulus, as listed below. A fault that is not
+  explained fails the test.
 * Compensator range. Every ``duty_o`` strobe is known and inside
   ``u_min``..``u_max``.
 * Overcurrent shadow. From the pins, the testbench keeps the latest code of
@@ -205,17 +231,41 @@ count from ``CfgDefault``.
 * PWM cycles. Every fully driven cycle of an active phase must start at
   its own cycle start (offset 64 k clocks from the carrier, which starts in
   the first clock out of reset) and last exactly n clocks, with n computed
-  from the latest ``duty_o``, the dither and the final clamp of the DPWM
-  section. A duty strobe in the cycle-start clock itself may or may not be
-  taken, so either value passes then. By default either dither bit is
-  accepted, which still checks the interleave, the integer part and both
-  clamp edges. With ``dpwm_strict`` set the dither bit must follow the
+  from the dither and the final clamp of the DPWM section. The u used is
+  the latest ``duty_o`` strobe up to and including the phase's sampling
+  point, four clocks before its cycle start. By default either dither bit
+  is accepted, which still checks the interleave, the integer part and
+  both clamp edges. With ``dpwm_strict`` set the dither bit must follow the
   phase's cycle count exactly.
 * Scoreboard. ``u_scoreboard`` (``bvr_tb_scoreboard``) predicts the raw,
   decimated and duty streams bit for bit, and ``report`` at the end of each
   test must return ok.
 * Watchdog. Each test sets a clock limit, and passing it ends the test
   with ``TEST FAILED``.
+
+A judged fault is explained when its first cause matches what the plant
+or the stimulus did within the last 512 to 1,024 clocks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - First cause
+     - Allowed when
+   * - ``uv``
+     - The plant error (DAC voltage minus v_out) exceeded the UV level less
+       4 LSB
+   * - ``ov``
+     - The plant error went below minus the OV level plus 4 LSB
+   * - ``oc_phase``
+     - A phase current exceeded 29 A
+   * - ``oc_total``
+     - The sum of the inductor currents exceeded 145 A
+   * - ``adc_lost``
+     - The strobe copy had ADC lost due within the 8 clocks before the rise
+
+The 4 LSB margin covers the ADC noise and rounding, and the current
+margins cover the ripple between the mid-pulse sample and the peak.
 
 Tests
 -----
@@ -245,10 +295,15 @@ Tests
      - Start into 0.5 V. No drive before the reference reaches the output,
        no discharge beyond 5 mV
    * - ``restart_partial_stop``
-     - ``en_i`` falls, the reference falls to 0.5 V, ``en_i`` rises. No
-       early switch-on, no collapse, no reverse current dump
+     - ``en_i`` falls, the reference falls to 0.5 V, ``en_i`` rises. Every
+       strobe up to the third one in SOFT_START reads 0 or +1 (stale
+       codes, below). Checks that those were the skipped samples, that the
+       first fresh one reads the real error, that switch-on comes only when
+       the reference is within 5 mV of the output, and no collapse or
+       reverse current dump
    * - ``enable_through_reset``
-     - Reset in ON with ``en_i`` high. Output kept, clean restart
+     - Reset in ON with ``en_i`` high, with the same stale codes. Same
+       switch-on checks, output kept, clean restart
    * - ``late_adc_start``
      - First ADC strobe 5 us after reset. No fault, normal start
    * - ``ov_start_beyond``
@@ -269,49 +324,187 @@ Tests
      - Error and current samples in the first clock out of reset
    * - ``random_seed1`` to ``random_seed3``
      - Random pre-bias, inductor currents, DCRs and ADC strobe phase, then
-       random load steps (up to 40 A at once), ramps (up to 120 A) and
-       ``en_i`` toggles for 3.4 ms. A fault must match the plant state
+       3.4 ms of random events (below). Every fault is judged
    * - ``decimator_scipy``
      - ``soft_start`` with the sample dump, checked by
        ``dv/scripts/check_decimator.py``
 
-The stripped builds (``-GPHASE_MGMT=0`` and ``-GTELEMETRY_AVG=0``) each run
-``soft_start`` and one random seed.
+The stripped builds (``-GPHASE_MGMT=0``, ``-GTELEMETRY_AVG=0`` and both
+together) each run ``soft_start`` and one random seed, as the tests
+``*_no_phase_mgmt``, ``*_no_telemetry_avg`` and ``*_stripped`` with seeds
+4, 5 and 6.
+The phase manager and the telemetry unit are not built yet, so today the
+two parameters change nothing in the RTL, and the stripped-build tests run
+the same logic as the default build. They keep the builds compiling and
+will test the stripped logic once those units exist.
 
 A few numbers in these tests come from the design rules rather than from
 the plant. The DPWM clamp gives the same ``ton_min`` pulse for every u from
-16 to 143 duty LSB, so near 0.19 V the loop stalls while the integrator
+16 to 128 duty LSB, so near 0.19 V the loop stalls while the integrator
 crosses that flat zone. The soft-start and soft-stop tests allow 15 mV of
 tracking error above 0.3 V and 50 mV below. When switching starts with
 the reference already at the output (after a reset in ON), every inductor
 starts from zero at its own cycle start and the output rises about 25 mV,
 so the first 100 us of ON are allowed 60 mV.
 
-Results
--------
+Stale codes
+~~~~~~~~~~~
 
-The suite was run with the project runner at ``-j 2`` on the RTL of this
-revision. Every test passed except ``dpwm_dither`` and ``ov_start_beyond``,
-whose cases are written up in ``FAILURES.md``. The whole run, with its
-three builds, took about 100 s of wall time. The load line is not built
-yet, so the setpoint of target 2 is the DAC voltage.
+Our DAC model follows ``vref_o`` at once, so after a reset or a restart
+every real conversion already sees the restarted reference and reads about
+-256 against a charged output. To reach the hazard of a sample converted
+against the old reference, ``send_stale_codes`` queues the codes 0 and +1
+in turn in the ADC. They replace the real code of every strobe until
+the switch-on watch has counted ``seq.fresh_skip`` samples in SOFT_START,
+and the rest of the queue is then dropped, so from the first fresh sample
+on the ADC converts again. A design that switched on at a stale sample
+would start the phases with the reference near 0 and discharge the output.
+
+Random events
+~~~~~~~~~~~~~
+
+After a hold of 20 to 200 us the random test draws one event:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 12 60
+
+   * - Event
+     - Weight
+     - What it does
+   * - ``en_i`` toggle
+     - 2/16
+     - ``en_i`` low for 5 to 105 us, in one case of three with a pin reset
+       at a random point of it, then stale codes and ``en_i`` high
+   * - Load step
+     - 3/16
+     - Up to 40 A at once, within 0 to 120 A
+   * - Load ramp
+     - 3/16
+     - To 0 to 120 A at 0.5 to 20 A/us
+   * - Pin reset
+     - 2/16
+     - At a random point of the switching cycle, held 1 to 41 clocks, with
+       stale codes. ``en_i`` stays high, and the rail must reach
+       ``pgood_o`` again (or a judged fault) within the soft-start time
+       plus 20,000 clocks
+   * - Spacing errors
+     - 3/16
+     - In 1 to 4 sample intervals, one or two extra strobes 1 to 15 clocks
+       after an accepted one, with random codes. Each must be dropped
+   * - Short ADC stall
+     - 3/16
+     - One or two strobes are not sent, a gap of 32 or 48 clocks, below
+       the 64-clock lost time. No fault may follow
+
+At a random clock between 150,000 and 1,000,000 the next event is instead
+the planned fault of the run. On even seeds the load ramps at 10 A/us to
+155 to 175 A, beyond the 150 A total OC level, and the first cause must be
+``oc_total`` or ``oc_phase``. On odd seeds the ADC stops long enough for a
+gap of 80 to 128 clocks, and ``fault_o`` must rise with ``adc_lost``
+exactly 66 clocks after the last strobe. After any fault the test takes
+``en_i`` low, waits for the clear (at most 300 us), brings a load above
+120 A back to 0 to 40 A, and restarts with stale codes. At the end the
+test prints the number of events, resets, stalls, injected and dropped
+strobes and faults by first cause. It fails if the planned fault did not
+happen, if no fault was judged, or if the pin copy and the scoreboard did
+not both drop exactly the injected strobes.
+
+Results
+-------
+
+The suite was run with the project runner at ``-j 3`` on the RTL of this
+revision, and all 31 tests passed. The whole run, with its four builds,
+took 136 s of wall time on a shared machine, most of it in the builds
+(every test runs in under 8 s). The load line is not built yet, so the
+setpoint of target 2 is the DAC voltage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 26 20
 
    * - Measurement
+     - Test
      - Result
      - Target
    * - Average error at 5 A
-     - -0.012 mV (-0.019 LSB)
+     - ``steady_state_5a``
+     - -0.0118 mV (-0.019 LSB)
      - within 1 LSB
    * - Average error at 120 A
-     - -0.010 mV (-0.016 LSB)
+     - ``steady_state_120a``
+     - -0.0078 mV (-0.012 LSB)
      - within 1 LSB
    * - Plant energy residual
-     - below 0.001 %
+     - ``plant_open_loop``
+     - -0.0001 %
      - below 0.2 %
+
+In both restart tests the three skipped samples read 1, 0 and 1 (the first
+queued 0 went to a strobe before SOFT_START entry), the first fresh sample
+read -256, and the phases started at ``vref_o`` 814 (0.509 V against an
+output of 0.507 V) in ``restart_partial_stop`` and 1273 (0.796 V against
+0.795 V) in ``enable_through_reset``.
+
+The random runs gave:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 8 8 10 10 30
+
+   * - Test
+     - Events
+     - Resets
+     - Short stalls
+     - Strobes injected
+     - Strobes dropped
+     - Faults
+   * - ``random_seed1``
+     - 25
+     - 3
+     - 6
+     - 26
+     - 26
+     - 1, ``adc_lost`` (96-clock gap)
+   * - ``random_seed2``
+     - 17
+     - 4
+     - 1
+     - 9
+     - 9
+     - 1, ``oc_total`` (168 A)
+   * - ``random_seed3``
+     - 26
+     - 2
+     - 3
+     - 16
+     - 16
+     - 1, ``adc_lost`` (112-clock gap)
+   * - ``random_no_phase_mgmt``
+     - 24
+     - 4
+     - 4
+     - 24
+     - 24
+     - 1, ``oc_total`` (156 A)
+   * - ``random_no_telemetry_avg``
+     - 19
+     - 5
+     - 3
+     - 13
+     - 13
+     - 1, ``adc_lost`` (80-clock gap)
+   * - ``random_stripped``
+     - 20
+     - 5
+     - 4
+     - 9
+     - 9
+     - 1, ``oc_total`` (164 A)
+
+The resets fell in ON, SOFT_START, SOFT_STOP and OFF. In every run the
+only fault was the planned one, and no step, ramp, reset or short stall
+caused a fault.
 
 Adding a test
 -------------
@@ -321,6 +514,7 @@ Write a task ``test_<name>`` in ``tb_top_tests.svh``, start it with
 ``tests.txt`` with ``+TEST=<name>`` and any plusargs. Use ``check`` for
 every expected value and compute that value from the plant or the
 specification, never from the design. A test that expects a fault sets
-``fault_expected`` before the fault can rise. ``finish_test`` prints the
+``fault_expected`` before the fault can rise, and a test whose faults come
+from random stimulus sets ``fault_judged`` instead. ``finish_test`` prints the
 single ``TEST PASSED`` or ``TEST FAILED`` line after the scoreboard and
 monitor reports.

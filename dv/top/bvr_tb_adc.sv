@@ -78,6 +78,10 @@ module bvr_tb_adc
     repeat (count) override_codes.push_back(code);
   endtask
 
+  task automatic cancel_overrides();
+    override_codes.delete();
+  endtask
+
   task automatic inject(input int code);
     inject_code = code;
     inject_pending = 1'b1;

@@ -11,7 +11,6 @@ module bvr_tb_isense
 );
 
   localparam real Lsb = 0.125;
-  localparam int MaxOnClocks = 1024;
 
   int unsigned report_delay = 4;
 
@@ -20,8 +19,11 @@ module bvr_tb_isense
   int offset_count[NumPhases];
 
   // Pulse in progress
+  // Only the second half of the pulse is kept: one old entry leaves the front
+  // at every even length, so the front is always the middle sample and a pulse
+  // of any length (a long STEP) needs no fixed record.
   int on_clocks[NumPhases];
-  real on_current[NumPhases][MaxOnClocks];
+  real on_half[NumPhases][$];
 
   // Sample waiting to be reported
   bit pending[NumPhases];
@@ -55,10 +57,11 @@ module bvr_tb_isense
     int  code;
     for (int k = 0; k < NumPhases; k++) begin
       if (pwm_i[k] === 1'b1 && pwm_oe_i[k] === 1'b1) begin
-        if (on_clocks[k] < MaxOnClocks) on_current[k][on_clocks[k]] = il_i[k];
+        on_half[k].push_back(il_i[k]);
         on_clocks[k]++;
+        if (on_clocks[k] % 2 == 0) void'(on_half[k].pop_front());
       end else if (on_clocks[k] > 0) begin
-        mid  = on_current[k][(on_clocks[k]<MaxOnClocks?on_clocks[k] : MaxOnClocks)/2];
+        mid  = on_half[k][0];
         code = int'($floor(mid / Lsb + 0.5));
         if (offset_count[k] > 0) begin
           code += offset[k];
@@ -71,6 +74,7 @@ module bvr_tb_isense
         pending_code[k] = code;
         pending_wait[k] = report_delay;
         on_clocks[k] = 0;
+        on_half[k].delete();
       end
     end
   end

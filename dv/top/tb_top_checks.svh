@@ -190,43 +190,122 @@ function automatic real boot_voltage();
   return real'(BootVid) * AdcLsb;
 endfunction
 
-// Sequencer watch: switch-on only after a fresh sample with e >= 0
-// A sample counts as fresh when its conversion started after the DAC pin
-// had taken the restarted reference (SOFT_START entry plus the pin delay).
-// Phases still driven at entry (from SOFT_STOP) get ton_min plus a few clocks
-// to wind down, but no phase may start driving before a fresh e >= 0.
-seq_state_e state_q = SEQ_OFF;
-longint unsigned soft_start_entry = 0;
-bit switch_on_allowed = 1'b0;
-int unsigned switch_on_errors = 0;
-logic [NumPhases-1:0] oe_q = '0;
+// Error strobes as the front end must take them
+// A pin strobe is accepted when it is the first one out of reset or comes 16
+// or more clocks after the last accepted one, and it reaches the logic one
+// clock later. ADC lost is due from the lost time after the last accepted
+// strobe. This copy works from the pins only.
+localparam int AdcLostClocks = CfgDefault.front_end.adc_lost_clocks;
+localparam int FreshSkip = CfgDefault.seq.fresh_skip;
 
-always @(posedge clk) begin
-  if (!rst_n) begin
-    state_q <= SEQ_OFF;
+bit strobe_watching = 1'b0;
+bit strobe_accepted_now = 1'b0;
+longint unsigned strobe_accept_clock = 0;
+int strobe_accept_code = 0;
+longint unsigned strobe_accept_conversion = 0;
+longint unsigned strobes_accepted = 0;
+longint unsigned strobes_dropped = 0;
+longint unsigned longest_strobe_gap = 0;
+longint unsigned adc_lost_due_clock = 0;
+
+// Sequencer watch: switch-on only after a fresh sample with e >= 0
+// The first fresh_skip samples that arrive in SOFT_START are stale, and a
+// fresh one must also have been converted after the DAC pin took the
+// restarted reference. Phases still driven at entry (from SOFT_STOP) get
+// ton_min plus a few clocks to wind down.
+seq_state_e state_q = SEQ_OFF;
+logic [NumPhases-1:0] oe_q = '0;
+longint unsigned soft_start_entry = 0;
+int unsigned soft_start_entries = 0;
+int unsigned soft_start_arrivals = 0;
+bit switch_on_allowed = 1'b0;
+bit switch_on_seen = 1'b0;
+int unsigned switch_on_errors = 0;
+
+// Record of the latest soft start, for the restart tests
+int unsigned switch_ons = 0;
+int switch_on_vref = 0;
+int unsigned switch_on_sample = 0;
+int stale_codes_seen[$];
+int fresh_first_code = 0;
+
+always @(negedge clk) begin
+  bit arrival;
+  int arrival_code;
+  longint unsigned arrival_conversion;
+
+  arrival = strobe_accepted_now;
+  arrival_code = strobe_accept_code;
+  arrival_conversion = strobe_accept_conversion;
+  strobe_accepted_now = 1'b0;
+
+  if (!rst_n || clock_count < logic_start_clock) begin
+    strobe_watching = 1'b0;
+    state_q = SEQ_OFF;
+    oe_q = '0;
     switch_on_allowed = 1'b0;
-    oe_q <= '0;
   end else begin
-    if (seq_status.state == SEQ_SOFT_START && state_q != SEQ_SOFT_START) begin
-      soft_start_entry  = clock_count;
-      switch_on_allowed = 1'b0;
-    end
-    if (err_valid === 1'b1 && !direct_err && seq_status.state == SEQ_SOFT_START &&
-        u_adc.last_conversion_clock > soft_start_entry + 3) begin
-      if (err_data >= 0) switch_on_allowed = 1'b1;
-      if (vref == BootVid && -int'(err_data) <= OvLevel) switch_on_allowed = 1'b1;
-    end
-    if (seq_status.state == SEQ_SOFT_START && !switch_on_allowed) begin
-      if ((pwm_oe & ~oe_q) !== '0) begin
-        switch_on_errors++;
-        if (switch_on_errors == 1)
-          fail($sformatf(
-               "PWM driven in SOFT_START before a fresh sample with e >= 0 (vref %0d, vout %.4f V)",
-               vref,
-               u_plant.vout
-               ));
+    // Error strobes at the pins
+    if (strobe_watching && clock_count - strobe_accept_clock >= AdcLostClocks)
+      adc_lost_due_clock = clock_count;
+    if (err_valid === 1'b1) begin
+      if (!strobe_watching || clock_count - strobe_accept_clock >= SampleSpacing) begin
+        if (strobe_watching && clock_count - strobe_accept_clock > longest_strobe_gap)
+          longest_strobe_gap = clock_count - strobe_accept_clock;
+        strobe_watching = 1'b1;
+        strobe_accepted_now = 1'b1;
+        strobe_accept_clock = clock_count;
+        strobe_accept_code = int'(err_data);
+        strobe_accept_conversion = direct_err ? clock_count : u_adc.last_conversion_clock;
+        strobes_accepted++;
+      end else begin
+        strobes_dropped++;
       end
-      if (pwm_oe !== '0 && clock_count > soft_start_entry + TonMin + 4) begin
+    end
+
+    // Soft-start entry
+    if (seq_status.state == SEQ_SOFT_START && state_q != SEQ_SOFT_START) begin
+      soft_start_entry = clock_count;
+      soft_start_entries++;
+      soft_start_arrivals = 0;
+      switch_on_allowed = 1'b0;
+      switch_on_seen = 1'b0;
+      stale_codes_seen.delete();
+    end
+
+    // Samples that reach the sequencer in SOFT_START
+    if (seq_status.state == SEQ_SOFT_START && arrival) begin
+      soft_start_arrivals++;
+      if (soft_start_arrivals <= FreshSkip) begin
+        stale_codes_seen.push_back(arrival_code);
+      end else begin
+        if (soft_start_arrivals == FreshSkip + 1) fresh_first_code = arrival_code;
+        if (arrival_conversion >= soft_start_entry + 3) begin
+          if (arrival_code >= 0) switch_on_allowed = 1'b1;
+          if (vref == BootVid && -arrival_code <= OvLevel) switch_on_allowed = 1'b1;
+        end
+      end
+    end
+
+    // Drive in SOFT_START
+    if (seq_status.state == SEQ_SOFT_START) begin
+      if ((pwm_oe & ~oe_q) !== '0) begin
+        if (!switch_on_allowed) begin
+          switch_on_errors++;
+          if (switch_on_errors == 1)
+            fail($sformatf(
+                 "PWM driven in SOFT_START before a fresh sample with e >= 0 (vref %0d, vout %.4f V)",
+                 vref,
+                 u_plant.vout
+                 ));
+        end else if (!switch_on_seen) begin
+          switch_on_seen = 1'b1;
+          switch_ons++;
+          switch_on_vref   = int'(vref);
+          switch_on_sample = soft_start_arrivals;
+        end
+      end
+      if (!switch_on_allowed && pwm_oe !== '0 && clock_count > soft_start_entry + TonMin + 4) begin
         switch_on_errors++;
         if (switch_on_errors == 1)
           fail($sformatf(
@@ -236,12 +315,97 @@ always @(posedge clk) begin
                ));
       end
     end
-    state_q <= seq_status.state;
-    oe_q <= pwm_oe;
+    state_q = seq_status.state;
+    oe_q = pwm_oe;
   end
 end
 
+// Plant extremes over the last 512 to 1024 clocks, to judge a fault against
+localparam int WindowClocks = 512;
+
+real window_max_error[2] = '{-1.0, -1.0};
+real window_min_error[2] = '{1.0, 1.0};
+real window_max_phase[2] = '{0.0, 0.0};
+real window_max_total[2] = '{0.0, 0.0};
+int unsigned window_age = 0;
+
+always @(negedge clk) begin
+  real e;
+  window_age++;
+  if (window_age >= WindowClocks) begin
+    window_age = 0;
+    window_max_error[1] = window_max_error[0];
+    window_min_error[1] = window_min_error[0];
+    window_max_phase[1] = window_max_phase[0];
+    window_max_total[1] = window_max_total[0];
+    window_max_error[0] = -1.0;
+    window_min_error[0] = 1.0;
+    window_max_phase[0] = 0.0;
+    window_max_total[0] = 0.0;
+  end
+  e = setpoint() - u_plant.vout;
+  if (e > window_max_error[0]) window_max_error[0] = e;
+  if (e < window_min_error[0]) window_min_error[0] = e;
+  for (int k = 0; k < NumPhases; k++)
+  if (u_plant.il[k] > window_max_phase[0]) window_max_phase[0] = u_plant.il[k];
+  if (u_plant.i_total > window_max_total[0]) window_max_total[0] = u_plant.i_total;
+end
+
+function automatic real larger(input real a, input real b);
+  return a > b ? a : b;
+endfunction
+
+function automatic real smaller(input real a, input real b);
+  return a < b ? a : b;
+endfunction
+
+// A judged fault must be explained by the plant or the stimulus
+int unsigned faults_judged = 0;
+int unsigned faults_by_cause[5] = '{0, 0, 0, 0, 0};
+
+task automatic judge_fault();
+  fault_cause_t cause;
+  real max_error;
+  real min_error;
+  real max_phase;
+  real max_total;
+
+  cause = prot_status.first;
+  max_error = larger(window_max_error[0], window_max_error[1]);
+  min_error = smaller(window_min_error[0], window_min_error[1]);
+  max_phase = larger(window_max_phase[0], window_max_phase[1]);
+  max_total = larger(window_max_total[0], window_max_total[1]);
+  faults_judged++;
+  for (int k = 0; k < 5; k++) if (cause[k]) faults_by_cause[k]++;
+  note($sformatf(
+       "fault %b (adc_lost uv ov oc_total oc_phase) at vout %.4f V, vref %0d, load %.1f A",
+       cause,
+       u_plant.vout,
+       vref,
+       u_plant.load_source
+       ));
+
+  if (cause == '0) fail("fault_o high with no first cause recorded");
+  if (cause.uv)
+    check(max_error > (UvLevel - 4) * AdcLsb, $sformatf(
+          "UV without an undervoltage (largest e %.1f mV)", max_error * 1e3));
+  if (cause.ov)
+    check(min_error < -(OvLevel - 4) * AdcLsb, $sformatf(
+          "OV without an overvoltage (smallest e %.1f mV)", min_error * 1e3));
+  if (cause.oc_phase)
+    check(max_phase > 29.0, $sformatf(
+          "per-phase OC without the current (largest phase current %.1f A)", max_phase));
+  if (cause.oc_total)
+    check(max_total > 145.0, $sformatf(
+          "total OC without the current (largest total %.1f A)", max_total));
+  if (cause.adc_lost)
+    check(adc_lost_due_clock != 0 && clock_count <= adc_lost_due_clock + 8, $sformatf(
+          "ADC lost with no gap of %0d clocks between accepted strobes", AdcLostClocks));
+endtask
+
 // Faults the test did not ask for, and a record of every fault_o rise
+// With fault_judged set every rise is judged by judge_fault instead.
+bit fault_judged = 1'b0;
 logic fault_q = 1'b0;
 int unsigned fault_rises = 0;
 fault_cause_t fault_rise_first = '0;
@@ -250,7 +414,8 @@ always @(posedge clk) begin
   if (rst_n && fault === 1'b1 && fault_q !== 1'b1) begin
     fault_rises++;
     fault_rise_first = prot_status.first;
-    if (!fault_expected)
+    if (fault_judged) judge_fault();
+    else if (!fault_expected)
       fail($sformatf(
            "unexpected fault, causes %b (adc_lost uv ov oc_total oc_phase), vout %.4f V",
            prot_status.latched,
@@ -375,9 +540,8 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 
 // DPWM pulse check at the pins
 // Every fully driven cycle of an active phase must start at its own cycle
-// start and last exactly n clocks, with n computed from the latched u, the
-// dither of the phase's cycle count and the final clamp. A duty strobe in the
-// cycle-start clock itself may or may not be taken, so both values pass then.
+// start and last exactly n clocks, with n computed from the u taken at the
+// sampling point, the dither of the phase's cycle count and the final clamp.
 // Without dpwm_strict the dither bit may be either value, which still checks
 // the interleave, the integer part and the clamp in every test.
 localparam int DutyHistory = 4;

@@ -179,7 +179,7 @@ endtask
 
 // Soft start to ON and soft stop back to OFF
 // Below about 0.19 V the wanted pulse is shorter than ton_min, and the clamp
-// gives the same 8-count pulse for u from 16 to 143, so the loop stalls while
+// gives the same 8-count pulse for u from 16 to 128, so the loop stalls while
 // the integrator crosses that flat zone. Tracking is judged tightly only above
 // 0.3 V and loosely below.
 localparam int LinearCode = 480;
@@ -408,12 +408,70 @@ task automatic test_prebias_start();
   track_output(20 * ClocksPerUs, 10e-3, "ON after pre-biased start");
 endtask
 
+// Stale samples across a restart
+// Every strobe from now until the sequencer has skipped its fresh_skip
+// arrivals in SOFT_START reads 0 or +1, as a sample converted against the old
+// reference would. Later strobes carry the real conversion again.
+localparam int StaleQueue = 12;
+localparam longint unsigned StaleWaitLimit = 4000;
+
+task automatic send_stale_codes();
+  int unsigned entries;
+  entries = soft_start_entries;
+  for (int n = 0; n < StaleQueue; n++) u_adc.override_next(n % 2);
+  fork
+    begin
+      longint unsigned start;
+      start = clock_count;
+      while (!(soft_start_entries > entries && soft_start_arrivals >= FreshSkip) &&
+             clock_count - start < StaleWaitLimit)
+      @(negedge clk);
+      u_adc.cancel_overrides();
+      if (clock_count - start >= StaleWaitLimit)
+        fail("stale codes: no SOFT_START entry with its skipped samples");
+    end
+  join_none
+endtask
+
+// Switch-on after stale samples: the skipped ones were stale, the first fresh
+// one was real, and the phases started only once the reference reached the output
+task automatic check_stale_restart(input int unsigned entries, input int unsigned ons,
+                                   input real v_start, input string what);
+  string codes;
+  bit stale_ok;
+
+  codes = "";
+  stale_ok = stale_codes_seen.size() == FreshSkip;
+  foreach (stale_codes_seen[n]) begin
+    codes = {codes, $sformatf(" %0d", stale_codes_seen[n])};
+    if (stale_codes_seen[n] != 0 && stale_codes_seen[n] != 1) stale_ok = 1'b0;
+  end
+  note($sformatf(
+       "%s: skipped codes%s, first fresh code %0d, switch-on at vref %0d (%.4f V) after sample %0d",
+       what,
+       codes,
+       fresh_first_code,
+       switch_on_vref,
+       real'(switch_on_vref) * AdcLsb,
+       switch_on_sample
+       ));
+  check(soft_start_entries == entries + 1, $sformatf("%s: not exactly one SOFT_START entry", what));
+  check(stale_ok, $sformatf("%s: the skipped samples did not all carry stale codes", what));
+  check(fresh_first_code < 0, $sformatf("%s: first fresh sample is not the real error", what));
+  check(switch_ons == ons + 1, $sformatf("%s: no judged switch-on", what));
+  check(switch_on_sample > FreshSkip, $sformatf("%s: switch-on before a fresh sample", what));
+  check(real'(switch_on_vref) * AdcLsb > v_start - 5e-3, $sformatf(
+        "%s: phases driven before the reference reached the output", what));
+endtask
+
 // Restart after a partial soft stop
 task automatic test_restart_partial_stop();
-  bit  ok;
+  bit ok;
   real v_restart;
   real v_min;
   real i_min;
+  int unsigned entries;
+  int unsigned ons;
 
   begin_test(500_000);
   start_rail(ok);
@@ -424,10 +482,12 @@ task automatic test_restart_partial_stop();
   while (vref > 800) @(negedge clk);
   wait_clocks(200);
 
-  // The two strobes in flight were converted before the ramp restarts. We make
-  // them read e = 0, as for an output that tracks exactly, so that a switch-on
-  // on a stale sample cannot hide behind the tracking lag.
-  u_adc.override_next(0, 2);
+  // Samples converted before the ramp restarts read about 0, as for an output
+  // that tracks exactly, so that a switch-on on a stale sample cannot hide
+  // behind the tracking lag
+  entries = soft_start_entries;
+  ons = switch_ons;
+  send_stale_codes();
   set_enable(1'b1);
   v_restart = u_plant.vout;
   v_min = v_restart;
@@ -440,6 +500,7 @@ task automatic test_restart_partial_stop();
     if (u_plant.i_total < i_min) i_min = u_plant.i_total;
   end
   check(pgood === 1'b1, "pgood_o never rose after the restart");
+  check_stale_restart(entries, ons, v_restart, "restart");
   note($sformatf("lowest vout %.4f V, most negative total inductor current %.1f A", v_min, i_min));
   check(v_min > v_restart - 10e-3, "output collapsed during the restart");
   check(i_min > -20.0, "reverse current dump during the restart");
@@ -448,15 +509,22 @@ endtask
 
 // Enable held high through a reset in ON
 task automatic test_enable_through_reset();
-  bit  ok;
+  bit ok;
   real v_reset;
   real v_min;
+  int unsigned entries;
+  int unsigned ons;
 
   begin_test(400_000);
   start_rail(ok);
   check(ok, "rail did not reach ON");
   wait_us(10);
 
+  // The DAC here follows vref_o at once, so we make the strobes up to the
+  // last skipped one read about 0, as samples taken before the reset would
+  entries = soft_start_entries;
+  ons = switch_ons;
+  send_stale_codes();
   assert_reset();
   v_reset = u_plant.vout;
   wait_clocks(16);
@@ -467,6 +535,7 @@ task automatic test_enable_through_reset();
     if (u_plant.vout < v_min) v_min = u_plant.vout;
   end
   check(pgood === 1'b1, "pgood_o never rose after the reset");
+  check_stale_restart(entries, ons, v_reset, "restart after the reset");
   note($sformatf("vout at reset %.4f V, lowest after %.4f V", v_reset, v_min));
   check(v_min > v_reset - 10e-3, "output collapsed after the reset");
 
@@ -952,18 +1021,197 @@ task automatic test_reset_first_clock();
   clear_and_restart(100, "first clock after reset");
 endtask
 
-// Random plant state, load changes and en toggles on a fixed seed
-task automatic test_random();
+// Random plant state and stimulus on a fixed seed
+// Load steps, ramps and en toggles are mixed with pin resets at random
+// moments, error strobes that break the 16-clock spacing and ADC stalls below
+// the lost time. Once per run the rail is driven into a real fault (an
+// overload beyond the total OC level on even seeds, an ADC stall beyond the
+// lost time on odd ones), and every fault on the way is judged against the
+// plant and the stimulus.
+localparam longint unsigned RandomRunClocks = 1_300_000;
+localparam real OverloadSlew = 10.0;
+
+int unsigned random_resets = 0;
+int unsigned random_injected = 0;
+int unsigned random_stalls = 0;
+
+task automatic wait_rail_or_fault(input longint unsigned limit, output bit ok);
+  longint unsigned start;
+  start = clock_count;
+  ok = 1'b0;
+  while (!ok && clock_count - start < limit) begin
+    @(negedge clk);
+    ok = pgood === 1'b1 || fault === 1'b1;
+  end
+endtask
+
+// Next accepted error strobe at the pins
+// The clock comes from the pin model, which may be seen one clock late here.
+task automatic wait_accepted_strobe(output longint unsigned strobe_clock);
+  longint unsigned previous;
+  previous = strobe_accept_clock;
+  @(negedge clk);
+  while (strobe_accept_clock == previous) @(negedge clk);
+  strobe_clock = strobe_accept_clock;
+endtask
+
+// Strobes stop for a number of slots, so the gap is one slot more
+task automatic stall_adc(input int slots, output longint unsigned last_strobe);
+  wait_accepted_strobe(last_strobe);
+  u_adc.strobes_stopped = 1'b1;
+  repeat (slots * SampleSpacing + SampleSpacing / 2) @(negedge clk);
+  u_adc.strobes_stopped = 1'b0;
+endtask
+
+task automatic random_stall();
+  longint unsigned last_strobe;
+  longint unsigned gap;
+  int slots;
+
+  slots = 1 + random_range(1);
+  stall_adc(slots, last_strobe);
+  while (strobe_accept_clock == last_strobe && fault !== 1'b1) @(negedge clk);
+  gap = strobe_accept_clock - last_strobe;
+  random_stalls++;
+  check(gap == (slots + 1) * SampleSpacing && gap < AdcLostClocks, $sformatf(
+        "short ADC stall gave a gap of %0d clocks", gap));
+endtask
+
+// Extra strobes 1 to 15 clocks after an accepted one, all to be dropped
+task automatic random_spacing_errors();
+  longint unsigned strobe_clock;
+  int first;
+  int second;
+  int count;
+  int gaps;
+
+  gaps = 1 + random_range(3);
+  repeat (gaps) begin
+    first  = 1 + random_range(SampleSpacing - 3);
+    second = first + 1 + random_range(SampleSpacing - 2 - first);
+    count  = 1 + random_range(1);
+    wait_accepted_strobe(strobe_clock);
+    while (clock_count < strobe_clock + first - 1) @(negedge clk);
+    u_adc.inject(int'(random_range(511)) - 256);
+    random_injected++;
+    if (count > 1) begin
+      while (clock_count < strobe_clock + second - 1) @(negedge clk);
+      u_adc.inject(int'(random_range(511)) - 256);
+      random_injected++;
+    end
+  end
+endtask
+
+// Reset pin at a random point of the switching cycle. With en still high the
+// rail must come back by itself.
+task automatic random_reset();
   bit ok;
+  wait_clocks(random_range(ClocksPerCycle - 1));
+  random_resets++;
+  note($sformatf(
+       "reset in %s at vout %.3f V, load %.1f A",
+       seq_status.state.name(),
+       u_plant.vout,
+       u_plant.load_source
+       ));
+  send_stale_codes();
+  assert_reset();
+  wait_clocks(1 + random_range(40));
+  release_reset();
+  wait_rail_or_fault(SoftStartClocks + 20_000, ok);
+  check(ok, "rail did not come back after a reset");
+endtask
+
+task automatic random_enable_toggle();
+  longint unsigned low_clocks;
+  longint unsigned reset_at;
+
+  low_clocks = random_range(100 * ClocksPerUs) + 5 * ClocksPerUs;
+  reset_at   = random_range(2) == 0 ? random_range(int'(low_clocks)) : low_clocks;
+  set_enable(1'b0);
+  if (reset_at < low_clocks) begin
+    wait_clocks(reset_at);
+    random_resets++;
+    note($sformatf("reset in %s with en low at vout %.3f V", seq_status.state.name(), u_plant.vout
+         ));
+    pulse_reset(1 + random_range(40));
+    wait_clocks(low_clocks - reset_at);
+  end else begin
+    wait_clocks(low_clocks);
+  end
+  send_stale_codes();
+  set_enable(1'b1);
+endtask
+
+// The planned fault of the run
+task automatic random_fault(input bit overload, inout real load);
+  bit ok;
+  longint unsigned last_strobe;
+  longint unsigned fault_clock;
+  int unsigned rises;
+  int slots;
+  real target;
+
+  rises = fault_rises;
+  if (overload) begin
+    target = 155.0 + real'(random_range(20));
+    note($sformatf("overload to %.0f A from %.1f A", target, load));
+    u_plant.set_load(target, OverloadSlew);
+    load = target;
+    wait_fault(SoftStartClocks + 40_000, ok);
+    @(negedge clk);
+    check(ok, "no fault with the load beyond the total OC level");
+    check(fault_rise_first.oc_total || fault_rise_first.oc_phase, $sformatf(
+          "overload gave first cause %b", fault_rise_first));
+  end else begin
+    slots = 4 + random_range(3);
+    note($sformatf("ADC stall of %0d clocks", (slots + 1) * SampleSpacing));
+    wait_accepted_strobe(last_strobe);
+    u_adc.strobes_stopped = 1'b1;
+    fault_clock = 0;
+    repeat (slots * SampleSpacing + SampleSpacing / 2) begin
+      @(negedge clk);
+      if (fault === 1'b1 && fault_clock == 0) fault_clock = clock_count;
+    end
+    u_adc.strobes_stopped = 1'b0;
+    check(fault_clock != 0, "no fault with the ADC stalled beyond the lost time");
+    check(fault_rise_first.adc_lost, $sformatf("ADC stall gave first cause %b", fault_rise_first));
+    check(fault_clock == last_strobe + AdcLostClocks + LostToFault, $sformatf(
+          "ADC lost at the pin %0d clocks after the last strobe", fault_clock - last_strobe));
+  end
+  check(fault_rises == rises + 1, "the planned fault did not rise exactly once");
+endtask
+
+// Clear by en low, bring an overload back in range, restart
+task automatic random_recover(inout real load);
+  longint unsigned start;
+  set_enable(1'b0);
+  start = clock_count;
+  while (fault === 1'b1 && clock_count - start < 300 * ClocksPerUs) @(negedge clk);
+  check(fault === 1'b0, "fault not cleared 300 us after en fell");
+  if (load > 120.0) begin
+    load = real'(random_range(40));
+    u_plant.set_load(load);
+  end
+  wait_us(5);
+  send_stale_codes();
+  set_enable(1'b1);
+endtask
+
+task automatic test_random();
   real load;
   real target;
   real slew;
   int events;
   longint unsigned hold;
-  int faults;
+  longint unsigned fault_event_clock;
+  bit fault_event_overload;
+  bit fault_event_done;
+  string fault_event_name;
+  string causes;
 
-  begin_test(1_500_000);
-  fault_expected = 1'b1;
+  begin_test(1_700_000);
+  fault_judged = 1'b1;
   u_plant.set_output(real'(random_range(700)) * 1e-3);
   for (int k = 0; k < NumPhases; k++)
     u_plant.set_phase_current(k, real'(int'(random_range(160)) - 80) * 0.1);
@@ -971,14 +1219,22 @@ task automatic test_random();
   u_adc.strobe_phase = random_range(SampleSpacing - 1);
   load = real'(random_range(40));
   u_plant.set_load(load);
+  fault_event_clock = 150_000 + random_range(850_000);
+  fault_event_overload = test_seed % 2 == 0;
+  fault_event_name = fault_event_overload ? "overload" : "long ADC stall";
   note($sformatf(
-       "start: vout %.3f V, load %.1f A, ADC strobe phase %0d", u_plant.vc, load, u_adc.strobe_phase
+       "start: vout %.3f V, load %.1f A, ADC strobe phase %0d, %s at clock %0d",
+       u_plant.vc,
+       load,
+       u_adc.strobe_phase,
+       fault_event_name,
+       fault_event_clock
        ));
 
   set_enable(1'b1);
   events = 0;
-  faults = 0;
-  while (clock_count < 1_300_000) begin
+  fault_event_done = 1'b0;
+  while (clock_count < RandomRunClocks) begin
     hold = 20 * ClocksPerUs + random_range(180 * ClocksPerUs);
     repeat (hold) begin
       @(negedge clk);
@@ -986,25 +1242,22 @@ task automatic test_random();
     end
 
     if (fault === 1'b1) begin
-      faults++;
-      check_fault_plausible();
-      set_enable(1'b0);
-      while (fault === 1'b1 && clock_count < 1_400_000) @(negedge clk);
-      wait_us(5);
-      set_enable(1'b1);
+      random_recover(load);
       continue;
     end
 
     events++;
+    if (!fault_event_done && clock_count >= fault_event_clock) begin
+      fault_event_done = 1'b1;
+      random_fault(fault_event_overload, load);
+      continue;
+    end
+
     case (random_range(
-        9
+        15
     ))
-      0, 1: begin
-        set_enable(1'b0);
-        wait_clocks(random_range(100 * ClocksPerUs) + 5 * ClocksPerUs);
-        set_enable(1'b1);
-      end
-      2, 3, 4, 5: begin
+      0, 1: random_enable_toggle();
+      2, 3, 4: begin
         // Step, at most 40 A at once
         target = load + real'(int'(random_range(80)) - 40);
         if (target < 0.0) target = 0.0;
@@ -1012,57 +1265,48 @@ task automatic test_random();
         u_plant.set_load(target);
         load = target;
       end
-      default: begin
+      5, 6, 7: begin
         target = real'(random_range(120));
         slew   = 0.5 + real'(random_range(195)) * 0.1;
         u_plant.set_load(target, slew);
         load = target;
       end
+      8, 9: random_reset();
+      10, 11, 12: random_spacing_errors();
+      default: random_stall();
     endcase
   end
-  note($sformatf("%0d events, %0d faults, final load %.1f A", events, faults, load));
-endtask
 
-// A fault in a random test must match the plant
-real recent_max_error = 0.0;
-real recent_min_error = 0.0;
-real recent_max_phase = 0.0;
-real recent_max_total = 0.0;
-int unsigned recent_age = 0;
-
-always @(negedge clk) begin
-  real e;
-  recent_age++;
-  if (recent_age > 512) begin
-    recent_age = 0;
-    recent_max_error = -1.0;
-    recent_min_error = 1.0;
-    recent_max_phase = 0.0;
-    recent_max_total = 0.0;
-  end
-  e = setpoint() - u_plant.vout;
-  if (e > recent_max_error) recent_max_error = e;
-  if (e < recent_min_error) recent_min_error = e;
-  for (int k = 0; k < NumPhases; k++)
-  if (u_plant.il[k] > recent_max_phase) recent_max_phase = u_plant.il[k];
-  if (u_plant.i_total > recent_max_total) recent_max_total = u_plant.i_total;
-end
-
-task automatic check_fault_plausible();
-  fault_cause_t cause;
-  cause = prot_status.first;
+  causes = $sformatf(
+      "%0d %0d %0d %0d %0d",
+      faults_by_cause[4],
+      faults_by_cause[3],
+      faults_by_cause[2],
+      faults_by_cause[1],
+      faults_by_cause[0]
+  );
   note($sformatf(
-       "fault %b at vout %.4f V, vref %0d, load %.1f A",
-       cause,
-       u_plant.vout,
-       vref,
-       u_plant.load_source
+       "%0d events, %0d resets, %0d short ADC stalls, final load %.1f A",
+       events,
+       random_resets,
+       random_stalls,
+       load
        ));
-  if (cause.uv) check(recent_max_error > (UvLevel - 4) * AdcLsb, "UV without an undervoltage");
-  if (cause.ov) check(recent_min_error < -(OvLevel - 4) * AdcLsb, "OV without an overvoltage");
-  if (cause.oc_phase) check(recent_max_phase > 29.0, "per-phase OC without the current");
-  if (cause.oc_total) check(recent_max_total > 145.0, "total OC without the current");
-  if (cause.adc_lost) fail("ADC lost with the ADC running");
+  note($sformatf(
+       "%0d error strobes injected, %0d dropped at the pins, %0d dropped by the scoreboard model",
+       random_injected,
+       strobes_dropped,
+       u_scoreboard.dropped_total
+       ));
+  note($sformatf(
+       "%0d faults seen and judged, first causes adc_lost uv ov oc_total oc_phase: %s",
+       faults_judged,
+       causes
+       ));
+  check(fault_event_done, "the run ended before its planned fault");
+  check(faults_judged >= 1, "no fault judged");
+  check(strobes_dropped == random_injected && u_scoreboard.dropped_total == random_injected,
+        "not every injected strobe broke the spacing");
 endtask
 
 task automatic run_test(input string name);
