@@ -39,9 +39,10 @@ architecture. A test in a unit that is not built yet is marked
      - u_hold is the integrator value at entry. A preload update clears
        the derivative path (D = 0) and loads I = u_target - P.
      - compensator/deriv_pending, compensator/exit_held,
-       compensator/exit_between, model/update_kinds. An exit whose hold
-       fell between two updates hands back at the previous output, so no
-       exit moves u by more than 1 LSB.
+       compensator/exit_between, compensator/limit_change_exit,
+       model/update_kinds. Every u is predicted by the reference model, and
+       every exit whose limits did not change is checked to move u by at
+       most 1 LSB, including an exit whose hold fell between two updates.
    * - R3
      - The detector sees e = vref - Vout, so reference motion reaches d.
        A 20 mV/us up-slew adds about 11, which with noise starts STEP. A
@@ -110,9 +111,11 @@ architecture. A test in a unit that is not built yet is marked
        first whose bank differs from the previous update's, each with
        its own P. An assertion checks that u moves by at most 1 LSB at
        every preload.
-     - compensator/swap_exit, compensator/swap_preload,
-       model/update_kinds. top/swap_at_exit (planned, needs the fast
-       response)
+     - compensator/swap_exit (swap before, on and after the exit
+       update), compensator/swap_preload, compensator/bank_link,
+       compensator/limit_change_exit, model/update_kinds, with u predicted
+       by the reference model and the 1 LSB step checked at every swap.
+       top/swap_at_exit (planned, needs the fast response)
    * - R9
      - Detection time depends on where the step falls within a sample
        period. With a threshold of 24 and two confirmations, a step
@@ -131,8 +134,13 @@ architecture. A test in a unit that is not built yet is marked
      - The default compensator is designed from the plant to a stated
        crossover and phase margin before target 3 is measured, and both
        runs use it unchanged.
-     - compensator/freq_response for the fixed-point design.
-       top/undershoot_on_off (planned)
+     - compensator/default_design: the package coefficients equal the
+       quantized design, and the loop on the reference plant has a
+       crossover of 60 to 100 kHz, a phase margin of at least 45 degrees
+       and a gain margin of at least 6 dB at 0.6 and 1.2 V, 0 and 120 A.
+       compensator/freq_response: the fixed-point response is within
+       0.1 dB and 1 degree of the design. top/undershoot_on_off
+       (planned)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches

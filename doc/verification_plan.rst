@@ -8,9 +8,11 @@ testbench closes the loop through a plant in real arithmetic, an ADC model
 and a current-sense model, and every top-level test runs the reference
 model scoreboard and the PWM monitor. Expected values come from the
 reference model, from a model inside a unit testbench or from an
-independent calculation, not from the design. Random tests use fixed
-seeds, and all tests run with assertions on and from a random initial
-state.
+independent calculation, not from the design. The reference model of the
+front end and the compensator (``bvr_ref_model_pkg``) is shared by the
+compensator unit testbench and the top-level scoreboard. Random tests use
+fixed seeds, and all tests run with assertions on and from a random
+initial state.
 
 Tests are named area/test below, where the area is the folder of the
 ``tests.txt`` that lists it (``top`` is ``dv/top``, ``model`` is
@@ -31,13 +33,18 @@ Built units
        front_end/count_saturation, model/front_end
    * - Raw stream one clock after the pin strobe
      - front_end/decimation_random, the scoreboard in every top test
+   * - Reset synchronizer and synchronizer wrappers
+     - front_end/sync_wrappers
    * - Decimation in groups of four from reset
-     - front_end/decimation_random, front_end/decimation_random_seed2,
-       top/decimator_scipy (boxcar and its response checked with SciPy)
+     - front_end/decimation_random, front_end/decimation_random_seed12,
+       top/decimator_scipy, model/scoreboard_dump. The last two run
+       ``check_decimator.py``, which compares the dump with ``lfilter``,
+       identifies the four taps by least squares and checks their
+       ``freqz`` response against the boxcar theory
    * - ADC lost from the first accepted strobe
      - front_end/adc_lost, front_end/adc_lost_200, front_end/adc_lost_255,
        top/late_adc_start, top/prot_adc_lost
-   * - Compensator arithmetic, bit-exact
+   * - Compensator arithmetic, bit-exact, u and status at the ports
      - compensator/random, compensator/random_seed2, model/update_kinds,
        model/rounding, the scoreboard in every top test
    * - Output limits, conditional integration, derivative clamp
@@ -46,18 +53,29 @@ Built units
    * - Start, exit and swap preloads, held updates
      - compensator/start_preload, compensator/exit_held,
        compensator/exit_between, compensator/swap_preload,
-       compensator/swap_exit, compensator/deriv_pending, model/update_kinds
+       compensator/swap_exit, compensator/deriv_pending,
+       compensator/limit_change_exit, compensator/hold_negative,
+       model/update_kinds
    * - Bank swap at a cycle start, writes to the active bank refused
-     - compensator/bank_swap, compensator/bank_write, compensator/bank_link
-   * - Fixed-point response within 0.1 dB and 1 degree (target 1)
-     - compensator/freq_response
+     - compensator/bank_swap, compensator/bank_write, compensator/bank_link,
+       model/coef_bank
+   * - Fixed-point response within 0.1 dB and 1 degree of the
+       floating-point design from 1 kHz to 3 MHz (target 1)
+     - compensator/freq_response, checked in the simulation and again by
+       ``check_compensator.py`` with ``freqz`` of the design C(z)
+   * - Default coefficients equal the quantized design, crossover 60 to
+       100 kHz, phase margin of at least 45 degrees and gain margin of at
+       least 6 dB at 0.6 and 1.2 V, 0 and 120 A
+     - compensator/default_design, checked by ``comp_design.py``
    * - Reference ramps, exact rate, VID range, AVP hysteresis
      - ref_gen/soft_start_ramp, ref_gen/exact_rate, ref_gen/vid_slew,
        ref_gen/retarget_ramp, ref_gen/soft_stop, ref_gen/zero_hold,
-       ref_gen/vid_range, ref_gen/avp_hysteresis, ref_gen/random
+       ref_gen/vid_range, ref_gen/avp_hysteresis, ref_gen/random,
+       ref_gen/random_seed22
    * - Sequencer states, pre-bias start, fresh-sample rule
      - power_seq/prebias, power_seq/enable_drop, power_seq/reenable,
-       power_seq/operation_off, power_seq/random, top/soft_start,
+       power_seq/operation_off, power_seq/duty_latency, power_seq/random,
+       power_seq/random_seed2, top/soft_start,
        top/prebias_start, top/restart_partial_stop,
        top/enable_through_reset
    * - OV armed at switch-on or at target
@@ -66,13 +84,14 @@ Built units
    * - Fault detectors, debounce, latch, first cause
      - protection/oc_phase, protection/oc_total, protection/ov,
        protection/uv, protection/adc_lost, protection/debounce_zero,
-       protection/multi_cause, top/prot_oc_phase, top/prot_oc_total,
+       protection/multi_cause, protection/random,
+       protection/random_seed2, top/prot_oc_phase, top/prot_oc_total,
        top/prot_ov, top/prot_uv, top/prot_adc_lost
    * - Fault clear and the conditions that refuse it
      - protection/ov_clear, protection/oc_uv_clear, protection/i2c_clear,
        power_seq/fault_states
    * - Interleave offsets, dither over 16 cycles
-     - dpwm/interleave, dpwm/dither
+     - dpwm/interleave, dpwm/dither, top/dpwm_dither
    * - Clamp after dither, minimum on and off times
      - dpwm/clamp_edges, dpwm/clamp_edges_wide, dpwm/min_times,
        dpwm/min_times_seed2
@@ -80,8 +99,14 @@ Built units
      - dpwm/count_change
    * - Fault, fast-mode and not-switching overrides
      - dpwm/fault, dpwm/fast_modes, dpwm/switching
+   * - Random duty, trims and counts against the DPWM testbench model
+     - dpwm/random, dpwm/random_seed2, dpwm/random_seed3
+   * - Plant model against hand calculation
+     - top/plant_open_loop
    * - Closed-loop regulation (target 2)
      - top/steady_state_5a, top/steady_state_120a
+   * - Random events at the top level, every fault judged
+     - top/random_seed1, top/random_seed2, top/random_seed3
 
 Units still to come
 -------------------
@@ -143,9 +168,12 @@ Invariants and corner cases
    * - Minimum on and off times outside fast mode
      - The PWM monitor in every top test, dpwm/min_times, dpwm/clamp_edges
    * - u steps by at most 1 LSB at a fast-mode exit
-     - compensator/exit_held, compensator/swap_exit,
-       compensator/exit_between (known issue, the exit whose hold fell
-       between two updates steps by P + D)
+     - compensator/exit_held, compensator/exit_between,
+       compensator/swap_exit, compensator/swap_preload,
+       compensator/deriv_pending. The testbench checks every exit and swap
+       preload whose limits did not change and whose previous u lies
+       inside them, and compensator/limit_change_exit checks the clamped
+       u where a limit did change
    * - Load step during a VID slew
      - top/step_during_slew (planned)
    * - Release coinciding with a phase drop
@@ -164,17 +192,23 @@ Invariants and corner cases
        top/reset_first_clock, model/scoreboard
    * - Stripped builds
      - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
-       top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg, and
-       ``make lint`` on every build
+       top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
+       top/soft_start_stripped, top/random_stripped, and ``make lint`` on
+       every build. Until the phase manager and the telemetry unit exist,
+       the two parameters change nothing in the RTL, so these tests run the
+       same logic as the default build and only show that the stripped
+       builds compile and run
 
 Reference model
 ---------------
 
 The model itself is checked against hand-computed cases before it judges
 the design (model/front_end, model/update_kinds, model/saturation,
-model/rounding), and the scoreboard is checked against a behavioural
-stand-in, with one injected error that it must report
-(model/scoreboard, model/scoreboard_inject, model/scoreboard_dump).
+model/rounding, model/coef_bank). The scoreboard is checked against a
+behavioural stand-in whose duty output comes from a second implementation
+of the update rules, with one injected error that it must report
+(model/scoreboard, model/scoreboard_seed7, model/scoreboard_inject,
+model/scoreboard_dump).
 
 Cover points
 ------------

@@ -263,11 +263,11 @@ Rounding the design to the registers changes C(z) by at most 0.003 dB and
 Verification
 ^^^^^^^^^^^^
 
-The testbench in ``dv/unit/compensator`` checks every update against a
-model of the specified arithmetic on ``longint``. It compares u, the
-status, the latency and the integrator and derivative state, and it checks
-that u moves by at most 1 LSB at every exit and swap preload that the step
-assertion checks. The bank model is checked in every clock.
+The testbench in ``dv/unit/compensator`` predicts every update with the
+shared reference model and compares u, every status field and the latency
+at the ports, and the bank ports in every clock. It also checks that u
+moves by at most 1 LSB at every exit and swap preload that the step
+assertion checks.
 
 .. list-table::
    :header-rows: 1
@@ -301,8 +301,15 @@ assertion checks. The bank model is checked in every clock.
      - Banks driving the compensator with writes and swaps
    * - ``reset``
      - Reset in mid-traffic and a sample in the first clock after it
+   * - ``hold_negative``
+     - A hold while the integrator is below zero
    * - ``freq_response``
-     - Target 1
+     - Target 1, then ``dv/scripts/check_compensator.py`` compares the
+       measured table with ``scipy.signal.freqz`` of the design
+   * - ``default_design``
+     - The package registers equal the quantized design, and
+       ``dv/scripts/comp_design.py`` checks crossover, phase margin and
+       gain margin at the four corners
 
 For target 1 the default registers are driven with a sine at 15 points
 from 1 kHz to 3 MHz (four per decade, 3 MHz included). Each point starts

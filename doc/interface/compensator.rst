@@ -161,6 +161,7 @@ is judged against the bank that was active before the swap (the one that
 ``active_bank_o`` still shows), and a write in the clock after it against
 the new active bank.
 
-The default design gives a crossover near 80 kHz with a phase margin of at
-least 45 degrees on the reference plant of the requirements; the design
-description states the exact figures and coefficients.
+The default design must give a crossover between 60 and 100 kHz, a phase
+margin of at least 45 degrees and a gain margin of at least 6 dB on the
+reference plant of the requirements, at 0.6 and 1.2 V and at 0 and 120 A.
+The design description states the exact figures and coefficients.

@@ -46,9 +46,10 @@ package bvr_ref_model_pkg;
     bit           sat_low;
   } update_out_t;
 
+  // The upper bound is tested first, so inverted limits give high when both apply
   function automatic longint sat(longint value, longint low, longint high);
-    if (value < low) return low;
     if (value > high) return high;
+    if (value < low) return low;
     return value;
   endfunction
 
@@ -320,8 +321,14 @@ package bvr_ref_model_pkg;
         end
       endcase
 
-      sat_high = (out.s >>> AccFracW) > u_max();
-      sat_low = (out.s >>> AccFracW) < u_min();
+      // A held or stopped update clears both flags, whatever its u
+      if (out.kind inside {UPDATE_STOPPED, UPDATE_HELD}) begin
+        sat_high = 1'b0;
+        sat_low  = 1'b0;
+      end else begin
+        sat_high = (out.s >>> AccFracW) > u_max();
+        sat_low  = (out.s >>> AccFracW) < u_min();
+      end
       out.sat_high = sat_high;
       out.sat_low = sat_low;
       out.i = integ;
@@ -330,6 +337,51 @@ package bvr_ref_model_pkg;
       u_prev = out.u;
       prev_bank = in.bank;
       return out;
+    endfunction
+  endclass
+
+  // Coefficient banks
+  class coef_bank_model;
+    bit        active;
+    bit        pending;
+    pid_coef_t bank_coef[2];
+    bit        done;
+    bit        refused;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      active = 1'b0;
+      pending = 1'b0;
+      bank_coef[0] = PidCoefDefault;
+      bank_coef[1] = PidCoefDefault;
+      done = 1'b0;
+      refused = 1'b0;
+    endfunction
+
+    // One clock out of reset with the inputs of that clock. Afterwards the
+    // members hold what the ports show in the next clock.
+    function void tick(bit cycle_start, bit swap_req, bit wr_valid, coef_write_t wr);
+      done = wr_valid && wr.bank != active;
+      refused = wr_valid && wr.bank == active;
+      if (done) begin
+        case (wr.sel)
+          COEF_KP: bank_coef[wr.bank].kp = wr.data;
+          COEF_KI: bank_coef[wr.bank].ki = wr.data;
+          COEF_KD: bank_coef[wr.bank].kd = wr.data;
+          default: bank_coef[wr.bank].kf = wr.data;
+        endcase
+      end
+
+      // A request in the clock of the swapping cycle start waits for the next one
+      if (cycle_start && pending) begin
+        active  = !active;
+        pending = swap_req;
+      end else begin
+        pending = pending || swap_req;
+      end
     endfunction
   endclass
 

@@ -62,6 +62,7 @@ module bvr_tb_scoreboard
 
   // Sample dump
   bit               dump_dec;
+  bit               segment_open;
   int               raw_file;
   int               dec_file;
   longint           raw_dump_index;
@@ -88,6 +89,7 @@ module bvr_tb_scoreboard
     dec_dump_index = 0;
     raw_file = 0;
     dec_file = 0;
+    segment_open = 1'b0;
 
     dump_dec = 1'b0;
     if ($value$plusargs("DUMP_DEC=%d", dump_arg) && dump_arg != 0) begin
@@ -168,7 +170,7 @@ module bvr_tb_scoreboard
 
     if (raw_valid_i && dump_dec) begin
       raw_dump_index++;
-      $fdisplay(raw_file, "%0d %0d", raw_dump_index, raw_data_i);
+      $fdisplay(raw_file, "%0d %0d %0d", raw_dump_index, raw_data_i, clock_count);
     end
   endfunction
 
@@ -199,7 +201,7 @@ module bvr_tb_scoreboard
 
     if (dec_valid_i && dump_dec) begin
       dec_dump_index++;
-      $fdisplay(dec_file, "%0d %0d", dec_dump_index, dec_data_i);
+      $fdisplay(dec_file, "%0d %0d %0d", dec_dump_index, dec_data_i, clock_count);
     end
   endfunction
 
@@ -253,8 +255,19 @@ module bvr_tb_scoreboard
     hold_since_entry = 1'b0;
   endfunction
 
+  // The end line gives the first clock that is not observed, so the check script
+  // can tell a group cut by a reset or by the end of the run from a lost one.
+  function automatic void close_segment();
+    if (dump_dec && segment_open) begin
+      $fdisplay(raw_file, "end %0d", clock_count);
+      $fdisplay(dec_file, "end %0d", clock_count);
+    end
+    segment_open = 1'b0;
+  endfunction
+
   // Logic in reset
   function automatic void reset_clock();
+    close_segment();
     raw_dump_index = 0;
     dec_dump_index = 0;
     front_end.reset();
@@ -276,6 +289,7 @@ module bvr_tb_scoreboard
     int      dec_value;
     expect_t entry;
 
+    segment_open = 1'b1;
     check_raw();
     check_dec();
 
@@ -312,6 +326,14 @@ module bvr_tb_scoreboard
     if (!seen_reset) clock_count = 0;
     else if (!rst_sync_q) reset_clock();
     else run_clock();
+  end
+
+  final begin
+    close_segment();
+    if (dump_dec) begin
+      $fclose(raw_file);
+      $fclose(dec_file);
+    end
   end
 
   function automatic longint compared_count();

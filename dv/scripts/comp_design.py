@@ -1,6 +1,9 @@
 #!/usr/bin/env python3
 """Default PID design for the Bourges-VRC reference plant."""
 
+import sys
+from pathlib import Path
+
 import numpy as np
 from scipy import linalg, signal
 
@@ -43,6 +46,13 @@ KF = 0.6
 
 # Register formats (fraction bits, width 16, unsigned)
 FORMATS = {"kp": 12, "ki": 16, "kd": 8, "kf": 16}
+KFF_FRACTION = 16
+
+# Loop figures the default design must meet at every corner
+CROSSOVER_MIN = 60e3
+CROSSOVER_MAX = 100e3
+PHASE_MARGIN_MIN = 45.0
+GAIN_MARGIN_MIN = 6.0
 
 
 def plant_matrices(vout, load):
@@ -144,7 +154,85 @@ def quantize():
     return registers
 
 
+def read_settings(path):
+    if not path.is_file():
+        raise SystemExit(f"comp_design FAILED: {path} is missing")
+    settings = {}
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        fields = line.split()
+        if len(fields) != 2 or not fields[1].isdigit():
+            raise SystemExit(f"comp_design FAILED: {path}:{number}: expected 'name value', got {line!r}")
+        settings[fields[0]] = int(fields[1])
+    return settings
+
+
+def check(folder):
+    """Check the reset values written by the compensator test default_design."""
+    settings = read_settings(Path(folder) / "default_design.txt")
+    problems = []
+
+    # Registers against the quantized design
+    expected = quantize()
+    expected["kff"] = int(round(ADC_LSB_VOLTS / DUTY_LSB_VOLTS * 2**KFF_FRACTION))
+    for name, code in expected.items():
+        seen = settings.get(name)
+        print(f"{name:6} package {seen}  design {code}")
+        if seen != code:
+            problems.append(f"{name} is {seen} in the package, the design gives {code}")
+
+    # Limits must leave room for the steady-state duty at every corner
+    for vout in VOUT_CORNERS:
+        for load in LOAD_CORNERS:
+            duty = (vout + load * DCR_PHASE / PHASES) / DUTY_LSB_VOLTS
+            if not settings.get("u_min", 0) <= duty <= settings.get("u_max", 0):
+                problems.append(f"steady-state duty {duty:.0f} at {vout} V, {load:.0f} A is outside the limits")
+
+    # Loop figures with the package coefficients
+    coef = [settings.get(n, 0) / 2 ** FORMATS[n] for n in ("kp", "ki", "kd", "kf")]
+    c_num, c_den = pid_tf(*coef)
+    freq = np.logspace(2, np.log10(3e6), 20000)
+    omega = 2 * np.pi * freq * T_UPDATE
+    controller = response(c_num, c_den, omega)
+    print(f"{'Vout':>5} {'load':>5} {'wait':>5} {'fc kHz':>7} {'PM deg':>7} {'GM dB':>6} {'|pole|':>7}")
+    for vout in VOUT_CORNERS:
+        for load in LOAD_CORNERS:
+            for wait in (LATCH_WAIT_BEST, LATCH_WAIT_WORST):
+                p_num, p_den = plant_tf(vout, load, wait)
+                fc, pm, gm = margins(controller * response(p_num, p_den, omega), freq)
+                radius = closed_loop_radius(c_num, c_den, p_num, p_den)
+                corner = f"{vout} V, {load:.0f} A, wait {wait}"
+                if fc is None:
+                    problems.append(f"no crossover at {corner}")
+                    continue
+                print(f"{vout:5.2f} {load:5.0f} {wait:5d} {fc / 1e3:7.1f} {pm:7.1f} {gm:6.1f} {radius:7.4f}")
+                if not CROSSOVER_MIN <= fc <= CROSSOVER_MAX:
+                    problems.append(f"crossover {fc / 1e3:.1f} kHz at {corner}")
+                if pm < PHASE_MARGIN_MIN:
+                    problems.append(f"phase margin {pm:.1f} deg at {corner}")
+                if gm < GAIN_MARGIN_MIN:
+                    problems.append(f"gain margin {gm:.1f} dB at {corner}")
+                if radius >= 1:
+                    problems.append(f"closed loop unstable at {corner}")
+    print(
+        f"limits: crossover {CROSSOVER_MIN / 1e3:.0f} to {CROSSOVER_MAX / 1e3:.0f} kHz, "
+        f"phase margin {PHASE_MARGIN_MIN:.0f} deg, gain margin {GAIN_MARGIN_MIN:.0f} dB"
+    )
+
+    for problem in problems:
+        print(f"comp_design FAILED: {problem}")
+    if problems:
+        return 1
+    print("comp_design PASSED")
+    return 0
+
+
 def main():
+    if len(sys.argv) == 2:
+        return check(sys.argv[1])
+    if len(sys.argv) > 2:
+        print("usage: comp_design.py [dir with default_design.txt]")
+        return 2
+
     freq = np.logspace(2, np.log10(3e6), 20000)
     omega = 2 * np.pi * freq * T_UPDATE
     c_num, c_den = pid_tf(KP, KI, KD, KF)
@@ -188,7 +276,8 @@ def main():
         f"{np.max(np.abs(20 * np.log10(np.abs(error)))):.4f} dB, "
         f"{np.max(np.abs(np.degrees(np.angle(error)))):.4f} deg"
     )
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

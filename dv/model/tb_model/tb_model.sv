@@ -369,6 +369,74 @@ module tb_model;
     check_deriv(model, "u from D 16", 16);
   endtask
 
+  // Coefficient banks
+  function automatic void bank_tick(coef_bank_model model, bit cycle_start, bit swap_req,
+                                    bit wr_valid = 1'b0, bit wr_bank = 1'b0,
+                                    coef_sel_e sel = COEF_KP, coef_t data = '0);
+    coef_write_t wr;
+
+    wr.bank = wr_bank;
+    wr.sel  = sel;
+    wr.data = data;
+    model.tick(cycle_start, swap_req, wr_valid, wr);
+  endfunction
+
+  task automatic test_coef_bank();
+    coef_bank_model model;
+
+    model = new();
+    expect_equal("active after reset", model.active, 0);
+    if (model.bank_coef[0] != PidCoefDefault || model.bank_coef[1] != PidCoefDefault) begin
+      fail("banks do not start at the default design");
+    end
+
+    // Request, then the next cycle start takes it
+    bank_tick(model, 0, 1);
+    bank_tick(model, 0, 0);
+    expect_equal("no swap before a cycle start", model.active, 0);
+    bank_tick(model, 1, 0);
+    expect_equal("swap at the cycle start", model.active, 1);
+    bank_tick(model, 1, 0);
+    expect_equal("one swap per request", model.active, 1);
+
+    // A request on a cycle start waits for the next one
+    bank_tick(model, 1, 1);
+    expect_equal("request on a cycle start", model.active, 1);
+    bank_tick(model, 1, 0);
+    expect_equal("taken at the next cycle start", model.active, 0);
+
+    // Requests while one is pending merge
+    bank_tick(model, 0, 1);
+    bank_tick(model, 0, 1);
+    bank_tick(model, 1, 0);
+    bank_tick(model, 1, 0);
+    expect_equal("merged requests swap once", model.active, 1);
+
+    // A request on the swapping cycle start is kept for the following one
+    bank_tick(model, 0, 1);
+    bank_tick(model, 1, 1);
+    expect_equal("first of two swaps", model.active, 0);
+    bank_tick(model, 1, 0);
+    expect_equal("second of two swaps", model.active, 1);
+
+    // Writes are judged against the bank active in their own clock
+    bank_tick(model, 0, 0, 1, 1, COEF_KI, 16'd77);
+    expect_equal("write to the active bank refused", model.refused, 1);
+    expect_equal("refused write not done", model.done, 0);
+    expect_equal("refused write leaves the bank", model.bank_coef[1].ki, PidCoefDefault.ki);
+    bank_tick(model, 0, 1, 1, 0, COEF_KD, 16'd88);
+    expect_equal("write to the inactive bank done", model.done, 1);
+    expect_equal("written coefficient", model.bank_coef[0].kd, 88);
+    bank_tick(model, 1, 0, 1, 1, COEF_KF, 16'd99);
+    expect_equal("swap with a write in its clock", model.active, 0);
+    expect_equal("write in the swap clock judged on the old bank", model.refused, 1);
+    bank_tick(model, 0, 0, 1, 1, COEF_KF, 16'd99);
+    expect_equal("write after the swap done", model.done, 1);
+    expect_equal("written after the swap", model.bank_coef[1].kf, 99);
+    bank_tick(model, 0, 0);
+    expect_equal("done lasts one clock", model.done, 0);
+  endtask
+
   // Scoreboard self-check with a behavioural stand-in for the design
   logic                    clk;
   logic                    rst_n;
@@ -411,19 +479,124 @@ module tb_model;
   initial clk = 1'b0;
   always #1.302ns clk = !clk;
 
+  // A second implementation of the update rules drives the stand-in's duty
+  // output. It is kept apart from the model on purpose, so that every duty
+  // comparison checks the model's arithmetic as well as the scoreboard.
+  class standin_pid;
+    pid_coef_t coef       [2];
+    comp_cfg_t cfg;
+    longint    integral;
+    longint    derivative;
+    longint    x_last;
+    longint    u_last;
+    longint    u_held;
+    bit        held_last;
+    bit        start_due;
+    bit        bank_last;
+
+    function new();
+      coef[0] = PidCoefDefault;
+      coef[1] = PidCoefDefault;
+      cfg = CfgDefault.comp;
+      clear();
+    endfunction
+
+    function void clear();
+      integral = 0;
+      derivative = 0;
+      x_last = 0;
+      u_last = 0;
+      u_held = 0;
+      held_last = 1'b0;
+      start_due = 1'b1;
+      bank_last = 1'b0;
+    endfunction
+
+    function longint limit(longint value, longint low, longint high);
+      return value > high ? high : value < low ? low : value;
+    endfunction
+
+    function longint update(update_in_t in);
+      longint low = longint'(cfg.u_min);
+      longint high = longint'(cfg.u_max);
+      longint x = longint'(in.x);
+      longint kp = longint'(coef[in.bank].kp);
+      longint ki = longint'(coef[in.bank].ki);
+      longint kd = longint'(coef[in.bank].kd);
+      longint kf = longint'(coef[in.bank].kf);
+      longint proportional = kp * x * 4;
+      longint increment;
+      longint next_derivative;
+      longint next_integral;
+      longint total;
+      longint target;
+      longint u;
+
+      if (!in.run) begin
+        integral = 0;
+        derivative = 0;
+        x_last = x;
+        u = 0;
+        held_last = 1'b0;
+        start_due = 1'b1;
+      end else if (in.hold) begin
+        if (!held_last) u_held = limit(floor_div(integral, 65536), low, high);
+        u = u_held;
+        held_last = 1'b1;
+        start_due = 1'b0;
+      end else if (held_last || in.hold_seen || start_due || in.bank != bank_last) begin
+        if (!held_last && !in.hold_seen && start_due) begin
+          target = limit((longint'(in.vref) * longint'(cfg.kff)) / 65536, low, high);
+        end else begin
+          target = u_last;
+        end
+        integral = limit(target * 65536 - proportional, -1073741824, 1073741823);
+        derivative = 0;
+        x_last = x;
+        u = limit(floor_div(proportional + integral, 65536), low, high);
+        held_last = 1'b0;
+        start_due = 1'b0;
+      end else begin
+        increment = floor_div(ki * x + 2, 4);
+        next_derivative = floor_div(kf * derivative + 32768, 65536) +
+            floor_div(kd * (x - x_last) + 32, 64);
+        next_derivative = limit(next_derivative, -32768, 32767);
+        next_integral = limit(integral + increment, -1073741824, 1073741823);
+        total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
+        if ((total > high && increment > 0) || (total < low && increment < 0)) begin
+          next_integral = integral;
+        end
+        total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
+        u = limit(total, low, high);
+        integral = next_integral;
+        derivative = next_derivative;
+        x_last = x;
+      end
+
+      u_last = u;
+      bank_last = in.bank;
+      return u;
+    endfunction
+
+    function longint floor_div(longint value, longint divisor);
+      longint quotient = value / divisor;
+      return (value % divisor != 0 && value < 0) ? quotient - 1 : quotient;
+    endfunction
+  endclass
+
   // Stand-in front end and compensator pipeline
-  logic             standin_rst_meta;
-  logic             standin_rst_n;
-  int               standin_last;
-  bit               standin_watching;
-  int               standin_fill;
-  int               standin_sum;
-  bit               standin_dec_pending;
-  int               standin_dec_value;
-  bit               pipe_valid          [CompLatency];
-  longint           pipe_u              [CompLatency];
-  bit               standin_hold_seen;
-  compensator_model standin_comp;
+  logic       standin_rst_meta;
+  logic       standin_rst_n;
+  int         standin_last;
+  bit         standin_watching;
+  int         standin_fill;
+  int         standin_sum;
+  bit         standin_dec_pending;
+  int         standin_dec_value;
+  bit         pipe_valid          [CompLatency];
+  longint     pipe_u              [CompLatency];
+  bit         standin_hold_seen;
+  standin_pid standin_comp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -450,10 +623,9 @@ module tb_model;
       standin_dec_pending = 1'b0;
       standin_hold_seen = 1'b0;
       foreach (pipe_valid[k]) pipe_valid[k] = 1'b0;
-      if (standin_comp != null) standin_comp.reset();
+      if (standin_comp != null) standin_comp.clear();
     end else if (standin_active) begin
-      update_in_t  in;
-      update_out_t out;
+      update_in_t in;
 
       // Compensator entry and fixed latency
       if (hold) standin_hold_seen = 1'b1;
@@ -473,9 +645,8 @@ module tb_model;
             bank: bank,
             vref: int'(vref)
         };
-        out = standin_comp.update(in);
         pipe_valid[0] = 1'b1;
-        pipe_u[0] = out.u;
+        pipe_u[0] = standin_comp.update(in);
         standin_hold_seen = 1'b0;
       end
 
@@ -550,6 +721,10 @@ module tb_model;
 
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
+
+    // Bank 1 gets coefficients of its own, so a swap changes P
+    standin_comp.coef[1] = HandCoef;
+    u_scoreboard.comp.bank_coef[1] = HandCoef;
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -612,6 +787,7 @@ module tb_model;
       "update_kinds": test_update_kinds();
       "saturation":   test_saturation();
       "rounding":     test_rounding();
+      "coef_bank":    test_coef_bank();
       "scoreboard":   test_scoreboard();
       default:        fail({"unknown test ", test_name});
     endcase

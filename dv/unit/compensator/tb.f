@@ -2,4 +2,5 @@
 rtl/bvr_pkg.sv
 rtl/bvr_coef_bank.sv
 rtl/bvr_compensator.sv
+dv/model/bvr_ref_model_pkg.sv
 dv/unit/compensator/tb_compensator.sv

@@ -3,14 +3,11 @@
 
 module tb_compensator;
   import bvr_pkg::*;
+  import bvr_ref_model_pkg::*;
 
   localparam int unsigned HalfPeriod = 1302;
   localparam int unsigned UpdateClocks = 64;
   localparam int unsigned Latency = 12;
-  localparam longint IntegMin = -(64'sd1 <<< 30);
-  localparam longint IntegMax = (64'sd1 <<< 30) - 1;
-  localparam longint DerivMin = -(64'sd1 <<< 15);
-  localparam longint DerivMax = (64'sd1 <<< 15) - 1;
 
   // Real-valued design of the default compensator, from dv/scripts/comp_design.py
   localparam real DesignKp = 1.25;
@@ -20,22 +17,13 @@ module tb_compensator;
   localparam real UpdateRate = 6.0e6;
   localparam real Pi = 3.14159265358979323846;
 
-  typedef enum int {
-    KIND_NORMAL,
-    KIND_STOPPED,
-    KIND_HELD,
-    KIND_EXIT,
-    KIND_START,
-    KIND_SWAP
-  } kind_e;
-
   typedef struct {
     longint entry_cycle;
     longint u;
     bit sat_high;
     bit sat_low;
     bit bank;
-    kind_e kind;
+    update_kind_e kind;
     longint u_before;
     bit step_checked;
     longint integ;
@@ -129,136 +117,61 @@ module tb_compensator;
     if (errors <= 10) $display("ERROR at cycle %0d: %s", cycle, reason);
   endfunction
 
-  // Reference model of the update arithmetic, on longint
-  longint m_integ;
-  longint m_deriv;
-  longint m_x_prev;
-  longint m_u_prev;
-  longint m_u_hold;
-  bit m_prev_held;
-  bit m_start_pending;
-  bit m_prev_bank;
-  bit m_hold_seen;
-  longint m_u_min_prev;
-  longint m_u_max_prev;
-
-  function automatic longint sat(longint value, longint lo, longint hi);
-    if (value > hi) return hi;
-    if (value < lo) return lo;
-    return value;
-  endfunction
+  // Shared reference model, fed with the inputs of each entry clock
+  compensator_model model = new();
+  bit hold_since_entry;
+  longint u_min_prev;
+  longint u_max_prev;
 
   function automatic void model_reset();
-    m_integ = 0;
-    m_deriv = 0;
-    m_x_prev = 0;
-    m_u_prev = 0;
-    m_u_hold = 0;
-    m_prev_held = 0;
-    m_start_pending = 1;
-    m_prev_bank = 0;
-    m_hold_seen = 0;
-    m_u_min_prev = 0;
-    m_u_max_prev = 0;
+    model.reset();
+    hold_since_entry = 1'b0;
+    u_min_prev = 0;
+    u_max_prev = 0;
   endfunction
 
-  function automatic expect_t model_update(longint x, bit run_in, bit hold_in, bit bank,
-                                           pid_coef_t coef, comp_cfg_t limits, longint vref_in);
+  function automatic expect_t predict();
     expect_t result;
-    longint kp = longint'(coef.kp);
-    longint ki = longint'(coef.ki);
-    longint kd = longint'(coef.kd);
-    longint kf = longint'(coef.kf);
-    longint u_min = longint'(limits.u_min);
-    longint u_max = longint'(limits.u_max);
-    longint prop;
-    longint step;
-    longint deriv;
-    longint integ_new;
-    longint sum;
-    longint target;
-    bit hold_seen = m_hold_seen | hold_in;
+    update_in_t in;
+    update_out_t out;
 
-    result.u_before = m_u_prev;
-    result.bank = bank;
-    result.sat_high = 0;
-    result.sat_low = 0;
+    model.cfg = cfg;
+    model.bank_coef[0] = comp_coef[0];
+    model.bank_coef[1] = comp_coef[1];
+    in.x = int'(x_data);
+    in.run = run;
+    in.hold = hold;
+    in.hold_seen = hold_since_entry;
+    in.bank = comp_bank;
+    in.vref = int'(vref);
+    result.u_before = model.u_prev;
+    out = model.update(in);
 
-    if (!run_in) result.kind = KIND_STOPPED;
-    else if (hold_in) result.kind = KIND_HELD;
-    else if (m_prev_held || hold_seen) result.kind = KIND_EXIT;
-    else if (m_start_pending) result.kind = KIND_START;
-    else if (bank != m_prev_bank) result.kind = KIND_SWAP;
-    else result.kind = KIND_NORMAL;
-
-    prop = (kp * x) * 4;
-    case (result.kind)
-      KIND_STOPPED: begin
-        m_integ  = 0;
-        m_deriv  = 0;
-        m_x_prev = x;
-        result.u = 0;
-      end
-      KIND_HELD: begin
-        if (!m_prev_held) m_u_hold = sat(m_integ >>> 16, u_min, u_max);
-        result.u = m_u_hold;
-      end
-      KIND_NORMAL: begin
-        step = (ki * x + 2) >>> 2;
-        deriv = ((kf * m_deriv + (1 << 15)) >>> 16) + ((kd * (x - m_x_prev) + (1 << 5)) >>> 6);
-        deriv = sat(deriv, DerivMin, DerivMax);
-        integ_new = sat(m_integ + step, IntegMin, IntegMax);
-        sum = prop + integ_new + deriv * 4096;
-        if (((sum >>> 16) > u_max && step > 0) || ((sum >>> 16) < u_min && step < 0)) begin
-          integ_new = m_integ;
-        end
-        sum = prop + integ_new + deriv * 4096;
-        result.u = sat(sum >>> 16, u_min, u_max);
-        result.sat_high = (sum >>> 16) > u_max;
-        result.sat_low = (sum >>> 16) < u_min;
-        m_integ = integ_new;
-        m_deriv = deriv;
-        m_x_prev = x;
-      end
-      default: begin
-        if (result.kind == KIND_START) begin
-          target = sat((vref_in * longint'(limits.kff)) >>> 16, u_min, u_max);
-        end else begin
-          target = m_u_prev;
-        end
-        m_integ = sat(target * 65536 - prop, IntegMin, IntegMax);
-        m_deriv = 0;
-        m_x_prev = x;
-        sum = prop + m_integ;
-        result.u = sat(sum >>> 16, u_min, u_max);
-        result.sat_high = (sum >>> 16) > u_max;
-        result.sat_low = (sum >>> 16) < u_min;
-      end
-    endcase
+    result.u = out.u;
+    result.sat_high = out.sat_high;
+    result.sat_low = out.sat_low;
+    result.bank = comp_bank;
+    result.kind = out.kind;
+    result.integ = out.i;
+    result.deriv = out.d;
 
     // The 1 LSB step holds only while the limits stay put and the previous u lies inside them
-    result.step_checked = result.kind inside {KIND_EXIT, KIND_SWAP} &&
-        u_min == m_u_min_prev && u_max == m_u_max_prev &&
-        m_u_prev >= u_min && m_u_prev <= u_max;
+    result.step_checked = out.kind inside {UPDATE_EXIT, UPDATE_SWAP} &&
+        model.u_min() == u_min_prev && model.u_max() == u_max_prev &&
+        result.u_before >= model.u_min() && result.u_before <= model.u_max();
 
-    m_prev_held = result.kind == KIND_HELD;
-    m_start_pending = result.kind == KIND_STOPPED;
-    m_prev_bank = bank;
-    m_hold_seen = 0;
-    m_u_prev = result.u;
-    m_u_min_prev = u_min;
-    m_u_max_prev = u_max;
-    result.integ = m_integ;
-    result.deriv = m_deriv;
+    u_min_prev = model.u_min();
+    u_max_prev = model.u_max();
+    hold_since_entry = 1'b0;
     return result;
   endfunction
 
   // Entry monitor and output checker
   expect_t pending[$];
   longint outputs[$];
-  kind_e kinds[$];
-  longint integ_min_seen = IntegMax;
-  longint integ_max_seen = IntegMin;
+  update_kind_e kinds[$];
+  longint integ_min_seen = AccMax;
+  longint integ_max_seen = AccMin;
   longint deriv_peak = 0;
 
   always @(posedge clk) begin : comp_monitor
@@ -269,13 +182,10 @@ module tb_compensator;
       model_reset();
       pending.delete();
     end else begin
+      if (hold) hold_since_entry = 1'b1;
       if (x_valid) begin
-        pending.push_back(
-            model_update(
-            longint'(x_data), run, hold, comp_bank, comp_coef[comp_bank], cfg, longint'(vref)));
+        pending.push_back(predict());
         pending[$].entry_cycle = cycle;
-      end else if (hold) begin
-        m_hold_seen = 1;
       end
 
       if (duty_valid) begin
@@ -288,35 +198,29 @@ module tb_compensator;
             fail($sformatf("duty strobe %0d clocks after its entry", cycle - expected.entry_cycle));
           end
           if (longint'(duty) != expected.u) begin
-            fail($sformatf("u %0d, model %0d (kind %s)", duty, expected.u, expected.kind.name()));
+            fail($sformatf("u %0d, model %0d (%s)", duty, expected.u, kind_name(expected.kind)));
           end
-          if (status.duty != duty || status.sat_high != expected.sat_high ||
+          if (longint'(status.duty) != expected.u || status.sat_high != expected.sat_high ||
               status.sat_low != expected.sat_low || status.bank != expected.bank) begin
             fail($sformatf(
-                 "status %p, model sat %b%b bank %b",
+                 "status %p, model u %0d sat %b%b bank %b (%s)",
                  status,
+                 expected.u,
                  expected.sat_high,
                  expected.sat_low,
-                 expected.bank
-                 ));
-          end
-          if (longint'(u_dut.integral_q) != expected.integ ||
-              longint'(u_dut.derivative_prev_q) != expected.deriv) begin
-            fail($sformatf(
-                 "state I %0d D %0d, model %0d %0d",
-                 u_dut.integral_q,
-                 u_dut.derivative_prev_q,
-                 expected.integ,
-                 expected.deriv
+                 expected.bank,
+                 kind_name(
+                     expected.kind
+                 )
                  ));
           end
           if (expected.step_checked) begin
             step = longint'(duty) - expected.u_before;
             preload_checks++;
             if (step > 1 || step < -1) begin
-              fail($sformatf("%s preload moved u by %0d", expected.kind.name(), step));
+              fail($sformatf("%s preload moved u by %0d", kind_name(expected.kind), step));
             end
-          end else if (expected.kind inside {KIND_EXIT, KIND_SWAP}) begin
+          end else if (expected.kind inside {UPDATE_EXIT, UPDATE_SWAP}) begin
             preload_skips++;
           end
           if (expected.deriv > deriv_peak) deriv_peak = expected.deriv;
@@ -334,51 +238,29 @@ module tb_compensator;
     end
   end
 
-  // Coefficient bank model and checker
-  bit b_active;
-  bit b_pending;
-  pid_coef_t [1:0] b_coef;
-  bit b_done;
-  bit b_refused;
+  // Coefficient bank checker
+  coef_bank_model bank_model = new();
   int bank_checks = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      b_active = 0;
-      b_pending = 0;
-      b_coef = {PidCoefDefault, PidCoefDefault};
-      b_done = 0;
-      b_refused = 0;
+      bank_model.reset();
     end else begin
       bank_checks++;
-      if (active_bank != b_active || bank_coef != b_coef || wr_done != b_done ||
-          wr_refused != b_refused) begin
+      if (active_bank != bank_model.active || bank_coef != {bank_model.bank_coef[1],
+                                                            bank_model.bank_coef[0]} ||
+          wr_done != bank_model.done || wr_refused != bank_model.refused) begin
         fail($sformatf(
              "bank outputs active %b done %b refused %b, model %b %b %b",
              active_bank,
              wr_done,
              wr_refused,
-             b_active,
-             b_done,
-             b_refused
+             bank_model.active,
+             bank_model.done,
+             bank_model.refused
              ));
       end
-      b_done = wr_valid && wr.bank != b_active;
-      b_refused = wr_valid && wr.bank == b_active;
-      if (b_done) begin
-        case (wr.sel)
-          COEF_KP: b_coef[wr.bank].kp = wr.data;
-          COEF_KI: b_coef[wr.bank].ki = wr.data;
-          COEF_KD: b_coef[wr.bank].kd = wr.data;
-          default: b_coef[wr.bank].kf = wr.data;
-        endcase
-      end
-      if (cycle_start && b_pending) begin
-        b_active  = !b_active;
-        b_pending = swap_req;
-      end else begin
-        b_pending = b_pending | swap_req;
-      end
+      bank_model.tick(cycle_start, swap_req, wr_valid, wr);
     end
   end
 
@@ -536,22 +418,21 @@ module tb_compensator;
       // A larger error then pins the output with the integrator frozen
       for (int k = 0; k < 100; k++) begin
         send(drive * 5 / 4);
-        if (k == 10) integ_pinned = longint'(u_dut.integral_q);
+        if (k == 10) integ_pinned = model.integ;
       end
       drain();
       if (outputs[$] != limit) fail($sformatf("output %0d not pinned at %0d", outputs[$], limit));
       if (side == 0 && (status.sat_high !== 1'b1)) fail("sat_high not set");
       if (side == 1 && (status.sat_low !== 1'b1)) fail("sat_low not set");
-      if (longint'(u_dut.integral_q) != integ_pinned) begin
-        fail($sformatf("integrator moved while pinned: %0d to %0d", integ_pinned, u_dut.integral_q
-             ));
+      if (model.integ != integ_pinned) begin
+        fail($sformatf("integrator moved while pinned: %0d to %0d", integ_pinned, model.integ));
       end
 
       // Reverse the error by a little and expect the integrator to follow at once
       send(-drive / 8);
       drain();
-      if ((side == 0 && longint'(u_dut.integral_q) >= integ_pinned) ||
-          (side == 1 && longint'(u_dut.integral_q) <= integ_pinned)) begin
+      if ((side == 0 && model.integ >= integ_pinned) || (side == 1 && model.integ <= integ_pinned))
+      begin
         fail("integrator did not recover when the error reversed");
       end
       if (outputs[$] == limit) fail("output stayed pinned after the error reversed");
@@ -612,7 +493,7 @@ module tb_compensator;
       drain();
       target = sat((longint'(vref) * longint'(cfg.kff)) >>> 16, longint'(cfg.u_min),
                    longint'(cfg.u_max));
-      if (kinds[$] != KIND_START || outputs[$] != target) begin
+      if (kinds[$] != UPDATE_START || outputs[$] != target) begin
         fail($sformatf("start preload gave %0d, expected %0d", outputs[$], target));
       end
       for (int n = 0; n < 5; n++) send(rand_range(-200, 200));
@@ -623,9 +504,11 @@ module tb_compensator;
     for (int k = 0; k < updates; k++) send(rand_range(-x_range, x_range));
   endtask
 
-  function automatic void check_kind(kind_e expected, string what);
-    if (kinds[$] != expected)
-      fail($sformatf("%s: update kind %s, expected %s", what, kinds[$].name(), expected.name()));
+  function automatic void check_kind(update_kind_e expected, string what);
+    if (kinds[$] != expected) begin
+      fail($sformatf(
+           "%s: update kind %s, expected %s", what, kind_name(kinds[$]), kind_name(expected)));
+    end
   endfunction
 
   // Exit after a hold over several updates
@@ -643,7 +526,7 @@ module tb_compensator;
       for (int k = 0; k < 4; k++) begin
         send(rand_range(-1024, 1023));
         drain();
-        check_kind(KIND_HELD, "hold");
+        check_kind(UPDATE_HELD, "hold");
         if (k == 0) held = outputs[$];
         else if (outputs[$] != held) fail("held output moved");
       end
@@ -651,7 +534,32 @@ module tb_compensator;
       hold = 1'b0;
       send(rand_range(-1024, 1023));
       drain();
-      check_kind(KIND_EXIT, "exit");
+      check_kind(UPDATE_EXIT, "exit");
+    end
+  endtask
+
+  // Hold with the integrator below zero, so u_hold comes from a negative I
+  task automatic test_hold_negative();
+    tb_coef[0] = PidCoefDefault;
+    cfg = CfgDefault.comp;
+    vref = 11'd0;
+    for (int trial = 0; trial < 10; trial++) begin
+      cfg.u_min = trial % 2 ? duty_t'(rand_range(1, 20)) : 13'd0;
+      run = 1'b0;
+      send(0);
+      run = 1'b1;
+      send(rand_range(100, 1023));
+      if (model.integ >= 0) fail("integrator not below zero before the hold");
+      hold = 1'b1;
+      for (int k = 0; k < 3; k++) send(rand_range(-1024, 1023));
+      hold = 1'b0;
+      send(rand_range(-200, 200));
+      drain();
+      check_kind(UPDATE_EXIT, "exit after a hold at negative I");
+      if (outputs[$] != longint'(cfg.u_min)) begin
+        fail($sformatf("exit u %0d, expected u_min %0d", outputs[$], cfg.u_min));
+      end
+      settle_random(5, 200);
     end
   endtask
 
@@ -670,7 +578,7 @@ module tb_compensator;
       clocks(10);
       send(rand_range(-1024, 1023));
       drain();
-      check_kind(KIND_EXIT, "exit between entries");
+      check_kind(UPDATE_EXIT, "exit between entries");
     end
   endtask
 
@@ -688,7 +596,7 @@ module tb_compensator;
       tb_bank = !tb_bank;
       send(rand_range(-1024, 1023));
       drain();
-      check_kind(KIND_SWAP, "swap");
+      check_kind(UPDATE_SWAP, "swap");
       settle_random(3, 200);
     end
   endtask
@@ -712,11 +620,11 @@ module tb_compensator;
       if (position == 1) tb_bank = !tb_bank;
       send(rand_range(-1024, 1023));
       drain();
-      check_kind(KIND_EXIT, "exit");
+      check_kind(UPDATE_EXIT, "exit");
       if (position == 2) tb_bank = !tb_bank;
       send(rand_range(-1024, 1023));
       drain();
-      check_kind(position == 2 ? KIND_SWAP : KIND_NORMAL, "update after exit");
+      check_kind(position == 2 ? UPDATE_SWAP : UPDATE_NORMAL, "update after exit");
       settle_random(3, 300);
     end
   endtask
@@ -733,14 +641,13 @@ module tb_compensator;
       settle_random(30, 20);
       send(level);
       send(level);
-      if (u_dut.derivative_prev_q > -16 && u_dut.derivative_prev_q < 16)
-        fail("no derivative pending");
+      if (model.deriv_prev > -16 && model.deriv_prev < 16) fail("no derivative pending");
       hold = 1'b1;
       send(-level);
       hold = 1'b0;
       send(-level);
       drain();
-      check_kind(KIND_EXIT, "exit with derivative pending");
+      check_kind(UPDATE_EXIT, "exit with derivative pending");
       for (int k = 0; k < 10; k++) send(-level + rand_range(-4, 4));
     end
   endtask
@@ -788,7 +695,7 @@ module tb_compensator;
       end
       send(rand_range(-1024, 1023));
       drain();
-      check_kind(KIND_HELD, "hold");
+      check_kind(UPDATE_HELD, "hold");
       if (outputs[$] != held) fail($sformatf("held u %0d, expected %0d", outputs[$], held));
 
       // Variant 3 exits at the old limits and writes them before a swap
@@ -800,14 +707,14 @@ module tb_compensator;
         tb_bank   = !tb_bank;
         send(rand_range(-1024, 1023));
         drain();
-        check_kind(KIND_SWAP, "swap after a limit change");
+        check_kind(UPDATE_SWAP, "swap after a limit change");
       end else begin
         cfg.u_min = duty_t'(low);
         cfg.u_max = duty_t'(high);
         hold = 1'b0;
         send(rand_range(-1024, 1023));
         drain();
-        check_kind(KIND_EXIT, "exit after a limit change");
+        check_kind(UPDATE_EXIT, "exit after a limit change");
       end
       if (outputs[$] != expected) begin
         fail($sformatf("u %0d after the limit change, expected %0d", outputs[$], expected));
@@ -1025,7 +932,7 @@ module tb_compensator;
       if (!wr_done) fail("write in the first clock after reset not accepted");
       clocks(UpdateClocks);
       drain();
-      check_kind(KIND_START, "first update after reset");
+      check_kind(UPDATE_START, "first update after reset");
     end
     link_bank = 1'b0;
   endtask
@@ -1084,7 +991,7 @@ module tb_compensator;
 
     file = $fopen({out_dir, "/freq_response.txt"}, "w");
     $display("  freq_Hz   ampl_LSB  design_dB  design_deg  gain_err_dB  phase_err_deg");
-    $fdisplay(file, "# freq_Hz ampl_LSB design_dB design_deg gain_err_dB phase_err_deg");
+    $fdisplay(file, "# freq_Hz ampl_LSB gain_dB phase_deg");
 
     tb_coef[0] = PidCoefDefault;
     tb_bank = 1'b0;
@@ -1171,8 +1078,8 @@ module tb_compensator;
 
       $display("%9.0f %9.1f %10.3f %11.3f %12.4f %14.4f", freq, amplitude, 20.0 * $log10
                (design_mag), $atan2(design_im, design_re) * 180.0 / Pi, gain_err, phase_err);
-      $fdisplay(file, "%0.1f %0.2f %0.4f %0.4f %0.5f %0.5f", freq, amplitude, 20.0 * $log10
-                (design_mag), $atan2(design_im, design_re) * 180.0 / Pi, gain_err, phase_err);
+      $fdisplay(file, "%0.6f %0.2f %0.6f %0.6f", freq, amplitude, 10.0 * $log10
+                (h_re ** 2 + h_im ** 2), $atan2(h_im, h_re) * 180.0 / Pi);
       if (magnitude(gain_err) > magnitude(worst_gain)) worst_gain = gain_err;
       if (magnitude(phase_err) > magnitude(worst_phase)) worst_phase = phase_err;
       if (magnitude(gain_err) > 0.1 || magnitude(phase_err) > 1.0) misses++;
@@ -1183,6 +1090,26 @@ module tb_compensator;
     $display("worst gain error %0.4f dB, worst phase error %0.4f deg, %0d points missed",
              worst_gain, worst_phase, misses);
     if (misses > 0) fail($sformatf("%0d frequency points outside 0.1 dB and 1 deg", misses));
+  endtask
+
+  // Reset values of the settings, for the design check in comp_design.py
+  task automatic test_default_design();
+    int file;
+
+    if (bank_coef != {PidCoefDefault, PidCoefDefault}) fail("banks do not reset to PidCoefDefault");
+    file = $fopen({out_dir, "/default_design.txt"}, "w");
+    if (file == 0) begin
+      fail({"cannot write ", out_dir, "/default_design.txt"});
+      return;
+    end
+    $fdisplay(file, "kp %0d", PidCoefDefault.kp);
+    $fdisplay(file, "ki %0d", PidCoefDefault.ki);
+    $fdisplay(file, "kd %0d", PidCoefDefault.kd);
+    $fdisplay(file, "kf %0d", PidCoefDefault.kf);
+    $fdisplay(file, "u_min %0d", CfgDefault.comp.u_min);
+    $fdisplay(file, "u_max %0d", CfgDefault.comp.u_max);
+    $fdisplay(file, "kff %0d", CfgDefault.comp.kff);
+    $fclose(file);
   endtask
 
   initial begin
@@ -1207,6 +1134,7 @@ module tb_compensator;
       "start_preload": test_start();
       "exit_held": test_exit_held();
       "exit_between": test_exit_between();
+      "hold_negative": test_hold_negative();
       "swap_preload": test_swap();
       "swap_exit": test_swap_exit();
       "deriv_pending": test_deriv_pending();
@@ -1216,6 +1144,7 @@ module tb_compensator;
       "bank_link": test_bank_link();
       "reset": test_reset();
       "freq_response": test_freq_response();
+      "default_design": test_default_design();
       default: fail({"unknown test ", test_name});
     endcase
     drain();
