@@ -544,6 +544,27 @@ module tb_protection;
     check(!fault, "per-phase counts restart after reset");
   endtask
 
+  // UV armed through a reset, with samples beyond the level right after it
+  task automatic test_reset_mid_uv();
+    uv_arm = 1'b1;
+    repeat (5) raw(230);
+    rst_n = 1'b0;
+    tick(2);
+    check(!fault && status == '0, "reset clears everything");
+    rst_n = 1'b1;
+    raw_valid = 1'b1;
+    raw_data  = 9'sd230;
+    tick();
+    check(!fault, "first UV sample after reset is one of eight");
+    tick(15);
+    repeat (6) raw(230);
+    check(!fault, "seven UV samples after reset");
+    raw_valid = 1'b1;
+    raw_data  = 9'sd230;
+    tick();
+    check(fault && status.first == causes(.uv(1'b1)), "eighth UV sample after reset latches UV");
+  endtask
+
   task automatic test_random();
     int clocks;
     int rises;
@@ -648,6 +669,7 @@ module tb_protection;
       "i2c_clear": test_i2c_clear();
       "multi_cause": test_multi_cause();
       "reset_mid": test_reset_mid();
+      "reset_mid_uv": test_reset_mid_uv();
       "random": test_random();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
