@@ -15,6 +15,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 MUTANTS = ROOT / "dv" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
+EQUIVALENT = "equivalent"
 
 
 def read_rows(table):
@@ -99,6 +100,29 @@ def prune_objects(copy):
                 shutil.rmtree(item) if item.is_dir() else item.unlink()
 
 
+def prove_equivalent(row, copy):
+    """Prove the mutated unit equal to the original with eqy, True only on a proof."""
+    sources = [
+        line.strip()
+        for line in (ROOT / "rtl" / "bvr.f").read_text().splitlines()
+        if line.strip().endswith(".sv") and not line.strip().endswith("bvr_top.sv")
+    ]
+
+    def read(tree):
+        files = " ".join(str(tree / source) for source in sources)
+        return f"read_slang -D SYNTHESIS -I{tree / 'rtl'} {files} --top {row['unit']}\nprep -top {row['unit']}\n"
+
+    config = copy / "equivalence.eqy"
+    config.write_text(
+        f"[gold]\n{read(ROOT)}\n[gate]\n{read(copy)}\n[strategy sat]\nuse sat\ndepth 5\n"
+    )
+    with open(copy / "equivalence.log", "w") as log:
+        proof = subprocess.run(
+            ["eqy", "-f", str(config)], stdout=log, stderr=subprocess.STDOUT, cwd=copy
+        )
+    return proof.returncode == 0
+
+
 def baseline(test, work):
     copy = work / ("baseline_" + re.sub(r"\W", "_", test))
     copy_tree(copy)
@@ -138,6 +162,10 @@ def run_mutant(row, work):
     timed_out = [n for n, r in results.items() if r["timed_out"]]
     if timed_out:
         return "error", f"wall-clock time-out in {timed_out[0]}"
+    if row["waiver"].startswith(EQUIVALENT):
+        if prove_equivalent(row, copy):
+            return "equivalent", f"passed all {len(results)}, eqy proof holds"
+        return "survived", f"passed all {len(results)}, eqy proof failed"
     return "survived", f"passed all {len(results)}"
 
 
@@ -162,7 +190,7 @@ def main():
         print(f"ERROR {error}")
         return 1
 
-    waived = [row for row in rows if row["waiver"] != "-"]
+    waived = [row for row in rows if row["waiver"] != "-" and not row["waiver"].startswith(EQUIVALENT)]
     if len(waived) > MAX_WAIVERS:
         print(f"ERROR {len(waived)} waived rows, at most {MAX_WAIVERS} are allowed")
         return 1
@@ -191,17 +219,18 @@ def main():
         for row, result in zip(runnable, pool.map(lambda row: run_mutant(row, work), runnable)):
             outcome[row["id"]] = result
 
-    counts = {"killed": 0, "survived": 0, "waived": 0, "error": 0}
+    counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0}
     print(f"{'id':5} {'unit':18} {'class':8} {'result':9} {'test':26} detail")
     for row in selected:
         result, detail = outcome[row["id"]]
-        if result == "survived" and row["waiver"] != "-":
+        if result == "survived" and row["waiver"] != "-" and not row["waiver"].startswith(EQUIVALENT):
             result, detail = "waived", row["waiver"]
         counts[result] += 1
         print(f"{row['id']:5} {row['unit']:18} {row['class']:8} {result:9} {row['test']:26} {detail}")
 
     print(
-        f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+        f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
+        f"{counts['survived']} survived, "
         f"{counts['waived']} waived, {counts['error']} errors, "
         f"{len(selected)} run of {len(rows)} in the table"
     )
