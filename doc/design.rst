@@ -1,0 +1,70 @@
+Design description
+==================
+
+Bourges-VRC regulates one GPU core rail with eight interleaved buck phases.
+An external windowed ADC digitizes e = setpoint - Vout, and an external DAC
+turns the block's reference code into the setpoint. Everything runs on one
+384 MHz clock. The error feeds the linear loop, which decimates it by four
+and runs a PID once per 64 clocks to set a common duty command. Each DPWM
+channel latches that command at its own cycle start, adds its balance trim
+and a dither count, clamps the result into the legal pulse range and drives
+its power stage. The sequencer and the protection unit decide when the
+channels switch at all.
+
+Data flow
+---------
+
+.. code-block:: text
+
+   err pins -> front end -> raw samples --------> protection, sequencer
+                         \-> decimated x -> compensator -> u -> DPWM -> pwm pins
+                                             ^      ^             ^
+                              coefficient banks    vref      fault, switching
+   isense pins ---------------------------------------------> protection
+   ref_gen (slew limiter) -> vref pins
+
+Every stream between units is a one-clock strobe with its data and no
+backpressure. The frame fixes the spacing: an error sample every 16 clocks,
+a decimated sample every 64, a switching cycle every 512.
+
+Fixed-point formats
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Path
+     - Format
+     - Note
+   * - Error sample e
+     - signed 9
+     - 0.625 mV per LSB, window of plus or minus 160 mV
+   * - Decimated x
+     - signed 11, 2 fraction bits
+     - Sum of four samples, so no division
+   * - PID P, I, S
+     - signed 32, 16 fraction bits
+     - Duty LSB, every sum saturates
+   * - PID D state
+     - signed 16, 4 fraction bits
+     - Keeps the filter multiply at 16 x 16
+   * - Duty u
+     - unsigned 13, 9.4
+     - 9 bits compared against the carrier, 4 dithered
+   * - Reference r
+     - unsigned 27, 16 fraction bits
+     - Integer part drives the DAC
+   * - Current sample
+     - unsigned 8
+     - 0.125 A per LSB
+
+Units
+-----
+
+.. include:: design/front_end.rst
+.. include:: design/compensator.rst
+.. include:: design/ref_gen.rst
+.. include:: design/sequencing.rst
+.. include:: design/protection.rst
+.. include:: design/dpwm.rst
