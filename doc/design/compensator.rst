@@ -196,8 +196,8 @@ sampled timing below, evaluated exactly as a discrete system at 6 MHz.
 From the newest sample this adds up to 82 to 170 clocks (212 to 443 ns).
 Each update is latched by one phase and moves that phase's trailing edge,
 so we model the modulator as one volt-second impulse per update. The margins
-below are for the longest latch wait. The shortest wait adds about 5
-degrees.
+below are for the longest latch wait, as ``make test`` prints them in
+compensator/default_design. The shortest wait adds about 5 degrees.
 
 .. list-table::
    :header-rows: 1
@@ -321,5 +321,5 @@ over 100 updates so the first derivative step stays small too. After 200
 updates we fit u and x by least squares over whole periods (about 2048
 updates, 6000 at 1 kHz) and compare 4U/X with the design C(z). The test
 fails if u reaches 0 or 8191, if D saturates, or if any point misses. The
-worst errors are 0.0026 dB and 0.014 degrees, against limits of 0.1 dB and
+worst errors in ``make test`` are 0.0026 dB and 0.014 degrees, against limits of 0.1 dB and
 1 degree.

@@ -413,11 +413,10 @@ not both drop exactly the injected strobes.
 Results
 -------
 
-The suite was run with the project runner at ``-j 3`` on the RTL of this
-revision, and all 31 tests passed. The whole run, with its four builds,
-took 136 s of wall time on a shared machine, most of it in the builds
-(every test runs in under 8 s). The load line is not built yet, so the
-setpoint of target 2 is the DAC voltage.
+The figures below were read from the logs of ``make test``, in which all
+31 top-level tests passed. The four top-level builds take most of the wall
+time, and every test runs in under 8 s. The load line is not built yet, so
+the setpoint of target 2 is the DAC voltage.
 
 .. list-table::
    :header-rows: 1
