@@ -141,7 +141,7 @@ that build.
    * - ``FILTER``
      - regular expression matched against ``area/test``
    * - ``-j N``
-     - parallel builds and tests, default 4 or the number of cores if fewer
+     - parallel builds and tests, default the number of cores
    * - ``--list``
      - print the selected tests and exit
    * - ``--results FILE``
@@ -213,8 +213,13 @@ the test runner.
      - Meaning
    * - killed
      - a test failed, including by its cycle watchdog
+   * - equivalent
+     - every test passed, and the row's last column starts with
+       ``equivalent`` and eqy proves the mutated unit equal to the original
+       (the proof runs in the mutant's copy, its log is
+       ``equivalence.log``). This is not a waiver.
    * - survived
-     - every test passed
+     - every test passed, or an eqy proof failed
    * - waived
      - survived, with a reason in the table
    * - error

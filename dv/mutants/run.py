@@ -171,7 +171,7 @@ def run_mutant(row, work):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--table", type=Path, default=MUTANTS / "mutants.tsv")
     parser.add_argument("--units", type=Path, default=MUTANTS / "ci_units.txt")
     parser.add_argument("--only", help="run only these mutant ids, comma separated")
