@@ -32,6 +32,9 @@ Tools
    * - Yosys with ``read_slang``
      - 0.69
      - ``elab``, ``synth``
+   * - eqy
+     - with Yosys 0.69
+     - ``mutants`` (equivalence proofs)
    * - Python with NumPy and SciPy
      - 3.11
      - test runner, mutant scripts, test post-checks
