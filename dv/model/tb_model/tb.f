@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 rtl/bvr_pkg.sv
 dv/model/bvr_ref_model_pkg.sv
 dv/model/bvr_tb_scoreboard.sv

@@ -4,14 +4,11 @@ module tb_model;
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b0;
   localparam int WatchdogClocks = 200_000;
 
-  string test_name;
-  int    seed;
   int    inject_arg;
-  int    failures;
-  string first_failure;
-  longint cycles;
+  longint cycles = 0;
 
   // Raw-sample consumer that records what it is given
   class recording_sink extends raw_sample_sink;
@@ -31,12 +28,6 @@ module tb_model;
       samples.push_back(sample);
     endfunction
   endclass
-
-  function automatic void fail(string what);
-    if (failures == 0) first_failure = what;
-    failures++;
-    if (failures <= 20) $display("CHECK FAILED: %s", what);
-  endfunction
 
   function automatic void expect_equal(string what, longint seen, longint expected);
     if (seen != expected) fail($sformatf("%s: expected %0d, seen %0d", what, expected, seen));
@@ -479,6 +470,8 @@ module tb_model;
   initial clk = 1'b0;
   always #1.302ns clk = !clk;
 
+  `include "bvr_tb_report.svh"
+
   // A second implementation of the update rules drives the stand-in's duty
   // output. It is kept apart from the model on purpose, so that every duty
   // comparison checks the model's arithmetic as well as the scoreboard.
@@ -762,22 +755,12 @@ module tb_model;
     end
   endtask
 
-  // Watchdog
   initial begin
-    cycles = 0;
-    repeat (WatchdogClocks) @(posedge clk);
-    $display("TEST FAILED: watchdog at %0d clocks", WatchdogClocks);
-    $fatal(1, "watchdog");
-  end
-
-  initial begin
-    failures = 0;
-    first_failure = "";
     standin_active = 1'b0;
     injected_at = 0;
     rst_n = 1'b1;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "update_kinds";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    watchdog_clocks = WatchdogClocks;
+    read_test_args("update_kinds", 1);
     if (!$value$plusargs("INJECT=%d", inject_arg)) inject_arg = 0;
     inject = inject_arg != 0;
     void'($urandom(seed));
@@ -792,13 +775,7 @@ module tb_model;
       default:        fail({"unknown test ", test_name});
     endcase
 
-    if (failures == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d checks failed, first: %s", failures, first_failure);
-      $fatal(1, "test failed");
-    end
+    finish_test();
   end
 
 endmodule

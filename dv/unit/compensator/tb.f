@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 rtl/bvr_pkg.sv
 rtl/bvr_coef_bank.sv
 rtl/bvr_compensator.sv

@@ -5,6 +5,7 @@ module tb_compensator;
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b0;
   localparam int unsigned HalfPeriod = 1302;
   localparam int unsigned UpdateClocks = 64;
   localparam int unsigned Latency = 12;
@@ -93,12 +94,8 @@ module tb_compensator;
       .status_o     (status)
   );
 
-  string test_name;
   string out_dir;
-  int unsigned seed;
   longint cycle = 0;
-  longint cycle_limit;
-  int errors = 0;
   int checks = 0;
   int preload_checks = 0;
   int preload_skips = 0;
@@ -112,10 +109,7 @@ module tb_compensator;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  function automatic void fail(string reason);
-    errors++;
-    if (errors <= 10) $display("ERROR at cycle %0d: %s", cycle, reason);
-  endfunction
+  `include "bvr_tb_report.svh"
 
   // Shared reference model, fed with the inputs of each entry clock
   compensator_model model = new();
@@ -261,14 +255,6 @@ module tb_compensator;
              ));
       end
       bank_model.tick(cycle_start, swap_req, wr_valid, wr);
-    end
-  end
-
-  // Watchdog
-  always @(posedge clk) begin
-    if (cycle > cycle_limit) begin
-      $display("TEST FAILED: watchdog at cycle %0d", cycle);
-      $fatal(1);
     end
   end
 
@@ -1113,10 +1099,9 @@ module tb_compensator;
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    read_test_args("random", 1);
     if (!$value$plusargs("OUTDIR=%s", out_dir)) out_dir = ".";
-    cycle_limit = test_name == "freq_response" ? 6_000_000 : 2_000_000;
+    watchdog_clocks = test_name == "freq_response" ? 6_000_000 : 2_000_000;
     void'($urandom(seed));
 
     tb_coef = {PidCoefDefault, PidCoefDefault};
@@ -1153,13 +1138,7 @@ module tb_compensator;
              checks, preload_checks, preload_skips);
     $display("%0d bank clocks checked", bank_checks);
     if (checks == 0 && bank_checks == 0) fail("nothing checked");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    finish_test();
   end
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 +incdir+dv/unit/dpwm
 rtl/bvr_pkg.sv
 rtl/bvr_dpwm_channel.sv

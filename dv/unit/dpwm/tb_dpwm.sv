@@ -5,14 +5,11 @@ module tb_dpwm;
 
   import bvr_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b1;
   localparam int Period = 512;
   localparam int Lead = 4;
   localparam int DefaultWatchdog = 3_000_000;
 
-  string test_name;
-  int seed;
-  int watchdog_clocks;
-  bit finished;
   int clock_count;
 
   logic clk;
@@ -77,12 +74,14 @@ module tb_dpwm;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // Failures give the clock from reset, as the trace window does
+  `define BVR_TB_CLOCK clock_count
+  `include "bvr_tb_report.svh"
   `include "tb_dpwm_checks.svh"
   `include "tb_dpwm_tests.svh"
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "interleave";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    read_test_args("interleave", 1);
     if (!$value$plusargs("WATCHDOG=%d", watchdog_clocks)) watchdog_clocks = DefaultWatchdog;
     void'($value$plusargs("TRACE_FROM=%d", trace_from));
     void'($value$plusargs("TRACE_TO=%d", trace_to));
@@ -105,6 +104,7 @@ module tb_dpwm;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    $display("%0d clocks simulated", clocks_run);
     finish_test();
   end
 

@@ -1,21 +1,5 @@
 // Checkers, pulse logs and helpers of tb_dpwm
 
-// Verdict
-function automatic void fail(string what);
-  if (finished) return;
-  finished = 1;
-  $display("TEST FAILED: %s (clock %0d)", what, clock_count);
-  $fatal(1);
-endfunction
-
-task automatic finish_test();
-  if (finished) return;
-  finished = 1;
-  $display("%0d clocks simulated", total_clocks);
-  $display("TEST PASSED");
-  $finish;
-endtask
-
 // Spec arithmetic
 function automatic int spec_offset(int count, int phase);
   if (count < 1 || count > NumPhases || phase >= count) return 0;
@@ -61,7 +45,6 @@ fast_mode_e mode_seen;
 logic fault_seen;
 int checked_pulses;
 int checked_gaps;
-int total_clocks;
 int trace_from = -1;
 int trace_to = -1;
 
@@ -77,8 +60,6 @@ endtask
 
 // Snapshot of clock clock_count, taken at its closing edge before any register moves
 always @(posedge clk) begin
-  total_clocks++;
-  if (total_clocks > watchdog_clocks) fail("watchdog: clock limit exceeded");
   if (!rst_n) begin
     clock_count <= 0;
     pwm_seen <= '0;

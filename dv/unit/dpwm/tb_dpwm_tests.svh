@@ -601,7 +601,7 @@ endtask
 task automatic test_random();
   int length;
   if (!$value$plusargs("CLOCKS=%d", length)) length = 400_000;
-  while (total_clocks < length) begin
+  while (clocks_run < length) begin
     int pick;
     if (clock_count == 0 || $urandom_range(0, 199) == 0) begin
       rst_n = 1'b0;

@@ -4,6 +4,7 @@
 module tb_front_end;
   import bvr_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b1;
   localparam int unsigned HalfPeriod = 1302;
   localparam int unsigned CycleLimit = 400_000;
   localparam int unsigned Spacing = 16;
@@ -25,10 +26,7 @@ module tb_front_end;
   logic adc_lost;
   front_end_status_t status;
 
-  string test_name;
   int unsigned lost_clocks;
-  int unsigned seed;
-  int unsigned rng_state;
   longint unsigned cycle = 0;
   int checked_cycles = 0;
   int dec_seen = 0;
@@ -79,31 +77,7 @@ module tb_front_end;
       .q_o   (sync_out)
   );
 
-  // Result reporting
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
-
-  task automatic mismatch(input string what, input int seen, input int expected);
-    fail($sformatf("%s %0d, expected %0d, cycle %0d", what, seen, expected, cycle));
-  endtask
-
-  always @(posedge clk) begin
-    if (cycle > CycleLimit) fail($sformatf("watchdog, %0d cycles", CycleLimit));
-  end
-
-  // Stimulus, xorshift32 so the sequence depends on the seed only
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned random_below(input int unsigned bound);
-    return next_random() % bound;
-  endfunction
+  `include "bvr_tb_report.svh"
 
   function automatic err_t random_code();
     int unsigned pick;
@@ -439,9 +413,8 @@ module tb_front_end;
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "normal_spacing";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng_state = seed == 0 ? 32'h1234_5678 : seed;
+    watchdog_clocks = CycleLimit;
+    read_test_args("normal_spacing", 1);
     cfg = CfgDefault.front_end;
     if ($value$plusargs("LOST_CLOCKS=%d", lost_clocks)) cfg.adc_lost_clocks = 8'(lost_clocks);
 
@@ -462,8 +435,7 @@ module tb_front_end;
 
     idle(8);
     if (checked_cycles == 0) fail("no clock was checked");
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -3,15 +3,10 @@ module tb_power_seq;
 
   import bvr_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b0;
   localparam int WatchdogClocks = 400_000;
   localparam int HistoryClocks = 64;
   localparam int AdcDelayClocks = 20;
-
-  string test_name;
-  int seed;
-  int failures;
-  string first_failure;
-  longint cycle;
 
   logic clk;
   logic rst_n;
@@ -56,23 +51,7 @@ module tb_power_seq;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  function automatic void fail(string what);
-    if (failures == 0) first_failure = what;
-    failures++;
-    if (failures <= 20) $display("CHECK FAILED at clock %0d: %s", cycle, what);
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    if (!ok) fail(what);
-  endfunction
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WatchdogClocks) begin
-      $display("TEST FAILED: watchdog at %0d clocks", WatchdogClocks);
-      $fatal(1);
-    end
-  end
+  `include "bvr_tb_report.svh"
 
   // Reference generator stand-in: r restarts at SOFT_START entry, moves one
   // code every ramp_clocks clocks, and its status is one clock behind r, as
@@ -663,10 +642,8 @@ module tb_power_seq;
   endtask
 
   initial begin
-    failures = 0;
-    cycle = 0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "prebias";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 7;
+    watchdog_clocks = WatchdogClocks;
+    read_test_args("prebias", 7);
     void'($urandom(seed));
 
     cfg = CfgDefault.seq;
@@ -704,13 +681,7 @@ module tb_power_seq;
     endcase
     tick(8);
 
-    if (failures == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s (%0d checks failed)", first_failure, failures);
-      $fatal(1);
-    end
+    finish_test();
   end
 
 endmodule

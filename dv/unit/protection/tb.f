@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 rtl/bvr_pkg.sv
 rtl/bvr_protection.sv
 dv/unit/protection/tb_protection.sv

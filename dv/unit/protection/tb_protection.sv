@@ -3,14 +3,9 @@ module tb_protection;
 
   import bvr_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b0;
   localparam int WatchdogClocks = 100_000;
   localparam int TotalLatency = 4;
-
-  string test_name;
-  int seed;
-  int failures;
-  string first_failure;
-  longint cycle;
 
   logic clk;
   logic rst_n;
@@ -51,16 +46,7 @@ module tb_protection;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // Checks
-  function automatic void fail(string what);
-    if (failures == 0) first_failure = what;
-    failures++;
-    if (failures <= 20) $display("CHECK FAILED at clock %0d: %s", cycle, what);
-  endfunction
-
-  function automatic void check(bit ok, string what);
-    if (!ok) fail(what);
-  endfunction
+  `include "bvr_tb_report.svh"
 
   // Reference model, written from the protection rules. Inputs are driven
   // after the falling edge, so the model and the design see the same values at
@@ -221,14 +207,6 @@ module tb_protection;
             "oc_phases %b, model %b", status.oc_phases, m.oc_phases));
       check(status.clear_refused == m.refused, $sformatf(
             "clear_refused %0b, model %0b", status.clear_refused, m.refused));
-    end
-  end
-
-  always @(posedge clk) begin
-    cycle++;
-    if (cycle > WatchdogClocks) begin
-      $display("TEST FAILED: watchdog at %0d clocks", WatchdogClocks);
-      $fatal(1);
     end
   end
 
@@ -634,10 +612,8 @@ module tb_protection;
   endtask
 
   initial begin
-    failures = 0;
-    cycle = 0;
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "oc_phase";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 11;
+    watchdog_clocks = WatchdogClocks;
+    read_test_args("oc_phase", 11);
     void'($urandom(seed));
 
     cfg = CfgDefault.prot;
@@ -678,13 +654,7 @@ module tb_protection;
     endcase
     tick(8);
 
-    if (failures == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %s (%0d checks failed)", first_failure, failures);
-      $fatal(1);
-    end
+    finish_test();
   end
 
 endmodule

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 rtl/bvr_pkg.sv
 rtl/bvr_rst_sync.sv
 rtl/bvr_ref_gen.sv

@@ -4,6 +4,7 @@
 module tb_ref_gen;
   import bvr_pkg::*;
 
+  localparam bit StopAtFirstFailure = 1'b1;
   localparam int unsigned HalfPeriod = 1302;
   localparam longint unsigned CycleLimit = 700_000;
   localparam int FracBits = 16;
@@ -21,9 +22,6 @@ module tb_ref_gen;
   vref_t vref;
   ref_status_t status;
 
-  string test_name;
-  int unsigned seed;
-  int unsigned rng_state;
   longint unsigned cycle = 0;
   int checked_cycles = 0;
 
@@ -47,31 +45,7 @@ module tb_ref_gen;
       .status_o    (status)
   );
 
-  // Result reporting
-  task automatic fail(input string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "%s", reason);
-  endtask
-
-  task automatic mismatch(input string what, input int seen, input int expected);
-    fail($sformatf("%s %0d, expected %0d, cycle %0d", what, seen, expected, cycle));
-  endtask
-
-  always @(posedge clk) begin
-    if (cycle > CycleLimit) fail($sformatf("watchdog, %0d cycles", CycleLimit));
-  end
-
-  // Stimulus, xorshift32 so the sequence depends on the seed only
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned random_below(input int unsigned bound);
-    return next_random() % bound;
-  endfunction
+  `include "bvr_tb_report.svh"
 
   // Clocks of a ramp over distance at rate, both in 1/65536 LSB
   function automatic longint ramp_clocks(input longint distance, input longint rate);
@@ -510,9 +484,8 @@ module tb_ref_gen;
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "soft_start_ramp";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng_state = seed == 0 ? 32'h1234_5678 : seed;
+    watchdog_clocks = CycleLimit;
+    read_test_args("soft_start_ramp", 1);
     cfg = CfgDefault.ref_gen;
 
     repeat (3) @(negedge clk);
@@ -535,8 +508,7 @@ module tb_ref_gen;
 
     step(8);
     if (checked_cycles == 0) fail("no clock was checked");
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule
