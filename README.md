@@ -62,8 +62,8 @@ bugs). `make synth` runs the OpenROAD flow on ASAP7 and is kept out of CI.
 `doc/build.rst` describes every target. In `make mutants`, 28 of the 30
 planted test bugs are caught by the tests and the other 2 are proved
 equivalent to the original design by eqy. A full `make ci` took about
-12 minutes on an 8-core machine, somewhat over the ten minutes that CI aims
-at, most of it in the mutant builds.
+9 minutes on an 8-core machine, most of it in the mutant builds, and will
+take longer on fewer cores.
 
 ## Measured results
 
