@@ -139,11 +139,9 @@ side with the reach tests r + rate - goal and goal + rate - r, each a
 three-input sum that synthesis turns into a carry-save row and one 29-bit
 carry chain. The sign bits of the reach tests then select between the step
 and the goal. The path from ``cmd_i`` is the command decode, one carry
-chain and a three-way select, which fits the one-add-per-stage rule. A
-trial synthesis of the module alone (yosys and abc with the ASAP7 RVT
-slow-corner cells, OpenSTA at 2.604 ns, no placement or wires, 300 ps of
-input delay on ``cmd_i``) left 780 ps of slack on this path. The full
-flow has not been run on it yet.
+chain and a three-way select, which fits the one-add-per-stage rule.
+``make synth`` times this path with the rest of the block, and the worst
+path of the block lies elsewhere (see the README).
 
 Here is a short example at a slew rate of 0.5 code per clock (32768) from
 r = 1280.0 to a target of 1281:
