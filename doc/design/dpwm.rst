@@ -276,57 +276,7 @@ against it.
    * - ``random``
      - Three seeds of 400,000 clocks of everything at once, with resets
 
-Every test passes in the unit build (Verilator 5.052, ``--assert``). The
-clean pulses and gaps are those whose edges were both decided in LINEAR,
-which the monitor checks against ``ton_min`` and ``toff_min``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Test
-     - Clocks
-     - Result
-   * - ``interleave``
-     - 24,611
-     - pass
-   * - ``dither``
-     - 369,159
-     - pass
-   * - ``clamp_edges``
-     - 461,319
-     - pass
-   * - ``clamp_edges_wide``
-     - 903,687
-     - pass
-   * - ``min_times``, ``min_times_seed2``
-     - 204,870 and 204,959
-     - pass, 1,684 and 1,646 clean pulses
-   * - ``count_change``
-     - 73,795
-     - pass
-   * - ``fault``
-     - 8,822
-     - pass
-   * - ``fast_modes``
-     - 16,373
-     - pass
-   * - ``switching``
-     - 4,464
-     - pass
-   * - ``reset``
-     - 3,102
-     - pass
-   * - ``random``, ``random_seed2``, ``random_seed3``
-     - about 400,000 each
-     - pass, 1,022, 1,569 and 1,318 clean pulses
-
-We also ran the stock OpenROAD flow on ``bvr_dpwm`` alone, with the
-project's clock and port budgets (520 ps input and output delay), up to
-detailed placement at the slow corner with an ideal clock. It synthesizes
-to 7,831 cells (1,140 square micrometres) and places with no setup, hold,
-slew or capacitance violation. The worst setup path starts at
-``active_count_i`` and runs through the offset row select into
-``delta_q``, arriving at 1.54 ns against 2.57 ns required, and the
-register-to-register paths are shorter. Clock tree, routing, coverage and
-formal proofs have not been run for this unit.
+The testbench monitor checks pulses and gaps against ``ton_min`` and
+``toff_min`` wherever the specification applies the guards, and each test
+prints how many clocks it ran and how many pulses and gaps it checked. ``make test`` runs them all,
+and ``make synth`` times the unit with the rest of the block.
