@@ -287,12 +287,46 @@ package bvr_pkg;
   } prot_status_t;
 
   typedef struct packed {
+    detect_t d;
+    logic    filled;
+  } detect_status_t;
+
+  typedef struct packed {
     fast_mode_e   mode;
+    logic         lockout;
     event_count_t step_count;
     event_count_t release_count;
   } fast_status_t;
 
-  typedef struct packed {phase_count_t active;} phase_status_t;
+  typedef struct packed {
+    trim_array_t trims;
+    isense_sum_t total;
+  } balance_status_t;
+
+  typedef struct packed {avp_t avp_offset;} load_line_status_t;
+
+  typedef struct packed {
+    phase_count_t active;
+    logic         dropping;
+  } phase_status_t;
+
+  // Register access between the I2C target and the register file
+  localparam int unsigned RegAddrW = 8;
+  localparam int unsigned RegDataW = 16;
+
+  typedef logic [RegAddrW-1:0] reg_addr_t;
+  typedef logic [RegDataW-1:0] reg_data_t;
+
+  typedef struct packed {
+    logic      write;
+    reg_addr_t addr;
+    reg_data_t wdata;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic      error;
+    reg_data_t rdata;
+  } reg_rsp_t;
 
   // Register defaults
   localparam vref_t BootVid = 11'd1280;
