@@ -409,4 +409,425 @@ package bvr_pkg;
       '{9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0, 9'd0}
   };
 
+  // Register map. include/bvr_regs.h is generated from the constants named
+  // Addr*, Reset*, Field*, Min* and Max*, so software sees exactly these.
+  // Several of them serve only the header, hence the lint waiver.
+  /* verilator lint_off UNUSEDPARAM */
+
+  localparam logic [7:0] DeviceId = 8'hB8;
+  localparam logic [7:0] DeviceRevision = 8'h01;
+
+  // Identification and sequencer
+  localparam reg_addr_t AddrId = 8'h00;
+  localparam reg_addr_t AddrOperation = 8'h01;
+  localparam reg_addr_t AddrSeqConfig = 8'h02;
+  localparam reg_addr_t AddrSeqStatus = 8'h03;
+
+  // Protection
+  localparam reg_addr_t AddrOcPhase = 8'h10;
+  localparam reg_addr_t AddrOcTotal = 8'h11;
+  localparam reg_addr_t AddrOv = 8'h12;
+  localparam reg_addr_t AddrOvClear = 8'h13;
+  localparam reg_addr_t AddrUv = 8'h14;
+  localparam reg_addr_t AddrFaultStatus = 8'h18;
+  localparam reg_addr_t AddrFaultOcPhases = 8'h19;
+  localparam reg_addr_t AddrFaultClear = 8'h1A;
+
+  // Reference generator
+  localparam reg_addr_t AddrVid = 8'h20;
+  localparam reg_addr_t AddrSoftStartRate = 8'h21;
+  localparam reg_addr_t AddrSlewRate = 8'h22;
+  localparam reg_addr_t AddrSoftStopRate = 8'h23;
+  localparam reg_addr_t AddrAvpHysteresis = 8'h24;
+  localparam reg_addr_t AddrRefVref = 8'h28;
+  localparam reg_addr_t AddrRefTarget = 8'h29;
+  localparam reg_addr_t AddrRefStatus = 8'h2A;
+
+  // Compensator and coefficient banks
+  localparam reg_addr_t AddrCompUMin = 8'h30;
+  localparam reg_addr_t AddrCompUMax = 8'h31;
+  localparam reg_addr_t AddrCompKff = 8'h32;
+  localparam reg_addr_t AddrBankSwap = 8'h33;
+  localparam reg_addr_t AddrBankStatus = 8'h34;
+  localparam reg_addr_t AddrCompStatus = 8'h35;
+  localparam reg_addr_t AddrCompDuty = 8'h36;
+  localparam reg_addr_t AddrCoef0Kp = 8'h38;
+  localparam reg_addr_t AddrCoef0Ki = 8'h39;
+  localparam reg_addr_t AddrCoef0Kd = 8'h3A;
+  localparam reg_addr_t AddrCoef0Kf = 8'h3B;
+  localparam reg_addr_t AddrCoef1Kp = 8'h3C;
+  localparam reg_addr_t AddrCoef1Ki = 8'h3D;
+  localparam reg_addr_t AddrCoef1Kd = 8'h3E;
+  localparam reg_addr_t AddrCoef1Kf = 8'h3F;
+
+  // Front end and load-step detector
+  localparam reg_addr_t AddrAdcLostClocks = 8'h40;
+  localparam reg_addr_t AddrFrontEndStatus = 8'h41;
+  localparam reg_addr_t AddrDetD = 8'h44;
+  localparam reg_addr_t AddrDetStatus = 8'h45;
+  localparam reg_addr_t AddrDetWindow = 8'h48;
+  localparam reg_addr_t AddrDetStepLevel = 8'h49;
+  localparam reg_addr_t AddrDetStepExit = 8'h4A;
+  localparam reg_addr_t AddrDetReleaseLevel = 8'h4B;
+  localparam reg_addr_t AddrDetReleaseExit = 8'h4C;
+  localparam reg_addr_t AddrDetRelockLevel = 8'h4D;
+  localparam reg_addr_t AddrDetPredict = 8'h4E;
+
+  // Fast response
+  localparam reg_addr_t AddrFastEnable = 8'h50;
+  localparam reg_addr_t AddrFastStepClocks = 8'h51;
+  localparam reg_addr_t AddrFastReleaseMax = 8'h52;
+  localparam reg_addr_t AddrFastLockout = 8'h53;
+  localparam reg_addr_t AddrFastGain = 8'h54;
+  localparam reg_addr_t AddrFastStatus = 8'h58;
+  localparam reg_addr_t AddrFastStepCount = 8'h59;
+  localparam reg_addr_t AddrFastReleaseCount = 8'h5A;
+
+  // DPWM
+  localparam reg_addr_t AddrDpwmTonMin = 8'h60;
+  localparam reg_addr_t AddrDpwmToffMin = 8'h61;
+  localparam reg_addr_t AddrDpwmDither = 8'h62;
+  localparam reg_addr_t AddrDpwmPopulated = 8'h63;
+
+  // Current balance, eight trims from AddrBalTrim0 up
+  localparam reg_addr_t AddrBalConfig = 8'h70;
+  localparam reg_addr_t AddrBalTrimLimit = 8'h71;
+  localparam reg_addr_t AddrBalTotal = 8'h72;
+  localparam reg_addr_t AddrBalTrim0 = 8'h78;
+
+  // Load line
+  localparam reg_addr_t AddrLlConfig = 8'h80;
+  localparam reg_addr_t AddrLlResistance = 8'h81;
+  localparam reg_addr_t AddrLlAvp = 8'h82;
+
+  // Phase management
+  localparam reg_addr_t AddrPhEnable = 8'h90;
+  localparam reg_addr_t AddrPhAddLevel = 8'h91;
+  localparam reg_addr_t AddrPhDropLevel = 8'h92;
+  localparam reg_addr_t AddrPhDwell = 8'h93;
+  localparam reg_addr_t AddrPhDropTimeout = 8'h94;
+  localparam reg_addr_t AddrPhZeroLevel = 8'h95;
+  localparam reg_addr_t AddrPhStatus = 8'h98;
+
+  // Telemetry, eight phase currents from AddrTelemIphase0 up
+  localparam reg_addr_t AddrTelemConfig = 8'hA0;
+  localparam reg_addr_t AddrTelemVout = 8'hA1;
+  localparam reg_addr_t AddrTelemIout = 8'hA2;
+  localparam reg_addr_t AddrTelemDuty = 8'hA3;
+  localparam reg_addr_t AddrTelemIphase0 = 8'hA8;
+
+  // Field positions and widths
+  localparam int unsigned FieldIdRevisionLsb = 0;
+  localparam int unsigned FieldIdRevisionW = 8;
+  localparam int unsigned FieldIdDeviceLsb = 8;
+  localparam int unsigned FieldIdDeviceW = 8;
+  localparam int unsigned FieldOperationOnLsb = 0;
+  localparam int unsigned FieldOperationOnW = 1;
+  localparam int unsigned FieldSeqConfigFreshSkipLsb = 0;
+  localparam int unsigned FieldSeqConfigFreshSkipW = SkipW;
+  localparam int unsigned FieldSeqStatusStateLsb = 0;
+  localparam int unsigned FieldSeqStatusStateW = 3;
+  localparam int unsigned FieldSeqStatusSwitchingLsb = 3;
+  localparam int unsigned FieldSeqStatusSwitchingW = 1;
+  localparam int unsigned FieldSeqStatusOvArmedLsb = 4;
+  localparam int unsigned FieldSeqStatusOvArmedW = 1;
+  localparam int unsigned FieldSeqStatusUvArmedLsb = 5;
+  localparam int unsigned FieldSeqStatusUvArmedW = 1;
+
+  localparam int unsigned FieldOcPhaseLevelLsb = 0;
+  localparam int unsigned FieldOcPhaseLevelW = IsenseW;
+  localparam int unsigned FieldOcPhaseDebounceLsb = 8;
+  localparam int unsigned FieldOcPhaseDebounceW = DebounceW;
+  localparam int unsigned FieldOcTotalLevelLsb = 0;
+  localparam int unsigned FieldOcTotalLevelW = IsenseSumW;
+  localparam int unsigned FieldOcTotalDebounceLsb = 12;
+  localparam int unsigned FieldOcTotalDebounceW = DebounceW;
+  localparam int unsigned FieldOvLevelLsb = 0;
+  localparam int unsigned FieldOvLevelW = ErrLevelW;
+  localparam int unsigned FieldOvDebounceLsb = 8;
+  localparam int unsigned FieldOvDebounceW = DebounceW;
+  localparam int unsigned FieldOvClearLevelLsb = 0;
+  localparam int unsigned FieldOvClearLevelW = ErrLevelW;
+  localparam int unsigned FieldUvLevelLsb = 0;
+  localparam int unsigned FieldUvLevelW = ErrLevelW;
+  localparam int unsigned FieldUvDebounceLsb = 8;
+  localparam int unsigned FieldUvDebounceW = DebounceW;
+  localparam int unsigned FieldFaultStatusLatchedLsb = 0;
+  localparam int unsigned FieldFaultStatusLatchedW = 5;
+  localparam int unsigned FieldFaultStatusFirstLsb = 8;
+  localparam int unsigned FieldFaultStatusFirstW = 5;
+  localparam int unsigned FieldFaultStatusClearRefusedLsb = 15;
+  localparam int unsigned FieldFaultStatusClearRefusedW = 1;
+  localparam int unsigned FieldFaultOcPhasesLsb = 0;
+  localparam int unsigned FieldFaultOcPhasesW = NumPhases;
+  localparam int unsigned FieldFaultClearLsb = 0;
+  localparam int unsigned FieldFaultClearW = 1;
+
+  // Fault cause bits, in FaultStatus.Latched and FaultStatus.First
+  localparam int unsigned FieldCauseOcPhaseLsb = 0;
+  localparam int unsigned FieldCauseOcPhaseW = 1;
+  localparam int unsigned FieldCauseOcTotalLsb = 1;
+  localparam int unsigned FieldCauseOcTotalW = 1;
+  localparam int unsigned FieldCauseOvLsb = 2;
+  localparam int unsigned FieldCauseOvW = 1;
+  localparam int unsigned FieldCauseUvLsb = 3;
+  localparam int unsigned FieldCauseUvW = 1;
+  localparam int unsigned FieldCauseAdcLostLsb = 4;
+  localparam int unsigned FieldCauseAdcLostW = 1;
+
+  localparam int unsigned FieldVidLsb = 0;
+  localparam int unsigned FieldVidW = VrefW;
+  localparam int unsigned FieldSoftStartRateLsb = 0;
+  localparam int unsigned FieldSoftStartRateW = RateW;
+  localparam int unsigned FieldSlewRateLsb = 0;
+  localparam int unsigned FieldSlewRateW = RateW;
+  localparam int unsigned FieldSoftStopRateLsb = 0;
+  localparam int unsigned FieldSoftStopRateW = RateW;
+  localparam int unsigned FieldAvpHysteresisLsb = 0;
+  localparam int unsigned FieldAvpHysteresisW = HysteresisW;
+  localparam int unsigned FieldRefVrefLsb = 0;
+  localparam int unsigned FieldRefVrefW = VrefW;
+  localparam int unsigned FieldRefTargetLsb = 0;
+  localparam int unsigned FieldRefTargetW = VrefW;
+  localparam int unsigned FieldRefStatusAtTargetLsb = 0;
+  localparam int unsigned FieldRefStatusAtTargetW = 1;
+  localparam int unsigned FieldRefStatusMovingLsb = 1;
+  localparam int unsigned FieldRefStatusMovingW = 1;
+  localparam int unsigned FieldRefStatusVidRangeErrorLsb = 2;
+  localparam int unsigned FieldRefStatusVidRangeErrorW = 1;
+
+  localparam int unsigned FieldCompUMinLsb = 0;
+  localparam int unsigned FieldCompUMinW = DutyW;
+  localparam int unsigned FieldCompUMaxLsb = 0;
+  localparam int unsigned FieldCompUMaxW = DutyW;
+  localparam int unsigned FieldCompKffLsb = 0;
+  localparam int unsigned FieldCompKffW = CoefW;
+  localparam int unsigned FieldBankSwapLsb = 0;
+  localparam int unsigned FieldBankSwapW = 1;
+  localparam int unsigned FieldBankStatusActiveLsb = 0;
+  localparam int unsigned FieldBankStatusActiveW = 1;
+  localparam int unsigned FieldCompStatusBankLsb = 0;
+  localparam int unsigned FieldCompStatusBankW = 1;
+  localparam int unsigned FieldCompStatusSatLowLsb = 1;
+  localparam int unsigned FieldCompStatusSatLowW = 1;
+  localparam int unsigned FieldCompStatusSatHighLsb = 2;
+  localparam int unsigned FieldCompStatusSatHighW = 1;
+  localparam int unsigned FieldCompDutyLsb = 0;
+  localparam int unsigned FieldCompDutyW = DutyW;
+  localparam int unsigned FieldCoefLsb = 0;
+  localparam int unsigned FieldCoefW = CoefW;
+
+  localparam int unsigned FieldAdcLostClocksLsb = 0;
+  localparam int unsigned FieldAdcLostClocksW = TimeoutW;
+  localparam int unsigned FieldFrontEndStatusSpacingErrorsLsb = 0;
+  localparam int unsigned FieldFrontEndStatusSpacingErrorsW = ErrorCountW;
+  localparam int unsigned FieldFrontEndStatusAdcLostLsb = 8;
+  localparam int unsigned FieldFrontEndStatusAdcLostW = 1;
+  localparam int unsigned FieldDetDLsb = 0;
+  localparam int unsigned FieldDetDW = RegDataW;
+  localparam int unsigned FieldDetStatusFilledLsb = 0;
+  localparam int unsigned FieldDetStatusFilledW = 1;
+  localparam int unsigned FieldDetWindowWindowLsb = 0;
+  localparam int unsigned FieldDetWindowWindowW = WindowW;
+  localparam int unsigned FieldDetWindowDelayLsb = 4;
+  localparam int unsigned FieldDetWindowDelayW = WindowW;
+  localparam int unsigned FieldDetWindowConfirmLsb = 8;
+  localparam int unsigned FieldDetWindowConfirmW = ConfirmW;
+  localparam int unsigned FieldDetLevelLsb = 0;
+  localparam int unsigned FieldDetLevelW = ThreshW;
+  localparam int unsigned FieldDetPredictShiftLsb = 0;
+  localparam int unsigned FieldDetPredictShiftW = ShiftW;
+  localparam int unsigned FieldDetPredictLatencyLsb = 4;
+  localparam int unsigned FieldDetPredictLatencyW = LatencyW;
+  localparam int unsigned FieldDetPredictEnableLsb = 8;
+  localparam int unsigned FieldDetPredictEnableW = 1;
+
+  localparam int unsigned FieldFastEnableLsb = 0;
+  localparam int unsigned FieldFastEnableW = 1;
+  localparam int unsigned FieldFastStepClocksMinLsb = 0;
+  localparam int unsigned FieldFastStepClocksMinW = ShortClocksW;
+  localparam int unsigned FieldFastStepClocksMaxLsb = 8;
+  localparam int unsigned FieldFastStepClocksMaxW = ShortClocksW;
+  localparam int unsigned FieldFastReleaseMaxLsb = 0;
+  localparam int unsigned FieldFastReleaseMaxW = LongClocksW;
+  localparam int unsigned FieldFastLockoutLsb = 0;
+  localparam int unsigned FieldFastLockoutW = LongClocksW;
+  localparam int unsigned FieldFastGainStepLsb = 0;
+  localparam int unsigned FieldFastGainStepW = GainW;
+  localparam int unsigned FieldFastGainSlopeLsb = 8;
+  localparam int unsigned FieldFastGainSlopeW = GainW;
+  localparam int unsigned FieldFastStatusModeLsb = 0;
+  localparam int unsigned FieldFastStatusModeW = 2;
+  localparam int unsigned FieldFastStatusLockoutLsb = 2;
+  localparam int unsigned FieldFastStatusLockoutW = 1;
+  localparam int unsigned FieldFastCountLsb = 0;
+  localparam int unsigned FieldFastCountW = EventCountW;
+
+  localparam int unsigned FieldDpwmTonMinLsb = 0;
+  localparam int unsigned FieldDpwmTonMinW = CarrierW;
+  localparam int unsigned FieldDpwmToffMinLsb = 0;
+  localparam int unsigned FieldDpwmToffMinW = CarrierW;
+  localparam int unsigned FieldDpwmDitherLsb = 0;
+  localparam int unsigned FieldDpwmDitherW = 1;
+  localparam int unsigned FieldDpwmPopulatedLsb = 0;
+  localparam int unsigned FieldDpwmPopulatedW = PhaseCountW;
+
+  localparam int unsigned FieldBalConfigEnableLsb = 0;
+  localparam int unsigned FieldBalConfigEnableW = 1;
+  localparam int unsigned FieldBalConfigGainShiftLsb = 4;
+  localparam int unsigned FieldBalConfigGainShiftW = ShiftW;
+  localparam int unsigned FieldBalTrimLimitLsb = 0;
+  localparam int unsigned FieldBalTrimLimitW = TrimW;
+  localparam int unsigned FieldBalTotalLsb = 0;
+  localparam int unsigned FieldBalTotalW = IsenseSumW;
+  localparam int unsigned FieldBalTrimLsb = 0;
+  localparam int unsigned FieldBalTrimW = RegDataW;
+
+  localparam int unsigned FieldLlConfigEnableLsb = 0;
+  localparam int unsigned FieldLlConfigEnableW = 1;
+  localparam int unsigned FieldLlConfigFilterShiftLsb = 4;
+  localparam int unsigned FieldLlConfigFilterShiftW = ShiftW;
+  localparam int unsigned FieldLlResistanceLsb = 0;
+  localparam int unsigned FieldLlResistanceW = ResistanceW;
+  localparam int unsigned FieldLlAvpLsb = 0;
+  localparam int unsigned FieldLlAvpW = AvpW;
+
+  localparam int unsigned FieldPhEnableLsb = 0;
+  localparam int unsigned FieldPhEnableW = 1;
+  localparam int unsigned FieldPhAddLevelLsb = 0;
+  localparam int unsigned FieldPhAddLevelW = IsenseSumW;
+  localparam int unsigned FieldPhDropLevelLsb = 0;
+  localparam int unsigned FieldPhDropLevelW = IsenseSumW;
+  localparam int unsigned FieldPhDwellLsb = 0;
+  localparam int unsigned FieldPhDwellW = DwellW;
+  localparam int unsigned FieldPhDropTimeoutLsb = 0;
+  localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
+  localparam int unsigned FieldPhZeroLevelLsb = 0;
+  localparam int unsigned FieldPhZeroLevelW = IsenseW;
+  localparam int unsigned FieldPhStatusActiveLsb = 0;
+  localparam int unsigned FieldPhStatusActiveW = PhaseCountW;
+  localparam int unsigned FieldPhStatusDroppingLsb = 4;
+  localparam int unsigned FieldPhStatusDroppingW = 1;
+
+  localparam int unsigned FieldTelemConfigAverageShiftLsb = 0;
+  localparam int unsigned FieldTelemConfigAverageShiftW = ShiftW;
+  localparam int unsigned FieldTelemVoutLsb = 0;
+  localparam int unsigned FieldTelemVoutW = VrefW;
+  localparam int unsigned FieldTelemIoutLsb = 0;
+  localparam int unsigned FieldTelemIoutW = IsenseSumW;
+  localparam int unsigned FieldTelemDutyLsb = 0;
+  localparam int unsigned FieldTelemDutyW = DutyW;
+  localparam int unsigned FieldTelemIphaseLsb = 0;
+  localparam int unsigned FieldTelemIphaseW = IsenseW;
+
+  // Legal ranges where a field does not take every value of its width
+  localparam int unsigned MinAdcLostClocks = 17;
+  localparam int unsigned MaxAdcLostClocks = 255;
+  localparam int unsigned MinVid = 960;
+  localparam int unsigned MaxVid = 1920;
+  localparam int unsigned MinRate = 1;
+  localparam int unsigned MaxRate = 65535;
+  localparam int unsigned MinDetWindow = 1;
+  localparam int unsigned MaxDetWindow = 8;
+  localparam int unsigned MinDetLevel = 1;
+  localparam int unsigned MaxDetLevel = 4095;
+  localparam int unsigned MinFastStepClocks = 1;
+  localparam int unsigned MaxFastStepClocks = 255;
+  localparam int unsigned MinFastReleaseMax = 1;
+  localparam int unsigned MaxFastReleaseMax = 1023;
+  localparam int unsigned MinDpwmMinTime = 0;
+  localparam int unsigned MaxDpwmMinTime = 127;
+  localparam int unsigned MinDpwmPopulated = 1;
+  localparam int unsigned MaxDpwmPopulated = NumPhases;
+  localparam int unsigned MinBalTrimLimit = 0;
+  localparam int unsigned MaxBalTrimLimit = 511;
+  localparam int unsigned MinPhDwell = 1;
+  localparam int unsigned MaxPhDwell = 65535;
+  localparam int unsigned MinPhDropTimeout = 1;
+  localparam int unsigned MaxPhDropTimeout = 255;
+  localparam int unsigned CommandValue = 1;
+
+  // Reset values, taken from CfgDefault and PidCoefDefault
+  localparam reg_data_t ResetId = {DeviceId, DeviceRevision};
+  localparam reg_data_t ResetOperation = reg_data_t'(CfgDefault.seq.operation);
+  localparam reg_data_t ResetSeqConfig = reg_data_t'(CfgDefault.seq.fresh_skip);
+  localparam reg_data_t ResetOcPhase = reg_data_t'({
+      CfgDefault.prot.oc_phase_debounce, CfgDefault.prot.oc_phase_level
+  });
+  localparam reg_data_t ResetOcTotal = reg_data_t'({
+      CfgDefault.prot.oc_total_debounce, 1'b0, CfgDefault.prot.oc_total_level
+  });
+  localparam reg_data_t ResetOv = reg_data_t'({
+      CfgDefault.prot.ov_debounce, CfgDefault.prot.ov_level
+  });
+  localparam reg_data_t ResetOvClear = reg_data_t'(CfgDefault.prot.ov_clear_level);
+  localparam reg_data_t ResetUv = reg_data_t'({
+      CfgDefault.prot.uv_debounce, CfgDefault.prot.uv_level
+  });
+  localparam reg_data_t ResetVid = reg_data_t'(CfgDefault.ref_gen.vid);
+  localparam reg_data_t ResetSoftStartRate = reg_data_t'(CfgDefault.ref_gen.soft_start_rate);
+  localparam reg_data_t ResetSlewRate = reg_data_t'(CfgDefault.ref_gen.slew_rate);
+  localparam reg_data_t ResetSoftStopRate = reg_data_t'(CfgDefault.ref_gen.soft_stop_rate);
+  localparam reg_data_t ResetAvpHysteresis = reg_data_t'(CfgDefault.ref_gen.avp_hysteresis);
+  localparam reg_data_t ResetCompUMin = reg_data_t'(CfgDefault.comp.u_min);
+  localparam reg_data_t ResetCompUMax = reg_data_t'(CfgDefault.comp.u_max);
+  localparam reg_data_t ResetCompKff = reg_data_t'(CfgDefault.comp.kff);
+  localparam reg_data_t ResetCoefKp = reg_data_t'(PidCoefDefault.kp);
+  localparam reg_data_t ResetCoefKi = reg_data_t'(PidCoefDefault.ki);
+  localparam reg_data_t ResetCoefKd = reg_data_t'(PidCoefDefault.kd);
+  localparam reg_data_t ResetCoefKf = reg_data_t'(PidCoefDefault.kf);
+  localparam reg_data_t ResetAdcLostClocks = reg_data_t'(CfgDefault.front_end.adc_lost_clocks);
+  localparam reg_data_t ResetDetWindow = reg_data_t'({
+      1'b0, CfgDefault.detect.confirm, CfgDefault.detect.delay, CfgDefault.detect.window
+  });
+  localparam reg_data_t ResetDetStepLevel = reg_data_t'(CfgDefault.detect.step_level);
+  localparam reg_data_t ResetDetStepExit = reg_data_t'(CfgDefault.detect.step_exit_level);
+  localparam reg_data_t ResetDetReleaseLevel = reg_data_t'(CfgDefault.detect.release_level);
+  localparam reg_data_t ResetDetReleaseExit = reg_data_t'(CfgDefault.detect.release_exit_level);
+  localparam reg_data_t ResetDetRelockLevel = reg_data_t'(CfgDefault.detect.relock_step_level);
+  localparam reg_data_t ResetDetPredict = reg_data_t'({
+      CfgDefault.detect.predict_en,
+      1'b0,
+      CfgDefault.detect.predict_latency,
+      CfgDefault.detect.predict_shift
+  });
+  localparam reg_data_t ResetFastEnable = reg_data_t'(CfgDefault.fast.enable);
+  localparam reg_data_t ResetFastStepClocks = reg_data_t'({
+      CfgDefault.fast.step_max_clocks, CfgDefault.fast.step_min_clocks
+  });
+  localparam reg_data_t ResetFastReleaseMax = reg_data_t'(CfgDefault.fast.release_max_clocks);
+  localparam reg_data_t ResetFastLockout = reg_data_t'(CfgDefault.fast.lockout_clocks);
+  localparam reg_data_t ResetFastGain = reg_data_t'({
+      CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
+  });
+  localparam reg_data_t ResetDpwmTonMin = reg_data_t'(CfgDefault.dpwm.ton_min);
+  localparam reg_data_t ResetDpwmToffMin = reg_data_t'(CfgDefault.dpwm.toff_min);
+  localparam reg_data_t ResetDpwmDither = reg_data_t'(CfgDefault.dpwm.dither_en);
+  localparam reg_data_t ResetDpwmPopulated = reg_data_t'(CfgDefault.dpwm.populated);
+  localparam reg_data_t ResetBalConfig = reg_data_t'({
+      CfgDefault.balance.gain_shift, 3'b000, CfgDefault.balance.enable
+  });
+  localparam reg_data_t ResetBalTrimLimit = reg_data_t'(CfgDefault.balance.trim_limit);
+  localparam reg_data_t ResetLlConfig = reg_data_t'({
+      CfgDefault.load_line.filter_shift, 3'b000, CfgDefault.load_line.enable
+  });
+  localparam reg_data_t ResetLlResistance = reg_data_t'(CfgDefault.load_line.resistance);
+  localparam reg_data_t ResetPhEnable = reg_data_t'(CfgDefault.phase.enable);
+  localparam reg_data_t ResetPhAddLevel = reg_data_t'(CfgDefault.phase.add_level);
+  localparam reg_data_t ResetPhDropLevel = reg_data_t'(CfgDefault.phase.drop_level);
+  localparam reg_data_t ResetPhDwell = reg_data_t'(CfgDefault.phase.dwell_cycles);
+  localparam reg_data_t ResetPhDropTimeout = reg_data_t'(CfgDefault.phase.drop_timeout_cycles);
+  localparam reg_data_t ResetPhZeroLevel = reg_data_t'(CfgDefault.phase.zero_level);
+  localparam reg_data_t ResetTelemConfig = reg_data_t'(CfgDefault.telemetry.average_shift);
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Telemetry values, averaged or latest
+  typedef struct packed {
+    vref_t         vout;
+    isense_sum_t   iout;
+    duty_t         duty;
+    isense_array_t iphase;
+  } telemetry_t;
+
 endpackage
