@@ -10,4 +10,7 @@ rtl/bvr_power_seq.sv
 rtl/bvr_protection.sv
 rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
+rtl/bvr_telemetry_channel.sv
+rtl/bvr_telemetry.sv
+rtl/bvr_regfile.sv
 rtl/bvr_top.sv

@@ -752,17 +752,17 @@ package bvr_pkg;
   localparam reg_data_t ResetOperation = reg_data_t'(CfgDefault.seq.operation);
   localparam reg_data_t ResetSeqConfig = reg_data_t'(CfgDefault.seq.fresh_skip);
   localparam reg_data_t ResetOcPhase = reg_data_t'({
-      CfgDefault.prot.oc_phase_debounce, CfgDefault.prot.oc_phase_level
+    CfgDefault.prot.oc_phase_debounce, CfgDefault.prot.oc_phase_level
   });
   localparam reg_data_t ResetOcTotal = reg_data_t'({
-      CfgDefault.prot.oc_total_debounce, 1'b0, CfgDefault.prot.oc_total_level
+    CfgDefault.prot.oc_total_debounce, 1'b0, CfgDefault.prot.oc_total_level
   });
   localparam reg_data_t ResetOv = reg_data_t'({
-      CfgDefault.prot.ov_debounce, CfgDefault.prot.ov_level
+    CfgDefault.prot.ov_debounce, CfgDefault.prot.ov_level
   });
   localparam reg_data_t ResetOvClear = reg_data_t'(CfgDefault.prot.ov_clear_level);
   localparam reg_data_t ResetUv = reg_data_t'({
-      CfgDefault.prot.uv_debounce, CfgDefault.prot.uv_level
+    CfgDefault.prot.uv_debounce, CfgDefault.prot.uv_level
   });
   localparam reg_data_t ResetVid = reg_data_t'(CfgDefault.ref_gen.vid);
   localparam reg_data_t ResetSoftStartRate = reg_data_t'(CfgDefault.ref_gen.soft_start_rate);
@@ -778,7 +778,7 @@ package bvr_pkg;
   localparam reg_data_t ResetCoefKf = reg_data_t'(PidCoefDefault.kf);
   localparam reg_data_t ResetAdcLostClocks = reg_data_t'(CfgDefault.front_end.adc_lost_clocks);
   localparam reg_data_t ResetDetWindow = reg_data_t'({
-      1'b0, CfgDefault.detect.confirm, CfgDefault.detect.delay, CfgDefault.detect.window
+    1'b0, CfgDefault.detect.confirm, CfgDefault.detect.delay, CfgDefault.detect.window
   });
   localparam reg_data_t ResetDetStepLevel = reg_data_t'(CfgDefault.detect.step_level);
   localparam reg_data_t ResetDetStepExit = reg_data_t'(CfgDefault.detect.step_exit_level);
@@ -786,30 +786,30 @@ package bvr_pkg;
   localparam reg_data_t ResetDetReleaseExit = reg_data_t'(CfgDefault.detect.release_exit_level);
   localparam reg_data_t ResetDetRelockLevel = reg_data_t'(CfgDefault.detect.relock_step_level);
   localparam reg_data_t ResetDetPredict = reg_data_t'({
-      CfgDefault.detect.predict_en,
-      1'b0,
-      CfgDefault.detect.predict_latency,
-      CfgDefault.detect.predict_shift
+    CfgDefault.detect.predict_en,
+    1'b0,
+    CfgDefault.detect.predict_latency,
+    CfgDefault.detect.predict_shift
   });
   localparam reg_data_t ResetFastEnable = reg_data_t'(CfgDefault.fast.enable);
   localparam reg_data_t ResetFastStepClocks = reg_data_t'({
-      CfgDefault.fast.step_max_clocks, CfgDefault.fast.step_min_clocks
+    CfgDefault.fast.step_max_clocks, CfgDefault.fast.step_min_clocks
   });
   localparam reg_data_t ResetFastReleaseMax = reg_data_t'(CfgDefault.fast.release_max_clocks);
   localparam reg_data_t ResetFastLockout = reg_data_t'(CfgDefault.fast.lockout_clocks);
   localparam reg_data_t ResetFastGain = reg_data_t'({
-      CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
+    CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
   });
   localparam reg_data_t ResetDpwmTonMin = reg_data_t'(CfgDefault.dpwm.ton_min);
   localparam reg_data_t ResetDpwmToffMin = reg_data_t'(CfgDefault.dpwm.toff_min);
   localparam reg_data_t ResetDpwmDither = reg_data_t'(CfgDefault.dpwm.dither_en);
   localparam reg_data_t ResetDpwmPopulated = reg_data_t'(CfgDefault.dpwm.populated);
   localparam reg_data_t ResetBalConfig = reg_data_t'({
-      CfgDefault.balance.gain_shift, 3'b000, CfgDefault.balance.enable
+    CfgDefault.balance.gain_shift, 3'b000, CfgDefault.balance.enable
   });
   localparam reg_data_t ResetBalTrimLimit = reg_data_t'(CfgDefault.balance.trim_limit);
   localparam reg_data_t ResetLlConfig = reg_data_t'({
-      CfgDefault.load_line.filter_shift, 3'b000, CfgDefault.load_line.enable
+    CfgDefault.load_line.filter_shift, 3'b000, CfgDefault.load_line.enable
   });
   localparam reg_data_t ResetLlResistance = reg_data_t'(CfgDefault.load_line.resistance);
   localparam reg_data_t ResetPhEnable = reg_data_t'(CfgDefault.phase.enable);
