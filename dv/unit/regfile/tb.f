@@ -1,0 +1,10 @@
++incdir+rtl
++incdir+dv/common
++incdir+dv/unit/regfile
+rtl/bvr_pkg.sv
+rtl/bvr_coef_bank.sv
+rtl/bvr_protection.sv
+rtl/bvr_telemetry_channel.sv
+rtl/bvr_telemetry.sv
+rtl/bvr_regfile.sv
+dv/unit/regfile/tb_regfile.sv
