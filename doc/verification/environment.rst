@@ -39,8 +39,6 @@ Files
      - Pin rules of ``pwm_o`` and ``pwm_oe_o``
    * - ``tb.f``, ``tests.txt``
      - File list and test list for the runner
-   * - ``FAILURES.md``
-     - Failing cases that we believe are design faults
 
 Plant
 -----

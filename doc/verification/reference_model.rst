@@ -8,8 +8,8 @@ and not from the RTL. The model lives in the package
 ``bvr_ref_model_pkg`` (``dv/model``). The module ``bvr_tb_scoreboard``
 wraps it for the top-level testbench, and the compensator unit testbench
 calls it directly. Where the model and the design disagree, the
-specification decides which one is fixed, and the case is written down in
-``dv/model/FAILURES.md``.
+specification decides which one is fixed. An open case is listed with its
+test in the known issues of the README.
 
 Model classes
 -------------
