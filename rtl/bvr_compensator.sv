@@ -1,7 +1,7 @@
 // PID compensator
 //
 // Runs one parallel PID update per decimated sample and hands the duty
-// command u to the DPWM exactly 12 clocks after the sample strobe. The kind
+// command u to the DPWM exactly 9 clocks after the sample strobe. The kind
 // of update (stopped, held, exit, start, swap or normal) and the bank tag are
 // fixed in the entry clock, then the arithmetic walks down a pipeline with at
 // most one multiply or one wide add per stage. The integrator, derivative and
@@ -38,7 +38,6 @@ module bvr_compensator
   localparam int unsigned DerivativeSumW = DifferenceProductW - (KdFracW - DerivFracW + 2) + 1;
   localparam int unsigned WideW = AccW + 2;
   localparam int unsigned PipelineStages = 8;
-  localparam int unsigned OutDelay = CompLatency - PipelineStages;
 
   // Shifts between formats
   localparam int unsigned ProportionalShift = AccFracW - KpFracW - 2;
@@ -670,35 +669,20 @@ module bvr_compensator
     end
   end
 
-  // Delay line, its last register drives the outputs
-  logic [OutDelay-1:0] out_valid_q;
-  duty_t [OutDelay-1:0] out_duty_q;
-  comp_status_t [OutDelay-1:0] out_status_q;
-
+  // Output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= '0;
-      out_duty_q   <= '0;
-      out_status_q <= '0;
+      duty_valid_o <= 1'b0;
+      duty_o       <= '0;
+      status_o     <= '0;
     end else begin
-      out_valid_q[0] <= s8_valid_q;
+      duty_valid_o <= s8_valid_q;
       if (s8_valid_q) begin
-        out_duty_q[0]   <= u;
-        out_status_q[0] <= '{duty: u, sat_high: sat_high, sat_low: sat_low, bank: s8_bank_q};
-      end
-      for (int stage = 1; stage < OutDelay; stage++) begin
-        out_valid_q[stage] <= out_valid_q[stage-1];
-        if (out_valid_q[stage-1]) begin
-          out_duty_q[stage]   <= out_duty_q[stage-1];
-          out_status_q[stage] <= out_status_q[stage-1];
-        end
+        duty_o   <= u;
+        status_o <= '{duty: u, sat_high: sat_high, sat_low: sat_low, bank: s8_bank_q};
       end
     end
   end
-
-  assign duty_valid_o = out_valid_q[OutDelay-1];
-  assign duty_o = out_duty_q[OutDelay-1];
-  assign status_o = out_status_q[OutDelay-1];
 
   // Assertions
 `ifndef SYNTHESIS
@@ -750,7 +734,7 @@ module bvr_compensator
   assign sum_preload_exact = WideW'(s6_proportional_q) + WideW'(s6_integral_preload_q);
 `endif
 
-  `BVR_ASSERT_INIT(a_latency_fits, CompLatency > PipelineStages && CompLatency < SampleSpacing)
+  `BVR_ASSERT_INIT(a_latency_fits, CompLatency == PipelineStages + 1 && CompLatency < SampleSpacing)
   `BVR_ASSERT_KNOWN(a_x_valid_known, x_valid_i)
   `BVR_ASSERT_KNOWN(a_duty_valid_known, duty_valid_o)
   `BVR_ASSERT(a_x_known, x_valid_i |-> !$isunknown({x_data_i, run_i, hold_i, active_bank_i}))

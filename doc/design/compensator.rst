@@ -5,8 +5,8 @@ Compensator
 ``bvr_coef_bank`` holds its two coefficient banks. Everything that decides
 how an update behaves (its kind, its bank, the settings and the reference)
 is captured in the entry clock, the clock of the ``x_valid_i`` strobe. The
-arithmetic takes eight more clocks, and a short delay line brings the
-result to ``duty_valid_o`` exactly 12 clocks after entry. The front end
+arithmetic takes eight more clocks, and the output register presents the
+result on ``duty_valid_o`` exactly 9 clocks after entry. The front end
 spaces samples at least 16 clocks apart (64 in normal operation), so the
 state that an update writes back at the end of stage 8 is always settled
 before the next entry reads it, and no forwarding is needed.
@@ -38,7 +38,7 @@ Ports
      - Reference code for the start preload
    * - ``duty_valid_o``, ``duty_o``
      - out
-     - u, 12 clocks after entry
+     - u, 9 clocks after entry
    * - ``status_o``
      - out
      - Last u, saturation flags and bank (``comp_status_t``)
@@ -76,8 +76,8 @@ compute both candidates side by side and pick one later.
      - Conditional integration picks S and I
    * - 8
      - Output limits, saturation flags, kind mux, state write-back
-   * - 9 to 11
-     - Delay line, its last register drives the outputs in clock 12
+   * - 9
+     - Output register
 
 With the formats of the specification every sum fits in 32 bits (P below
 2^28, I up to 2^30 and D << 12 up to 2^27 in magnitude). The datapath is
@@ -183,7 +183,7 @@ sampled timing below, evaluated exactly as a discrete system at 6 MHz.
    * - ADC conversion, front end and decimator register
      - 18
    * - Compensator pipeline
-     - 12
+     - 9
    * - Wait for the next phase cycle start
      - 1 to 64
    * - PWM output register
@@ -193,7 +193,7 @@ sampled timing below, evaluated exactly as a discrete system at 6 MHz.
    * - Boxcar group delay
      - 24
 
-From the newest sample this adds up to 82 to 170 clocks (212 to 443 ns).
+From the newest sample this adds up to 79 to 167 clocks (206 to 435 ns).
 Each update is latched by one phase and moves that phase's trailing edge,
 so we model the modulator as one volt-second impulse per update. The margins
 below are for the longest latch wait, as ``make test`` prints them in
@@ -211,23 +211,23 @@ compensator/default_design. The shortest wait adds about 5 degrees.
    * - 0.6 V
      - 0 A
      - 89.2 kHz
-     - 60.4 deg
-     - 17.2 dB
+     - 60.6 deg
+     - 17.1 dB
    * - 0.6 V
      - 120 A
-     - 81.6 kHz
-     - 74.6 deg
-     - 17.8 dB
+     - 81.7 kHz
+     - 74.8 deg
+     - 17.7 dB
    * - 1.2 V
      - 0 A
-     - 89.3 kHz
-     - 58.2 deg
-     - 15.5 dB
+     - 89.1 kHz
+     - 58.5 deg
+     - 16.4 dB
    * - 1.2 V
      - 120 A
-     - 86.0 kHz
-     - 65.4 deg
-     - 15.9 dB
+     - 85.8 kHz
+     - 65.8 deg
+     - 16.7 dB
 
 Every closed-loop pole lies inside radius 0.982, so the rail is stable on
 the reset values alone.

@@ -106,12 +106,13 @@ there is no switch-on and OV, now armed, latches in the protection unit
 after its debounce.
 
 ``switching_q`` is not set at switch-on. The compensator reads ``run_i`` in
-the clock its decimated sample arrives and answers 12 clocks later, so a
+the clock its decimated sample arrives and answers 9 clocks later, so a
 duty strobe that comes earlier belongs to a stopped update (u = 0). We
-count the age of the run and take the first duty strobe at age 12 or more.
-With the decimated stream running that is at most 64 + 12 clocks after
-switch-on, and an assertion fires at 80. With strobes at least 16 clocks
-apart, a stopped update never lands inside those 12 clocks in the top
+count the age of the run and take the first duty strobe at age 9 or more.
+With the decimated stream running that is at most 64 + 9 clocks after
+switch-on, and an assertion fires at 4 x 256 + 10 clocks, the bound for
+any legal strobe spacing. With strobes at least 16 clocks
+apart, a stopped update never lands inside those 9 clocks in the top
 level, so the ``duty_latency`` test places such strobes by hand.
 
 Hazards
@@ -138,7 +139,7 @@ stand-ins for the reference generator (same one-clock status lag), the
 plant (the output holds its pre-bias while tri-stated and tracks vref
 while switching), the ADC (one strobe every 16 clocks, 20 clocks of
 conversion delay) and the compensator (an update one clock after every
-fourth strobe, its duty strobe 12 clocks later). A cycle model written from
+fourth strobe, its duty strobe 9 clocks later). A cycle model written from
 the specification is compared with every output on every clock, and each
 test adds its own checks of the switch-on strobe.
 
@@ -170,7 +171,7 @@ test adds its own checks of the switch-on strobe.
    * - ``reset_mid``
      - Reset in mid soft start with ``en_i`` held high
    * - ``duty_latency``
-     - Duty strobes placed by hand 5, 11 and 12 clocks after ``comp_run``
+     - Duty strobes placed by hand 5, 8 and 9 clocks after ``comp_run``
        rose, only the last one starts switching
    * - ``random``, ``random_seed2``
      - 300 random changes of enable, fault, OPERATION, pre-bias, skip and

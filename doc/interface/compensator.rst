@@ -119,7 +119,7 @@ previous bank for rule 5 is the bank of the previous update of any kind,
 and before the first update after reset it is bank 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
-exactly 12 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
+exactly 9 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
 the next strobe. The status changes with the same strobe:
 
 .. list-table::

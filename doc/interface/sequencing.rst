@@ -66,13 +66,13 @@ armed by the target rule below, with e inside the OV level
 At switch-on the compensator is started (``comp_run`` rises in the clock
 after the deciding strobe, and its next update is the start preload with
 the feedforward duty) and OV is armed in the same clock. ``switching``
-rises in the clock after the first ``duty_valid`` strobe that comes 12
+rises in the clock after the first ``duty_valid`` strobe that comes 9
 (the compensator latency) or more clocks after ``comp_run`` rose, that is
 after the output of the first update that entered with ``comp_run`` high.
 Each channel then drives from its own next cycle start. With error
 strobes at their nominal 16-clock spacing, ``switching`` follows
 ``comp_run`` within 80 clocks, and with any legal spacing within
-4 x 256 + 13 clocks.
+4 x 256 + 10 clocks.
 
 OV is also armed when the reference reaches its target before switch-on,
 in the clock after the reference status shows at target. The status lags

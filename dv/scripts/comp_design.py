@@ -33,7 +33,7 @@ T_UPDATE = UPDATE_CLOCKS * CLOCK
 # Sample instant of the newest ADC sample before the compensator entry:
 # one sample of conversion, front-end register, decimator register.
 SAMPLE_TO_ENTRY = SAMPLE_CLOCKS + 2
-PIPELINE = 12
+PIPELINE = 9
 PWM_REGISTER = 1
 LATCH_WAIT_WORST = 64
 LATCH_WAIT_BEST = 1

@@ -8,7 +8,7 @@ module tb_compensator;
   localparam bit StopAtFirstFailure = 1'b0;
   localparam int unsigned HalfPeriod = 1302;
   localparam int unsigned UpdateClocks = 64;
-  localparam int unsigned Latency = 12;
+  localparam int unsigned Latency = 9;
 
   // Real-valued design of the default compensator, from dv/scripts/comp_design.py
   localparam real DesignKp = 1.25;

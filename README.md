@@ -33,8 +33,8 @@ loop, and eight tri-state PWM outputs drive smart power stages.
   over without a bump. The pipeline has at most one 16x16 multiply or one
   wide add per stage.
 - Default compensator designed from the reference plant, with a crossover
-  of 81.6 to 89.3 kHz, a phase margin of 58.2 degrees or more and a gain
-  margin of 15.5 dB or more over 0.6 to 1.2 V and 0 to 120 A (`make test`,
+  of 81.7 to 89.1 kHz, a phase margin of 58.5 degrees or more and a gain
+  margin of 16.4 dB or more over 0.6 to 1.2 V and 0 to 120 A (`make test`,
   compensator/default_design).
 - Reference generator with one slew limiter for soft start, VID slew and
   soft stop, a VID range check and AVP hysteresis.
