@@ -302,6 +302,7 @@ def main():
     parser.add_argument("--data", type=int, default=15, help="data lines to draw")
     parser.add_argument("--add", action="store_true", help="add rows to an existing table")
     parser.add_argument("--dry-run", action="store_true", help="print rows, write nothing")
+    parser.add_argument("--units", nargs="+", help="draw only from these modules (file stems)")
     args = parser.parse_args()
 
     existing = read_table()
@@ -322,7 +323,7 @@ def main():
     taken = {(row["file"], row["line"]) for row in existing}
     pool = {}
     for path in sorted((ROOT / "rtl").glob("bvr_*.sv")):
-        if path.name in EXCLUDED_FILES:
+        if path.name in EXCLUDED_FILES or (args.units and path.stem not in args.units):
             continue
         relative = str(path.relative_to(ROOT))
         for number, line, span, category, context in candidates(path):
