@@ -107,6 +107,19 @@ Built units
      - top/steady_state_5a, top/steady_state_120a
    * - Random events at the top level, every fault judged
      - top/random_seed1, top/random_seed2, top/random_seed3
+   * - Register map: reset values, writes at the edges of every range,
+       refusals, status read-back, answer timing, reset with a request in
+       flight (register file in its own testbench, not yet at the top)
+     - regfile/map_reset, regfile/map_write, regfile/status,
+       regfile/read_timing, regfile/reset_mid, regfile/random,
+       regfile/random_seed9
+   * - Coefficient writes, bank swap command and fault clear through the
+       register file
+     - regfile/coef, regfile/fault_clear
+   * - Register header generated from the package and its reset values
+     - regfile/header
+   * - Telemetry averaging and the latest-sample build
+     - regfile/telemetry_average, regfile/telemetry_latest
 
 Units still to come
 -------------------
@@ -143,10 +156,6 @@ Units still to come
    * - I2C target: addressing, repeated START, clock stretching, spike
        filter, NACK of read-only, unmapped and out-of-range writes
      - i2c/protocol, i2c/stretch, i2c/spike_filter, i2c/nack
-   * - Register map, register header against the package
-     - regfile/map, regfile/header
-   * - Telemetry averaging
-     - telemetry/average, telemetry/latest (stripped build)
    * - Coefficient write during fast mode
      - top/bank_write_in_fast_mode
    * - Swap landing before, on and after the exit update

@@ -607,10 +607,11 @@ Each telemetry channel takes one sample per strobe of its source:
      - compensator output strobe (6 MS/s)
      - u
 
-In the default build each channel adds its samples in blocks of 2^k. When
-a block is complete, the register takes the block's mean rounded to the
-nearest code (halves round up) in the second clock after the block's last
-sample, and the next block starts with the next sample. The register
+In the default build each channel adds its samples in blocks of 2^k,
+counted from reset. When a block is complete, the register takes the
+block's mean rounded to the nearest code (halves round up) in the third
+clock after the strobe of the block's last sample, and the next block
+starts with the next sample. The register
 keeps its value between blocks and is 0 until the first block of a channel
 completes. A change of ``average_shift`` discards the blocks in progress
 on every channel, and the next blocks start with the next samples. The
@@ -619,7 +620,7 @@ an average never wraps, and it saturates at the range limits if it ever
 had to.
 
 With ``TELEMETRY_AVG`` = 0 the averaging logic is left out. Each register
-then takes its channel's latest sample in the clock after its strobe,
+then takes its channel's latest sample in the second clock after its strobe,
 ``average_shift`` is written and read back as usual, and it has no effect.
 
 A register holds the exact rounded mean of its block, so it is within
