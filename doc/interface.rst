@@ -234,3 +234,4 @@ The testbench may read these signals of the instance hierarchy below
 .. include:: interface/protection.rst
 .. include:: interface/dpwm.rst
 .. include:: interface/fast_response.rst
+.. include:: interface/i2c.rst
