@@ -31,8 +31,12 @@ ci:
 	done; \
 	exit $$status
 
+# Modules that bvr_top does not instantiate yet, linted as their own top
+LINT_UNITS := bvr_i2c_target
+
 # Lint
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+  $(addprefix lint-unit-,$(LINT_UNITS))
 
 lint-verilator-%:
 	@echo "== verilator lint, build $*"
@@ -43,6 +47,11 @@ lint-slang-%:
 	@echo "== slang lint, build $*"
 	slang -Werror -Irtl -f $(FILELIST) --top $(TOP) $(addprefix -G ,$(PARAMS_$*))
 
+lint-unit-%:
+	@echo "== verilator and slang lint, unit $*"
+	verilator --lint-only -Wall -Irtl -f $(FILELIST) --top-module $* rtl/bvr_unit.vlt
+	slang -Werror -Irtl -f $(FILELIST) --top $*
+
 # Elaboration checks
 ELAB_SCRIPT = read_slang -D SYNTHESIS -Irtl -f $(FILELIST) --top $(TOP) $(addprefix -G ,$(PARAMS_$*)); \
   hierarchy -check -top $(TOP); \
@@ -52,7 +61,15 @@ ELAB_SCRIPT = read_slang -D SYNTHESIS -Irtl -f $(FILELIST) --top $(TOP) $(addpre
   opt_clean; \
   write_json $(BUILD)/elab/$*.json
 
-elab: $(addprefix elab-,$(BUILDS))
+ELAB_UNIT_SCRIPT = read_slang -D SYNTHESIS -Irtl -f $(FILELIST) --top $*; \
+  hierarchy -check -top $*; \
+  proc; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH* t:$$_SR_*; \
+  check -assert; \
+  opt_clean; \
+  write_json $(BUILD)/elab/unit_$*.json
+
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-unit-,$(LINT_UNITS))
 
 elab-%:
 	@echo "== yosys elaboration, build $*"
@@ -60,6 +77,13 @@ elab-%:
 	yosys -q -l $(BUILD)/elab/$*.log -p '$(ELAB_SCRIPT)'
 	python3 syn/check_undriven.py $(BUILD)/elab/$*.json
 	@echo "elaboration of build $* clean"
+
+elab-unit-%:
+	@echo "== yosys elaboration, unit $*"
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/unit_$*.log -p '$(ELAB_UNIT_SCRIPT)'
+	python3 syn/check_undriven.py $(BUILD)/elab/unit_$*.json
+	@echo "elaboration of unit $* clean"
 
 # Simulation
 test:

@@ -10,4 +10,6 @@ rtl/bvr_power_seq.sv
 rtl/bvr_protection.sv
 rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
+rtl/bvr_i2c_filter.sv
+rtl/bvr_i2c_target.sv
 rtl/bvr_top.sv

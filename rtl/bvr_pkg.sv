@@ -126,6 +126,17 @@ package bvr_pkg;
     REF_HOLD = 3'd4
   } ref_cmd_e;
 
+  // I2C target, the byte in progress
+  typedef enum logic [2:0] {
+    I2C_IDLE      = 3'd0,
+    I2C_ADDRESS   = 3'd1,
+    I2C_POINTER   = 3'd2,
+    I2C_WRITE_MSB = 3'd3,
+    I2C_WRITE_LSB = 3'd4,
+    I2C_READ_MSB  = 3'd5,
+    I2C_READ_LSB  = 3'd6
+  } i2c_state_e;
+
   typedef struct packed {
     logic adc_lost;
     logic uv;

@@ -195,9 +195,11 @@ starts a 48-clock window. If SCL is still high when the window ends, the
 change is a START (SDA fell) or a STOP (SDA rose). If SCL falls within the
 window, the change was data that came early against the target's view of
 a slow SCL fall, and it is ignored. A second SDA change inside the window
-restarts it, and only the last change counts. A START or STOP is thus
-taken 70 clocks after the SDA change reaches the pin, and the SCL high time
-after a START must cover the window.
+restarts it, and only the last change counts. Counted at the pins, with
+edge 0 the first clock edge that samples the SDA change, SCL must still be
+sampled high at edge 48, and the target acts on the START or STOP at edge
+71. An SCL fall first sampled at edge 48 or earlier makes the SDA change
+data.
 
 Controller timing
 ~~~~~~~~~~~~~~~~~
