@@ -74,12 +74,14 @@ Targets
      - It fails on
    * - ``lint``
      - ``verilator --lint-only -Wall`` and ``slang -Werror`` on ``rtl/bvr.f``
-       with top ``bvr_top``, for every build
+       with top ``bvr_top``, for every build, and with each module of
+       ``LINT_UNITS`` as its own top
      - any warning or error from either tool
    * - ``elab``
      - Yosys ``read_slang -D SYNTHESIS`` of the whole design, then
        ``hierarchy -check``, ``proc``, a latch select, ``check -assert`` and
-       ``syn/check_undriven.py`` on the netlist, for every build
+       ``syn/check_undriven.py`` on the netlist, for every build and for
+       each module of ``LINT_UNITS``
      - a latch (``$dlatch``, ``$adlatch``, ``$dlatchsr``, ``$sr``), a
        combinational loop, an undriven or a multiply driven net
    * - ``test``
@@ -273,7 +275,11 @@ Lint waivers
 ------------
 
 There is no ``rtl/bvr.vlt``, since no waiver is needed outside the RTL
-files. Every module carries one inline waiver,
+files for ``bvr_top``. A module that ``bvr_top`` does not instantiate yet is
+listed in ``LINT_UNITS`` in the ``Makefile`` and linted as its own top with
+``rtl/bvr_unit.vlt``, which turns off ``UNUSEDPARAM`` for ``bvr_pkg.sv``
+only. A single unit uses few of the package constants, and the full top
+still checks them all. Every module carries one inline waiver,
 ``/* verilator lint_off SYNCASYNCNET */`` on its ``rst_ni`` port. The
 assertion macros read ``rst_ni`` in ``disable iff``, and Verilator takes
 that for a synchronous use of an asynchronous reset. The reset is used
