@@ -91,9 +91,9 @@ Address
 
 The target acknowledges an address byte only when its seven address bits
 equal ``addr_i``, in either direction. On any other address the target
-stays off the bus until the next START, and it ignores every byte that
-follows a STOP. The general call address (0) is never acknowledged, so a strap
-of 0 makes the target unreachable. 10-bit addressing is not supported, and
+stays off the bus until the next START, and after a STOP it ignores the
+bus until the next START. The general call address (0) is never
+acknowledged, so a strap of 0 makes the target unreachable. 10-bit addressing is not supported, and
 the strap must not be one of the 10-bit prefixes 0x78 to 0x7B.
 
 Register write
@@ -133,14 +133,16 @@ The controller acknowledges or not every byte it reads. A not-acknowledge
 ends the read: the target releases SDA for the ninth bit and leaves it
 released, whatever the controller clocks, until the next START or STOP. A
 read that ends after the first byte of a register has still read it, and
-the pointer has advanced past it.
+the pointer has advanced past it. The controller must not acknowledge the
+last byte it wants. If it does, the target reads the next register (the
+pointer advances again) and drives its first bit, which may hold SDA low
+until the controller has clocked that byte out and not acknowledged it.
 
 Clock stretching and request timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The target holds SCL low at exactly two points, both starting at the SCL
-falling edge of the bit before the byte or bit that needs the register
-file:
+The target holds SCL low at exactly two points, each starting at an SCL
+falling edge and ending once the register file has answered:
 
 * for a write, after the eighth bit of the second byte of a register,
   while the register file takes the write (the ninth bit waits),
@@ -255,7 +257,9 @@ Ends of transfers and reset
 
 A START or STOP at any bit position ends the transfer in progress, releases
 both lines and, after a START, expects an address byte. A register whose
-two bytes were not both received is not written, and nothing else changes.
+two bytes were not both received is not written. An acknowledged pointer
+byte and registers already written keep their effect, and nothing else
+changes.
 A request is sent only while the target holds SCL low, and no START or STOP
 can happen while SCL is low, so no request is ever cut off: the target
 keeps SCL low until its response has arrived.
