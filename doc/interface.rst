@@ -235,3 +235,4 @@ The testbench may read these signals of the instance hierarchy below
 .. include:: interface/dpwm.rst
 .. include:: interface/fast_response.rst
 .. include:: interface/i2c.rst
+.. include:: interface/registers.rst
