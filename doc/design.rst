@@ -68,4 +68,5 @@ Units
 .. include:: design/sequencing.rst
 .. include:: design/protection.rst
 .. include:: design/dpwm.rst
+.. include:: design/i2c.rst
 .. include:: design/registers.rst

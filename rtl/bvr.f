@@ -10,6 +10,8 @@ rtl/bvr_power_seq.sv
 rtl/bvr_protection.sv
 rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
+rtl/bvr_i2c_filter.sv
+rtl/bvr_i2c_target.sv
 rtl/bvr_telemetry_channel.sv
 rtl/bvr_telemetry.sv
 rtl/bvr_regfile.sv
