@@ -227,6 +227,18 @@ The testbench may read these signals of the instance hierarchy below
      - Sequencer state and arming flags
    * - ``u_protection.status_o``
      - Latched fault causes
+   * - ``u_step_detector.d_valid_o``, ``d_o``
+     - Detector output d of each raw sample
+   * - ``u_step_detector.sample_valid_o``, ``sample_o``
+     - Sample flags, confirmed step and release events
+   * - ``u_step_detector.status_o``
+     - Last d and the fill flag
+   * - ``u_fast_seq.armed_i``
+     - Fast response armed (state ON, no fault latched)
+   * - ``u_fast_seq.mode_o``, ``hold_o``
+     - Fast-response mode (DPWM mode input) and compensator hold
+   * - ``u_fast_seq.status_o``
+     - Mode, lockout and the step and release counts
 
 .. include:: interface/front_end.rst
 .. include:: interface/compensator.rst

@@ -1,39 +1,434 @@
-Load-step detector and fast response (not built yet)
-----------------------------------------------------
+Load-step detector and fast response
+------------------------------------
 
-These units are not built yet. The rules below are fixed now because other
-units and the tests plan around them, and the settings already exist in
-``bvr_pkg`` (``detect_cfg_t``, ``fast_cfg_t``).
+The detector (``bvr_step_detector``) differentiates the raw error stream
+after removing the error that reference motion is expected to cause, and
+marks load steps and releases. The sequencer (``bvr_fast_seq``) turns those
+marks into the DPWM mode: STEP drives every populated phase high, RELEASE
+holds every driven phase low, and LINEAR leaves the pins to the carrier.
+Every quantity below is an exact integer, and the reference model must
+reproduce every bit of d, of the sample flags and of the mode.
 
-Detector
-~~~~~~~~
+In the formulas, ``>>>`` is an arithmetic right shift (floor), ``<<<`` a
+left shift, and ``sat(v, lo, hi)`` gives hi when v > hi, lo when v < lo and
+v otherwise. A sample is one accepted raw strobe (``u_front_end.raw_valid_o``
+with ``raw_data_o``), and sample n arrives in clock T_n.
 
-On every accepted raw sample the detector forms d[n] = S_M[n] - S_M[n-D],
-where S_M is the sum of the last M samples of e minus the predicted error
-response to reference motion. A step is confirmed when d stays above
-``step_level`` for C + 1 consecutive samples, and a release when -d stays
-above ``release_level`` for C + 1 samples. A write to M or D restarts the
-fill, and no event is raised until M + D samples have arrived.
+Ports
+~~~~~
 
-STEP sizing and re-entry
-~~~~~~~~~~~~~~~~~~~~~~~~
+.. list-table:: ``bvr_step_detector``
+   :header-rows: 1
+   :widths: 22 6 20 52
 
-STEP is sized at entry from the deficit estimate and its length is updated
-on every raw sample that arrives during STEP. The deficit is re-estimated
-from the newest d, the current already delivered since entry (all-on slew
-times the elapsed clocks) is subtracted, and the end time moves to match,
-bounded by ``step_min_clocks`` and ``step_max_clocks``. A slow ramp (a
-120 A step at 400 A/us takes 300 ns) is therefore served in full by one
-STEP. After a STEP ends, no new STEP starts until d has fallen below
-``step_exit_level`` at least once, so a 40 A step never fires twice.
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``detect_cfg_t``
+     - Detector settings
+   * - ``raw_valid_i``, ``raw_data_i``
+     - in
+     - 1, ``err_t``
+     - Raw sample e[n] from the front end
+   * - ``vref_i``
+     - in
+     - ``vref_t``
+     - Reference code (top signal ``vref``)
+   * - ``armed_i``
+     - in
+     - 1
+     - Fast response armed (see Arming)
+   * - ``d_valid_o``, ``d_o``
+     - out
+     - 1, ``detect_t``
+     - Strobe and d of each sample, d held between strobes
+   * - ``sample_valid_o``, ``sample_o``
+     - out
+     - 1, ``detect_sample_t``
+     - Strobe and flags of each sample for the sequencer, held between
+       strobes
+   * - ``status_o``
+     - out
+     - ``detect_status_t``
+     - Last d and the fill flag
 
-Steps during RELEASE
-~~~~~~~~~~~~~~~~~~~~
+.. list-table:: ``bvr_fast_seq``
+   :header-rows: 1
+   :widths: 22 6 20 52
 
-During RELEASE and during the lockout that follows a RELEASE, a step is
-accepted without confirmation when d exceeds ``relock_step_level``
-(default 24), and the sequencer goes straight to STEP. The full lockout
-applies only to a RELEASE after a STEP, where the current overshoot that
-ends a STEP would otherwise trigger a RELEASE and the two would chatter.
-This keeps the fast response for repetitive steps at 1 MHz, where the load
-returns about 0.5 us after it fell.
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``cfg_i``
+     - in
+     - ``fast_cfg_t``
+     - Sequencer settings
+   * - ``armed_i``
+     - in
+     - 1
+     - Fast response armed
+   * - ``sample_valid_i``, ``sample_i``
+     - in
+     - 1, ``detect_sample_t``
+     - From the detector
+   * - ``mode_o``
+     - out
+     - ``fast_mode_e``
+     - To the DPWM ``mode_i``
+   * - ``hold_o``
+     - out
+     - 1
+     - To the compensator ``hold_i``, high while the mode is STEP or
+       RELEASE
+   * - ``set_all_o``
+     - out
+     - 1
+     - High in every clock in which the mode is STEP (to the phase manager)
+   * - ``freeze_o``
+     - out
+     - 1
+     - High while the mode is STEP or RELEASE or a lockout is active (to
+       the phase manager and the balance)
+   * - ``status_o``
+     - out
+     - ``fast_status_t``
+     - Mode, lockout and the event counts
+
+The fields of ``detect_sample_t`` are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Field
+     - Type
+     - Meaning
+   * - ``step``
+     - 1
+     - Confirmed step (event, one sample per run)
+   * - ``release``
+     - 1
+     - Confirmed release (event, one sample per run)
+   * - ``relock``
+     - 1
+     - Relock sample
+   * - ``step_return``
+     - 1
+     - d < ``step_exit_level``
+   * - ``release_return``
+     - 1
+     - -d < ``release_exit_level``
+   * - ``sum``
+     - signed 15 (``sum_t``)
+     - S_M[n]
+   * - ``past``
+     - signed 15 (``sum_t``)
+     - S_M[n - D]
+   * - ``slope``
+     - signed 16 (``slope_t``)
+     - Slope estimate g after sample n
+
+Arming
+~~~~~~
+
+In ``bvr_top``, ``armed_i`` of both units is high in every clock in which
+the power sequencer state is ON and no fault is latched
+(``u_power_seq.status_o.state`` is ``SEQ_ON`` and ``u_protection`` has
+``fault_o`` low). Every rule below reads ``armed_i`` in the clock it names.
+
+Predicted-response removal
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector runs on every sample from reset, whatever the arming. With
+r[n] the value of ``vref_i`` in clock T_n (the pin ``vref_o`` in clock
+T_n + 1), L = ``predict_latency`` (0 to 7) and k = ``predict_shift``
+(0 to 15), each sample computes:
+
+.. code-block:: text
+
+   rd[n]  = r[n - L]                  (0 for samples before reset)
+   lag[n] = lag[n-1] + (((rd[n] <<< 8) - lag[n-1]) >>> k)
+   p[n]   = ((rd[n] <<< 8) - lag[n] + 128) >>> 8     if predict_en
+          = 0                                        otherwise
+   x[n]   = sat(e[n] - p[n], -2048, 2047)
+
+lag is unsigned 19 bits with 8 fraction bits and is 0 after reset. It
+stays between 0 and 2047 x 256, so the update never wraps. lag is updated
+on every sample, also while ``predict_en`` is 0, so turning prediction on
+causes no transient. p lies within plus or minus 2048. With k = 0, lag
+equals rd <<< 8 and p is 0. The delay line of r and lag are not cleared by
+a restart (below), only by reset.
+
+Difference filter
+~~~~~~~~~~~~~~~~~
+
+With M = ``window`` and D = ``delay``, each clamped into 1 to 8 (0 acts as
+1, 9 to 15 act as 8):
+
+.. code-block:: text
+
+   S_M[n] = x[n] + x[n-1] + ... + x[n-M+1]            (signed 15, exact)
+   d[n]   = sat(S_M[n] - S_M[n-D], -4096, 4095)        (detect_t)
+
+A *restart* clears the history, so that x of every sample before it counts
+as 0, clears the slope estimate and the confirmation runs, and starts the
+fill. Reset is a restart, and so is a sample whose clamped M or D differs
+from that of the previous sample. The first M + D samples after a restart
+(the restarting sample included) are *fill samples*. A fill sample reports
+d = 0, is neither a step, release nor relock sample, and does not update
+the slope estimate. For example, at M = 4 and D = 2 the 7th sample after
+reset is the first with a real d. A setting written and then restored
+between two strobes causes no restart.
+
+Sample flags
+~~~~~~~~~~~~
+
+Every sample is classified from its reported d (0 for a fill sample):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Kind
+     - Rule
+   * - Step sample
+     - not fill and d >= ``step_level``
+   * - Release sample
+     - not fill and -d >= ``release_level``
+   * - Relock sample
+     - not fill and d >= ``relock_step_level``
+   * - Step return
+     - d < ``step_exit_level``
+   * - Release return
+     - -d < ``release_exit_level``
+
+The comparisons are between d (signed 13) and the unsigned 12-bit levels,
+with no wrap. A fill sample therefore flags both returns unless the exit
+level is 0.
+
+Two run counts, step and release, count consecutive step and consecutive
+release samples. Each is 4 bits and saturates at 15. A sample that is not
+of the kind resets its run to 0. Both runs are held at 0 in every clock in
+which ``armed_i`` is low, and a sample classified in a clock with
+``armed_i`` low adds nothing. With C = ``confirm`` (0 to 7), ``step`` is
+set on the sample at which the step run becomes exactly C + 1, and
+``release`` likewise. Each event is therefore raised once per run, never
+while disarmed, and never on a fill sample. If C is lowered below the
+present run, that run raises no event.
+
+Slope estimate
+~~~~~~~~~~~~~~
+
+The slope estimate g (signed 16, about 8 times the recent d) is updated on
+every sample that is neither a fill sample nor a step sample:
+
+.. code-block:: text
+
+   g[n] = g[n-1] - (g[n-1] >>> 3) + d[n]
+
+and is kept otherwise. It cannot overflow for any d in range. A restart
+clears it to 0. ``sample_o.slope`` is g after sample n, which for a step
+sample is the value from before the step run.
+
+Detector timing
+~~~~~~~~~~~~~~~
+
+Every setting of the detector is read in clock T_n and applies to sample n
+as a whole. With the sample strobe in clock T_n:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Output
+     - Clock
+     - Content
+   * - ``d_valid_o``, ``d_o``
+     - T_n + 5
+     - d[n], also in ``status_o.d`` from that clock
+   * - ``sample_valid_o``, ``sample_o``
+     - T_n + 6
+     - Flags, sums and g of sample n
+
+``status_o.filled`` is 0 from reset and from T_n + 5 of a fill sample, and
+1 from T_n + 5 of a sample that is not a fill sample. ``armed_i`` is read
+in clock T_n + 5 for the runs of sample n.
+
+Sequencer modes
+~~~~~~~~~~~~~~~
+
+The sequencer is a register stage: its decision in clock c shows on
+``mode_o``, ``hold_o``, ``set_all_o``, ``freeze_o`` and ``status_o`` in
+clock c + 1. The DPWM puts the mode on the pins one clock later still. A
+sample acts in its decision clock T_n + 6 (when ``sample_valid_i`` is
+high), so a step confirmed by sample n shows STEP on ``mode_o`` in clock
+T_n + 7 and at the pins in clock T_n + 8, nine clocks after the error
+strobe at the pins.
+
+The sequencer is *active* in clock c when ``armed_i`` and ``fast.enable``
+are both high in c. While it is not active, the mode is LINEAR from the
+next clock, any lockout and the re-entry block are cleared, and the
+samples are ignored. With ``fast.enable`` 0 the detector and the event
+counts still run as long as ``armed_i`` is high.
+
+While active, the decision in clock c is the first rule that holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Mode
+     - Condition in clock c
+     - Next
+   * - LINEAR
+     - ``step``, no re-entry block, no STEP lockout
+     - STEP (entry)
+   * - LINEAR
+     - ``relock``, no re-entry block, STEP lockout active
+     - STEP (entry)
+   * - LINEAR
+     - ``release``, no RELEASE lockout
+     - RELEASE (entry)
+   * - STEP
+     - ``step_return``
+     - LINEAR, RELEASE lockout
+   * - STEP
+     - sized length known and t + 1 >= L
+     - LINEAR, RELEASE lockout
+   * - STEP
+     - t + 1 >= ``step_max_clocks``
+     - LINEAR, RELEASE lockout
+   * - RELEASE
+     - ``relock``, no re-entry block
+     - STEP (entry)
+   * - RELEASE
+     - ``release_return``
+     - LINEAR, STEP lockout
+   * - RELEASE
+     - t + 1 >= ``release_max_clocks``
+     - LINEAR, STEP lockout
+   * - any
+     - otherwise
+     - unchanged
+
+A flag counts only in a clock in which ``sample_valid_i`` is high. t is the
+number of clocks the present mode has already been shown (0 in the first
+clock of STEP or RELEASE, saturating at 1023). So a STEP of length L is on
+``mode_o`` for exactly L clocks, and a mode with a maximum of 0 or 1 lasts
+one clock. The settings ``step_max_clocks``, ``release_max_clocks`` and
+``lockout_clocks`` are read in the clock of the decision.
+
+A confirmed step during STEP or RELEASE, and a confirmed release during
+STEP or RELEASE, are ignored. So is a relock sample in LINEAR without a
+STEP lockout (it can only start a STEP by confirmation).
+
+Lockouts and re-entry
+~~~~~~~~~~~~~~~~~~~~~
+
+An exit from STEP starts a RELEASE lockout and an exit from RELEASE a STEP
+lockout, both of ``lockout_clocks`` clocks: with the exit decided in clock
+c, the lockout is active in clocks c + 1 to c + ``lockout_clocks`` (none
+at 0). A lockout exists only in LINEAR, and any entry ends it. During a
+STEP lockout a confirmed step is ignored, but a relock sample starts STEP.
+During a RELEASE lockout a confirmed release is ignored.
+
+The re-entry block is set at every STEP entry and cleared in any clock in
+which a sample has ``step_return`` and no STEP entry is decided. While it
+is set no STEP starts, by confirmation or by relock. So after a STEP, d
+must fall below ``step_exit_level`` at least once before the next STEP.
+
+STEP sizing
+~~~~~~~~~~~
+
+The length of a STEP is estimated from the current deficit, in clocks of
+all-on slew. The estimate is made at entry and again for every later
+sample whose decision clock keeps the STEP going. At entry the sequencer
+captures S_ref = ``past`` and g_ref = ``slope`` of the entering sample.
+For the entering or later sample m:
+
+.. code-block:: text
+
+   jump = sum[m] - S_ref                                     (signed 16)
+   size = (step_gain * jump + slope_gain * g_ref + 32) >>> 6
+   L    = min(max(size, step_min_clocks), step_max_clocks)
+
+so at entry jump equals d before saturation. The gains are unsigned 8-bit
+with 6 fraction bits. The products and the sum are exact, and a size at or
+below ``step_min_clocks`` (including any deficit at or below zero) gives
+``step_min_clocks``. With the decision clock of sample m in T_m + 6, its L
+is computed from ``step_min_clocks`` and ``step_max_clocks`` of clock
+T_m + 9 and takes part in the exit test from clock T_m + 10 on. It replaces
+the earlier L of the same STEP. Before the first L of a STEP lands
+(clocks t = 0 to 2), the STEP cannot end by its size. A STEP therefore
+lasts L clocks for L of 4 or more, and 4 clocks when L is smaller, unless
+a return or the maximum ends it first.
+
+Outputs and status
+~~~~~~~~~~~~~~~~~~
+
+``hold_o`` is high exactly while ``mode_o`` is STEP or RELEASE, including
+a STEP entered from RELEASE by relock, where it stays high throughout.
+``set_all_o`` is high exactly while ``mode_o`` is STEP. ``freeze_o`` is
+high while the mode is not LINEAR or a lockout is active. ``status_o``
+gives the mode, the lockout flag (a lockout of either kind is active) and
+two 16-bit counts saturating at 65535: ``step_count`` goes up by one for
+every sample with ``step`` and ``release_count`` for every sample with
+``release``, in the clock after the sample's decision clock, whether or
+not the mode changes and also with ``fast.enable`` 0. A relock entry is
+not counted.
+
+Reset and settings
+~~~~~~~~~~~~~~~~~~
+
+Reset is a restart of the detector (history, fill, runs and g cleared),
+also clears lag and the delay line of r, sets ``d_o`` and the status to
+0, puts the sequencer in LINEAR with no lockout, no re-entry block and no
+sized length, and clears both counts. A settings write changes nothing by
+itself. The detector reads its settings with each strobe, and the
+sequencer reads its own in every clock as stated above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 12 56
+
+   * - Setting
+     - Reset value
+     - Meaning
+   * - ``detect.window``, ``detect.delay``
+     - 4, 2
+     - M and D, the register file accepts 1 to 8
+   * - ``detect.confirm``
+     - 1
+     - C, extra consecutive samples to confirm
+   * - ``detect.step_level``, ``detect.step_exit_level``
+     - 16, 6
+     - Step threshold and its return level, units of d
+   * - ``detect.release_level``, ``detect.release_exit_level``
+     - 20, 8
+     - Release threshold and its return level
+   * - ``detect.relock_step_level``
+     - 24
+     - Relock threshold
+   * - ``detect.predict_shift``, ``detect.predict_latency``,
+       ``detect.predict_en``
+     - 3, 2, 1
+     - k, L and the enable of the predicted-response removal
+   * - ``fast.enable``
+     - 1
+     - Run-time enable of the fast modes
+   * - ``fast.step_min_clocks``, ``fast.step_max_clocks``
+     - 8, 96
+     - STEP length bounds
+   * - ``fast.release_max_clocks``
+     - 384
+     - RELEASE maximum
+   * - ``fast.lockout_clocks``
+     - 192
+     - Lockout after an exit
+   * - ``fast.step_gain``, ``fast.slope_gain``
+     - 21, 14
+     - Sizing gains, 6 fraction bits
