@@ -22,6 +22,8 @@ package bvr_pkg;
   localparam int unsigned CoefW = 16;
   localparam int unsigned RateW = 16;
   localparam int unsigned DetectW = 13;
+  localparam int unsigned SumW = 15;
+  localparam int unsigned SlopeW = 16;
   localparam int unsigned ThreshW = 12;
   localparam int unsigned AvpW = 9;
   localparam int unsigned I2cAddrW = 7;
@@ -70,6 +72,8 @@ package bvr_pkg;
   typedef logic [PhaseCountW-1:0] phase_count_t;
   typedef logic [NumPhases-1:0] phase_mask_t;
   typedef logic signed [DetectW-1:0] detect_t;
+  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [SlopeW-1:0] slope_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -291,6 +295,18 @@ package bvr_pkg;
     logic    filled;
   } detect_status_t;
 
+  // Per-sample result from the detector to the sequencer
+  typedef struct packed {
+    logic   step_event;
+    logic   release_event;
+    logic   relock;
+    logic   step_return;
+    logic   release_return;
+    sum_t   sum;
+    sum_t   past;
+    slope_t slope;
+  } detect_sample_t;
+
   typedef struct packed {
     fast_mode_e   mode;
     logic         lockout;
@@ -380,8 +396,8 @@ package bvr_pkg;
           step_max_clocks: 8'd96,
           release_max_clocks: 10'd384,
           lockout_clocks: 10'd192,
-          step_gain: 8'd16,
-          slope_gain: 8'd16
+          step_gain: 8'd21,
+          slope_gain: 8'd14
       },
       balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
       load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},

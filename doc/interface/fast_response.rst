@@ -107,12 +107,12 @@ The fields of ``detect_sample_t`` are:
    * - Field
      - Type
      - Meaning
-   * - ``step``
+   * - ``step_event``
      - 1
-     - Confirmed step (event, one sample per run)
-   * - ``release``
+     - Confirmed step (one sample per run)
+   * - ``release_event``
      - 1
-     - Confirmed release (event, one sample per run)
+     - Confirmed release (one sample per run)
    * - ``relock``
      - 1
      - Relock sample
@@ -214,9 +214,9 @@ Two run counts, step and release, count consecutive step and consecutive
 release samples. Each is 4 bits and saturates at 15. A sample that is not
 of the kind resets its run to 0. Both runs are held at 0 in every clock in
 which ``armed_i`` is low, and a sample classified in a clock with
-``armed_i`` low adds nothing. With C = ``confirm`` (0 to 7), ``step`` is
-set on the sample at which the step run becomes exactly C + 1, and
-``release`` likewise. Each event is therefore raised once per run, never
+``armed_i`` low adds nothing. With C = ``confirm`` (0 to 7), ``step_event``
+is set on the sample at which the step run becomes exactly C + 1, and
+``release_event`` likewise. Each event is therefore raised once per run, never
 while disarmed, and never on a fill sample. If C is lowered below the
 present run, that run raises no event.
 
@@ -285,13 +285,13 @@ While active, the decision in clock c is the first rule that holds:
      - Condition in clock c
      - Next
    * - LINEAR
-     - ``step``, no re-entry block, no STEP lockout
+     - ``step_event``, no re-entry block, no STEP lockout
      - STEP (entry)
    * - LINEAR
      - ``relock``, no re-entry block, STEP lockout active
      - STEP (entry)
    * - LINEAR
-     - ``release``, no RELEASE lockout
+     - ``release_event``, no RELEASE lockout
      - RELEASE (entry)
    * - STEP
      - ``step_return``
@@ -376,8 +376,8 @@ a STEP entered from RELEASE by relock, where it stays high throughout.
 high while the mode is not LINEAR or a lockout is active. ``status_o``
 gives the mode, the lockout flag (a lockout of either kind is active) and
 two 16-bit counts saturating at 65535: ``step_count`` goes up by one for
-every sample with ``step`` and ``release_count`` for every sample with
-``release``, in the clock after the sample's decision clock, whether or
+every sample with ``step_event`` and ``release_count`` for every sample
+with ``release_event``, in the clock after the sample's decision clock, whether or
 not the mode changes and also with ``fast.enable`` 0. A relock entry is
 not counted.
 
