@@ -10,4 +10,6 @@ rtl/bvr_power_seq.sv
 rtl/bvr_protection.sv
 rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
+rtl/bvr_step_detector.sv
+rtl/bvr_fast_seq.sv
 rtl/bvr_top.sv

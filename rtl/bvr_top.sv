@@ -72,7 +72,17 @@ module bvr_top
   logic fault_hold_low;
   prot_status_t prot_status;
 
+  logic fast_armed;
+  logic detect_d_valid;
+  detect_t detect_d;
+  logic detect_sample_valid;
+  detect_sample_t detect_sample;
+  detect_status_t detect_status;
   fast_mode_e fast_mode;
+  logic fast_set_all;
+  logic fast_freeze;
+  fast_status_t fast_status;
+
   trim_array_t trims;
   phase_count_t active_count;
 
@@ -101,8 +111,6 @@ module bvr_top
   assign fault_clear_cmd = 1'b0;
 
   // Inputs of units not built yet, held inactive
-  assign fast_mode = MODE_LINEAR;
-  assign comp_hold = 1'b0;
   assign trims = '0;
   assign avp_offset = '0;
   assign active_count = cfg.dpwm.populated;
@@ -200,6 +208,38 @@ module bvr_top
       .status_o      (prot_status)
   );
 
+  // Fast response, armed in ON with no fault latched
+  assign fast_armed = seq_status.state == SEQ_ON && !fault;
+
+  bvr_step_detector u_step_detector (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.detect),
+      .raw_valid_i   (raw_valid),
+      .raw_data_i    (raw_data),
+      .vref_i        (vref),
+      .armed_i       (fast_armed),
+      .d_valid_o     (detect_d_valid),
+      .d_o           (detect_d),
+      .sample_valid_o(detect_sample_valid),
+      .sample_o      (detect_sample),
+      .status_o      (detect_status)
+  );
+
+  bvr_fast_seq u_fast_seq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.fast),
+      .armed_i       (fast_armed),
+      .sample_valid_i(detect_sample_valid),
+      .sample_i      (detect_sample),
+      .mode_o        (fast_mode),
+      .hold_o        (comp_hold),
+      .set_all_o     (fast_set_all),
+      .freeze_o      (fast_freeze),
+      .status_o      (fast_status)
+  );
+
   bvr_dpwm u_dpwm (
       .clk_i         (clk_i),
       .rst_ni        (rst_sync_n),
@@ -239,9 +279,10 @@ module bvr_top
   // Inputs, settings and status that wait for units not built yet
   logic unused_inputs;
   assign unused_inputs = ^{scl_i, sda_i, i2c_addr_i, PHASE_MGMT, TELEMETRY_AVG,
-                           cfg.detect, cfg.fast, cfg.balance, cfg.load_line, cfg.phase,
+                           cfg.balance, cfg.load_line, cfg.phase,
                            cfg.telemetry, front_end_status, coef_wr_done, coef_wr_refused,
-                           comp_status, seq_status, prot_status, phase_start};
+                           comp_status, seq_status, prot_status, phase_start, detect_d_valid,
+                           detect_d, detect_status, fast_set_all, fast_freeze, fast_status};
 
   `BVR_ASSERT_KNOWN(a_pwm_oe_known, pwm_oe_o, clk_i, rst_sync_n)
   `BVR_ASSERT_KNOWN(a_pwm_known, pwm_o & pwm_oe_o, clk_i, rst_sync_n)

@@ -1,0 +1,303 @@
+// Fast-response sequencer. Confirmed steps and releases from the detector
+// move the mode from LINEAR to STEP or RELEASE, and each mode ends on the
+// derivative's return or its time limit, followed by a lockout of the
+// opposite mode. A STEP is sized from the deficit estimate in a short
+// multiply pipeline beside the mode logic and is re-sized on every sample.
+module bvr_fast_seq
+  import bvr_pkg::*;
+(
+    input  logic           clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions also read the reset, in disable iff
+    input  logic           rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  fast_cfg_t      cfg_i,
+    input  logic           armed_i,
+    input  logic           sample_valid_i,
+    input  detect_sample_t sample_i,
+    output fast_mode_e     mode_o,
+    output logic           hold_o,
+    output logic           set_all_o,
+    output logic           freeze_o,
+    output fast_status_t   status_o
+);
+
+  `include "bvr_assert.svh"
+
+  // Widths
+  localparam int unsigned ElapsedW = LongClocksW;
+  localparam int unsigned JumpW = SumW + 1;
+  localparam int unsigned GainFracW = 6;
+  localparam int unsigned JumpProductW = JumpW + GainW;
+  localparam int unsigned SlopeProductW = SlopeW + GainW;
+  localparam int unsigned SizeSumW = JumpProductW + 1;
+  localparam int unsigned SizeW = SizeSumW - GainFracW;
+
+  typedef logic [ElapsedW-1:0] elapsed_t;
+  typedef logic [ElapsedW:0] elapsed_next_t;
+  typedef logic signed [JumpW-1:0] jump_t;
+  typedef logic signed [JumpProductW-1:0] jump_product_t;
+  typedef logic signed [SlopeProductW-1:0] slope_product_t;
+  typedef logic signed [SizeSumW-1:0] size_sum_t;
+  typedef logic signed [SizeW-1:0] size_t;
+
+  typedef enum logic {
+    LOCK_STEP    = 1'b0,
+    LOCK_RELEASE = 1'b1
+  } lock_kind_e;
+
+  localparam elapsed_t ElapsedMax = '1;
+  localparam event_count_t CountMax = '1;
+  localparam size_sum_t SizeRound = size_sum_t'(1 << (GainFracW - 1));
+
+  // Mode state
+  fast_mode_e mode_q, mode_d;
+  elapsed_t elapsed_q, elapsed_d;
+  elapsed_next_t elapsed_next;
+  lock_kind_e lock_kind_q, lock_kind_d;
+  long_clocks_t lock_count_q, lock_count_d;
+  logic block_q, block_d;
+  logic active;
+  logic lock_active;
+  logic step_locked;
+  logic release_locked;
+  logic enter_step;
+  logic enter_release;
+  logic exit_step;
+  logic exit_release;
+  logic size_known;
+
+  // Sizing pipeline
+  sum_t ref_sum_q, ref_sum_d;
+  slope_t ref_slope_q, ref_slope_d;
+  logic resize;
+  jump_t jump;
+  logic s1_valid_q;
+  jump_t s1_jump_q;
+  slope_t s1_slope_q;
+  gain_t s1_step_gain_q;
+  gain_t s1_slope_gain_q;
+  short_clocks_t s1_min_q;
+  short_clocks_t s1_max_q;
+  logic s2_valid_q;
+  jump_product_t s2_jump_product_q;
+  slope_product_t s2_slope_product_q;
+  short_clocks_t s2_min_q;
+  short_clocks_t s2_max_q;
+  logic s3_valid_q;
+  size_t s3_size_q;
+  short_clocks_t s3_min_q;
+  short_clocks_t s3_max_q;
+  size_sum_t size_sum;
+  size_t size_floor;
+  short_clocks_t length_q, length_d;
+  logic length_valid_q, length_valid_d;
+
+  // Event counts
+  event_count_t step_count_q, step_count_d;
+  event_count_t release_count_q, release_count_d;
+
+  // Mode decision
+  always_comb begin
+    active = armed_i && cfg_i.enable;
+    lock_active = lock_count_q != '0;
+    step_locked = lock_active && lock_kind_q == LOCK_STEP;
+    release_locked = lock_active && lock_kind_q == LOCK_RELEASE;
+    elapsed_next = elapsed_next_t'(elapsed_q) + elapsed_next_t'(1);
+    size_known = length_valid_q && elapsed_next >= elapsed_next_t'(length_q);
+
+    enter_step = 1'b0;
+    enter_release = 1'b0;
+    exit_step = 1'b0;
+    exit_release = 1'b0;
+    unique case (mode_q)
+      MODE_LINEAR: begin
+        if (sample_valid_i && !block_q &&
+            ((sample_i.step_event && !step_locked) || (sample_i.relock && step_locked))) begin
+          enter_step = 1'b1;
+        end else if (sample_valid_i && sample_i.release_event && !release_locked) begin
+          enter_release = 1'b1;
+        end
+      end
+      MODE_STEP: begin
+        exit_step = (sample_valid_i && sample_i.step_return) || size_known
+            || elapsed_next >= elapsed_next_t'(cfg_i.step_max_clocks);
+      end
+      MODE_RELEASE: begin
+        if (sample_valid_i && sample_i.relock && !block_q) begin
+          enter_step = 1'b1;
+        end else begin
+          exit_release = (sample_valid_i && sample_i.release_return)
+              || elapsed_next >= elapsed_next_t'(cfg_i.release_max_clocks);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    mode_d = mode_q;
+    elapsed_d = elapsed_q;
+    lock_kind_d = lock_kind_q;
+    lock_count_d = lock_count_q;
+    block_d = block_q;
+    ref_sum_d = ref_sum_q;
+    ref_slope_d = ref_slope_q;
+
+    if (!active) begin
+      mode_d = MODE_LINEAR;
+      elapsed_d = '0;
+      lock_count_d = '0;
+      block_d = 1'b0;
+    end else if (enter_step || enter_release) begin
+      mode_d = enter_step ? MODE_STEP : MODE_RELEASE;
+      elapsed_d = '0;
+      lock_count_d = '0;
+    end else if (exit_step || exit_release) begin
+      mode_d = MODE_LINEAR;
+      elapsed_d = '0;
+      lock_kind_d = exit_step ? LOCK_RELEASE : LOCK_STEP;
+      lock_count_d = cfg_i.lockout_clocks;
+    end else if (mode_q != MODE_LINEAR) begin
+      if (elapsed_q != ElapsedMax) begin
+        elapsed_d = elapsed_q + elapsed_t'(1);
+      end
+    end else if (lock_active) begin
+      lock_count_d = lock_count_q - long_clocks_t'(1);
+    end
+
+    if (active && enter_step) begin
+      block_d = 1'b1;
+      ref_sum_d = sample_i.past;
+      ref_slope_d = sample_i.slope;
+    end else if (active && sample_valid_i && sample_i.step_return) begin
+      block_d = 1'b0;
+    end
+  end
+
+  // Sizing. A sample sizes the STEP that it enters or keeps going.
+  assign resize = active && (enter_step || (mode_q == MODE_STEP && sample_valid_i && !exit_step));
+  assign jump = enter_step ? jump_t'(sample_i.sum) - jump_t'(sample_i.past)
+                           : jump_t'(sample_i.sum) - jump_t'(ref_sum_q);
+
+  assign size_sum = size_sum_t'(s2_jump_product_q) + size_sum_t'(s2_slope_product_q) + SizeRound;
+
+  // Lower bound first, so a minimum above the maximum gives the maximum
+  always_comb begin
+    size_floor = s3_size_q <= size_t'({1'b0, s3_min_q}) ? size_t'({1'b0, s3_min_q}) : s3_size_q;
+    length_d = length_q;
+    length_valid_d = length_valid_q;
+    if (s3_valid_q) begin
+      length_valid_d = 1'b1;
+      length_d = size_floor >= size_t'({1'b0, s3_max_q}) ? s3_max_q : short_clocks_t'(size_floor);
+    end
+    if (active && enter_step) begin
+      length_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q         <= 1'b0;
+      s1_jump_q          <= '0;
+      s1_slope_q         <= '0;
+      s1_step_gain_q     <= '0;
+      s1_slope_gain_q    <= '0;
+      s1_min_q           <= '0;
+      s1_max_q           <= '0;
+      s2_valid_q         <= 1'b0;
+      s2_jump_product_q  <= '0;
+      s2_slope_product_q <= '0;
+      s2_min_q           <= '0;
+      s2_max_q           <= '0;
+      s3_valid_q         <= 1'b0;
+      s3_size_q          <= '0;
+      s3_min_q           <= '0;
+      s3_max_q           <= '0;
+    end else begin
+      s1_valid_q <= resize;
+      if (resize) begin
+        s1_jump_q       <= jump;
+        s1_slope_q      <= enter_step ? sample_i.slope : ref_slope_q;
+        s1_step_gain_q  <= cfg_i.step_gain;
+        s1_slope_gain_q <= cfg_i.slope_gain;
+        s1_min_q        <= cfg_i.step_min_clocks;
+        s1_max_q        <= cfg_i.step_max_clocks;
+      end
+      s2_valid_q <= s1_valid_q;
+      if (s1_valid_q) begin
+        s2_jump_product_q <= jump_product_t'(s1_jump_q) * jump_product_t'({1'b0, s1_step_gain_q});
+        s2_slope_product_q <= slope_product_t'(s1_slope_q)
+            * slope_product_t'({1'b0, s1_slope_gain_q});
+        s2_min_q <= s1_min_q;
+        s2_max_q <= s1_max_q;
+      end
+      s3_valid_q <= s2_valid_q;
+      if (s2_valid_q) begin
+        s3_size_q <= size_t'(size_sum >>> GainFracW);
+        s3_min_q  <= s2_min_q;
+        s3_max_q  <= s2_max_q;
+      end
+    end
+  end
+
+  // Event counts, saturating
+  always_comb begin
+    step_count_d = step_count_q;
+    release_count_d = release_count_q;
+    if (sample_valid_i && sample_i.step_event && step_count_q != CountMax) begin
+      step_count_d = step_count_q + event_count_t'(1);
+    end
+    if (sample_valid_i && sample_i.release_event && release_count_q != CountMax) begin
+      release_count_d = release_count_q + event_count_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q          <= MODE_LINEAR;
+      elapsed_q       <= '0;
+      lock_kind_q     <= LOCK_STEP;
+      lock_count_q    <= '0;
+      block_q         <= 1'b0;
+      ref_sum_q       <= '0;
+      ref_slope_q     <= '0;
+      length_q        <= '0;
+      length_valid_q  <= 1'b0;
+      step_count_q    <= '0;
+      release_count_q <= '0;
+    end else begin
+      mode_q          <= mode_d;
+      elapsed_q       <= elapsed_d;
+      lock_kind_q     <= lock_kind_d;
+      lock_count_q    <= lock_count_d;
+      block_q         <= block_d;
+      ref_sum_q       <= ref_sum_d;
+      ref_slope_q     <= ref_slope_d;
+      length_q        <= length_d;
+      length_valid_q  <= length_valid_d;
+      step_count_q    <= step_count_d;
+      release_count_q <= release_count_d;
+    end
+  end
+
+  assign mode_o = mode_q;
+  assign hold_o = mode_q != MODE_LINEAR;
+  assign set_all_o = mode_q == MODE_STEP;
+  assign freeze_o = mode_q != MODE_LINEAR || lock_count_q != '0;
+  assign status_o = '{
+          mode: mode_q,
+          lockout: lock_count_q != '0,
+          step_count: step_count_q,
+          release_count: release_count_q
+      };
+
+  // Checks
+  `BVR_ASSERT(a_disarmed_linear, !(armed_i && cfg_i.enable) |=> mode_o == MODE_LINEAR)
+  `BVR_ASSERT(a_lockout_in_linear, lock_count_q != '0 |-> mode_o == MODE_LINEAR)
+  `BVR_ASSERT(a_no_direct_release, mode_o == MODE_STEP |=> mode_o != MODE_RELEASE)
+  `BVR_ASSERT(a_hold_with_mode, hold_o == (mode_o != MODE_LINEAR))
+  `BVR_ASSERT(a_mode_legal, mode_o inside {MODE_LINEAR, MODE_STEP, MODE_RELEASE})
+  `BVR_ASSERT(a_one_change, !(enter_step && enter_release))
+  `BVR_ASSERT_KNOWN(a_outputs_known, {mode_o, hold_o, set_all_o, freeze_o, status_o})
+
+endmodule
