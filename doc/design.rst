@@ -68,3 +68,4 @@ Units
 .. include:: design/sequencing.rst
 .. include:: design/protection.rst
 .. include:: design/dpwm.rst
+.. include:: design/fast_response.rst

@@ -186,8 +186,9 @@ the default compensator.
      - 8
      - Populated phases
 
-The settings of the units that are not built yet (detector, fast response,
-balance, load line, phase management, telemetry) are listed in ``bvr_pkg``
+The detector and fast-response settings are given in their own section.
+The settings of the units that are not built yet (balance, load line,
+phase management, telemetry) are listed in ``bvr_pkg``
 with their planned reset values and take effect when their units land.
 
 Units not built yet
@@ -195,7 +196,6 @@ Units not built yet
 
 Until their units are built these internal inputs are held:
 
-* the fast-response mode is LINEAR and the compensator hold is 0,
 * every balance trim is 0 and the AVP offset is 0,
 * the active phase count equals ``dpwm.populated``,
 * no coefficient write, bank swap or I2C fault clear is ever requested.

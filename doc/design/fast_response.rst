@@ -1,0 +1,157 @@
+Load-step detector and fast response
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transient path is two modules. ``bvr_step_detector`` takes every raw
+error sample, subtracts the error that reference motion is expected to
+cause, and runs the moving-sum difference filter that gives d. It also
+classifies d against the thresholds and counts the confirmation runs.
+``bvr_fast_seq`` turns the confirmed events into the DPWM mode and the
+compensator hold, and sizes each STEP from the deficit estimate. The top
+level feeds both with one arming signal, high in ON with no fault latched.
+
+Everything between the raw strobe and ``mode_o`` is a seven-stage pipeline
+with at most one carry chain per stage. A sample that confirms a step shows
+STEP on ``mode_o`` seven clocks after its raw strobe, so the pins go high
+nine clocks after the ADC strobe at the pins (one clock in the front end,
+seven here, one in the DPWM), inside the 12-clock budget.
+
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Use
+   * - ``bvr_step_detector.cfg_i``
+     - in
+     - ``detect_cfg_t``, captured with each strobe
+   * - ``raw_valid_i``, ``raw_data_i``
+     - in
+     - Raw stream from the front end
+   * - ``vref_i``
+     - in
+     - Reference code from ``bvr_ref_gen``
+   * - ``armed_i``
+     - in
+     - Clears the confirmation runs while low
+   * - ``d_valid_o``, ``d_o``, ``status_o``
+     - out
+     - d of each sample, for the status and the testbench
+   * - ``sample_valid_o``, ``sample_o``
+     - out
+     - ``detect_sample_t`` to the sequencer
+   * - ``bvr_fast_seq.cfg_i``
+     - in
+     - ``fast_cfg_t``
+   * - ``mode_o``, ``hold_o``
+     - out
+     - DPWM mode and compensator hold
+   * - ``set_all_o``, ``freeze_o``
+     - out
+     - For the phase manager and the balance trims (not connected yet)
+   * - ``status_o``
+     - out
+     - Mode, lockout flag and the two event counts
+
+Detector pipeline
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Stage
+     - Work
+     - Registers
+   * - 1 (T)
+     - Pick rd from the reference delay line, diff = (rd <<< 8) - lag
+     - ``s1_diff_q``, ``s1_err_q``, ``cfg_q``, clamped taps
+   * - 2
+     - lag += diff >>> k, and beside it diff - (diff >>> k) + 128
+     - ``lag_q``, ``s2_predict_q``
+   * - 3
+     - x = sat(e - p, -2048, 2047)
+     - ``s3_x_q``
+   * - 4
+     - S += x - x[n - M], shift the x history
+     - ``sum_q``, ``x_history_q``, fill count
+   * - 5
+     - d = sat(S - S[n - D]), or 0 in the fill
+     - ``d_q``, ``sum_history_q``, ``past_q``
+   * - 6
+     - Compare d with the five levels, runs, events, slope estimate g
+     - ``sample_q``, runs, ``slope_q``
+
+The prediction needs rd <<< 8 - lag[n], which the obvious order would
+compute after the lag update. We use the identity rd <<< 8 - lag[n] =
+diff - (diff >>> k) instead, so stage 2 runs the lag update and the
+prediction side by side from the same difference. The arithmetic is
+exactly the one the specification states.
+
+Every setting is captured in ``cfg_q`` with the strobe and used from there
+by every later stage. The next strobe is at least 16 clocks away, so one
+copy serves the whole pipeline and a write lands on a sample boundary.
+Only the tap selects and the reference latency are read from ``cfg_i``
+directly, in the strobe clock itself.
+
+The moving sum is a running sum, S[n] = S[n-1] + x[n] - x[n-M], over an
+eight-entry history of x. It is exact because the history holds zeros after
+a restart, so no stale x can leave the sum. The sum history for the
+D-sample difference is another eight entries. Both are shift registers with
+an 8:1 read mux, about 220 flops together. A restart is flagged in stage 1
+when the clamped taps differ from those of the previous sample, and it
+clears both histories as the sample enters them.
+
+Sequencer
+^^^^^^^^^
+
+The mode register, the elapsed-clock count, the lockout count and the
+re-entry block are updated every clock. A sample acts in the clock in which
+``sample_valid_i`` is high, six clocks after its raw strobe. Timer exits
+(the sized length and the maxima) can happen in any clock.
+
+The elapsed count is 0 in the first clock of a mode, and an exit is
+decided when elapsed + 1 reaches the limit, so a limit of L gives exactly L
+clocks on ``mode_o``. The lockout count is loaded at an exit and counts
+down in LINEAR. Any entry clears it, which is how a relock during the STEP
+lockout ends that lockout.
+
+STEP sizing
+^^^^^^^^^^^
+
+At entry we capture the ``past`` sum of the entering sample (S_M[n - D],
+the level of e before the step) and its slope estimate g. From then on the
+jump is the present sum minus that captured level, so it keeps growing
+while e rises through a slow load ramp, and the STEP grows with it. A
+sample that keeps the STEP going is sized again. Sizing takes three stages
+(one 16 x 8 multiply, one three-input add with the rounding constant, and
+the clamp), so the new length lands four clocks after the sample acts.
+The first length of a STEP lands in its fourth clock, which is why a STEP
+lasts at least four clocks whatever the settings.
+
+The physics behind the gains is the following. One all-on clock adds about
+8 x (12 V - Vout) / 150 nH x 2.604 ns, which is 1.56 A at 0.8 V. A jump of
+e by one LSB through the 0.3 mOhm ESR is 2.08 A, and the sum over M = 4
+samples counts it four times, so one unit of jump is 0.52 A or 0.335
+all-on clocks. A slope of one LSB per sample is 22.5 A into 1.5 mF. It
+makes d = M x D = 8 and g about 64, so one unit of g is 0.35 A or 0.226
+clocks. With 6 fraction bits those ratios give the starting gains of 21
+and 14.
+
+The slope estimate g is a first-order low-pass of d with a gain of 8 that
+stops on step samples, so at entry it still holds the slope from before
+the step run. It is 16 bits and cannot overflow, because its fixed point
+for the largest d (8 x 4095 + 7) is 32767.
+
+Assertions
+^^^^^^^^^^
+
+The detector checks that the lag stays in range, that the running sum and
+the slope estimate never wrap, that d is 0 during the fill and that a
+sample never carries both events. The sequencer checks that the mode is
+LINEAR in the clock after arming or the enable drops, that a lockout only
+exists in LINEAR, that STEP never goes straight to RELEASE, and that the
+hold follows the mode.
