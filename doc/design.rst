@@ -68,5 +68,6 @@ Units
 .. include:: design/sequencing.rst
 .. include:: design/protection.rst
 .. include:: design/dpwm.rst
+.. include:: design/fast_response.rst
 .. include:: design/i2c.rst
 .. include:: design/registers.rst

@@ -186,8 +186,9 @@ the default compensator.
      - 8
      - Populated phases
 
-The settings of the units that are not built yet (detector, fast response,
-balance, load line, phase management, telemetry) are listed in ``bvr_pkg``
+The detector and fast-response settings are given in their own section.
+The settings of the units that are not built yet (balance, load line,
+phase management, telemetry) are listed in ``bvr_pkg``
 with their planned reset values and take effect when their units land.
 
 Units not built yet
@@ -195,7 +196,6 @@ Units not built yet
 
 Until their units are built these internal inputs are held:
 
-* the fast-response mode is LINEAR and the compensator hold is 0,
 * every balance trim is 0 and the AVP offset is 0,
 * the active phase count equals ``dpwm.populated``,
 * no coefficient write, bank swap or I2C fault clear is ever requested.
@@ -227,6 +227,18 @@ The testbench may read these signals of the instance hierarchy below
      - Sequencer state and arming flags
    * - ``u_protection.status_o``
      - Latched fault causes
+   * - ``u_step_detector.d_valid_o``, ``d_o``
+     - Detector output d of each raw sample
+   * - ``u_step_detector.sample_valid_o``, ``sample_o``
+     - Sample flags, confirmed step and release events
+   * - ``u_step_detector.status_o``
+     - Last d and the fill flag
+   * - ``u_fast_seq.armed_i``
+     - Fast response armed (state ON, no fault latched)
+   * - ``u_fast_seq.mode_o``, ``hold_o``
+     - Fast-response mode (DPWM mode input) and compensator hold
+   * - ``u_fast_seq.status_o``
+     - Mode, lockout and the step and release counts
 
 .. include:: interface/front_end.rst
 .. include:: interface/compensator.rst
