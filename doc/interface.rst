@@ -186,8 +186,9 @@ the default compensator.
      - 8
      - Populated phases
 
-The settings of the units that are not built yet (detector, fast response,
-balance, load line, phase management, telemetry) are listed in ``bvr_pkg``
+The settings of the balance, load line and phase manager are listed in
+their own section. The settings of the units that are not built yet
+(detector, fast response, telemetry) are listed in ``bvr_pkg``
 with their planned reset values and take effect when their units land.
 
 Units not built yet
@@ -196,8 +197,7 @@ Units not built yet
 Until their units are built these internal inputs are held:
 
 * the fast-response mode is LINEAR and the compensator hold is 0,
-* every balance trim is 0 and the AVP offset is 0,
-* the active phase count equals ``dpwm.populated``,
+* the phase manager's ``set_all_i`` and ``freeze_i`` are 0,
 * no coefficient write, bank swap or I2C fault clear is ever requested.
 
 Observation points
@@ -233,5 +233,6 @@ The testbench may read these signals of the instance hierarchy below
 .. include:: interface/sequencing.rst
 .. include:: interface/protection.rst
 .. include:: interface/dpwm.rst
+.. include:: interface/balance.rst
 .. include:: interface/fast_response.rst
 .. include:: interface/registers.rst

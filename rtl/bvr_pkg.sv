@@ -230,7 +230,7 @@ package bvr_pkg;
     isense_sum_t add_level;
     isense_sum_t drop_level;
     dwell_t      dwell_cycles;
-    timeout_t    drop_timeout_cycles;
+    dwell_t      drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
@@ -383,14 +383,14 @@ package bvr_pkg;
           step_gain: 8'd16,
           slope_gain: 8'd16
       },
-      balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
-      load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},
+      balance: '{enable: 1'b1, gain_shift: 4'd12, trim_limit: 10'sd64},
+      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
       phase: '{
           enable: 1'b1,
-          add_level: 11'd0,
-          drop_level: 11'd0,
+          add_level: 11'd96,
+          drop_level: 11'd64,
           dwell_cycles: 16'd750,
-          drop_timeout_cycles: 8'd16,
+          drop_timeout_cycles: 16'd1024,
           zero_level: 8'd8
       },
       telemetry: '{average_shift: 4'd6}

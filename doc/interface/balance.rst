@@ -1,0 +1,475 @@
+Current balance, load line and phase management
+-----------------------------------------------
+
+Three units work from the per-phase current samples. The current balance
+keeps the latest sample of every phase, sums the active phases once per
+switching cycle and trims each phase's duty so that the active phases share
+the load equally. The load line filters that total and turns it into the
+AVP offset that the reference generator subtracts from the VID. The phase
+manager picks the active phase count from the filtered total, sheds phases
+at light load and adds them back as the load rises.
+
+With N active phases, phases 0 to N-1 are active. N is the active count
+that the DPWM uses (``u_dpwm.active_count_i``). Every rule below that says
+*active* means an index below the N of the clock named.
+
+Current samples and total
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The balance keeps one latest code per phase. A strobe of phase k in clock
+t loads its code, and the code shows on ``isense_latest_o[k]`` from clock
+t + 1. In every clock in which phase k is not driven (``pwm_oe_o[k]`` low
+at the pin) its latest code is cleared instead, also when a strobe comes
+in the same clock, so a tri-stated phase counts as 0 A.
+
+At every cycle start (clock t with ``cycle_start_o`` high) the balance
+takes a snapshot: I_k is the latest code of phase k as it stands after
+clock t (a strobe in clock t is included) when k < N(t), and 0 otherwise.
+The total is S = I_0 + ... + I_7, exact in 11 bits (at most 2040).
+``total_o`` shows S from clock t + 4 and ``total_valid_o`` is high in
+clock t + 4 only, so there is exactly one total strobe per switching cycle,
+in every sequencer state.
+
+Balance trims
+~~~~~~~~~~~~~
+
+Every phase k has a signed 32-bit trim accumulator a_k with 22 fraction
+bits, in duty LSB. The trim that goes to the DPWM is its integer part,
+trim_k = a_k >>> 22 (floor, so -0.5 gives -1), a signed 10-bit value in
+duty LSB. The DPWM adds it to u at the phase's sampling point (see
+Multiphase DPWM).
+
+A *pass* updates the accumulators once per switching cycle. A pass starts
+in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
+is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
+t, N = N(t), the accumulators of clock t and the settings of clock t
+(g = ``balance.gain_shift``, T = ``balance.trim_limit``, negative values
+acting as 0). The new accumulators, and so the new trims, show in clock
+t + 7.
+
+.. code-block:: text
+
+   w      = leave weight after its step in clock t (below)
+   w_k    = 8 for k < N - 1,  w for k = N - 1
+   W      = 8 * (N - 1) + w
+   e_k    = W * I_k - w_k * S                        for k < N
+   A      = a_0 + ... + a_(N-1)                      (35 bits, exact)
+   m      = ((A >>> 19) * R_N) <<< 4                  (A >>> 19 fits 16 bits)
+   h_k    = 15 - g,  or min(19 - g, 15) for k = N - 1 while dropping
+   a_k    = sat(a_k + e_k * 2^h_k - m,
+                -T * 2^22, T * 2^22)                 for k < N
+
+R_N is the reciprocal table round(32768 / N):
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - R_N
+     - 32768
+     - 16384
+     - 10923
+     - 8192
+     - 6554
+     - 5461
+     - 4681
+     - 4096
+
+When every weight is 8 the error is e_k = 8 (N I_k - S), which is zero
+exactly when phase k carries the mean. The errors always sum to zero
+(sum of W I_k equals W S, and the sum of w_k S is W S too), and the shift
+is a left shift, so the increments sum to zero exactly and no division or
+rounding enters them. The trims can therefore only drift together through
+the saturation and the drop boost below. The mean removal m takes out the
+common part of the accumulators on every pass. It is computed before the
+increments are added, which is the same thing because they sum to zero.
+After a pass without saturation or boost the mean of the active
+accumulators is within plus or minus 1/8 duty LSB (A >>> 19 floors, and
+R_N is rounded).
+
+The step per pass in duty LSB is (N I_k - S) * 2^-(g + 4) with all weights
+at 8. The reset value g = 12 gives 2^-16, and g = 0 to 15 covers
+2^-4 to 2^-19. For example, at N = 8 with phase 3 carrying 1 A (8 codes)
+more than each of the other seven, N I_3 - S is 56, and its trim falls by
+56 / 65536 duty LSB per cycle at first.
+
+Phases that are not active, and phases not yet written by a pass, hold
+an accumulator of 0. Clears override a pass that would write in the same
+clock:
+
+* every accumulator is cleared in each clock in which the sequencer state
+  is OFF, SOFT_START or FAULT, or ``balance.enable`` is 0,
+* the accumulator of phase k is cleared in each clock in which k >= N.
+
+So in SOFT_STOP the trims hold, and in ON between passes (and while
+``freeze_i`` is high) they hold too. A pass writes only phases below both
+its own N and the N of its write clock, so a phase that joins during a
+pass starts at 0.
+
+When the active count changes, the leaving phase's accumulator is cleared
+and a joining phase starts at 0, so the active trims no longer sum to
+zero. The next pass re-centres them, because it removes the mean over the
+new set before anything else. No extra pass is taken for this.
+
+Drop steering
+~~~~~~~~~~~~~
+
+While the phase manager drops a phase (``dropping`` high) the share target
+of the leaving phase, N - 1, ramps to zero through the leave weight w
+(0 to 8, reset 8). In a pass clock w first steps by one toward 0 when
+``dropping`` is high in that clock, and toward 8 when it is low, and the
+pass uses the stepped value. In every clock in which N differs from N of
+the previous clock, and in every clock in which the state is not ON, w is
+set to 8 instead (this overrides a step). The first pass of a drop uses
+w = 7 and the eighth uses 0.
+
+With w = 0 the leaving phase's error is e = W I_(N-1), which only falls to
+zero with its current, and every other active phase aims at S / (N - 1),
+so the load moves to the phases that stay. The errors keep the zero sum
+for every w.
+
+The normal gain is far too slow to empty a phase within a drop time-out,
+so while ``dropping`` is high in the pass clock the leaving phase's
+increment is shifted four places further (h = min(19 - g, 15), sixteen
+times the step for g >= 4). Its loop then rings, which does no harm
+because the drop ends at the first sample under ``zero_level``. The boost
+breaks the zero sum, and the mean removal of the next pass takes the
+common part out again, which moves the load to the other phases as
+wanted.
+
+Sharing accuracy
+~~~~~~~~~~~~~~~~
+
+The trim resolution is one duty LSB, that is 12 V / 8192 = 1.465 mV of
+average switch-node voltage. Through the phase resistance this is a
+current step of 1.465 mV / R. At the reference plant's 0.5 mOhm it is
+2.93 A, so no fixed trim can share better than about 1.5 A. The
+accumulator keeps 22 fraction bits, so the trim toggles between two
+neighbouring codes in the proportion that makes the average sensed error
+zero. The inductor and its resistance (150 nH / 0.5 mOhm = 300 us, 225
+cycles) average the toggling, so the phase current follows the mean trim.
+The sensed error then averages to zero over a long window, down to the
+current sense resolution (0.125 A) and its offsets, which the balance
+cannot see.
+
+The loop is an integrator around that first-order lag. Its gain per cycle
+is about N x 23.4 (N - 1) / N current codes per duty LSB times the step
+2^-(g + 4). At g = 12 and N = 8 this gives a damping of about 0.67 at
+0.5 mOhm and a settling time near 2000 cycles (2.7 ms). Fewer phases give
+a lower gain, so the loop is slower and better damped (about 3000 cycles
+time constant at N = 2). A smaller g is faster but rings at N = 8.
+
+A balance test can expect, once 8192 cycles have passed since the last
+count change with the loads and resistances steady (DCRs within 20 % of
+each other), that every active phase's current averaged over 2048 cycles
+is within 0.5 A of the mean of the active phases, and averaged over any 64
+cycles within 2.5 A. A test must also find the mean of the active trims
+inside plus or minus 1 duty LSB after every pass that did not saturate.
+
+Load line
+~~~~~~~~~
+
+The load line filters the total and multiplies it by the load-line
+resistance. The filter state y is 26 bits unsigned with 15 fraction bits
+in current codes (reset 0). A total strobe in clock s updates it, and the
+result passes a pipeline of one multiply or one add per stage:
+
+.. code-block:: text
+
+   y   = y + ((S * 2^15 - y) >>> f)        f = load_line.filter_shift
+   i_f = y >> 11                           current, 4 fraction bits
+   p   = i_f * R                           R = load_line.resistance
+   q   = (p >> 7) * 52429
+   avp = min(q >> 21, 511)
+
+The new y holds from clock s + 2, p is formed in clock s + 2 with R of that
+clock, and ``avp_offset_o`` shows the result from clock s + 5. The filter
+runs in every state and whatever the enable. In every clock in which
+``load_line.enable`` is 0 the output register is loaded with 0 instead, so
+the offset is 0 from the clock after the enable is seen low, and after it
+rises the output stays 0 until the next result.
+
+R is in mOhm with 6 fraction bits, so 64 is 1 mOhm and the range is 0 to
+3.98 mOhm in steps of 15.6 uOhm. The output is in reference LSB (0.625 mV).
+The product of a current code (0.125 A) and R is 1/512 mV, so the exact
+offset is i_f R / 320, and 52429 / 2^21 is 1/40 to within 4 ppm. The
+result floors. For example, 100 A steady (S = 800) at R = 64 gives
+y = 800 x 2^15, i_f = 12800, p = 819200, q = 6400 x 52429 and an offset
+of 160 (100 mV). The filter time constant is 2^f cycles (64 cycles, 85 us,
+at the reset value 6). The reference generator adds hysteresis and slews
+every change of the offset (see Reference generator).
+
+Phase manager
+~~~~~~~~~~~~~
+
+The phase manager keeps its own filter of the total with a fixed shift of
+4 and 8 fraction bits (19 bits unsigned, reset 0). A total strobe in clock
+s sets z = z + ((S * 256 - z) >>> 4) from clock s + 1, and the filtered
+current is I_p = z >> 8 in current codes. It runs in every state.
+
+The unit holds the active count N (a register, reset 0), a ``dropping``
+flag, a dwell count and a drop time-out count. With P = ``dpwm.populated``,
+the rules are checked in every clock in this order, and the first that
+applies decides the clock. A change of N shows in the next clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 60
+
+   * - Rule
+     - Condition
+     - Action
+   * - 1
+     - ``set_all_i`` high
+     - N = P, dropping cleared, dwell restarts
+   * - 2
+     - state not ON, or ``phase.enable`` 0
+     - N = P, dropping cleared, dwell restarts
+   * - 3
+     - N > P
+     - N = P, dropping cleared, dwell restarts
+   * - 4
+     - ``freeze_i`` high
+     - N held, dropping cleared, dwell restarts
+   * - 5
+     - cycle start, I_p > N x ``add_level``, and dropping or N < P
+     - If dropping, the drop is cancelled and N held. Otherwise
+       N = N + 1. The dwell restarts in both cases.
+   * - 6
+     - cycle start, dropping, and the leaving phase is ready
+     - N = N - 1, dropping cleared, dwell restarts
+   * - 7
+     - cycle start, not dropping, N > 1, I_p < (N - 1) x ``drop_level``
+       and the dwell has passed
+     - dropping set, the time-out count starts
+   * - 8
+     - otherwise
+     - N held
+
+The products use N and the settings of the same clock. The levels are per
+phase: a phase is added when the active phases carry more than
+``add_level`` each, and one is dropped when the phases that stay would
+carry less than ``drop_level`` each. The gap between the two is the
+hysteresis, so ``drop_level`` must be below ``add_level``.
+
+The dwell count is set to 0 in every clock in which the dwell restarts, and
+otherwise counts one up (saturating at 65535) in every cycle-start clock.
+The dwell has passed in a cycle-start clock when the count including that
+cycle start (the registered count plus 1) is at least
+``phase.dwell_cycles``. For example, after a count change at a cycle start
+C0 with ``dwell_cycles`` = 3, the earliest drop can start at C3. While
+``freeze_i`` is high the dwell restarts every clock, so it starts afresh at
+every exit from fast mode or lockout.
+
+The leaving phase is N - 1. It is *ready* in a cycle-start clock when a
+strobe of that phase with a code below ``zero_level`` came in an earlier
+clock while dropping was set, or when the cycle start is the
+``drop_timeout_cycles``-th since the drop started (counting this one and
+not the start, so a time-out of 0 or 1 ends the drop at the first cycle
+start after it begins). The phase is then removed at that cycle start and
+the DPWM finishes its pulse and tri-states it at its own next cycle start.
+
+A phase is added at a cycle start, and the DPWM starts it at its first
+cycle start under the new offsets. Adds take one phase per cycle start
+with no dwell, drops at most one per dwell, and there is never a drop and
+an add in the same clock. ``set_all_i`` is high in every clock in which
+the fast response is in STEP, so every populated phase is active from the
+clock after STEP begins and stays active afterwards until a drop takes it
+out. ``freeze_i`` is high while a fast mode or a lockout is active. Until
+the fast-response sequencer is built both are held low.
+
+The ``dropping`` output is the flag. ``status_o.active`` is N and
+``status_o.dropping`` the flag, both from the same registers. In the
+``PHASE_MGMT = 0`` build the phase manager is not built, N is
+``dpwm.populated`` in every clock and ``dropping`` is 0.
+
+Default levels
+~~~~~~~~~~~~~~
+
+The reset values aim at a GPU rail with its efficiency peak near 10 to 15
+A per phase: ``add_level`` 96 (12 A) and ``drop_level`` 64 (8 A). That
+gives these total currents (filtered):
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - add above (A)
+     - 12
+     - 24
+     - 36
+     - 48
+     - 60
+     - 72
+     - 84
+     - none
+   * - drop below (A)
+     - none
+     - 8
+     - 16
+     - 24
+     - 32
+     - 40
+     - 48
+     - 56
+
+So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
+one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Setting
+     - Reset value
+     - Meaning
+   * - ``balance.enable``
+     - 1
+     - Trims run. At 0 every accumulator is held at 0.
+   * - ``balance.gain_shift``
+     - 12
+     - g, step per pass (N I_k - S) x 2^-(g + 4) duty LSB
+   * - ``balance.trim_limit``
+     - 64
+     - T, trim bound in duty LSB (plus or minus), 0 to 511
+   * - ``load_line.enable``
+     - 0
+     - AVP offset applied
+   * - ``load_line.resistance``
+     - 64
+     - Load-line resistance, mOhm with 6 fraction bits (1 mOhm)
+   * - ``load_line.filter_shift``
+     - 6
+     - Filter time constant 2^f switching cycles
+   * - ``phase.enable``
+     - 1
+     - Phase management runs. At 0 N is ``dpwm.populated``.
+   * - ``phase.add_level``
+     - 96
+     - Per-phase add level, current codes (12 A)
+   * - ``phase.drop_level``
+     - 64
+     - Per-phase drop level, current codes (8 A)
+   * - ``phase.dwell_cycles``
+     - 750
+     - Switching cycles between count changes before a drop (1 ms)
+   * - ``phase.drop_timeout_cycles``
+     - 1024
+     - Switching cycles a drop may steer before the phase is removed
+       anyway (16 bits, 1.37 ms)
+   * - ``phase.zero_level``
+     - 8
+     - A sample of the leaving phase below this (1 A) ends the drop
+
+Settings take effect in the clock named in each rule, and no setting
+write resets any state except through those rules (``enable`` low clears
+the trims and returns N to ``dpwm.populated``). A reset clears every
+accumulator, latest code, filter and count, sets w to 8, N to 0 and
+dropping to 0. N follows ``dpwm.populated`` from the first clock after
+reset because the state is then OFF.
+
+Phase manager ports
+~~~~~~~~~~~~~~~~~~~
+
+``bvr_phase_mgr`` has its own testbench, which drives these ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 18 50
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - logic
+     - Clock and active-low reset
+   * - ``cfg_i``
+     - in
+     - ``phase_cfg_t``
+     - Settings
+   * - ``populated_i``
+     - in
+     - ``phase_count_t``
+     - ``dpwm.populated``
+   * - ``seq_state_i``
+     - in
+     - ``seq_state_e``
+     - Sequencer state
+   * - ``cycle_start_i``
+     - in
+     - logic
+     - Master cycle start
+   * - ``total_valid_i``, ``total_i``
+     - in
+     - logic, ``isense_sum_t``
+     - Total strobe from the balance
+   * - ``isense_valid_i``, ``isense_data_i``
+     - in
+     - ``phase_mask_t``, ``isense_array_t``
+     - Current sample strobes and codes
+   * - ``set_all_i``
+     - in
+     - logic
+     - STEP in progress
+   * - ``freeze_i``
+     - in
+     - logic
+     - Fast mode or lockout in progress
+   * - ``active_count_o``
+     - out
+     - ``phase_count_t``
+     - N
+   * - ``dropping_o``
+     - out
+     - logic
+     - Drop in progress, the leaving phase is N - 1
+   * - ``status_o``
+     - out
+     - ``phase_status_t``
+     - N and the dropping flag
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+These signals join the list of observation points. They exist in every
+build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Meaning
+   * - ``u_current_balance.isense_latest_o``
+     - Latest code per phase
+   * - ``u_current_balance.total_o``, ``total_valid_o``
+     - Snapshot total and its strobe
+   * - ``u_current_balance.trims_o``
+     - Trim per phase, duty LSB
+   * - ``u_current_balance.dropping_i``
+     - Drop in progress
+   * - ``u_load_line.avp_offset_o``
+     - AVP offset to the reference generator
+   * - ``u_dpwm.active_count_i``
+     - Active count N
