@@ -10,4 +10,7 @@ rtl/bvr_power_seq.sv
 rtl/bvr_protection.sv
 rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
+rtl/bvr_current_balance.sv
+rtl/bvr_load_line.sv
+rtl/bvr_phase_mgr.sv
 rtl/bvr_top.sv

@@ -75,6 +75,15 @@ module bvr_top
   fast_mode_e fast_mode;
   trim_array_t trims;
   phase_count_t active_count;
+  logic dropping;
+  logic phase_set_all;
+  logic phase_freeze;
+  isense_array_t isense_latest;
+  isense_sum_t total;
+  logic total_valid;
+  balance_status_t balance_status;
+  load_line_status_t load_line_status;
+  phase_status_t phase_status;
 
   // Reset and pin synchronizers
   bvr_rst_sync u_rst_sync (
@@ -103,9 +112,10 @@ module bvr_top
   // Inputs of units not built yet, held inactive
   assign fast_mode = MODE_LINEAR;
   assign comp_hold = 1'b0;
-  assign trims = '0;
-  assign avp_offset = '0;
-  assign active_count = cfg.dpwm.populated;
+
+  // Fast-response controls of the phase manager, held until the sequencer lands
+  assign phase_set_all = 1'b0;
+  assign phase_freeze = 1'b0;
 
   bvr_front_end u_front_end (
       .clk_i      (clk_i),
@@ -219,6 +229,60 @@ module bvr_top
       .driven_o      (phase_driven)
   );
 
+  bvr_current_balance u_current_balance (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_i          (cfg.balance),
+      .seq_state_i    (seq_status.state),
+      .cycle_start_i  (cycle_start),
+      .isense_valid_i (isense_valid_i),
+      .isense_data_i  (isense_data_i),
+      .driven_i       (phase_driven),
+      .active_count_i (active_count),
+      .dropping_i     (dropping),
+      .freeze_i       (phase_freeze),
+      .isense_latest_o(isense_latest),
+      .total_o        (total),
+      .total_valid_o  (total_valid),
+      .trims_o        (trims),
+      .status_o       (balance_status)
+  );
+
+  bvr_load_line u_load_line (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .cfg_i        (cfg.load_line),
+      .total_valid_i(total_valid),
+      .total_i      (total),
+      .avp_offset_o (avp_offset),
+      .status_o     (load_line_status)
+  );
+
+  // Phase manager, or every populated phase in the stripped builds
+  if (PHASE_MGMT) begin : g_phase_mgr
+    bvr_phase_mgr u_phase_mgr (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_sync_n),
+        .cfg_i         (cfg.phase),
+        .populated_i   (cfg.dpwm.populated),
+        .seq_state_i   (seq_status.state),
+        .cycle_start_i (cycle_start),
+        .total_valid_i (total_valid),
+        .total_i       (total),
+        .isense_valid_i(isense_valid_i),
+        .isense_data_i (isense_data_i),
+        .set_all_i     (phase_set_all),
+        .freeze_i      (phase_freeze),
+        .active_count_o(active_count),
+        .dropping_o    (dropping),
+        .status_o      (phase_status)
+    );
+  end else begin : g_no_phase_mgr
+    assign active_count = cfg.dpwm.populated;
+    assign dropping = 1'b0;
+    assign phase_status = '{active: cfg.dpwm.populated, dropping: 1'b0};
+  end
+
   // Pin registers
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
@@ -239,9 +303,11 @@ module bvr_top
   // Inputs, settings and status that wait for units not built yet
   logic unused_inputs;
   assign unused_inputs = ^{scl_i, sda_i, i2c_addr_i, PHASE_MGMT, TELEMETRY_AVG,
-                           cfg.detect, cfg.fast, cfg.balance, cfg.load_line, cfg.phase,
+                           cfg.detect, cfg.fast, cfg.phase,
                            cfg.telemetry, front_end_status, coef_wr_done, coef_wr_refused,
-                           comp_status, seq_status, prot_status, phase_start};
+                           comp_status, seq_status, prot_status, phase_start,
+                           isense_latest, balance_status, load_line_status, phase_status,
+                           phase_set_all, phase_freeze};
 
   `BVR_ASSERT_KNOWN(a_pwm_oe_known, pwm_oe_o, clk_i, rst_sync_n)
   `BVR_ASSERT_KNOWN(a_pwm_known, pwm_o & pwm_oe_o, clk_i, rst_sync_n)

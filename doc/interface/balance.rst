@@ -34,9 +34,13 @@ Balance trims
 ~~~~~~~~~~~~~
 
 Every phase k has a signed 32-bit trim accumulator a_k with 22 fraction
-bits, in duty LSB. The trim that goes to the DPWM is its integer part,
-trim_k = a_k >>> 22 (floor, so -0.5 gives -1), a signed 10-bit value in
-duty LSB. The DPWM adds it to u at the phase's sampling point (see
+bits, in duty LSB. The trim that goes to the DPWM is the accumulator
+rounded to nearest with halves upward, trim_k = (a_k + 2^21) >>> 22, a
+signed 10-bit value in duty LSB. It is registered, so ``trims_o`` shows
+in clock c + 1 the rounding of the accumulator of clock c. Rounding
+matters here because one duty LSB moves several amperes (see Sharing
+accuracy), and a floor would turn the smallest negative accumulator into
+a full -1. The DPWM adds the trim to u at the phase's sampling point (see
 Multiphase DPWM).
 
 A *pass* updates the accumulators once per switching cycle. A pass starts
@@ -44,8 +48,9 @@ in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
 is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
 t, N = N(t), the accumulators of clock t and the settings of clock t
 (g = ``balance.gain_shift``, T = ``balance.trim_limit``, negative values
-acting as 0). The new accumulators, and so the new trims, show in clock
-t + 7.
+acting as 0). The increments and the mean are added to the accumulators
+in clock t + 6, so the new accumulators hold from clock t + 7 and the new
+trims show in clock t + 8.
 
 .. code-block:: text
 
@@ -215,10 +220,11 @@ The phase manager keeps its own filter of the total with a fixed shift of
 s sets z = z + ((S * 256 - z) >>> 4) from clock s + 1, and the filtered
 current is I_p = z >> 8 in current codes. It runs in every state.
 
-The unit holds the active count N (a register, reset 0), a ``dropping``
-flag, a dwell count and a drop time-out count. With P = ``dpwm.populated``,
-the rules are checked in every clock in this order, and the first that
-applies decides the clock. A change of N shows in the next clock.
+The unit holds the active count N (a register, reset 8, the reset value
+of ``dpwm.populated``), a ``dropping`` flag, a dwell count and a drop
+time-out count. With P = ``dpwm.populated``, the rules are checked in
+every clock in this order, and the first that applies decides the clock.
+A change of N shows in the next clock.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +266,10 @@ phase: a phase is added when the active phases carry more than
 carry less than ``drop_level`` each. The gap between the two is the
 hysteresis, so ``drop_level`` must be below ``add_level``.
 
+The ``active_count_o`` output is N in ON with ``phase.enable`` 1, and
+``dpwm.populated`` in the same clock otherwise, so outside ON the DPWM
+sees exactly what a build without phase management gives it.
+
 The dwell count is set to 0 in every clock in which the dwell restarts, and
 otherwise counts one up (saturating at 65535) in every cycle-start clock.
 The dwell has passed in a cycle-start clock when the count including that
@@ -286,8 +296,8 @@ clock after STEP begins and stays active afterwards until a drop takes it
 out. ``freeze_i`` is high while a fast mode or a lockout is active. Until
 the fast-response sequencer is built both are held low.
 
-The ``dropping`` output is the flag. ``status_o.active`` is N and
-``status_o.dropping`` the flag, both from the same registers. In the
+The ``dropping`` output is the flag. ``status_o.active`` is the active count
+output and ``status_o.dropping`` the flag. In the
 ``PHASE_MGMT = 0`` build the phase manager is not built, N is
 ``dpwm.populated`` in every clock and ``dropping`` is 0.
 
@@ -383,9 +393,9 @@ Settings
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears
 the trims and returns N to ``dpwm.populated``). A reset clears every
-accumulator, latest code, filter and count, sets w to 8, N to 0 and
-dropping to 0. N follows ``dpwm.populated`` from the first clock after
-reset because the state is then OFF.
+accumulator, trim, latest code, filter and count, sets w to 8, N to 8
+and dropping to 0. The active count follows ``dpwm.populated`` from the
+first clock after reset because the state is then OFF.
 
 Phase manager ports
 ~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,157 @@
+// Phase manager. It filters the total current and, in ON, adds a phase at a
+// cycle start when the active phases carry more than the add level each, or
+// starts a drop after the dwell when the phases that stay would carry less
+// than the drop level each. A drop keeps the leaving phase active while the
+// balance steers its current away, and removes it once a sample shows it
+// near zero or the time-out runs out. STEP sets every populated phase at
+// once, and a fast mode or lockout holds the count and restarts the dwell.
+module bvr_phase_mgr
+  import bvr_pkg::*;
+(
+    input  logic          clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // disable iff of the assertion macros
+    input  logic          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  phase_cfg_t    cfg_i,
+    input  phase_count_t  populated_i,
+    input  seq_state_e    seq_state_i,
+    input  logic          cycle_start_i,
+    input  logic          total_valid_i,
+    input  isense_sum_t   total_i,
+    input  phase_mask_t   isense_valid_i,
+    input  isense_array_t isense_data_i,
+    input  logic          set_all_i,
+    input  logic          freeze_i,
+    output phase_count_t  active_count_o,
+    output logic          dropping_o,
+    output phase_status_t status_o
+);
+
+  `include "bvr_assert.svh"
+
+  // Filter of the total, fixed shift of 4 with 8 fraction bits
+  localparam int unsigned FilterFracW = 8;
+  localparam int unsigned FilterShift = 4;
+  localparam int unsigned FilterW = IsenseSumW + FilterFracW;
+  localparam int unsigned FilterDiffW = FilterW + 1;
+  localparam int unsigned LevelW = IsenseSumW + PhaseCountW;
+
+  typedef logic [FilterW-1:0] filter_t;
+  typedef logic signed [FilterDiffW-1:0] filter_diff_t;
+  typedef logic [LevelW-1:0] level_t;
+
+  filter_t filter_q, filter_d;
+  phase_count_t count_q, count_d;
+  logic dropping_q, dropping_d;
+  dwell_t dwell_q, dwell_d;
+  dwell_t timeout_q, timeout_d;
+  logic zero_seen_q, zero_seen_d;
+
+  filter_diff_t filter_diff;
+  level_t current;
+  level_t add_level;
+  level_t drop_level;
+  logic add_wanted;
+  logic drop_wanted;
+  logic dwell_passed;
+  logic timed_out;
+  logic leaving_zero;
+  logic ready;
+  logic running;
+  phase_idx_t leaving;
+
+  // Total current filter
+  assign filter_diff = filter_diff_t'({total_i, {FilterFracW{1'b0}}}) -
+      filter_diff_t'({1'b0, filter_q});
+  assign filter_d = total_valid_i ?
+      filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
+
+  // Levels for the present count
+  assign current = level_t'(filter_q >> FilterFracW);
+  assign add_level = level_t'(count_q) * level_t'(cfg_i.add_level);
+  assign drop_level = (level_t'(count_q) - level_t'(1)) * level_t'(cfg_i.drop_level);
+  assign add_wanted = current > add_level;
+  assign drop_wanted = (count_q > phase_count_t'(1)) && (current < drop_level);
+
+  // Dwell and time-out count this cycle start too
+  assign dwell_passed = (17'(dwell_q) + 17'd1) >= 17'(cfg_i.dwell_cycles);
+  assign timed_out = (17'(timeout_q) + 17'd1) >= 17'(cfg_i.drop_timeout_cycles);
+
+  // Leaving phase sample
+  assign leaving = phase_idx_t'(count_q - 1'b1);
+  assign leaving_zero = dropping_q && isense_valid_i[leaving] &&
+      (isense_data_i[leaving] < cfg_i.zero_level);
+  assign ready = zero_seen_q || timed_out;
+
+  assign running = (seq_state_i == SEQ_ON) && cfg_i.enable;
+
+  // Count rules, first match wins
+  always_comb begin
+    count_d = count_q;
+    dropping_d = dropping_q;
+    dwell_d = (cycle_start_i && dwell_q != '1) ? dwell_q + 1'b1 : dwell_q;
+    timeout_d = timeout_q;
+    zero_seen_d = zero_seen_q || leaving_zero;
+
+    if (set_all_i || !running || count_q > populated_i) begin
+      count_d = populated_i;
+      dropping_d = 1'b0;
+      dwell_d = '0;
+    end else if (freeze_i) begin
+      dropping_d = 1'b0;
+      dwell_d = '0;
+    end else if (cycle_start_i && add_wanted && (dropping_q || count_q < populated_i)) begin
+      if (!dropping_q) count_d = count_q + 1'b1;
+      dropping_d = 1'b0;
+      dwell_d = '0;
+    end else if (cycle_start_i && dropping_q && ready) begin
+      count_d = count_q - 1'b1;
+      dropping_d = 1'b0;
+      dwell_d = '0;
+    end else if (cycle_start_i && !dropping_q && drop_wanted && dwell_passed) begin
+      dropping_d  = 1'b1;
+      timeout_d   = '0;
+      zero_seen_d = 1'b0;
+    end else if (cycle_start_i && dropping_q && timeout_q != '1) begin
+      timeout_d = timeout_q + 1'b1;
+    end
+
+    if (!dropping_d) zero_seen_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      filter_q <= '0;
+      count_q <= CfgDefault.dpwm.populated;
+      dropping_q <= 1'b0;
+      dwell_q <= '0;
+      timeout_q <= '0;
+      zero_seen_q <= 1'b0;
+    end else begin
+      filter_q <= filter_d;
+      count_q <= count_d;
+      dropping_q <= dropping_d;
+      dwell_q <= dwell_d;
+      timeout_q <= timeout_d;
+      zero_seen_q <= zero_seen_d;
+    end
+  end
+
+  // Outside ON the DPWM sees the populated count in the same clock, as in a build without us
+  assign active_count_o = running ? count_q : populated_i;
+  assign dropping_o = dropping_q;
+  assign status_o = '{active: active_count_o, dropping: dropping_q};
+
+  `BVR_ASSERT(a_count_bounded, count_q <= phase_count_t'(NumPhases))
+  `BVR_ASSERT(a_dropping_has_two, dropping_q |-> count_q > phase_count_t'(1))
+  `BVR_ASSERT(
+      a_one_step,
+      (count_d == count_q) || set_all_i || !running || (count_q > populated_i) || (count_d == count_q + 1'b1) || (count_d == count_q - 1'b1))
+  `BVR_ASSERT(
+      a_changes_at_cycle_start,
+      (count_d != count_q) |-> cycle_start_i || set_all_i || !running || (count_q > populated_i))
+  `BVR_ASSERT(a_set_all, set_all_i |=> count_q == $past(populated_i))
+  `BVR_ASSERT_KNOWN(a_count_known, {active_count_o, dropping_o})
+  `BVR_ASSERT_KNOWN(a_controls_known, {set_all_i, freeze_i, cycle_start_i, total_valid_i})
+
+endmodule
