@@ -543,8 +543,12 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 // start and last exactly n clocks, with n computed from the u taken at the
 // sampling point, the dither of the phase's cycle count and the final clamp.
 // Without dpwm_strict the dither bit may be either value, which still checks
-// the interleave, the integer part and the clamp in every test.
+// the interleave, the integer part and the clamp in every test. The balance
+// trim of the sampling point is added to u, and the cycles around a change of
+// the active count are not judged, because their lengths change.
 localparam int DutyHistory = 4;
+localparam int TrimHistory = 8;
+localparam int CountSettleClocks = 2 * ClocksPerCycle;
 localparam int ToffMin = CfgDefault.dpwm.toff_min;
 
 longint unsigned duty_clock[DutyHistory];
@@ -560,6 +564,9 @@ bit cycle_clean[NumPhases];
 int cycle_expect_a[NumPhases];
 int cycle_expect_b[NumPhases];
 bit cycle_open[NumPhases];
+int trim_history[TrimHistory][NumPhases];
+int count_seen = 0;
+longint unsigned count_settled_clock = 0;
 
 initial begin
   foreach (duty_clock[i]) begin
@@ -584,6 +591,14 @@ function automatic int pulse_count(input int v, input int cycle, input int dithe
   return n;
 endfunction
 
+function automatic int trimmed_duty(input int u, input int trim);
+  int v;
+  v = u + trim;
+  if (v < 0) return 0;
+  if (v > (1 << DutyW) - 1) return (1 << DutyW) - 1;
+  return v;
+endfunction
+
 // Latest u taken before a given clock
 function automatic int duty_before(input longint unsigned clock);
   longint unsigned best;
@@ -605,6 +620,7 @@ always @(negedge clk) begin
   bit judge;
   int active;
   int offset;
+  int sampled_duty;
 
   if (!rst_n) begin
     foreach (cycle_open[k]) cycle_open[k] = 1'b0;
@@ -619,7 +635,15 @@ always @(negedge clk) begin
       duty_value[0] = int'(duty);
     end
 
-    active = CfgDefault.dpwm.populated;
+    for (int k = 0; k < NumPhases; k++) begin
+      trim_history[clock_count%TrimHistory][k] = int'(u_dut.u_current_balance.trims_o[k]);
+    end
+    active = int'(u_dut.u_dpwm.active_count_i);
+    if (active != count_seen) begin
+      count_seen = active;
+      count_settled_clock = clock_count + CountSettleClocks;
+      foreach (cycle_open[k]) cycle_open[k] = 1'b0;
+    end
     for (int k = 0; k < active; k++) begin
       offset = PhaseOffsetTable[active][k];
       since  = clock_count - logic_start_clock;
@@ -645,20 +669,22 @@ always @(negedge clk) begin
           end
         end
         cycle = (since - offset - 1) / ClocksPerCycle;
-        cycle_open[k] = 1'b1;
+        cycle_open[k] = clock_count >= count_settled_clock;
         cycle_clean[k] = pwm_oe_q_mid[k] === 1'b1;
         cycle_begin[k] = clock_count;
         cycle_width[k] = 0;
         cycle_first_high[k] = -1;
         // The phase samples u four clocks before its cycle start, which is
         // five clocks before the pin rises here
+        sampled_duty = trimmed_duty(duty_before(clock_count - 4),
+                                    trim_history[(clock_count-5)%TrimHistory][k]);
         if (dpwm_strict) begin
-          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 4), int'(cycle), 0);
+          cycle_expect_a[k] = pulse_count(sampled_duty, int'(cycle), 0);
           cycle_expect_b[k] = cycle_expect_a[k];
         end else begin
           // Loose: either dither bit
-          cycle_expect_a[k] = pulse_count(duty_before(clock_count - 4), 0, 1);
-          cycle_expect_b[k] = pulse_count(duty_before(clock_count - 4), 0, 2);
+          cycle_expect_a[k] = pulse_count(sampled_duty, 0, 1);
+          cycle_expect_b[k] = pulse_count(sampled_duty, 0, 2);
         end
       end
 
