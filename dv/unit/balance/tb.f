@@ -1,0 +1,7 @@
++incdir+rtl
++incdir+dv/common
+rtl/bvr_pkg.sv
+rtl/bvr_rst_sync.sv
+rtl/bvr_current_balance.sv
+rtl/bvr_load_line.sv
+dv/unit/balance/tb_balance.sv
