@@ -21,6 +21,9 @@ Data flow
                                              ^      ^             ^
                               coefficient banks    vref      fault, switching
    isense pins ---------------------------------------------> protection
+               \-> balance -> trims -> DPWM
+                          \-> total -> load line -> AVP -> ref_gen
+                                    \-> phase manager -> active count -> DPWM
    ref_gen (slew limiter) -> vref pins
 
 Every stream between units is a one-clock strobe with its data and no
@@ -58,6 +61,12 @@ Fixed-point formats
    * - Current sample
      - unsigned 8
      - 0.125 A per LSB
+   * - Trim accumulator
+     - signed 32, 22 fraction bits
+     - Duty LSB, the trim is its rounded integer part (signed 10)
+   * - Load-line filter
+     - unsigned 26, 15 fraction bits
+     - Current codes, times R (mOhm with 6 fraction bits) gives AVP
 
 Units
 -----
@@ -68,3 +77,4 @@ Units
 .. include:: design/sequencing.rst
 .. include:: design/protection.rst
 .. include:: design/dpwm.rst
+.. include:: design/balance.rst

@@ -101,6 +101,17 @@ Built units
      - dpwm/fault, dpwm/fast_modes, dpwm/switching
    * - Random duty, trims and counts against the DPWM testbench model
      - dpwm/random, dpwm/random_seed2, dpwm/random_seed3
+   * - Balance trims bit-exact against a cycle model from the
+       specification: snapshot, weighted share errors, mean removal,
+       saturation, drop weight and boost, clears, reset in mid-pass
+     - current_balance/trims_fixed, current_balance/trims_random,
+       current_balance/trims_random_seed7, current_balance/drop_weight,
+       current_balance/reset_mid
+   * - Load-line filter and AVP code bit-exact against the same model
+     - current_balance/load_line_random,
+       current_balance/load_line_example
+   * - Balance trims in closed loop, checked in every PWM pulse
+     - every top test with the balance at its reset values
    * - Plant model against hand calculation
      - top/plant_open_loop
    * - Closed-loop regulation (target 2)
@@ -194,10 +205,9 @@ Invariants and corner cases
      - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
        top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
        top/soft_start_stripped, top/random_stripped, and ``make lint`` on
-       every build. Until the phase manager and the telemetry unit exist,
-       the two parameters change nothing in the RTL, so these tests run the
-       same logic as the default build and only show that the stripped
-       builds compile and run
+       every build. Without phase management the phase manager is not
+       built and the active count is the populated count. Until the
+       telemetry unit exists, ``TELEMETRY_AVG`` changes nothing in the RTL
 
 Reference model
 ---------------

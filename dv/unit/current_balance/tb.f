@@ -4,4 +4,4 @@ rtl/bvr_pkg.sv
 rtl/bvr_rst_sync.sv
 rtl/bvr_current_balance.sv
 rtl/bvr_load_line.sv
-dv/unit/balance/tb_balance.sv
+dv/unit/current_balance/tb_current_balance.sv

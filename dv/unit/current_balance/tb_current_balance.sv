@@ -1,7 +1,7 @@
 // Unit testbench of the current balance and the load line
 `timescale 1ps / 1ps
 
-module tb_balance;
+module tb_current_balance;
   import bvr_pkg::*;
 
   localparam bit StopAtFirstFailure = 1'b1;

@@ -1,0 +1,182 @@
+Current balance, load line and phase manager
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These three units sit on the current-sample side of the block.
+``bvr_current_balance`` turns the per-phase samples into a total and into
+one duty trim per phase, ``bvr_load_line`` turns the total into the AVP
+offset, and ``bvr_phase_mgr`` turns the total into the active phase count.
+Everything here moves once per switching cycle, so depth costs us only
+latency, and we spend it freely to keep one multiply or one wide add per
+stage.
+
+Current balance
+^^^^^^^^^^^^^^^
+
+The balance keeps the latest code of every phase in ``latest_q``, cleared
+while the phase is not driven, exactly as the protection unit does. At each
+master cycle start it copies the codes of the active phases into
+``snap_q`` and captures the pass settings (count, gain shift, trim limit,
+boost, leave weight), so a pass never mixes two cycles' inputs or
+settings. A six-bit shift register ``stage_q`` then walks the pass down
+the pipeline:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Clock
+     - Sample path
+     - Mean path
+   * - t
+     - Snapshot into ``snap_q``
+     - Pair sums of the accumulators of clock t
+   * - t + 1
+     - Pair sums, W x I_k into ``product_q``
+     - Quad sums
+   * - t + 2
+     - Quad sums
+     - Sum A of the active accumulators
+   * - t + 3
+     - Total S
+     - (A >>> 19) x R_N into ``mean_q``
+   * - t + 4
+     - Share errors W I_k - w_k S, ``total_valid_o``
+     -
+   * - t + 5
+     - Shift each error by h_k and subtract the mean
+     -
+   * - t + 6
+     - Add to the accumulators and saturate
+     -
+   * - t + 7
+     - Round the accumulators into ``trim_q``
+     -
+
+The trims then reach the DPWM at t + 8, and each channel takes its own at
+its next sampling point.
+
+The reason for the weighted form is R4 of the design review. Any error
+that uses a truncated or reciprocal-scaled mean current sums to a small
+nonzero value every cycle, the compensator hides the common mode, and all
+trims walk to the limit together. With W I_k - w_k S the errors are exact
+integers that sum to zero for any weights, so that cannot happen. The
+mean removal is there for the two things that do break the sum, the clamp
+and the drop boost. It uses a 16-bit slice of the 35-bit sum and the
+reciprocal table, so it leaves up to about 1/8 duty LSB of common mode
+behind, which does not accumulate because the next pass removes the mean
+again.
+
+The accumulators carry 22 fraction bits, so the smallest step (gain shift
+15) is 2^-22 duty LSB and every shift is a left shift, which keeps the
+increments exact. The reset gain shift of 12 gives (N I_k - S) x 2^-16
+duty LSB per cycle. We picked it from the plant. One duty LSB is
+12 V / 8192 = 1.465 mV, which through the 0.5 mOhm DCR of the reference
+plant is 2.93 A, and the phase current answers a trim with the L/R time
+constant of 300 us (225 cycles). The balance is an integrator around that
+lag, and with N = 8 this shift gives a damping of about 0.67 by
+calculation. A gain shift of 11 would give about 0.47, and 0.38 with a
+20 % lower DCR, so we kept the margin.
+
+The trim is the accumulator rounded to nearest, not its integer part. With
+a floor, two large samples on one phase push its accumulator a few
+hundredths of an LSB negative, the trim becomes -1, and at 20 A the phase
+loses most of its 2.5 A (the top-level per-phase overcurrent test fails
+exactly this way). Rounding keeps small accumulators at a trim of 0.
+
+The leave weight ``weight_q`` only matters for phase N - 1. It steps down
+by one per pass while the phase manager drops that phase and up by one
+otherwise, and any count change resets it to 8. So eight passes after a
+drop starts, the leaving phase aims at zero current and the others at
+S / (N - 1). Its increment is also shifted four places further while
+dropping, because the normal gain needs thousands of cycles to empty a
+phase. For example, a leaving phase carrying 6 A (48 codes) at N = 6 with
+w = 0 has e = 40 x 48 = 1920, and with the boost its trim moves by 1920 x
+2^7 / 2^22, about 0.059 duty LSB, per cycle instead of 0.0037. The loop
+rings at that gain, which is fine because the phase manager removes the
+phase at the first sample below the zero level.
+
+Load line
+^^^^^^^^^
+
+The load line is a four-stage pipeline behind each total strobe: the
+filter difference, the filter add, the multiply by the resistance and the
+multiply by the constant 52429, followed by the saturating output
+register. The filter state keeps 15 fraction bits so that shifts up to 15
+still move it. The conversion from current code times resistance to
+reference codes is a division by 320, which we do as a shift by 7 and a
+multiply by 52429 / 2^21 (1/40 to within 4 ppm). The slice after the shift
+is at most 65248, so the second multiply stays 16 x 16.
+
+The output register is cleared whenever the enable is low, and the filter
+keeps running, so enabling the load line gives a settled offset at the
+next total strobe. Hysteresis and slewing of the offset belong to the
+reference generator.
+
+Phase manager
+^^^^^^^^^^^^^
+
+The phase manager has its own filter of the total with a fixed shift of 4
+(16 cycles, about 21 us). It is much faster than the load-line filter, and
+the levels, the dwell and the drop time-out keep it from chattering. The
+rules run every clock in one priority chain:
+
+1. ``set_all_i``, outside ON, or a populated count below N: N takes the
+   populated count.
+2. ``freeze_i``: N holds, a drop in progress is cancelled and the dwell
+   restarts.
+3. At a cycle start: an add (which cancels a drop in progress instead),
+   then the end of a drop, then the start of a drop.
+
+The levels are per phase, so the thresholds are N x ``add_level`` and
+(N - 1) x ``drop_level``. Both are 4 x 11-bit products that we compute
+combinationally, because they feed only the cycle-start decision. The
+output mux hands the DPWM the populated count directly outside ON, which
+keeps OFF, soft start and soft stop exactly as in the build without phase
+management.
+
+Adds take one phase per cycle start with no dwell. A GPU load rises much
+faster than the dwell, and the STEP path covers real steps anyway by
+setting every populated phase at once. A drop needs the dwell since the
+last count change and then steers first. It ends at the first sample of
+the leaving phase below ``zero_level`` (1 A) or at the time-out. At the
+default levels the leaving phase carries at most 8 A when the drop starts,
+so even a time-out dumps little current into the output.
+
+With the defaults a rail at 5 A sheds one phase per dwell from eight down
+to one. Each phase already carries less than 1 A there, so every drop ends
+at the first sample. At 120 A all eight stay on.
+
+Verification
+^^^^^^^^^^^^
+
+``dv/unit/current_balance`` runs both the balance and the load line against a
+cycle model written from the specification. It compares every latest
+code, accumulator (with its fraction bits), trim, total strobe and AVP
+offset on every clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it shows
+   * - ``trims_fixed``
+     - A fixed imbalance at gain shift 2 drives trims to the limit
+   * - ``trims_random``, ``trims_random_seed7``
+     - About 115,000 clocks of random samples, counts, drops, freezes,
+       driven masks, states, enables, gain shifts and limits, with
+       saturation, the drop boost and a nonzero mean removal reached
+   * - ``drop_weight``
+     - A drop at N = 5 ramps the leave weight down and back to 8
+   * - ``reset_mid``
+     - Reset in the middle of a pass, every output cleared, and the
+       model restarted from reset
+   * - ``load_line_random``
+     - Random totals, resistances, filter shifts and enables
+   * - ``load_line_example``
+     - 100 A at 1 mOhm gives code 160
+
+The phase manager has its own testbench on the verification side, written
+from the specification. The top-level tests run with the balance and the
+phase manager at their reset values, and the PWM pulse check there adds
+each phase's trim and skips the cycles around an active count change.

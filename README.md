@@ -44,6 +44,13 @@ loop, and eight tri-state PWM outputs drive smart power stages.
   ADC lost, each with its debounce count, a fault latch, OV crowbar through
   the low sides, and clear rules that refuse a clear while the cause
   persists.
+- Current balance with exact zero-sum share errors N I_k - sum(I), mean
+  removal on every cycle, rounded trims and a trim limit, and a load line
+  that turns the filtered total current into the AVP offset (resistance in
+  mOhm with 6 fraction bits).
+- Phase management that sheds phases at light load and adds them back as
+  the load rises, one drop per dwell, with the leaving phase's current
+  steered to zero through its balance share before it is tri-stated.
 - Eight-channel DPWM: 512-count carrier, interleave offsets for one to eight
   phases, 4-bit dither over 16 cycles for 13-bit duty, clamping after the
   dither, minimum on and off times on every pulse, offset changes without a
@@ -82,12 +89,10 @@ sequencer are not built.
 - The load-step detector and the fast-response sequencer are not built. The
   DPWM mode input is held at LINEAR and the compensator hold at 0, so
   targets 3 and 4 are not measured.
-- Current balance and load line are not built. Every balance trim is held
-  at 0 and the AVP offset at 0, so target 2 is measured with a zero load
-  line.
-- Phase management is not built. The active phase count is held at the
-  populated count (8), and the `PHASE_MGMT=0` build is the same logic as the
-  default.
+- The load line is off at reset and cannot be enabled before the register
+  file exists, so target 2 is measured with a zero load line.
+- The phase manager's STEP and freeze inputs are held low until the
+  fast-response sequencer exists.
 - The I2C target, register file and telemetry are not built. Every setting
   stays at its reset value, both I2C lines stay released, `TELEMETRY_AVG`
   has no effect, no coefficient write, bank swap or I2C fault clear reaches
