@@ -1,6 +1,6 @@
 // Current balance. At every cycle start we snapshot the latest current code
 // of each active phase and sum them, and in ON a pass then moves every trim
-// accumulator by its share error W*I_k - w_k*S minus the mean of the
+// accumulator by its share error w_k*S - W*I_k minus the mean of the
 // accumulators. The share errors sum to zero exactly, so only saturation and
 // the drop boost can shift the common mode, and the mean removal takes that
 // back out on the next pass. The pass walks down a seven-clock pipeline with
@@ -226,17 +226,17 @@ module bvr_current_balance
     end
   end
 
-  // Share errors W * I_k - w_k * S
+  // Share errors w_k * S - W * I_k, positive for a phase below its share
   always_comb begin
     share_err_d = share_err_q;
     if (stage_q[3]) begin
       for (int k = 0; k < NumPhases; k++) begin
         if (phase_count_t'(k + 1) == pass_count_q) begin
-          share_err_d[k] = share_err_t'({1'b0, product_q[k]}) -
-              share_err_t'({1'b0, product_t'(pass_weight_q) * product_t'(total_q)});
+          share_err_d[k] = share_err_t'({1'b0, product_t'(pass_weight_q) * product_t'(total_q)}) -
+              share_err_t'({1'b0, product_q[k]});
         end else begin
-          share_err_d[k] = share_err_t'({1'b0, product_q[k]}) -
-              share_err_t'({1'b0, product_t'(total_q) << 3});
+          share_err_d[k] = share_err_t'({1'b0, product_t'(total_q) << 3}) -
+              share_err_t'({1'b0, product_q[k]});
         end
       end
     end

@@ -40,7 +40,7 @@ the pipeline:
      - Total S
      - (A >>> 19) x R_N into ``mean_q``
    * - t + 4
-     - Share errors W I_k - w_k S, ``total_valid_o``
+     - Share errors w_k S - W I_k, ``total_valid_o``
      -
    * - t + 5
      - Shift each error by h_k and subtract the mean
@@ -58,7 +58,7 @@ its next sampling point.
 The reason for the weighted form is R4 of the design review. Any error
 that uses a truncated or reciprocal-scaled mean current sums to a small
 nonzero value every cycle, the compensator hides the common mode, and all
-trims walk to the limit together. With W I_k - w_k S the errors are exact
+trims walk to the limit together. With w_k S - W I_k the errors are exact
 integers that sum to zero for any weights, so that cannot happen. The
 mean removal is there for the two things that do break the sum, the clamp
 and the drop boost. It uses a 16-bit slice of the 35-bit sum and the
@@ -68,7 +68,7 @@ again.
 
 The accumulators carry 22 fraction bits, so the smallest step (gain shift
 15) is 2^-22 duty LSB and every shift is a left shift, which keeps the
-increments exact. The reset gain shift of 12 gives (N I_k - S) x 2^-16
+increments exact. The reset gain shift of 12 gives (S - N I_k) x 2^-16
 duty LSB per cycle. We picked it from the plant. One duty LSB is
 12 V / 8192 = 1.465 mV, which through the 0.5 mOhm DCR of the reference
 plant is 2.93 A, and the phase current answers a trim with the L/R time
@@ -90,7 +90,7 @@ drop starts, the leaving phase aims at zero current and the others at
 S / (N - 1). Its increment is also shifted four places further while
 dropping, because the normal gain needs thousands of cycles to empty a
 phase. For example, a leaving phase carrying 6 A (48 codes) at N = 6 with
-w = 0 has e = 40 x 48 = 1920, and with the boost its trim moves by 1920 x
+w = 0 has e = -40 x 48 = -1920, and with the boost its trim moves by 1920 x
 2^7 / 2^22, about 0.059 duty LSB, per cycle instead of 0.0037. The loop
 rings at that gain, which is fine because the phase manager removes the
 phase at the first sample below the zero level.

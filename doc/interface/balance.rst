@@ -57,7 +57,7 @@ trims show in clock t + 8.
    w      = leave weight after its step in clock t (below)
    w_k    = 8 for k < N - 1,  w for k = N - 1
    W      = 8 * (N - 1) + w
-   e_k    = W * I_k - w_k * S                        for k < N
+   e_k    = w_k * S - W * I_k                        for k < N
    A      = a_0 + ... + a_(N-1)                      (35 bits, exact)
    m      = ((A >>> 19) * R_N) <<< 4                  (A >>> 19 fits 16 bits)
    h_k    = 15 - g,  or min(19 - g, 15) for k = N - 1 while dropping
@@ -88,9 +88,10 @@ R_N is the reciprocal table round(32768 / N):
      - 4681
      - 4096
 
-When every weight is 8 the error is e_k = 8 (N I_k - S), which is zero
-exactly when phase k carries the mean. The errors always sum to zero
-(sum of W I_k equals W S, and the sum of w_k S is W S too), and the shift
+When every weight is 8 the error is e_k = 8 (S - N I_k), which is zero
+exactly when phase k carries the mean and positive when it carries less,
+so its trim rises. The errors always sum to zero
+(the sum of W I_k is W S, and the sum of w_k S is W S too), and the shift
 is a left shift, so the increments sum to zero exactly and no division or
 rounding enters them. The trims can therefore only drift together through
 the saturation and the drop boost below. The mean removal m takes out the
@@ -100,7 +101,7 @@ After a pass without saturation or boost the mean of the active
 accumulators is within plus or minus 1/8 duty LSB (A >>> 19 floors, and
 R_N is rounded).
 
-The step per pass in duty LSB is (N I_k - S) * 2^-(g + 4) with all weights
+The step per pass in duty LSB is (S - N I_k) * 2^-(g + 4) with all weights
 at 8. The reset value g = 12 gives 2^-16, and g = 0 to 15 covers
 2^-4 to 2^-19. For example, at N = 8 with phase 3 carrying 1 A (8 codes)
 more than each of the other seven, N I_3 - S is 56, and its trim falls by
@@ -136,8 +137,8 @@ the previous clock, and in every clock in which the state is not ON, w is
 set to 8 instead (this overrides a step). The first pass of a drop uses
 w = 7 and the eighth uses 0.
 
-With w = 0 the leaving phase's error is e = W I_(N-1), which only falls to
-zero with its current, and every other active phase aims at S / (N - 1),
+With w = 0 the leaving phase's error is e = -W I_(N-1), which only rises
+to zero with its current, and every other active phase aims at S / (N - 1),
 so the load moves to the phases that stay. The errors keep the zero sum
 for every w.
 
@@ -357,7 +358,7 @@ Settings
      - Trims run. At 0 every accumulator is held at 0.
    * - ``balance.gain_shift``
      - 12
-     - g, step per pass (N I_k - S) x 2^-(g + 4) duty LSB
+     - g, step per pass (S - N I_k) x 2^-(g + 4) duty LSB
    * - ``balance.trim_limit``
      - 64
      - T, trim bound in duty LSB (plus or minus), 0 to 511

@@ -142,7 +142,7 @@ module tb_current_balance;
     if (mean != 0) mean_passes++;
     for (int k = 0; k < NumPhases; k++) begin
       share_weight = (k == count - 1) ? weight : 8;
-      share_error = total_weight * snapshot[k] - share_weight * sum;
+      share_error = share_weight * sum - total_weight * snapshot[k];
       shift = 15 - gain;
       if (dropping && k == count - 1) begin
         shift = (19 - gain > 15) ? 15 : 19 - gain;
