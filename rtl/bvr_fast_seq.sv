@@ -25,10 +25,10 @@ module bvr_fast_seq
 
   // Widths
   localparam int unsigned ElapsedW = LongClocksW;
-  localparam int unsigned JumpW = SumW + 1;
+  localparam int unsigned JumpW = DetectSumW + 1;
   localparam int unsigned GainFracW = 6;
   localparam int unsigned JumpProductW = JumpW + GainW;
-  localparam int unsigned SlopeProductW = SlopeW + GainW;
+  localparam int unsigned SlopeProductW = DetectSlopeW + GainW;
   localparam int unsigned SizeSumW = JumpProductW + 1;
   localparam int unsigned SizeW = SizeSumW - GainFracW;
 

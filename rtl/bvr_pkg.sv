@@ -22,8 +22,8 @@ package bvr_pkg;
   localparam int unsigned CoefW = 16;
   localparam int unsigned RateW = 16;
   localparam int unsigned DetectW = 13;
-  localparam int unsigned SumW = 15;
-  localparam int unsigned SlopeW = 16;
+  localparam int unsigned DetectSumW = 15;
+  localparam int unsigned DetectSlopeW = 16;
   localparam int unsigned ThreshW = 12;
   localparam int unsigned AvpW = 9;
   localparam int unsigned I2cAddrW = 7;
@@ -72,8 +72,8 @@ package bvr_pkg;
   typedef logic [PhaseCountW-1:0] phase_count_t;
   typedef logic [NumPhases-1:0] phase_mask_t;
   typedef logic signed [DetectW-1:0] detect_t;
-  typedef logic signed [SumW-1:0] sum_t;
-  typedef logic signed [SlopeW-1:0] slope_t;
+  typedef logic signed [DetectSumW-1:0] sum_t;
+  typedef logic signed [DetectSlopeW-1:0] slope_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -245,7 +245,7 @@ package bvr_pkg;
     isense_sum_t add_level;
     isense_sum_t drop_level;
     dwell_t      dwell_cycles;
-    timeout_t    drop_timeout_cycles;
+    dwell_t      drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
@@ -410,14 +410,14 @@ package bvr_pkg;
           step_gain: 8'd21,
           slope_gain: 8'd14
       },
-      balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
-      load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},
+      balance: '{enable: 1'b1, gain_shift: 4'd12, trim_limit: 10'sd64},
+      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
       phase: '{
           enable: 1'b1,
-          add_level: 11'd0,
-          drop_level: 11'd0,
+          add_level: 11'd96,
+          drop_level: 11'd64,
           dwell_cycles: 16'd750,
-          drop_timeout_cycles: 8'd16,
+          drop_timeout_cycles: 16'd1024,
           zero_level: 8'd8
       },
       telemetry: '{average_shift: 4'd6}
@@ -728,7 +728,7 @@ package bvr_pkg;
   localparam int unsigned FieldPhDwellLsb = 0;
   localparam int unsigned FieldPhDwellW = DwellW;
   localparam int unsigned FieldPhDropTimeoutLsb = 0;
-  localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
+  localparam int unsigned FieldPhDropTimeoutW = DwellW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
@@ -771,7 +771,7 @@ package bvr_pkg;
   localparam int unsigned MinPhDwell = 1;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
-  localparam int unsigned MaxPhDropTimeout = 255;
+  localparam int unsigned MaxPhDropTimeout = 65535;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault
