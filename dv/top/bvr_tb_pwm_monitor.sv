@@ -109,8 +109,8 @@ module bvr_tb_pwm_monitor
 
         if (high[k]) begin
           if (!pwm_q[k]) begin
-            // Rising edge, judge the gap before it
-            if (!gap_exempt[k]) begin
+            // Rising edge, judge the gap before it unless STEP drove it
+            if (!gap_exempt[k] && !fast) begin
               if (low_clocks[k] < min_gap) min_gap = low_clocks[k];
               if (low_clocks[k] < toff_min)
                 flag($sformatf("phase %0d: off time %0d < %0d clocks", k, low_clocks[k], toff_min));

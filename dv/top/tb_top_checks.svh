@@ -545,7 +545,7 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 // Without dpwm_strict the dither bit may be either value, which still checks
 // the interleave, the integer part and the clamp in every test. The balance
 // trim of the sampling point is added to u, and the cycles around a change of
-// the active count are not judged, because their lengths change.
+// the active count or a fast mode are not judged, because their lengths change.
 localparam int DutyHistory = 4;
 localparam int TrimHistory = 8;
 localparam int CountSettleClocks = 2 * ClocksPerCycle;
@@ -567,6 +567,8 @@ bit cycle_open[NumPhases];
 int trim_history[TrimHistory][NumPhases];
 int count_seen = 0;
 longint unsigned count_settled_clock = 0;
+longint unsigned fast_seen_clock = 0;
+bit fast_seen = 1'b0;
 
 initial begin
   foreach (duty_clock[i]) begin
@@ -638,6 +640,13 @@ always @(negedge clk) begin
     for (int k = 0; k < NumPhases; k++) begin
       trim_history[clock_count%TrimHistory][k] = int'(u_dut.u_current_balance.trims_o[k]);
     end
+    // Cycles that overlap a fast mode, or start within toff_min of its end,
+    // are not judged, because the exit and the off-time guard reshape them
+    if (u_dut.u_fast_seq.mode_o != MODE_LINEAR) begin
+      fast_seen = 1'b1;
+      fast_seen_clock = clock_count;
+    end
+
     active = int'(u_dut.u_dpwm.active_count_i);
     if (active != count_seen) begin
       count_seen = active;
@@ -670,7 +679,8 @@ always @(negedge clk) begin
         end
         cycle = (since - offset - 1) / ClocksPerCycle;
         cycle_open[k] = clock_count >= count_settled_clock;
-        cycle_clean[k] = pwm_oe_q_mid[k] === 1'b1;
+        cycle_clean[k] = pwm_oe_q_mid[k] === 1'b1 &&
+            !(fast_seen && clock_count <= fast_seen_clock + ToffMin + 1);
         cycle_begin[k] = clock_count;
         cycle_width[k] = 0;
         cycle_first_high[k] = -1;
@@ -689,7 +699,8 @@ always @(negedge clk) begin
       end
 
       if (cycle_open[k]) begin
-        if (pwm_oe[k] !== 1'b1 || fault !== 1'b0 || u_monitor.fast_now) cycle_clean[k] = 1'b0;
+        if (pwm_oe[k] !== 1'b1 || fault !== 1'b0 || u_dut.u_fast_seq.mode_o != MODE_LINEAR)
+          cycle_clean[k] = 1'b0;
         if (pwm[k] === 1'b1) begin
           if (cycle_first_high[k] < 0) cycle_first_high[k] = int'(clock_count - cycle_begin[k]);
           cycle_width[k]++;

@@ -659,6 +659,7 @@ task automatic test_adc_pinned(input int code);
   longint unsigned pin_clock;
   int duty_high;
   int duty_low;
+  longint unsigned fast_before;
 
   is_ov = code < 0;
   begin_test(600_000);
@@ -670,6 +671,7 @@ task automatic test_adc_pinned(input int code);
   fault_expected = 1'b1;
   u_adc.pin(1'b1, code);
   pin_clock = clock_count;
+  fast_before = u_monitor.fast_clocks;
   duty_high = 0;
   duty_low = UMax;
   ok = 1'b0;
@@ -683,8 +685,11 @@ task automatic test_adc_pinned(input int code);
   end
   check(ok, $sformatf("no fault with the ADC pinned at %0d", code));
   note($sformatf("duty range while pinned: %0d to %0d", duty_low, duty_high));
+  // A pinned-high error looks like the largest load step, so STEP may hold u
+  // below u_max until UV latches
   if (!is_ov)
-    check(duty_high == UMax, "compensator did not reach u_max with the error pinned high");
+    check(duty_high == UMax || u_monitor.fast_clocks > fast_before,
+          "neither u_max nor fast mode with the error pinned high");
   note($sformatf(
        "fault %0d clocks after pinning at %0d, causes %b",
        clock_count - pin_clock,
