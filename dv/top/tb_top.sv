@@ -17,6 +17,7 @@ module tb_top
   localparam int UvLevel = CfgDefault.prot.uv_level;
   localparam int UMin = CfgDefault.comp.u_min;
   localparam int UMax = CfgDefault.comp.u_max;
+  localparam i2c_addr_t I2cAddress = 7'h2a;
 
   // Pins
   logic clk = 1'b0;
@@ -29,6 +30,8 @@ module tb_top
   logic [VrefW-1:0] vref;
   logic [NumPhases-1:0] pwm;
   logic [NumPhases-1:0] pwm_oe;
+  logic scl;
+  logic sda;
   logic scl_oe;
   logic sda_oe;
   logic pgood;
@@ -50,13 +53,22 @@ module tb_top
       .vref_o        (vref),
       .pwm_o         (pwm),
       .pwm_oe_o      (pwm_oe),
-      .scl_i         (1'b1),
-      .sda_i         (1'b1),
+      .scl_i         (scl),
+      .sda_i         (sda),
       .scl_oe_o      (scl_oe),
       .sda_oe_o      (sda_oe),
-      .i2c_addr_i    (7'h2a),
+      .i2c_addr_i    (I2cAddress),
       .pgood_o       (pgood),
       .fault_o       (fault)
+  );
+
+  // I2C controller on the wired-AND bus
+  bvr_tb_i2c_ctrl u_i2c (
+      .rst_ni  (rst_n),
+      .scl_oe_i(scl_oe),
+      .sda_oe_i(sda_oe),
+      .scl_o   (scl),
+      .sda_o   (sda)
   );
 
   // Plant and sensors
@@ -152,6 +164,7 @@ module tb_top
 
   `include "tb_top_checks.svh"
   `include "tb_top_tests.svh"
+  `include "tb_top_regs.svh"
 
   // Test selection
   initial begin
