@@ -24,8 +24,11 @@ module bvr_tb_i2c_ctrl
   real rise_ns;
 
   // Limits the target must meet, in ns
+  // The target moves SDA 70 or 71 clocks after the first clock edge that sees
+  // SCL low, and that edge comes up to one clock (2.6 ns) after the line fell.
   real valid_max_ns;
-  real target_hold_min_ns = 0.0;
+  real target_hold_min_ns = 182.0;
+  real target_valid_max_ns = 188.0;
   real stretch_limit_ns = 100_000.0;
 
   i2c_addr_t target_address = 7'h2a;
@@ -146,6 +149,9 @@ module bvr_tb_i2c_ctrl
       else if (since_ns(scl_fall_time) < target_hold_min_ns)
         error($sformatf("target moved SDA %.1f ns after SCL fell, hold is %.0f ns",
                         since_ns(scl_fall_time), target_hold_min_ns));
+      else if (scl_oe_i !== 1'b1 && since_ns(scl_fall_time) > target_valid_max_ns)
+        error($sformatf("target moved SDA %.1f ns after SCL fell, limit %.0f ns",
+                        since_ns(scl_fall_time), target_valid_max_ns));
     end
   end
 
@@ -365,12 +371,21 @@ module bvr_tb_i2c_ctrl
     stop_condition();
   endtask
 
-  task automatic read_registers(input reg_addr_t pointer, input int count,
-                                output reg_data_t values[], output bit ack);
+  // Reads after an acknowledged read address, the last byte not acknowledged
+  task automatic read_data(input int count, output reg_data_t values[]);
     logic [7:0] high_byte;
     logic [7:0] low_byte;
     values = new[count];
-    foreach (values[i]) values[i] = 'x;
+    for (int i = 0; i < count; i++) begin
+      read_byte(high_byte, 1'b1);
+      read_byte(low_byte, i < count - 1);
+      values[i] = {high_byte, low_byte};
+    end
+  endtask
+
+  task automatic read_registers(input reg_addr_t pointer, input int count,
+                                output reg_data_t values[], output bit ack);
+    values = new[count];
     transfers++;
     nack_byte = -1;
     start_condition();
@@ -385,13 +400,19 @@ module bvr_tb_i2c_ctrl
       write_byte({target_address, 1'b1}, ack);
       if (!ack) nack_byte = 2;
     end
-    if (ack) begin
-      for (int i = 0; i < count; i++) begin
-        read_byte(high_byte, 1'b1);
-        read_byte(low_byte, i < count - 1);
-        values[i] = {high_byte, low_byte};
-      end
-    end
+    if (ack) read_data(count, values);
+    stop_condition();
+  endtask
+
+  // Read from wherever the target's pointer stands
+  task automatic read_current(input int count, output reg_data_t values[], output bit ack);
+    values = new[count];
+    transfers++;
+    nack_byte = -1;
+    start_condition();
+    write_byte({target_address, 1'b1}, ack);
+    if (!ack) nack_byte = 0;
+    else read_data(count, values);
     stop_condition();
   endtask
 

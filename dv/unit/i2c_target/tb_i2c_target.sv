@@ -1,0 +1,992 @@
+// Unit testbench of bvr_i2c_target, with a register stand-in behind its request port
+module tb_i2c_target;
+
+  import bvr_pkg::*;
+
+  localparam bit StopAtFirstFailure = 1'b0;
+  localparam int HalfPeriodPs = 1302;
+  localparam i2c_addr_t TargetAddress = 7'h40;
+
+  // Edge counts from the first clock edge that sees SCL low
+  localparam int StretchEdge = 23;
+  localparam int DataEdge = 70;
+  localparam int ReleaseClocks = 480;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic scl;
+  logic sda;
+  logic scl_oe;
+  logic sda_oe;
+  logic req_valid;
+  reg_req_t req;
+  logic rsp_valid = 1'b0;
+  reg_rsp_t rsp = '0;
+
+  always #(HalfPeriodPs) clk = ~clk;
+
+  bvr_i2c_target dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .scl_i      (scl),
+      .sda_i      (sda),
+      .scl_oe_o   (scl_oe),
+      .sda_oe_o   (sda_oe),
+      .addr_i     (TargetAddress),
+      .req_valid_o(req_valid),
+      .req_o      (req),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
+
+  bvr_tb_i2c_ctrl u_i2c (
+      .rst_ni  (rst_n),
+      .scl_oe_i(scl_oe),
+      .sda_oe_i(sda_oe),
+      .scl_o   (scl),
+      .sda_o   (sda)
+  );
+
+  `include "bvr_tb_report.svh"
+
+  longint unsigned edge_count = 0;
+  int pointer_model = 0;
+
+  // Register stand-in
+  // It answers each request after a random delay, refuses writes to the
+  // addresses marked in refused, and sets error on reads at random, which the
+  // target must ignore. Every request is checked against the queue of requests
+  // that the transfers sent so far call for.
+  reg_data_t memory[256];
+  bit refused[256];
+  int unsigned delay_min = 0;
+  int unsigned delay_max = 3;
+  bit spurious_responses = 1'b0;
+  bit record_only = 1'b0;
+
+  reg_req_t expected_requests[$];
+  reg_req_t recorded_requests[$];
+  longint unsigned recorded_edges[$];
+  int unsigned requests_seen = 0;
+
+  bit pending = 1'b0;
+  reg_req_t pending_request;
+  longint unsigned pending_due = 0;
+  reg_req_t last_request;
+  bit request_seen_since_reset = 1'b0;
+
+  function automatic string request_text(input reg_req_t r);
+    if (r.write) return $sformatf("write 0x%04h to 0x%02h", r.wdata, r.addr);
+    return $sformatf("read of 0x%02h", r.addr);
+  endfunction
+
+  task automatic take_request();
+    reg_req_t wanted;
+    requests_seen++;
+    if (pending) fail($sformatf("%s before the answer to the last request", request_text(req)));
+    if (!req.write && req.wdata != '0) fail($sformatf("wdata 0x%04h on a read", req.wdata));
+    if (record_only) begin
+      recorded_requests.push_back(req);
+      recorded_edges.push_back(edge_count);
+    end else if (expected_requests.size() == 0) begin
+      fail($sformatf("unexpected %s", request_text(req)));
+    end else begin
+      wanted = expected_requests.pop_front();
+      if (req.write != wanted.write || req.addr != wanted.addr ||
+          (req.write && req.wdata != wanted.wdata))
+        fail($sformatf("request %s, expected %s", request_text(req), request_text(wanted)));
+    end
+    pending = 1'b1;
+    pending_request = req;
+    pending_due = clocks_run + delay_min + random_below(delay_max - delay_min + 1);
+  endtask
+
+  always @(posedge clk) begin
+    rsp_valid <= 1'b0;
+    if (rst_n !== 1'b1) begin
+      pending = 1'b0;
+      request_seen_since_reset = 1'b0;
+    end else begin
+      if (req_valid === 1'b1) begin
+        take_request();
+        request_seen_since_reset = 1'b1;
+      end else if (request_seen_since_reset && req !== last_request) begin
+        fail("req_o changed without a strobe");
+      end
+      last_request = req;
+
+      if (pending && clocks_run >= pending_due) begin
+        rsp_valid <= 1'b1;
+        if (pending_request.write) begin
+          rsp.error <= refused[pending_request.addr];
+          rsp.rdata <= reg_data_t'(next_random());
+          if (!refused[pending_request.addr]) memory[pending_request.addr] = pending_request.wdata;
+        end else begin
+          rsp.error <= next_random() % 2 == 0;
+          rsp.rdata <= memory[pending_request.addr];
+        end
+        pending = 1'b0;
+      end else if (!pending && spurious_responses && random_below(64) == 0) begin
+        rsp_valid <= 1'b1;
+        rsp <= reg_rsp_t'(next_random());
+      end
+    end
+  end
+
+  // Edge timing of the target's outputs
+  // Edges are counted from the first clock edge that sees the clean SCL line
+  // low. A flop that changes on edge n shows at the falling clock edge after it.
+  bit timing_watch = 1'b1;
+  longint unsigned fall_edge = 0;
+  bit fall_seen = 1'b0;
+  logic scl_sampled = 1'b1;
+  int response_edge = -1;
+  logic scl_oe_q = 1'b0;
+  logic sda_oe_q = 1'b0;
+  int unsigned stretch_points = 0;
+  int unsigned timing_errors = 0;
+
+  function automatic void timing_error(input string what);
+    timing_errors++;
+    if (timing_errors <= 10) fail(what);
+  endfunction
+
+  function automatic int answer_by(input int response);
+    return response + 1 > DataEdge ? response + 1 : DataEdge;
+  endfunction
+
+  // A fall in the same time step as a clock edge may be taken by that edge or
+  // the next, so either count is accepted then.
+  realtime edge_time = 0;
+  int fall_slack = 0;
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (rst_n !== 1'b1) begin
+      fall_seen = 1'b0;
+      scl_sampled = 1'b1;
+    end else begin
+      if (scl_sampled === 1'b1 && u_i2c.scl_line === 1'b0) begin
+        fall_edge  = edge_count;
+        fall_slack = u_i2c.scl_fall_time == $realtime ? 1 : 0;
+        if (u_i2c.scl_fall_time == edge_time) begin
+          fall_edge  = edge_count - 1;
+          fall_slack = 1;
+        end
+        fall_seen = 1'b1;
+        response_edge = -1;
+      end
+      scl_sampled = u_i2c.scl_line;
+      if (rsp_valid === 1'b1 && fall_seen) response_edge = int'(edge_count - 1 - fall_edge);
+    end
+    edge_time = $realtime;
+  end
+
+  function automatic bit at_edge(input int n, input int expected);
+    return n == expected || (fall_slack == 1 && n == expected + 1);
+  endfunction
+
+  always @(negedge clk) begin
+    int n;
+    if (rst_n === 1'b1 && timing_watch && fall_seen) begin
+      n = int'(edge_count - fall_edge);
+      if (scl_oe === 1'b1 && scl_oe_q !== 1'b1) begin
+        stretch_points++;
+        if (!at_edge(n, StretchEdge)) timing_error($sformatf("SCL stretch began on edge %0d, not %0d", n,
+                                                     StretchEdge));
+        if (req_valid !== 1'b1) timing_error("SCL stretch began without a request");
+      end
+      if (req_valid === 1'b1 && !(scl_oe === 1'b1 && scl_oe_q !== 1'b1))
+        timing_error($sformatf("request on edge %0d without a new SCL stretch", n));
+      if (sda_oe !== sda_oe_q) begin
+        if (scl_oe_q === 1'b1) begin
+          if (response_edge < 0) timing_error("SDA moved in a stretch before the answer");
+          else if (!at_edge(n, answer_by(response_edge)))
+            timing_error($sformatf("SDA moved on edge %0d of a stretch answered on edge %0d", n,
+                                   response_edge));
+        end else if (!at_edge(n, DataEdge)) begin
+          timing_error($sformatf("SDA moved on edge %0d, not %0d", n, DataEdge));
+        end
+      end
+      if (scl_oe !== 1'b1 && scl_oe_q === 1'b1) begin
+        if (response_edge < 0) timing_error("SCL released before the answer");
+        else if (!at_edge(n, answer_by(response_edge) + ReleaseClocks))
+          timing_error($sformatf("SCL released on edge %0d, expected %0d", n,
+                                 answer_by(response_edge) + ReleaseClocks));
+      end
+    end
+    scl_oe_q = scl_oe;
+    sda_oe_q = sda_oe;
+  end
+
+  // Reset, with the stand-in keeping its memory
+  task automatic reset_target(input int clocks);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (clocks) @(negedge clk);
+    rst_n = 1'b1;
+    pointer_model = 0;
+  endtask
+
+  // Transfers with their expected requests and the pointer they leave
+
+  function automatic void expect_request(input bit write, input int addr, input reg_data_t data);
+    reg_req_t r;
+    r.write = write;
+    r.addr  = reg_addr_t'(addr);
+    r.wdata = write ? data : '0;
+    expected_requests.push_back(r);
+  endfunction
+
+  task automatic settle(input string what);
+    repeat (8) @(posedge clk);
+    while (pending) @(posedge clk);
+    if (expected_requests.size() != 0) begin
+      fail($sformatf("%s: %0d expected requests never came, first %s", what,
+                     expected_requests.size(), request_text(expected_requests[0])));
+      expected_requests.delete();
+    end
+  endtask
+
+  function automatic reg_addr_t wrap(input int addr);
+    return reg_addr_t'(addr);
+  endfunction
+
+  task automatic write_transfer(input int pointer, input reg_data_t values[]);
+    bit ack;
+    int refused_at;
+    reg_data_t previous[];
+
+    refused_at = -1;
+    previous = new[values.size()];
+    foreach (values[i]) previous[i] = memory[wrap(pointer+i)];
+    foreach (values[i]) begin
+      expect_request(1'b1, pointer + i, values[i]);
+      if (refused[wrap(pointer+i)]) begin
+        refused_at = i;
+        break;
+      end
+    end
+
+    u_i2c.write_registers(wrap(pointer), values, ack);
+    settle($sformatf("write of %0d registers at 0x%02h", values.size(), pointer));
+
+    if (refused_at < 0) begin
+      check(ack, $sformatf("write at 0x%02h refused at byte %0d", pointer, u_i2c.nack_byte));
+      pointer_model = (pointer + values.size()) % 256;
+    end else begin
+      check(!ack && u_i2c.nack_byte == 3 + 2 * refused_at, $sformatf(
+            "refused write at 0x%02h: NACK at byte %0d, expected %0d", pointer + refused_at,
+            u_i2c.nack_byte, 3 + 2 * refused_at));
+      pointer_model = (pointer + refused_at) % 256;
+    end
+    foreach (values[i]) begin
+      if (refused_at < 0 || i < refused_at)
+        check(memory[wrap(pointer+i)] == values[i], $sformatf(
+              "register 0x%02h holds 0x%04h after writing 0x%04h", wrap(pointer + i),
+              memory[wrap(pointer+i)], values[i]));
+      else
+        check(memory[wrap(pointer+i)] == previous[i], $sformatf(
+              "register 0x%02h changed by a refused write", wrap(pointer + i)));
+    end
+  endtask
+
+  task automatic check_read(input int first, input reg_data_t values[], input bit ack,
+                            input string what);
+    check(ack, $sformatf("%s: NACK at byte %0d", what, u_i2c.nack_byte));
+    foreach (values[i])
+      check(values[i] == memory[wrap(first+i)], $sformatf(
+            "%s: register 0x%02h read 0x%04h, holds 0x%04h", what, wrap(first + i), values[i],
+            memory[wrap(first+i)]));
+  endtask
+
+  task automatic read_transfer(input int pointer, input int count);
+    bit ack;
+    reg_data_t values[];
+    for (int i = 0; i < count; i++) expect_request(1'b0, pointer + i, '0);
+    u_i2c.read_registers(wrap(pointer), count, values, ack);
+    settle($sformatf("read of %0d registers at 0x%02h", count, pointer));
+    check_read(pointer, values, ack, "read");
+    pointer_model = (pointer + count) % 256;
+  endtask
+
+  task automatic read_here(input int count);
+    bit ack;
+    reg_data_t values[];
+    int first;
+    first = pointer_model;
+    for (int i = 0; i < count; i++) expect_request(1'b0, first + i, '0);
+    u_i2c.read_current(count, values, ack);
+    settle($sformatf("read of %0d registers at the pointer 0x%02h", count, first));
+    check_read(first, values, ack, "read at the pointer");
+    pointer_model = (first + count) % 256;
+  endtask
+
+  task automatic set_pointer(input int pointer);
+    bit ack;
+    reg_data_t none[];
+    none = new[0];
+    u_i2c.write_registers(wrap(pointer), none, ack);
+    settle("pointer write");
+    check(ack, "pointer write not acknowledged");
+    pointer_model = pointer;
+  endtask
+
+  function automatic void random_values(ref reg_data_t values[], input int count);
+    values = new[count];
+    foreach (values[i]) values[i] = reg_data_t'(next_random());
+  endfunction
+
+  // Check that a write and a read still work
+  task automatic access_works(input string what);
+    reg_data_t values[];
+    int pointer;
+    int errors;
+    errors = failures;
+    pointer = 8 + random_below(200);
+    random_values(values, 2);
+    write_transfer(pointer, values);
+    read_transfer(pointer, 2);
+    check(failures == errors, $sformatf("access failed after %s", what));
+  endtask
+
+  // Tests
+
+  task automatic test_address();
+    bit ack;
+    int unsigned sda_pulls;
+    int unsigned scl_pulls;
+    i2c_addr_t wrong[$];
+    reg_data_t values[];
+
+    for (int b = 0; b < I2cAddrW; b++) wrong.push_back(TargetAddress ^ (7'd1 << b));
+    wrong.push_back(7'h00);
+    wrong.push_back(7'h7f);
+
+    access_works("start");
+    foreach (wrong[i]) begin
+      u_i2c.target_address = wrong[i];
+      sda_pulls = u_i2c.target_sda_pulls;
+      scl_pulls = u_i2c.target_scl_pulls;
+      random_values(values, 2);
+      u_i2c.write_registers(8'h10, values, ack);
+      check(!ack && u_i2c.nack_byte == 0, $sformatf("address 0x%02h acknowledged for a write",
+                                                     wrong[i]));
+      u_i2c.read_registers(8'h10, 1, values, ack);
+      check(!ack && u_i2c.nack_byte == 0, $sformatf("address 0x%02h acknowledged for a read",
+                                                     wrong[i]));
+      u_i2c.read_current(1, values, ack);
+      check(!ack && u_i2c.nack_byte == 0, $sformatf("address 0x%02h acknowledged for a read",
+                                                     wrong[i]));
+      settle("wrong address");
+      check(u_i2c.target_sda_pulls == sda_pulls && u_i2c.target_scl_pulls == scl_pulls,
+            $sformatf("target pulled a line on a transfer to 0x%02h", wrong[i]));
+    end
+    u_i2c.target_address = TargetAddress;
+    check(requests_seen == 4, $sformatf("%0d requests, expected the 4 of the good accesses",
+                                        requests_seen));
+    read_here(1);
+  endtask
+
+  task automatic test_write_single();
+    reg_data_t values[];
+    for (int n = 0; n < 6; n++) begin
+      random_values(values, 1);
+      write_transfer(random_below(256), values);
+      read_here(1);
+      read_transfer(pointer_model - 2, 1);
+    end
+    values = new[1];
+    values[0] = 16'h0000;
+    write_transfer(8'h00, values);
+    values[0] = 16'hffff;
+    write_transfer(8'hff, values);
+    read_transfer(8'hff, 2);
+  endtask
+
+  task automatic test_write_burst();
+    reg_data_t values[];
+    for (int n = 0; n < 4; n++) begin
+      random_values(values, 2 + random_below(7));
+      write_transfer(random_below(240), values);
+      read_transfer(pointer_model - values.size(), values.size());
+    end
+
+    // Across the pointer wrap
+    random_values(values, 5);
+    write_transfer(8'hfd, values);
+    check(pointer_model == 2, "pointer did not wrap past 0xff");
+    read_transfer(8'hfd, 5);
+  endtask
+
+  task automatic test_read_single();
+    for (int n = 0; n < 8; n++) read_transfer(random_below(256), 1);
+    set_pointer(8'h33);
+    read_here(1);
+    read_here(1);
+    check(pointer_model == 8'h35, "pointer model off");
+  endtask
+
+  task automatic test_read_burst();
+    for (int n = 0; n < 4; n++) read_transfer(random_below(256), 2 + random_below(7));
+    read_transfer(8'hfe, 4);
+    read_here(3);
+  endtask
+
+  // Repeated START with every direction change
+  task automatic test_repeated_start();
+    bit ack;
+    logic [7:0] high_byte;
+    logic [7:0] low_byte;
+    reg_data_t value;
+    int first;
+
+    // Read, then write
+    first = pointer_model;
+    value = reg_data_t'(next_random());
+    expect_request(1'b0, first, '0);
+    expect_request(1'b1, 8'h21, value);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b1}, ack);
+    check(ack, "read address not acknowledged");
+    u_i2c.read_byte(high_byte, 1'b1);
+    u_i2c.read_byte(low_byte, 1'b0);
+    check({high_byte, low_byte} == memory[wrap(first)], "read before the repeated START wrong");
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    check(ack, "write address after the repeated START not acknowledged");
+    u_i2c.write_byte(8'h21, ack);
+    u_i2c.write_byte(value[15:8], ack);
+    u_i2c.write_byte(value[7:0], ack);
+    check(ack, "write after the repeated START not acknowledged");
+    u_i2c.stop_condition();
+    settle("read, repeated START, write");
+    check(memory[8'h21] == value, "write after the repeated START not taken");
+    pointer_model = 8'h22;
+
+    // Write, then write
+    value = reg_data_t'(next_random());
+    expect_request(1'b1, 8'h22, value);
+    expect_request(1'b1, 8'h40, ~value);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(8'h22, ack);
+    u_i2c.write_byte(value[15:8], ack);
+    u_i2c.write_byte(value[7:0], ack);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(8'h40, ack);
+    u_i2c.write_byte(~value[15:8], ack);
+    u_i2c.write_byte(~value[7:0], ack);
+    check(ack, "second write not acknowledged");
+    u_i2c.stop_condition();
+    settle("write, repeated START, write");
+    pointer_model = 8'h41;
+
+    // Read, then read
+    expect_request(1'b0, 8'h41, '0);
+    expect_request(1'b0, 8'h42, '0);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b1}, ack);
+    u_i2c.read_byte(high_byte, 1'b1);
+    u_i2c.read_byte(low_byte, 1'b0);
+    check({high_byte, low_byte} == memory[8'h41], "first read wrong");
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b1}, ack);
+    u_i2c.read_byte(high_byte, 1'b1);
+    u_i2c.read_byte(low_byte, 1'b0);
+    check({high_byte, low_byte} == memory[8'h42], "second read wrong");
+    u_i2c.stop_condition();
+    settle("read, repeated START, read");
+    pointer_model = 8'h43;
+
+    // Write, then read (the normal read)
+    read_transfer(8'h21, 2);
+  endtask
+
+  // Refused writes: NACK on the second byte, the rest of the transfer ignored
+  task automatic test_nack();
+    bit ack;
+    reg_data_t values[];
+    reg_data_t kept;
+    int unsigned seen;
+
+    refused[8'h51] = 1'b1;
+    refused[8'h54] = 1'b1;
+    random_values(values, 1);
+    write_transfer(8'h51, values);
+    read_here(1);
+    random_values(values, 6);
+    write_transfer(8'h50, values);
+    check(pointer_model == 8'h51, "pointer model off");
+    read_here(1);
+
+    // Bytes after the NACK are neither acknowledged nor passed on
+    kept = memory[8'h55];
+    expect_request(1'b1, 8'h54, 16'h1234);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(8'h54, ack);
+    u_i2c.write_byte(8'h12, ack);
+    check(ack, "first byte of a refused register not acknowledged");
+    u_i2c.write_byte(8'h34, ack);
+    check(!ack, "refused register acknowledged");
+    seen = requests_seen;
+    for (int i = 0; i < 4; i++) begin
+      u_i2c.write_byte(8'h00, ack);
+      check(!ack, "byte after a refused register acknowledged");
+    end
+    u_i2c.stop_condition();
+    settle("bytes after a refused register");
+    check(requests_seen == seen, "request after a refused register");
+    check(memory[8'h55] == kept, "register after a refused one written");
+    pointer_model = 8'h54;
+    read_here(1);
+
+    // A refusal does not outlive its transfer
+    refused[8'h54] = 1'b0;
+    random_values(values, 2);
+    write_transfer(8'h54, values);
+    read_transfer(8'h54, 2);
+  endtask
+
+  // The controller acknowledges the last byte it wanted
+  task automatic test_read_ack_last();
+    bit ack;
+    logic [7:0] high_byte;
+    logic [7:0] low_byte;
+    logic [7:0] extra_byte;
+
+    memory[8'h61] = 16'h00ff;
+    expect_request(1'b0, 8'h60, '0);
+    expect_request(1'b0, 8'h61, '0);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(8'h60, ack);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b1}, ack);
+    u_i2c.read_byte(high_byte, 1'b1);
+    u_i2c.read_byte(low_byte, 1'b1);
+    check({high_byte, low_byte} == memory[8'h60], "read wrong");
+    u_i2c.read_byte(extra_byte, 1'b0);
+    check(extra_byte == 8'h00, "first byte of the next register wrong");
+    u_i2c.stop_condition();
+    settle("read with the last byte acknowledged");
+    pointer_model = 8'h62;
+    read_here(1);
+  endtask
+
+  // Responses without a request are ignored
+  task automatic test_spurious_response();
+    spurious_responses = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      access_works("spurious responses");
+      read_here(2);
+    end
+    spurious_responses = 1'b0;
+  endtask
+
+  // Slow register file, so every access is stretched
+  task automatic test_stretch();
+    reg_data_t values[];
+    int unsigned points;
+    delay_min = 200;
+    delay_max = 3000;
+    points = stretch_points;
+    random_values(values, 4);
+    write_transfer(8'h70, values);
+    check(stretch_points == points + 4, $sformatf("%0d stretches for 4 register writes",
+                                                  stretch_points - points));
+    points = stretch_points;
+    read_transfer(8'h70, 4);
+    check(stretch_points == points + 4, $sformatf("%0d stretches for 4 register reads",
+                                                  stretch_points - points));
+    check(u_i2c.stretches >= 8, "controller saw no stretching");
+    delay_min = 0;
+    delay_max = 0;
+    points = stretch_points;
+    access_works("fast answers");
+    check(stretch_points == points + 4, "a fast answer did not stretch");
+  endtask
+
+  // Spikes under the filter width, away from the real edges
+  localparam real SpikeMargin = 70.0;
+
+  bit spiking = 1'b0;
+  int unsigned spikes_sent = 0;
+
+  task automatic spiker(input real min_width, input real max_width);
+    real width;
+    real phase;
+    real offset;
+    bit on_scl;
+    while (spiking) begin
+      @(u_i2c.scl_line);
+      if (random_below(2) == 0) continue;
+      width = min_width + real'(random_below(int'(max_width - min_width) + 1));
+      phase = u_i2c.scl_line === 1'b1 ? u_i2c.high_ns : u_i2c.low_ns;
+      if (phase < 2 * SpikeMargin + width) continue;
+      offset = SpikeMargin + real'(random_below(int'(phase - 2 * SpikeMargin - width)));
+      on_scl = random_below(2) == 0;
+      u_i2c.wait_ns(offset);
+      if (!spiking) break;
+      if (on_scl) u_i2c.spike_scl(width);
+      else u_i2c.spike_sda(width);
+      spikes_sent++;
+    end
+  endtask
+
+  task automatic test_spikes();
+    reg_data_t values[];
+    spiking = 1'b1;
+    fork
+      spiker(2.0, 50.0);
+    join_none
+    for (int n = 0; n < 6; n++) begin
+      random_values(values, 1 + random_below(4));
+      write_transfer(random_below(256), values);
+      read_transfer(pointer_model - values.size(), values.size());
+      read_here(1);
+    end
+    spiking = 1'b0;
+    u_i2c.wait_ns(2 * u_i2c.high_ns + 2 * u_i2c.low_ns);
+    $display("%0d spikes of 2 to 50 ns", spikes_sent);
+    check(spikes_sent > 50, "too few spikes sent");
+  endtask
+
+  // Register write sent bit by bit, with a pulse on one line in the high
+  // phase of bit `position` of the low data byte
+  task automatic write_with_pulse(input int pointer, input reg_data_t value, input bit on_scl,
+                                  input real width, input int position, output bit ack);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(wrap(pointer), ack);
+    u_i2c.write_byte(value[15:8], ack);
+    for (int i = 7; i >= 0; i--) begin
+      if (7 - i == position)
+        fork
+          begin
+            @(posedge u_i2c.scl_line);
+            u_i2c.wait_ns(100.0);
+            if (on_scl) u_i2c.spike_scl(width);
+            else u_i2c.spike_sda(width);
+          end
+        join_none
+      u_i2c.write_bit(value[i]);
+    end
+    u_i2c.read_bit(ack);
+    ack = !ack;
+    u_i2c.stop_condition();
+  endtask
+
+  // The eight bits a receiver takes when bit `position` is clocked twice
+  function automatic logic [7:0] twice(input logic [7:0] data, input int position);
+    logic [15:0] stream;
+    stream = '0;
+    for (int i = 0; i < 8; i++) begin
+      stream = {stream[14:0], data[7-i]};
+      if (i == position) stream = {stream[14:0], data[7-i]};
+    end
+    return stream[8:1];
+  endfunction
+
+  task automatic test_pulse_width();
+    bit ack;
+    reg_data_t value;
+    reg_data_t taken;
+    reg_data_t previous;
+    int position;
+
+    timing_watch = 1'b0;
+    for (position = 1; position <= 5; position++) begin
+      // SDA high for 45 ns in a 0 bit: ignored
+      value = {8'(next_random()), 8'h00};
+      expect_request(1'b1, 8'h80 + position, value);
+      write_with_pulse(8'h80 + position, value, 1'b0, 45.0, position, ack);
+      settle("45 ns SDA pulse");
+      check(ack && memory[8'h80+position] == value, $sformatf(
+            "45 ns SDA pulse in bit %0d disturbed the write", position));
+
+      // SDA high for 65 ns: a repeated START, so the register is not written
+      previous = memory[8'h90+position];
+      write_with_pulse(8'h90 + position, ~value & 16'hff00, 1'b0, 65.0, position, ack);
+      settle("65 ns SDA pulse");
+      check(!ack && memory[8'h90+position] == previous, $sformatf(
+            "65 ns SDA pulse in bit %0d not taken for a START", position));
+
+      // SCL low for 45 ns: ignored
+      value = {8'(next_random()), 8'(next_random()) & 8'hfe};
+      expect_request(1'b1, 8'ha0 + position, value);
+      write_with_pulse(8'ha0 + position, value, 1'b1, 45.0, position, ack);
+      settle("45 ns SCL pulse");
+      check(ack && memory[8'ha0+position] == value, $sformatf(
+            "45 ns SCL pulse in bit %0d disturbed the write", position));
+
+      // SCL low for 65 ns: one more clock, so the bit is taken twice and the
+      // target acknowledges in place of the last data bit
+      taken = {value[15:8], twice(value[7:0], position)};
+      expect_request(1'b1, 8'hb0 + position, taken);
+      write_with_pulse(8'hb0 + position, value, 1'b1, 65.0, position, ack);
+      settle("65 ns SCL pulse");
+      check(!ack && memory[8'hb0+position] == taken, $sformatf(
+            "65 ns SCL pulse in bit %0d: register holds 0x%04h, expected 0x%04h", position,
+            memory[8'hb0+position], taken));
+    end
+    pointer_model = 0;
+    set_pointer(0);
+    timing_watch = 1'b1;
+    access_works("pulses");
+  endtask
+
+  // START or STOP after `bits` bits of byte `index` of a register write
+  task automatic cut_write(input int index, input int bits, input bit restart);
+    bit ack;
+    logic [7:0] bytes[4];
+    reg_data_t value;
+    reg_data_t previous;
+    int pointer;
+
+    pointer = 8'hc0 + random_below(32);
+    value = reg_data_t'(next_random());
+    previous = memory[pointer];
+    bytes = '{{TargetAddress, 1'b0}, 8'(pointer), value[15:8], value[7:0]};
+
+    u_i2c.start_condition();
+    for (int b = 0; b < index; b++) begin
+      u_i2c.write_byte(bytes[b], ack);
+      check(ack, "byte before the cut not acknowledged");
+    end
+    for (int i = 7; i > 7 - bits; i--) u_i2c.write_bit(bytes[index][i]);
+
+    if (index >= 2) pointer_model = pointer;
+    if (restart) begin
+      // The target must expect an address after the repeated START
+      u_i2c.start_condition();
+      expect_request(1'b0, pointer_model, '0);
+      u_i2c.write_byte({TargetAddress, 1'b1}, ack);
+      check(ack, $sformatf("address after a START in bit %0d of byte %0d not acknowledged", bits,
+                           index));
+      if (ack) begin
+        reg_data_t values[];
+        u_i2c.read_data(1, values);
+        check_read(pointer_model, values, ack, "read after a cut");
+      end
+      pointer_model = (pointer_model + 1) % 256;
+    end
+    u_i2c.stop_condition();
+    settle($sformatf("%s in bit %0d of byte %0d", restart ? "START" : "STOP", bits, index));
+    check(memory[pointer] == previous, $sformatf(
+          "register written by a transfer cut in bit %0d of byte %0d", bits, index));
+    read_here(1);
+  endtask
+
+  // START or STOP after `bits` bits of byte `index` of a register read
+  task automatic cut_read(input int index, input int bits, input bit restart);
+    bit ack;
+    logic [7:0] data;
+    bit level;
+    int pointer;
+
+    // All ones, so that the target leaves SDA to the controller
+    pointer = 8'he0 + random_below(16);
+    memory[pointer] = 16'hffff;
+    expect_request(1'b0, pointer, '0);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(wrap(pointer), ack);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b1}, ack);
+    if (index == 1) u_i2c.read_byte(data, 1'b1);
+    for (int i = 0; i < bits; i++) u_i2c.read_bit(level);
+    if (restart) u_i2c.start_condition();
+    u_i2c.stop_condition();
+    settle($sformatf("%s in bit %0d of read byte %0d", restart ? "START" : "STOP", bits, index));
+    pointer_model = (pointer + 1) % 256;
+    read_here(1);
+  endtask
+
+  task automatic test_start_stop_positions();
+    for (int restart = 0; restart < 2; restart++) begin
+      for (int index = 0; index < 4; index++)
+      for (int bits = 0; bits < 8; bits++) cut_write(index, bits, restart[0]);
+      for (int index = 0; index < 2; index++)
+      for (int bits = 0; bits < 8; bits++) cut_read(index, bits, restart[0]);
+    end
+    access_works("cut transfers");
+  endtask
+
+  // Reset at random points of a burst write
+  task automatic test_reset_mid_transfer();
+    reg_data_t values[];
+    reg_data_t previous[];
+    bit ack;
+    int pointer;
+    real transfer_ns;
+    real reset_at_ns;
+    int clocks;
+    longint unsigned reset_edge;
+    int written;
+    bit ambiguous;
+
+    transfer_ns = 12.0 * 9.0 * (u_i2c.low_ns + u_i2c.high_ns + u_i2c.rise_ns);
+    for (int n = 0; n < 12; n++) begin
+      pointer = 8'h10 * (n % 8) + 2;
+      random_values(values, 5);
+      previous = new[5];
+      foreach (values[i]) previous[i] = memory[pointer+i];
+      record_only = 1'b1;
+      recorded_requests.delete();
+      recorded_edges.delete();
+      reset_at_ns = real'(random_below(int'(transfer_ns * 0.8)));
+      clocks = 1 + random_below(40);
+      fork
+        u_i2c.write_registers(wrap(pointer), values, ack);
+        begin
+          u_i2c.wait_ns(reset_at_ns);
+          reset_edge = edge_count;
+          reset_target(clocks);
+          ambiguous = u_i2c.sda_line === 1'b0 && u_i2c.scl_line === 1'b1;
+        end
+      join
+      repeat (8) @(posedge clk);
+      while (pending) @(posedge clk);
+      record_only = 1'b0;
+
+      // Reset that ends with SDA low and SCL high looks like a START to the
+      // target, which may then take part of the burst, as specified
+      if (ambiguous) begin
+        $display("reset ended with SDA low and SCL high, the burst is not judged");
+        set_pointer(0);
+        pointer_model = 0;
+        continue;
+      end
+
+      // What was asked for before the reset is a prefix of the burst, and
+      // nothing came after it
+      written = 0;
+      foreach (recorded_requests[i]) begin
+        check(recorded_edges[i] <= reset_edge + 1, "request after the reset");
+        check(recorded_requests[i].write && recorded_requests[i].addr == pointer + i &&
+                recorded_requests[i].wdata == values[i], $sformatf(
+              "request %s in a burst cut by reset", request_text(recorded_requests[i])));
+        written++;
+      end
+      foreach (values[i])
+        if (i >= written)
+          check(memory[pointer+i] == previous[i], $sformatf(
+                "register 0x%02h written after the reset", pointer + i));
+      $display("reset %0d ns into the burst for %0d clocks, %0d registers written", int'(
+               reset_at_ns), clocks, written);
+
+      // The pointer is back at 0
+      read_here(1);
+      access_works("a reset in mid-transfer");
+    end
+  endtask
+
+  // START in the first clock after reset
+  task automatic test_reset_first_clock();
+    reg_data_t values[];
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (5) @(negedge clk);
+      if (n % 2 == 1) u_i2c.wait_ns(0.5);
+      rst_n = 1'b1;
+      pointer_model = 0;
+      random_values(values, 2);
+      write_transfer(8'h30 + n, values);
+      read_here(1);
+      read_transfer(8'h30 + n, 2);
+    end
+
+    // A START that began just before the reset ended
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    pointer_model = 0;
+    fork
+      begin
+        u_i2c.wait_ns(30.0);
+        rst_n = 1'b1;
+      end
+      read_here(1);
+    join
+  endtask
+
+  // Random transfers, answer delays and refusals
+  task automatic test_random();
+    reg_data_t values[];
+    int pointer;
+    int choice;
+    delay_max = 40;
+    for (int n = 0; n < 60; n++) begin
+      foreach (refused[i]) refused[i] = random_below(16) == 0;
+      spurious_responses = random_below(4) == 0;
+      pointer = random_below(256);
+      choice = random_below(6);
+      case (choice)
+        0, 1: begin
+          random_values(values, 1 + random_below(6));
+          write_transfer(pointer, values);
+        end
+        2: read_transfer(pointer, 1 + random_below(6));
+        3: read_here(1 + random_below(3));
+        4: set_pointer(pointer);
+        default: begin
+          delay_max = random_below(2) == 0 ? 3 : 1500;
+          access_works("random delays");
+        end
+      endcase
+    end
+    foreach (refused[i]) refused[i] = 1'b0;
+    spurious_responses = 1'b0;
+  endtask
+
+  // Test selection
+  initial begin
+    int unsigned rate;
+    read_test_args("write_single", 1);
+    if (!$value$plusargs("RATE=%d", rate)) rate = 1000;
+    u_i2c.set_rate(rate);
+    u_i2c.target_address = TargetAddress;
+    watchdog_clocks = 400_000_000;
+    foreach (memory[i]) begin
+      memory[i]  = reg_data_t'(next_random());
+      refused[i] = 1'b0;
+    end
+    $display("tb_i2c_target: test %s, seed %0d, %0d kHz", test_name, seed, rate);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    case (test_name)
+      "address": test_address();
+      "write_single": test_write_single();
+      "write_burst": test_write_burst();
+      "read_single": test_read_single();
+      "read_burst": test_read_burst();
+      "repeated_start": test_repeated_start();
+      "nack": test_nack();
+      "read_ack_last": test_read_ack_last();
+      "spurious_response": test_spurious_response();
+      "stretch": test_stretch();
+      "spikes": test_spikes();
+      "pulse_width": test_pulse_width();
+      "start_stop_positions": test_start_stop_positions();
+      "reset_mid_transfer": test_reset_mid_transfer();
+      "reset_first_clock": test_reset_first_clock();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    settle("end of test");
+    check(u_i2c.error_count == 0, $sformatf("I2C controller: %0d errors, first: %s",
+                                           u_i2c.error_count, u_i2c.first_error));
+    $display("%0d transfers, %0d requests, %0d stretch points, longest stretch %.0f ns",
+             u_i2c.transfers, requests_seen, stretch_points, u_i2c.longest_stretch_ns);
+    finish_test();
+  end
+
+endmodule
