@@ -856,6 +856,11 @@ task automatic test_prot_uv();
   debounce = CfgDefault.prot.uv_debounce;
   begin_test(600_000);
   u_plant.set_load(5.0);
+
+  // The injected codes jump by 200 LSB with no real load step behind them,
+  // so STEP would build real surplus current and trip OV. Fast mode is
+  // turned off to keep this test on the UV detector alone.
+  reg_write(AddrFastEnable, 16'h0000);
   start_rail(ok);
   check(ok, "rail did not reach ON");
   wait_us(20);
