@@ -71,7 +71,7 @@ module bvr_phase_mgr
   assign add_level = level_t'(count_q) * level_t'(cfg_i.add_level);
   assign drop_level = (level_t'(count_q) - level_t'(1)) * level_t'(cfg_i.drop_level);
   assign add_wanted = current > add_level;
-  assign drop_wanted = (count_q > phase_count_t'(1)) && (current < drop_level);
+  assign drop_wanted = (count_q > phase_count_t'(MinActivePhases)) && (current < drop_level);
 
   // Dwell and time-out count this cycle start too
   assign dwell_passed = (17'(dwell_q) + 17'd1) >= 17'(cfg_i.dwell_cycles);
@@ -143,7 +143,7 @@ module bvr_phase_mgr
   assign status_o = '{active: active_count_o, dropping: dropping_q};
 
   `BVR_ASSERT(a_count_bounded, count_q <= phase_count_t'(NumPhases))
-  `BVR_ASSERT(a_dropping_has_two, dropping_q |-> count_q > phase_count_t'(1))
+  `BVR_ASSERT(a_dropping_above_minimum, dropping_q |-> count_q > phase_count_t'(MinActivePhases))
   `BVR_ASSERT(
       a_one_step,
       (count_d == count_q) || set_all_i || !running || (count_q > populated_i) || (count_d == count_q + 1'b1) || (count_d == count_q - 1'b1))

@@ -10,6 +10,9 @@ package bvr_pkg;
   localparam int unsigned SampleSpacing = 16;
   localparam int unsigned DecimFactor = 4;
 
+  // The default compensator is unstable with one phase's 150 nH, so shedding stops at two
+  localparam int unsigned MinActivePhases = 2;
+
   // Data widths
   localparam int unsigned ErrW = 9;
   localparam int unsigned DecW = 11;
@@ -383,7 +386,7 @@ package bvr_pkg;
           step_gain: 8'd16,
           slope_gain: 8'd16
       },
-      balance: '{enable: 1'b1, gain_shift: 4'd12, trim_limit: 10'sd64},
+      balance: '{enable: 1'b1, gain_shift: 4'd10, trim_limit: 10'sd64},
       load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
       phase: '{
           enable: 1'b1,

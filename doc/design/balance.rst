@@ -68,14 +68,17 @@ again.
 
 The accumulators carry 22 fraction bits, so the smallest step (gain shift
 15) is 2^-22 duty LSB and every shift is a left shift, which keeps the
-increments exact. The reset gain shift of 12 gives (S - N I_k) x 2^-16
-duty LSB per cycle. We picked it from the plant. One duty LSB is
-12 V / 8192 = 1.465 mV, which through the 0.5 mOhm DCR of the reference
-plant is 2.93 A, and the phase current answers a trim with the L/R time
-constant of 300 us (225 cycles). The balance is an integrator around that
-lag, and with N = 8 this shift gives a damping of about 0.67 by
-calculation. A gain shift of 11 would give about 0.47, and 0.38 with a
-20 % lower DCR, so we kept the margin.
+increments exact. The reset gain shift of 10 gives (S - N I_k) x 2^-14
+duty LSB per cycle. One duty LSB is 12 V / 8192 = 1.465 mV, which
+through the 0.5 mOhm DCR of the reference plant is 2.93 A, and the phase
+current answers a trim with the L/R time constant of 300 us (225
+cycles). The balance is an integrator around that lag, and its gain
+grows with N - 1. A shift of 12 would give a damping of 0.67 at N = 8,
+but at two to four phases the ripple that aliases into u at each phase's
+sampling point leaves static offsets of several amperes, and at that
+shift they stood for thousands of cycles in closed-loop runs at 5 A. So
+we took 10, which gives about 0.33 at N = 8 by calculation and clears
+those offsets within a dwell.
 
 The trim is the accumulator rounded to nearest, not its integer part. With
 a floor, two large samples on one phase push its accumulator a few
@@ -91,7 +94,7 @@ S / (N - 1). Its increment is also shifted four places further while
 dropping, because the normal gain needs thousands of cycles to empty a
 phase. For example, a leaving phase carrying 6 A (48 codes) at N = 6 with
 w = 0 has e = -40 x 48 = -1920, and with the boost its trim moves by 1920 x
-2^7 / 2^22, about 0.059 duty LSB, per cycle instead of 0.0037. The loop
+2^9 / 2^22, about 0.23 duty LSB, per cycle instead of 0.015. The loop
 rings at that gain, which is fine because the phase manager removes the
 phase at the first sample below the zero level.
 
@@ -143,8 +146,11 @@ default levels the leaving phase carries at most 8 A when the drop starts,
 so even a time-out dumps little current into the output.
 
 With the defaults a rail at 5 A sheds one phase per dwell from eight down
-to one. Each phase already carries less than 1 A there, so every drop ends
-at the first sample. At 120 A all eight stay on.
+to two, and at 120 A all eight stay on. Two is the floor
+(``MinActivePhases``), because with one phase the plant's inductance is
+eight times that of the design point and the default compensator
+oscillates (a closed-loop run at 5 A and 0.8 V grew to plus or minus
+90 mV within 200 cycles of the drop to one phase).
 
 Verification
 ^^^^^^^^^^^^

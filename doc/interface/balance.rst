@@ -102,10 +102,10 @@ accumulators is within plus or minus 1/8 duty LSB (A >>> 19 floors, and
 R_N is rounded).
 
 The step per pass in duty LSB is (S - N I_k) * 2^-(g + 4) with all weights
-at 8. The reset value g = 12 gives 2^-16, and g = 0 to 15 covers
+at 8. The reset value g = 10 gives 2^-14, and g = 0 to 15 covers
 2^-4 to 2^-19. For example, at N = 8 with phase 3 carrying 1 A (8 codes)
 more than each of the other seven, N I_3 - S is 56, and its trim falls by
-56 / 65536 duty LSB per cycle at first.
+56 / 16384 duty LSB per cycle at first.
 
 Phases that are not active, and phases not yet written by a pass, hold
 an accumulator of 0. Clears override a pass that would write in the same
@@ -156,29 +156,38 @@ Sharing accuracy
 
 The trim resolution is one duty LSB, that is 12 V / 8192 = 1.465 mV of
 average switch-node voltage. Through the phase resistance this is a
-current step of 1.465 mV / R. At the reference plant's 0.5 mOhm it is
-2.93 A, so no fixed trim can share better than about 1.5 A. The
-accumulator keeps 22 fraction bits, so the trim toggles between two
-neighbouring codes in the proportion that makes the average sensed error
-zero. The inductor and its resistance (150 nH / 0.5 mOhm = 300 us, 225
-cycles) average the toggling, so the phase current follows the mean trim.
-The sensed error then averages to zero over a long window, down to the
-current sense resolution (0.125 A) and its offsets, which the balance
-cannot see.
+current step of 1.465 mV / R, or 2.93 A at the reference plant's
+0.5 mOhm. The accumulator keeps 22 fraction bits, so the trim toggles
+between two neighbouring codes in the proportion that makes the average
+sensed error zero, and the inductor with its resistance (150 nH /
+0.5 mOhm = 300 us, 225 cycles) averages the toggling. Static offsets
+(resistance mismatch, and ripple that aliases into u at a fixed carrier
+position) are therefore removed down to the current sense resolution
+(0.125 A). Sense offsets cannot be seen by the balance and stay.
 
-The loop is an integrator around that first-order lag. Its gain per cycle
-is about N x 23.4 (N - 1) / N current codes per duty LSB times the step
-2^-(g + 4). At g = 12 and N = 8 this gives a damping of about 0.67 at
-0.5 mOhm and a settling time near 2000 cycles (2.7 ms). Fewer phases give
-a lower gain, so the loop is slower and better damped (about 3000 cycles
-time constant at N = 2). A smaller g is faster but rings at N = 8.
+Noise in u is another matter. Every phase takes u at its own sampling
+point, so the noise in u reaches the phases as independent duty errors
+of the same 2.93 A per LSB, and the inductor integrates them. With about
+10 duty LSB of noise in u (the default compensator at plus or minus 2 LSB
+of ADC noise), each phase current wanders around its share with a
+standard deviation near 0.138 A x 10 = 1.4 A, correlated over about 225
+cycles. That is faster than the balance loop and it cannot remove it. It
+averages down with the window, to about 0.46 A over 4096 cycles.
 
-A balance test can expect, once 8192 cycles have passed since the last
-count change with the loads and resistances steady (DCRs within 20 % of
-each other), that every active phase's current averaged over 2048 cycles
-is within 0.5 A of the mean of the active phases, and averaged over any 64
-cycles within 2.5 A. A test must also find the mean of the active trims
-inside plus or minus 1 duty LSB after every pass that did not saturate.
+The loop is an integrator around the first-order lag. Its gain per cycle
+is about 23.4 (N - 1) current codes per duty LSB times the step
+2^-(g + 4). At the reset value g = 10 and N = 8 the damping is about 0.33
+by calculation, and at N = 3 about 0.6 with a time constant near 450
+cycles. We accept the low damping at eight phases because the static
+offsets at two to four phases must be gone well within a dwell.
+
+A balance test can expect, once 4096 cycles have passed since the last
+count change with the load and resistances steady (DCRs within 20 % of
+each other), that every active phase's current averaged over 4096 cycles
+is within 2 A of the mean of the active phases. Averages over 64 cycles
+can differ by 5 A and say little about the balance. A test must also find
+the mean of the active trims inside plus or minus 1 duty LSB after every
+pass that did not saturate.
 
 Load line
 ~~~~~~~~~
@@ -254,7 +263,7 @@ A change of N shows in the next clock.
      - cycle start, dropping, and the leaving phase is ready
      - N = N - 1, dropping cleared, dwell restarts
    * - 7
-     - cycle start, not dropping, N > 1, I_p < (N - 1) x ``drop_level``
+     - cycle start, not dropping, N > 2, I_p < (N - 1) x ``drop_level``
        and the dwell has passed
      - dropping set, the time-out count starts
    * - 8
@@ -332,7 +341,7 @@ gives these total currents (filtered):
      - none
    * - drop below (A)
      - none
-     - 8
+     - none
      - 16
      - 24
      - 32
@@ -341,7 +350,10 @@ gives these total currents (filtered):
      - 56
 
 So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
-one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
+two phases, one phase per dwell (750 cycles, 1 ms) plus its steering time.
+The phase manager never drops below two phases (``MinActivePhases`` in
+``bvr_pkg``), because the default compensator oscillates with the 150 nH
+of a single phase.
 
 Settings
 ~~~~~~~~
@@ -357,7 +369,7 @@ Settings
      - 1
      - Trims run. At 0 every accumulator is held at 0.
    * - ``balance.gain_shift``
-     - 12
+     - 10
      - g, step per pass (S - N I_k) x 2^-(g + 4) duty LSB
    * - ``balance.trim_limit``
      - 64
