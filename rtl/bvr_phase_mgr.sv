@@ -44,7 +44,7 @@ module bvr_phase_mgr
   phase_count_t count_q, count_d;
   logic dropping_q, dropping_d;
   dwell_t dwell_q, dwell_d;
-  dwell_t timeout_q, timeout_d;
+  timeout_t timeout_q, timeout_d;
   logic zero_seen_q, zero_seen_d;
 
   filter_diff_t filter_diff;
@@ -75,7 +75,7 @@ module bvr_phase_mgr
 
   // Dwell and time-out count this cycle start too
   assign dwell_passed = (17'(dwell_q) + 17'd1) >= 17'(cfg_i.dwell_cycles);
-  assign timed_out = (17'(timeout_q) + 17'd1) >= 17'(cfg_i.drop_timeout_cycles);
+  assign timed_out = (9'(timeout_q) + 9'd1) >= 9'(cfg_i.drop_timeout_cycles);
 
   // Leaving phase sample
   assign leaving = phase_idx_t'(count_q - 1'b1);

@@ -233,7 +233,7 @@ package bvr_pkg;
     isense_sum_t add_level;
     isense_sum_t drop_level;
     dwell_t      dwell_cycles;
-    dwell_t      drop_timeout_cycles;
+    timeout_t    drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
@@ -393,7 +393,7 @@ package bvr_pkg;
           add_level: 11'd96,
           drop_level: 11'd64,
           dwell_cycles: 16'd750,
-          drop_timeout_cycles: 16'd1024,
+          drop_timeout_cycles: 8'd255,
           zero_level: 8'd8
       },
       telemetry: '{average_shift: 4'd6}

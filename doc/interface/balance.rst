@@ -291,10 +291,12 @@ every exit from fast mode or lockout.
 
 The leaving phase is N - 1. It is *ready* in a cycle-start clock when a
 strobe of that phase with a code below ``zero_level`` came in an earlier
-clock while dropping was set, or when the cycle start is the
-``drop_timeout_cycles``-th since the drop started (counting this one and
-not the start, so a time-out of 0 or 1 ends the drop at the first cycle
-start after it begins). The phase is then removed at that cycle start and
+clock while dropping was set, or when the number of cycle starts since
+the drop started (counting this one and not the start) is at least
+``drop_timeout_cycles``. A time-out of 0 or 1 ends the drop at the first
+cycle start after it begins, and a time-out lowered during a drop below
+the count already reached ends it at the next cycle start. The count
+saturates at 255. The phase is then removed at that cycle start and
 the DPWM finishes its pulse and tri-states it at its own next cycle start.
 
 A phase is added at a cycle start, and the DPWM starts it at its first
@@ -396,9 +398,9 @@ Settings
      - 750
      - Switching cycles between count changes before a drop (1 ms)
    * - ``phase.drop_timeout_cycles``
-     - 1024
+     - 255
      - Switching cycles a drop may steer before the phase is removed
-       anyway (16 bits, 1.37 ms)
+       anyway (340 us)
    * - ``phase.zero_level``
      - 8
      - A sample of the leaving phase below this (1 A) ends the drop
