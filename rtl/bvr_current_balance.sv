@@ -3,7 +3,7 @@
 // accumulator by its share error w_k*S - W*I_k minus the mean of the
 // accumulators. The share errors sum to zero exactly, so only saturation and
 // the drop boost can shift the common mode, and the mean removal takes that
-// back out on the next pass. The pass walks down a seven-clock pipeline with
+// back out on the next pass. The pass walks down an eight-clock pipeline with
 // one multiply or one wide add per stage.
 module bvr_current_balance
   import bvr_pkg::*;

@@ -9,6 +9,56 @@ Everything here moves once per switching cycle, so depth costs us only
 latency, and we spend it freely to keep one multiply or one wide add per
 stage.
 
+Ports
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Use
+   * - ``cfg_i``
+     - in
+     - ``balance_cfg_t`` (balance) or ``load_line_cfg_t`` (load line)
+   * - ``seq_state_i``
+     - in
+     - Sequencer state, passes run in ON and trims hold in SOFT_STOP
+   * - ``cycle_start_i``
+     - in
+     - Master cycle start from the DPWM
+   * - ``isense_valid_i``, ``isense_data_i``
+     - in
+     - Current sample strobes and codes from the pins
+   * - ``driven_i``
+     - in
+     - ``pwm_oe_o`` of each phase, clears its latest code when low
+   * - ``active_count_i``, ``dropping_i``
+     - in
+     - From the phase manager (or the populated count and 0)
+   * - ``freeze_i``
+     - in
+     - Fast mode or lockout, no pass starts
+   * - ``isense_latest_o``
+     - out
+     - Latest code per phase, for telemetry
+   * - ``total_o``, ``total_valid_o``
+     - out
+     - Snapshot total, one strobe per cycle, to the load line, the phase
+       manager and telemetry
+   * - ``trims_o``
+     - out
+     - Trim per phase to the DPWM
+   * - ``total_valid_i``, ``total_i``
+     - in
+     - Load line input
+   * - ``avp_offset_o``
+     - out
+     - AVP offset to the reference generator
+
+The phase manager's ports are in the specification.
+
 Current balance
 ^^^^^^^^^^^^^^^
 

@@ -46,11 +46,12 @@ Multiphase DPWM).
 A *pass* updates the accumulators once per switching cycle. A pass starts
 in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
 is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
-t, N = N(t), the accumulators of clock t and the settings of clock t
-(g = ``balance.gain_shift``, T = ``balance.trim_limit``, negative values
-acting as 0). The increments and the mean are added to the accumulators
-in clock t + 6, so the new accumulators hold from clock t + 7 and the new
-trims show in clock t + 8.
+t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
+T = ``balance.trim_limit``, negative values acting as 0) and, for the
+mean, the accumulators of clock t. The increments and the mean are added
+to the accumulators as they stand in clock t + 6 (the same values unless
+a clear came between), so the new accumulators hold from clock t + 7 and
+the new trims show in clock t + 8.
 
 .. code-block:: text
 

@@ -48,8 +48,8 @@ loop, and eight tri-state PWM outputs drive smart power stages.
   removal on every cycle, rounded trims and a trim limit, and a load line
   that turns the filtered total current into the AVP offset (resistance in
   mOhm with 6 fraction bits).
-- Phase management that sheds phases at light load and adds them back as
-  the load rises, one drop per dwell, with the leaving phase's current
+- Phase management that sheds phases at light load (down to two) and adds
+  them back as the load rises, one drop per dwell, with the leaving phase's current
   steered to zero through its balance share before it is tri-stated.
 - Eight-channel DPWM: 512-count carrier, interleave offsets for one to eight
   phases, 4-bit dither over 16 cycles for 13-bit duty, clamping after the
