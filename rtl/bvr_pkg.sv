@@ -731,7 +731,7 @@ package bvr_pkg;
   localparam int unsigned FieldPhDwellLsb = 0;
   localparam int unsigned FieldPhDwellW = DwellW;
   localparam int unsigned FieldPhDropTimeoutLsb = 0;
-  localparam int unsigned FieldPhDropTimeoutW = DwellW;
+  localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
@@ -774,7 +774,7 @@ package bvr_pkg;
   localparam int unsigned MinPhDwell = 1;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
-  localparam int unsigned MaxPhDropTimeout = 65535;
+  localparam int unsigned MaxPhDropTimeout = 255;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault

@@ -529,8 +529,8 @@ Phase management
    * - 0x94
      - ``PH_DROP_TIMEOUT``
      - RW
-     - 0x0400
-     - [15:0] ``phase.drop_timeout_cycles``, 1 to 65535
+     - 0x00FF
+     - [7:0] ``phase.drop_timeout_cycles``, 1 to 255
    * - 0x95
      - ``PH_ZERO_LEVEL``
      - RW
