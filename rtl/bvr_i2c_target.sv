@@ -328,7 +328,6 @@ module bvr_i2c_target
   `BVR_ASSERT_INIT(a_timer_fits, ReleaseClocks < (1 << TimerW) - 1)
   `BVR_ASSERT_INIT(a_drive_before_release, DriveClocks < ReleaseClocks)
   `BVR_ASSERT(a_one_outstanding, req_valid_d |-> !outstanding_q)
-  `BVR_ASSERT(a_response_expected, rsp_valid_i |-> outstanding_q)
   `BVR_ASSERT(a_request_strobe, req_valid_o |=> !req_valid_o)
   `BVR_ASSERT(a_stretch_while_outstanding, outstanding_q |-> scl_oe_q)
   `BVR_ASSERT(a_sda_changes_scl_low, sda_oe_d != sda_oe_q |-> !scl_level)
@@ -336,6 +335,7 @@ module bvr_i2c_target
   `BVR_ASSERT_KNOWN(a_lines_known, {scl_oe_o, sda_oe_o, req_valid_o})
   `BVR_ASSERT_KNOWN(a_request_known, req_o, clk_i, rst_ni && req_valid_o)
   `BVR_COVER(c_write_refused, rsp_valid_i && req_q.write && rsp_i.error)
+  `BVR_COVER(c_stray_response, rsp_valid_i && !outstanding_q)
   `BVR_COVER(c_start_in_window, start_seen && state_q != I2C_IDLE)
 
 endmodule

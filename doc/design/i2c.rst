@@ -185,11 +185,13 @@ Assertions
 ^^^^^^^^^^
 
 The target checks that there is at most one request outstanding, that
-every response has a request, that the request strobe is one clock, that
+the request strobe is one clock, that
 SCL is held while a request is outstanding, that SDA never changes while
 the filtered SCL is high, that no START or STOP is seen while we hold SCL,
-and that the outputs are never unknown. The filter checks that its level
-only moves with a rise or fall pulse.
+and that the outputs are never unknown. A response strobe without a
+request is ignored, as the specification allows, so it is only a cover
+point. The filter checks that its level only moves with a rise or fall
+pulse.
 
 What was run
 ^^^^^^^^^^^^
