@@ -69,6 +69,7 @@ module bvr_i2c_target
   data_index_t send_index;
 
   logic outstanding_q, outstanding_d;
+  logic rsp_taken;
   logic req_valid_q, req_valid_d;
   reg_req_t req_q, req_d;
 
@@ -160,8 +161,10 @@ module bvr_i2c_target
       timer_d = timer_q;
     end
 
-    // Register file response
-    if (rsp_valid_i && outstanding_q) begin
+    // A strobe in the request clock itself cannot be the answer, so it is
+    // ignored like any other stray strobe.
+    rsp_taken = rsp_valid_i && outstanding_q && !req_valid_q;
+    if (rsp_taken) begin
       outstanding_d = 1'b0;
       if (!req_q.write) begin
         read_data_d = rsp_i.rdata;
@@ -177,8 +180,8 @@ module bvr_i2c_target
     rsp_drive_value = req_q.write ? !rsp_i.error : !rsp_i.rdata[RegDataW-1];
     drive_value = drive_on_rsp_q ? rsp_drive_value : drive_value_q;
     drive_now = drive_pending_q && !scl_level && timer_q >= DriveReady &&
-        (!drive_on_rsp_q || rsp_valid_i);
-    if (drive_on_rsp_q && rsp_valid_i && !drive_now) begin
+        (!drive_on_rsp_q || rsp_taken);
+    if (drive_on_rsp_q && rsp_taken && !drive_now) begin
       drive_value_d  = rsp_drive_value;
       drive_on_rsp_d = 1'b0;
     end
@@ -334,8 +337,8 @@ module bvr_i2c_target
   `BVR_ASSERT(a_no_condition_while_stretching, scl_oe_q |-> !(start_seen || stop_seen))
   `BVR_ASSERT_KNOWN(a_lines_known, {scl_oe_o, sda_oe_o, req_valid_o})
   `BVR_ASSERT_KNOWN(a_request_known, req_o, clk_i, rst_ni && req_valid_o)
-  `BVR_COVER(c_write_refused, rsp_valid_i && req_q.write && rsp_i.error)
-  `BVR_COVER(c_stray_response, rsp_valid_i && !outstanding_q)
+  `BVR_COVER(c_write_refused, rsp_taken && req_q.write && rsp_i.error)
+  `BVR_COVER(c_stray_response, rsp_valid_i && !rsp_taken)
   `BVR_COVER(c_start_in_window, start_seen && state_q != I2C_IDLE)
 
 endmodule

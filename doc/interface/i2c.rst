@@ -58,7 +58,8 @@ Ports
 
 At most one request is outstanding. The register file must answer every
 request with exactly one response, after any number of clocks. A response
-strobe without an outstanding request is ignored.
+strobe without an outstanding request is ignored, and so is one in the
+clock of the request strobe itself.
 
 Transfers
 ~~~~~~~~~
