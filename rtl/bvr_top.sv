@@ -93,12 +93,60 @@ module bvr_top
       .q_o   (en_sync)
   );
 
-  // Settings held at their reset values until the register file is built
-  assign cfg = CfgDefault;
-  assign swap_req = 1'b0;
-  assign coef_wr_valid = 1'b0;
-  assign coef_wr = '0;
-  assign fault_clear_cmd = 1'b0;
+  // Register file, its request port idle until the I2C target is wired
+  logic reg_rsp_valid;
+  reg_rsp_t reg_rsp;
+  telemetry_t telemetry;
+
+  bvr_regfile u_regfile (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .req_valid_i       (1'b0),
+      .req_i             ('0),
+      .rsp_valid_o       (reg_rsp_valid),
+      .rsp_o             (reg_rsp),
+      .cfg_o             (cfg),
+      .swap_req_o        (swap_req),
+      .coef_wr_valid_o   (coef_wr_valid),
+      .coef_wr_o         (coef_wr),
+      .coef_wr_done_i    (coef_wr_done),
+      .coef_wr_refused_i (coef_wr_refused),
+      .active_bank_i     (active_bank),
+      .bank_coef_i       (bank_coef),
+      .fault_clear_o     (fault_clear_cmd),
+      .front_end_status_i(front_end_status),
+      .comp_status_i     (comp_status),
+      .ref_status_i      (ref_status),
+      .seq_status_i      (seq_status),
+      .prot_status_i     (prot_status),
+      .detect_status_i   ('0),
+      .fast_status_i     ('0),
+      .balance_status_i  ('0),
+      .load_line_status_i('0),
+      .phase_status_i    ('{active: active_count, dropping: 1'b0}),
+      .telemetry_i       (telemetry)
+  );
+
+  bvr_telemetry #(
+      .Average(TELEMETRY_AVG)
+  ) u_telemetry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_i          (cfg.telemetry),
+      .raw_valid_i    (raw_valid),
+      .raw_data_i     (raw_data),
+      .vref_i         (vref),
+      .isense_latest_i('0),
+      .total_valid_i  (1'b0),
+      .total_i        ('0),
+      .duty_valid_i   (duty_valid),
+      .duty_i         (duty),
+      .active_count_i (active_count),
+      .telemetry_o    (telemetry)
+  );
+
+  logic unused_register_port;
+  assign unused_register_port = ^{reg_rsp_valid, reg_rsp};
 
   // Inputs of units not built yet, held inactive
   assign fast_mode = MODE_LINEAR;
