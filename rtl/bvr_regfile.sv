@@ -463,7 +463,8 @@ module bvr_regfile
       AddrFaultStatus: begin
         read_data[FieldFaultStatusLatchedLsb+:FieldFaultStatusLatchedW] = prot_status_i.latched;
         read_data[FieldFaultStatusFirstLsb+:FieldFaultStatusFirstW] = prot_status_i.first;
-        read_data[FieldFaultStatusClearRefusedLsb+:FieldFaultStatusClearRefusedW] = prot_status_i.clear_refused;
+        read_data[FieldFaultStatusClearRefusedLsb+:FieldFaultStatusClearRefusedW] =
+            prot_status_i.clear_refused;
       end
       AddrFaultOcPhases:
       read_data[FieldFaultOcPhasesLsb+:FieldFaultOcPhasesW] = prot_status_i.oc_phases;
@@ -480,7 +481,8 @@ module bvr_regfile
       AddrRefStatus: begin
         read_data[FieldRefStatusAtTargetLsb+:FieldRefStatusAtTargetW] = ref_status_i.at_target;
         read_data[FieldRefStatusMovingLsb+:FieldRefStatusMovingW] = ref_status_i.moving;
-        read_data[FieldRefStatusVidRangeErrorLsb+:FieldRefStatusVidRangeErrorW] = ref_status_i.vid_range_error;
+        read_data[FieldRefStatusVidRangeErrorLsb+:FieldRefStatusVidRangeErrorW] =
+            ref_status_i.vid_range_error;
       end
 
       AddrCompUMin: read_data[FieldCompUMinLsb+:FieldCompUMinW] = cfg_q.comp.u_min;
@@ -498,8 +500,10 @@ module bvr_regfile
       AddrAdcLostClocks:
       read_data[FieldAdcLostClocksLsb+:FieldAdcLostClocksW] = cfg_q.front_end.adc_lost_clocks;
       AddrFrontEndStatus: begin
-        read_data[FieldFrontEndStatusSpacingErrorsLsb+:FieldFrontEndStatusSpacingErrorsW] = front_end_status_i.spacing_errors;
-        read_data[FieldFrontEndStatusAdcLostLsb+:FieldFrontEndStatusAdcLostW] = front_end_status_i.adc_lost;
+        read_data[FieldFrontEndStatusSpacingErrorsLsb+:FieldFrontEndStatusSpacingErrorsW] =
+            front_end_status_i.spacing_errors;
+        read_data[FieldFrontEndStatusAdcLostLsb+:FieldFrontEndStatusAdcLostW] =
+            front_end_status_i.adc_lost;
       end
       AddrDetD: read_data = reg_data_t'(detect_status_i.d);
       AddrDetStatus:
@@ -518,7 +522,8 @@ module bvr_regfile
       read_data[FieldDetLevelLsb+:FieldDetLevelW] = cfg_q.detect.relock_step_level;
       AddrDetPredict: begin
         read_data[FieldDetPredictShiftLsb+:FieldDetPredictShiftW] = cfg_q.detect.predict_shift;
-        read_data[FieldDetPredictLatencyLsb+:FieldDetPredictLatencyW] = cfg_q.detect.predict_latency;
+        read_data[FieldDetPredictLatencyLsb+:FieldDetPredictLatencyW] =
+            cfg_q.detect.predict_latency;
         read_data[FieldDetPredictEnableLsb+:FieldDetPredictEnableW] = cfg_q.detect.predict_en;
       end
 
@@ -557,7 +562,8 @@ module bvr_regfile
       AddrBalTotal: read_data[FieldBalTotalLsb+:FieldBalTotalW] = balance_status_i.total;
       AddrLlConfig: begin
         read_data[FieldLlConfigEnableLsb+:FieldLlConfigEnableW] = cfg_q.load_line.enable;
-        read_data[FieldLlConfigFilterShiftLsb+:FieldLlConfigFilterShiftW] = cfg_q.load_line.filter_shift;
+        read_data[FieldLlConfigFilterShiftLsb+:FieldLlConfigFilterShiftW] =
+            cfg_q.load_line.filter_shift;
       end
       AddrLlResistance:
       read_data[FieldLlResistanceLsb+:FieldLlResistanceW] = cfg_q.load_line.resistance;
@@ -576,7 +582,8 @@ module bvr_regfile
       end
 
       AddrTelemConfig:
-      read_data[FieldTelemConfigAverageShiftLsb+:FieldTelemConfigAverageShiftW] = cfg_q.telemetry.average_shift;
+      read_data[FieldTelemConfigAverageShiftLsb+:FieldTelemConfigAverageShiftW] =
+          cfg_q.telemetry.average_shift;
       AddrTelemVout: read_data[FieldTelemVoutLsb+:FieldTelemVoutW] = telemetry_i.vout;
       AddrTelemIout: read_data[FieldTelemIoutLsb+:FieldTelemIoutW] = telemetry_i.iout;
       AddrTelemDuty: read_data[FieldTelemDutyLsb+:FieldTelemDutyW] = telemetry_i.duty;
