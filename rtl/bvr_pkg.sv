@@ -22,6 +22,8 @@ package bvr_pkg;
   localparam int unsigned CoefW = 16;
   localparam int unsigned RateW = 16;
   localparam int unsigned DetectW = 13;
+  localparam int unsigned DetectSumW = 15;
+  localparam int unsigned DetectSlopeW = 16;
   localparam int unsigned ThreshW = 12;
   localparam int unsigned AvpW = 9;
   localparam int unsigned I2cAddrW = 7;
@@ -70,6 +72,8 @@ package bvr_pkg;
   typedef logic [PhaseCountW-1:0] phase_count_t;
   typedef logic [NumPhases-1:0] phase_mask_t;
   typedef logic signed [DetectW-1:0] detect_t;
+  typedef logic signed [DetectSumW-1:0] sum_t;
+  typedef logic signed [DetectSlopeW-1:0] slope_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -125,6 +129,17 @@ package bvr_pkg;
     REF_SOFT_STOP = 3'd3,
     REF_HOLD = 3'd4
   } ref_cmd_e;
+
+  // I2C target, the byte in progress
+  typedef enum logic [2:0] {
+    I2C_IDLE      = 3'd0,
+    I2C_ADDRESS   = 3'd1,
+    I2C_POINTER   = 3'd2,
+    I2C_WRITE_MSB = 3'd3,
+    I2C_WRITE_LSB = 3'd4,
+    I2C_READ_MSB  = 3'd5,
+    I2C_READ_LSB  = 3'd6
+  } i2c_state_e;
 
   typedef struct packed {
     logic adc_lost;
@@ -230,7 +245,7 @@ package bvr_pkg;
     isense_sum_t add_level;
     isense_sum_t drop_level;
     dwell_t      dwell_cycles;
-    timeout_t    drop_timeout_cycles;
+    dwell_t      drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
@@ -290,6 +305,18 @@ package bvr_pkg;
     detect_t d;
     logic    filled;
   } detect_status_t;
+
+  // Per-sample result from the detector to the sequencer
+  typedef struct packed {
+    logic   step_event;
+    logic   release_event;
+    logic   relock;
+    logic   step_return;
+    logic   release_return;
+    sum_t   sum;
+    sum_t   past;
+    slope_t slope;
+  } detect_sample_t;
 
   typedef struct packed {
     fast_mode_e   mode;
@@ -380,17 +407,17 @@ package bvr_pkg;
           step_max_clocks: 8'd96,
           release_max_clocks: 10'd384,
           lockout_clocks: 10'd192,
-          step_gain: 8'd16,
-          slope_gain: 8'd16
+          step_gain: 8'd21,
+          slope_gain: 8'd14
       },
-      balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
-      load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},
+      balance: '{enable: 1'b1, gain_shift: 4'd12, trim_limit: 10'sd64},
+      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
       phase: '{
           enable: 1'b1,
-          add_level: 11'd0,
-          drop_level: 11'd0,
+          add_level: 11'd96,
+          drop_level: 11'd64,
           dwell_cycles: 16'd750,
-          drop_timeout_cycles: 8'd16,
+          drop_timeout_cycles: 16'd1024,
           zero_level: 8'd8
       },
       telemetry: '{average_shift: 4'd6}
@@ -701,7 +728,7 @@ package bvr_pkg;
   localparam int unsigned FieldPhDwellLsb = 0;
   localparam int unsigned FieldPhDwellW = DwellW;
   localparam int unsigned FieldPhDropTimeoutLsb = 0;
-  localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
+  localparam int unsigned FieldPhDropTimeoutW = DwellW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
@@ -744,7 +771,7 @@ package bvr_pkg;
   localparam int unsigned MinPhDwell = 1;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
-  localparam int unsigned MaxPhDropTimeout = 255;
+  localparam int unsigned MaxPhDropTimeout = 65535;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault
