@@ -184,10 +184,6 @@ positions), not from the package constants.
        change in mid-block, rounding of halves and the limits of the
        output voltage, in the default and the ``TELEMETRY_AVG`` = 0 build
 
-In ``bvr_top`` the register file and telemetry are instantiated with the
-request port held idle until the I2C target is connected, so every setting
-stays at its reset value there. The status of the detector, fast response,
-balance and load line and the balance unit's current samples are tied to 0
-until those units are connected. ``make lint`` and ``make elab`` cover both
-modules in all four builds, and the top-level tests run with them in
-place, but no top-level test reaches a register yet.
+In ``bvr_top`` the register file sits behind the I2C target and takes the
+status of every unit, and telemetry takes the balance unit's current
+samples. The top-level register tests reach it through the I2C pins.

@@ -217,8 +217,8 @@ Reference generator
 For example, to move the rail from the boot VID to 1.0 V, software writes
 1600 (0x0640) to ``VID``, and ``REF_VREF`` then climbs at the slew rate
 until ``REF_STATUS`` shows at target. The VID range error flag cannot be
-set through this map, because a VID outside 960 to 1920 is refused. A rate of 0 would stop a ramp for good,
-so it is refused too.
+set through this map, because a VID outside 960 to 1920 is refused. A
+rate of 0 would stop a ramp for good, so it is refused too.
 
 Compensator and coefficient banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -53,7 +53,7 @@ task automatic test_map_write();
     edges.delete();
     case (addr)
       8'h20: edges = '{959, 960, 1920, 1921, 2047};
-      8'h21, 8'h22, 8'h23, 8'h93: edges = '{0, 1, 65535};
+      8'h21, 8'h22, 8'h23, 8'h93, 8'h94: edges = '{0, 1, 65535};
       8'h40: edges = '{0, 16, 17, 255, 256};
       8'h48: edges = '{16'h0011, 16'h0010, 16'h0001, 16'h0088, 16'h0089, 16'h0098, 16'h0711};
       8'h49, 8'h4B, 8'h4D: edges = '{0, 1, 4095, 4096};
@@ -64,7 +64,6 @@ task automatic test_map_write();
       8'h60, 8'h61: edges = '{0, 127, 128, 511};
       8'h63: edges = '{0, 1, 8, 9};
       8'h71: edges = '{0, 511, 512};
-      8'h94: edges = '{0, 1, 255, 256};
       8'h30, 8'h31: edges = '{0, 8191, 8192};
       default: edges = '{0, spec_writable(8'(addr)), 16'hFFFF};
     endcase
