@@ -545,7 +545,10 @@ Phase management
      - [3:0] active phase count, [4] dropping
 
 These registers exist in every build. With ``PHASE_MGMT`` = 0 they are
-written and read back as usual but have no effect.
+written and read back as usual but have no effect. The two levels are
+checked one register at a time, so a drop level at or above the add level
+is accepted. The phase manager needs the drop level below the add level,
+and software must keep that order when it moves both.
 
 Telemetry
 ~~~~~~~~~
