@@ -184,6 +184,6 @@ positions), not from the package constants.
        change in mid-block, rounding of halves and the limits of the
        output voltage, in the default and the ``TELEMETRY_AVG`` = 0 build
 
-The register file and telemetry are not instantiated in ``bvr_top`` yet, so
-the top-level tests and ``make lint`` on the shipped builds do not reach
-them. They were linted and elaborated as their own tops.
+In ``bvr_top`` the register file sits behind the I2C target and takes the
+status of every unit, and telemetry takes the balance unit's current
+samples. The top-level register tests reach it through the I2C pins.

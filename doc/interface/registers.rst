@@ -214,9 +214,11 @@ Reference generator
      - 0x0000
      - [0] at target, [1] moving, [2] VID range error
 
-The VID range error flag cannot be set through this map, because a VID
-outside 960 to 1920 is refused. A rate of 0 would stop a ramp for good,
-so it is refused too.
+For example, to move the rail from the boot VID to 1.0 V, software writes
+1600 (0x0640) to ``VID``, and ``REF_VREF`` then climbs at the slew rate
+until ``REF_STATUS`` shows at target. The VID range error flag cannot be
+set through this map, because a VID outside 960 to 1920 is refused. A
+rate of 0 would stop a ramp for good, so it is refused too.
 
 Compensator and coefficient banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -543,7 +545,10 @@ Phase management
      - [3:0] active phase count, [4] dropping
 
 These registers exist in every build. With ``PHASE_MGMT`` = 0 they are
-written and read back as usual but have no effect.
+written and read back as usual but have no effect. The two levels are
+checked one register at a time, so a drop level at or above the add level
+is accepted. The phase manager needs the drop level below the add level,
+and software must keep that order when it moves both.
 
 Telemetry
 ~~~~~~~~~

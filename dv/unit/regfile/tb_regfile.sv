@@ -225,7 +225,7 @@ module tb_regfile;
     if ((value & ~spec_writable(addr)) != 0) return 0;
     case (addr)
       8'h20: return in_span(value, 960, 1920);
-      8'h21, 8'h22, 8'h23, 8'h93: return value != 0;
+      8'h21, 8'h22, 8'h23, 8'h93, 8'h94: return value != 0;
       8'h40: return in_span(value, 17, 255);
       8'h48: return in_span(value[3:0], 1, 8) && in_span(value[7:4], 1, 8);
       8'h49, 8'h4B, 8'h4D: return value != 0;
@@ -234,7 +234,6 @@ module tb_regfile;
       8'h60, 8'h61: return value <= 127;
       8'h63: return in_span(value, 1, 8);
       8'h71: return value <= 511;
-      8'h94: return value != 0;
       default: return 1;
     endcase
   endfunction
