@@ -360,8 +360,9 @@ so at entry jump equals d before saturation. The gains are unsigned 8-bit
 with 6 fraction bits. The products and the sum are exact, and a size at or
 below ``step_min_clocks`` (including any deficit at or below zero) gives
 ``step_min_clocks``. With the decision clock of sample m in T_m + 6, its L
-is computed from ``step_min_clocks`` and ``step_max_clocks`` of clock
-T_m + 9 and takes part in the exit test from clock T_m + 10 on. It replaces
+is computed from ``step_gain``, ``slope_gain``, ``step_min_clocks`` and
+``step_max_clocks`` of that same clock and takes part in the exit test from
+clock T_m + 10 on. It replaces
 the earlier L of the same STEP. Before the first L of a STEP lands
 (clocks t = 0 to 2), the STEP cannot end by its size. A STEP therefore
 lasts L clocks for L of 4 or more, and 4 clocks when L is smaller, unless
