@@ -72,6 +72,7 @@ module bvr_fast_seq
   logic resize;
   jump_t jump;
   logic s1_valid_q;
+  logic s1_entry_q;
   jump_t s1_jump_q;
   slope_t s1_slope_q;
   gain_t s1_step_gain_q;
@@ -79,11 +80,13 @@ module bvr_fast_seq
   short_clocks_t s1_min_q;
   short_clocks_t s1_max_q;
   logic s2_valid_q;
+  logic s2_entry_q;
   jump_product_t s2_jump_product_q;
   slope_product_t s2_slope_product_q;
   short_clocks_t s2_min_q;
   short_clocks_t s2_max_q;
   logic s3_valid_q;
+  logic s3_entry_q;
   size_t s3_size_q;
   short_clocks_t s3_min_q;
   short_clocks_t s3_max_q;
@@ -181,13 +184,15 @@ module bvr_fast_seq
 
   assign size_sum = size_sum_t'(s2_jump_product_q) + size_sum_t'(s2_slope_product_q) + SizeRound;
 
-  // Lower bound first, so a minimum above the maximum gives the maximum
+  // Lower bound first, so a minimum above the maximum gives the maximum. The entering sample
+  // only sees part of a ramp, so a positive deficit from it cannot end the STEP, and the STEP
+  // waits for the size of the next sample.
   always_comb begin
     size_floor = s3_size_q <= size_t'({1'b0, s3_min_q}) ? size_t'({1'b0, s3_min_q}) : s3_size_q;
     length_d = length_q;
     length_valid_d = length_valid_q;
     if (s3_valid_q) begin
-      length_valid_d = 1'b1;
+      length_valid_d = !s3_entry_q || s3_size_q <= size_t'({1'b0, s3_min_q});
       length_d = size_floor >= size_t'({1'b0, s3_max_q}) ? s3_max_q : short_clocks_t'(size_floor);
     end
     if (active && enter_step) begin
@@ -198,6 +203,7 @@ module bvr_fast_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q         <= 1'b0;
+      s1_entry_q         <= 1'b0;
       s1_jump_q          <= '0;
       s1_slope_q         <= '0;
       s1_step_gain_q     <= '0;
@@ -205,17 +211,20 @@ module bvr_fast_seq
       s1_min_q           <= '0;
       s1_max_q           <= '0;
       s2_valid_q         <= 1'b0;
+      s2_entry_q         <= 1'b0;
       s2_jump_product_q  <= '0;
       s2_slope_product_q <= '0;
       s2_min_q           <= '0;
       s2_max_q           <= '0;
       s3_valid_q         <= 1'b0;
+      s3_entry_q         <= 1'b0;
       s3_size_q          <= '0;
       s3_min_q           <= '0;
       s3_max_q           <= '0;
     end else begin
       s1_valid_q <= resize;
       if (resize) begin
+        s1_entry_q      <= enter_step;
         s1_jump_q       <= jump;
         s1_slope_q      <= enter_step ? sample_i.slope : ref_slope_q;
         s1_step_gain_q  <= cfg_i.step_gain;
@@ -228,14 +237,16 @@ module bvr_fast_seq
         s2_jump_product_q <= jump_product_t'(s1_jump_q) * jump_product_t'({1'b0, s1_step_gain_q});
         s2_slope_product_q <= slope_product_t'(s1_slope_q)
             * slope_product_t'({1'b0, s1_slope_gain_q});
+        s2_entry_q <= s1_entry_q;
         s2_min_q <= s1_min_q;
         s2_max_q <= s1_max_q;
       end
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
-        s3_size_q <= size_t'(size_sum >>> GainFracW);
-        s3_min_q  <= s2_min_q;
-        s3_max_q  <= s2_max_q;
+        s3_entry_q <= s2_entry_q;
+        s3_size_q  <= size_t'(size_sum >>> GainFracW);
+        s3_min_q   <= s2_min_q;
+        s3_max_q   <= s2_max_q;
       end
     end
   end

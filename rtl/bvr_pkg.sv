@@ -384,9 +384,9 @@ package bvr_pkg;
           step_level: 12'd16,
           step_exit_level: 12'd6,
           release_level: 12'd20,
-          release_exit_level: 12'd8,
+          release_exit_level: 12'd0,
           relock_step_level: 12'd24,
-          predict_shift: 4'd3,
+          predict_shift: 4'd5,
           predict_latency: 3'd2,
           predict_en: 1'b1
       },
@@ -394,7 +394,7 @@ package bvr_pkg;
           enable: 1'b1,
           step_min_clocks: 8'd8,
           step_max_clocks: 8'd96,
-          release_max_clocks: 10'd384,
+          release_max_clocks: 10'd1023,
           lockout_clocks: 10'd192,
           step_gain: 8'd21,
           slope_gain: 8'd14

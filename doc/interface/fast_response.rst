@@ -297,7 +297,7 @@ While active, the decision in clock c is the first rule that holds:
      - ``step_return``
      - LINEAR, RELEASE lockout
    * - STEP
-     - sized length known and t + 1 >= L
+     - an L that can end the STEP has landed, and t + 1 >= L
      - LINEAR, RELEASE lockout
    * - STEP
      - t + 1 >= ``step_max_clocks``
@@ -363,10 +363,18 @@ below ``step_min_clocks`` (including any deficit at or below zero) gives
 is computed from ``step_gain``, ``slope_gain``, ``step_min_clocks`` and
 ``step_max_clocks`` of that same clock and takes part in the exit test from
 clock T_m + 10 on. It replaces
-the earlier L of the same STEP. Before the first L of a STEP lands
-(clocks t = 0 to 2), the STEP cannot end by its size. A STEP therefore
-lasts L clocks for L of 4 or more, and 4 clocks when L is smaller, unless
-a return or the maximum ends it first.
+the earlier L of the same STEP.
+
+The entering sample only sees the start of a load ramp, so its L ends the
+STEP only when its size is at most ``step_min_clocks``. A larger size
+from the entering sample is recorded but cannot end the STEP, which then
+waits for the L of the next sample. Every later L ends the STEP as soon as
+t + 1 >= L. Before the first L of a STEP lands (clocks t = 0 to 2) the
+STEP cannot end by its size either. So a STEP with a deficit at or below
+the minimum lasts max(L, 4) clocks, and any other STEP lasts at least
+until the L of its second sample lands, unless a return or the maximum
+ends it first. For example, with strobes 16 clocks apart the second L lands in the clock
+with t = 19, so such a STEP is on ``mode_o`` for at least 20 clocks.
 
 Outputs and status
 ~~~~~~~~~~~~~~~~~~
@@ -409,14 +417,14 @@ sequencer reads its own in every clock as stated above.
      - 16, 6
      - Step threshold and its return level, units of d
    * - ``detect.release_level``, ``detect.release_exit_level``
-     - 20, 8
+     - 20, 0
      - Release threshold and its return level
    * - ``detect.relock_step_level``
      - 24
      - Relock threshold
    * - ``detect.predict_shift``, ``detect.predict_latency``,
        ``detect.predict_en``
-     - 3, 2, 1
+     - 5, 2, 1
      - k, L and the enable of the predicted-response removal
    * - ``fast.enable``
      - 1
@@ -425,7 +433,7 @@ sequencer reads its own in every clock as stated above.
      - 8, 96
      - STEP length bounds
    * - ``fast.release_max_clocks``
-     - 384
+     - 1023
      - RELEASE maximum
    * - ``fast.lockout_clocks``
      - 192

@@ -338,7 +338,7 @@ Front end and load-step detector
    * - 0x4C
      - ``DET_RELEASE_EXIT``
      - RW
-     - 0x0008
+     - 0x0000
      - [11:0] ``detect.release_exit_level``
    * - 0x4D
      - ``DET_RELOCK_LEVEL``
@@ -348,7 +348,7 @@ Front end and load-step detector
    * - 0x4E
      - ``DET_PREDICT``
      - RW
-     - 0x0123
+     - 0x0125
      - [3:0] ``detect.predict_shift``, [6:4] ``detect.predict_latency``,
        [8] ``detect.predict_en``
 
@@ -381,7 +381,7 @@ Fast response
    * - 0x52
      - ``FAST_RELEASE_MAX``
      - RW
-     - 0x0180
+     - 0x03FF
      - [9:0] ``fast.release_max_clocks``, 1 to 1023
    * - 0x53
      - ``FAST_LOCKOUT``
@@ -391,7 +391,7 @@ Fast response
    * - 0x54
      - ``FAST_GAIN``
      - RW
-     - 0x1010
+     - 0x0E15
      - [7:0] ``fast.step_gain``, [15:8] ``fast.slope_gain``
    * - 0x58
      - ``FAST_STATUS``
