@@ -132,19 +132,107 @@ the clamp), so the new length lands four clocks after the sample acts.
 The first length of a STEP lands in its fourth clock, which is why a STEP
 lasts at least four clocks whatever the settings.
 
+The entering sample is a poor judge of the deficit. A 40 A step at
+400 A/us is confirmed about 190 ns after it starts, but the sample that
+confirms it was converted one sample period earlier, in the middle of the
+ramp, so its jump is only part of the final one. When the length from that
+sample could end the STEP, most 40 A steps got 12 to 19 clocks and the
+STEP was over before the next sample could resize it. The re-entry block
+then kept it from starting again, and a second dip followed. So a
+positive deficit from the entering sample only records a length, and the
+STEP waits for the next sample. A deficit at or below the minimum still
+ends it at the minimum, because that is the case of inductors that
+already carry surplus current (repetitive steps), where a long STEP would
+ratchet the surplus up.
+
 The physics behind the gains is the following. One all-on clock adds about
 8 x (12 V - Vout) / 150 nH x 2.604 ns, which is 1.56 A at 0.8 V. A jump of
 e by one LSB through the 0.3 mOhm ESR is 2.08 A, and the sum over M = 4
 samples counts it four times, so one unit of jump is 0.52 A or 0.335
 all-on clocks. A slope of one LSB per sample is 22.5 A into 1.5 mF. It
 makes d = M x D = 8 and g about 64, so one unit of g is 0.35 A or 0.226
-clocks. With 6 fraction bits those ratios give the starting gains of 21
-and 14.
+clocks. With 6 fraction bits those ratios give gains of 21 and 14.
 
 The slope estimate g is a first-order low-pass of d with a gain of 8 that
 stops on step samples, so at entry it still holds the slope from before
 the step run. It is 16 bits and cannot overflow, because its fixed point
 for the largest d (8 x 4095 + 7) is 32767.
+
+Defaults
+^^^^^^^^
+
+The reset values were chosen in closed-loop runs of the top-level
+testbench (plant, ADC noise of plus or minus 2 LSB, 8 phases, 0.6, 0.8 and
+1.2 V, 40 A steps at 400 A/us at each of the 16 positions in a sample
+period). Those runs are scratch work and are not part of ``make test``,
+so the figures below only explain the choice. The committed measurement of
+target 3 belongs to the top-level transient tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``window``, ``delay``
+     - 4, 2
+     - A 4-sample window spans one period of the 8-phase ripple, and D = 2
+       keeps the noise bound of d at plus or minus 8
+   * - ``confirm``
+     - 1
+     - One extra sample keeps a single noisy d from firing, and the pins
+       still went high 166 to 216 ns after the start of a 40 A step
+   * - ``step_level``
+     - 16
+     - The largest d seen in steady state was 9 at 8 phases and 14 at 4
+       phases, so 16 keeps a margin while a 40 A ramp still crosses it
+       early
+   * - ``release_level``
+     - 20
+     - Above the 1-phase ripple residue and the 4-phase noise (-14)
+   * - ``step_exit_level``
+     - 6
+     - STEP normally ends by its size, so the return is only a backstop.
+       Values from 2 to 12 made no difference.
+   * - ``release_exit_level``
+     - 0
+     - RELEASE should end when the inductor current has come down to the
+       load, which is when d turns positive. Each code of exit level ends
+       RELEASE about 3 A early, and the compensator then restarts from a
+       duty that was right for the old load. For a 40 A release the
+       overshoot grew from about 30 mV at 0 to about 42 mV at 8.
+   * - ``relock_step_level``
+     - 24
+     - Well above the noise, so only a real step cuts a RELEASE short
+   * - ``predict_shift``, ``predict_latency``
+     - 5, 2
+     - The DAC register and the ADC conversion put the error two samples
+       behind the code. With k = 5 the extremes of d during 0.8 to 1.2 V
+       slews at 20 mV/us stayed at the noise level (-10 to 11), and at
+       50 mV/us they were -12 to 15 against -30 to 31 without prediction.
+       k = 3 and k = 7 both left more of the slew in d.
+   * - ``step_gain``, ``slope_gain``
+     - 21, 14
+     - The physical values worked out above. With them the worst
+       undershoot of a 40 A step was 16.9 mV at 0.8 V against 36.6 mV with
+       fast mode disabled. Larger step gains made the resized STEPs
+       overshoot, and in repetitive 40 A steps at 1.2 V (compensator hold
+       masked) a step gain of 26 tripped the per-phase overcurrent where 21
+       did not.
+   * - ``step_min_clocks``, ``step_max_clocks``
+     - 8, 96
+     - A short STEP for a surplus, and 96 clocks (about 150 A of all-on
+       slew) as the bound
+   * - ``release_max_clocks``
+     - 1023
+     - The current falls at only 32 A/us at 0.6 V, so an 80 A release
+       needs most of the 2.7 us that 1023 clocks give. At 384 clocks an
+       80 A release ended with current still to remove.
+   * - ``lockout_clocks``
+     - 192
+     - Half a microsecond, enough for the overshoot after a STEP to show in
+       d and pass
 
 Assertions
 ^^^^^^^^^^
