@@ -11,8 +11,9 @@ reproduce every bit of d, of the sample flags and of the mode.
 
 In the formulas, ``>>>`` is an arithmetic right shift (floor), ``<<<`` a
 left shift, and ``sat(v, lo, hi)`` gives hi when v > hi, lo when v < lo and
-v otherwise. A sample is one accepted raw strobe (``u_front_end.raw_valid_o``
-with ``raw_data_o``), and sample n arrives in clock T_n.
+v otherwise. A sample is one accepted raw strobe
+(``u_front_end.raw_valid_o`` with ``raw_data_o``), and sample n arrives in
+clock T_n.
 
 Ports
 ~~~~~
@@ -216,8 +217,8 @@ of the kind resets its run to 0. Both runs are held at 0 in every clock in
 which ``armed_i`` is low, and a sample classified in a clock with
 ``armed_i`` low adds nothing. With C = ``confirm`` (0 to 7), ``step_event``
 is set on the sample at which the step run becomes exactly C + 1, and
-``release_event`` likewise. Each event is therefore raised once per run, never
-while disarmed, and never on a fill sample. If C is lowered below the
+``release_event`` likewise. Each event is therefore raised once per run,
+never while disarmed, and never on a fill sample. If C is lowered below the
 present run, that run raises no event.
 
 Slope estimate
@@ -362,33 +363,32 @@ below ``step_min_clocks`` (including any deficit at or below zero) gives
 ``step_min_clocks``. With the decision clock of sample m in T_m + 6, its L
 is computed from ``step_gain``, ``slope_gain``, ``step_min_clocks`` and
 ``step_max_clocks`` of that same clock and takes part in the exit test from
-clock T_m + 10 on. It replaces
-the earlier L of the same STEP.
+clock T_m + 10 on. It replaces the earlier L of the same STEP.
 
 The entering sample only sees the start of a load ramp, so its L ends the
-STEP only when its size is at most ``step_min_clocks``. A larger size
-from the entering sample is recorded but cannot end the STEP, which then
-waits for the L of the next sample. Every later L ends the STEP as soon as
-t + 1 >= L. Before the first L of a STEP lands (clocks t = 0 to 2) the
-STEP cannot end by its size either. So a STEP with a deficit at or below
-the minimum lasts max(L, 4) clocks, and any other STEP lasts at least
-until the L of its second sample lands, unless a return or the maximum
-ends it first. For example, with strobes 16 clocks apart the second L lands in the clock
+STEP only when its size is at most ``step_min_clocks``. A larger size from
+the entering sample is recorded but cannot end the STEP, which then waits
+for the L of the next sample. Every later L ends the STEP as soon as
+t + 1 >= L. Before the first L of a STEP lands (clocks t = 0 to 2) the STEP
+cannot end by its size either. So a STEP with a deficit at or below the
+minimum lasts max(L, 4) clocks, and any other STEP lasts at least until the
+L of its second sample lands, unless a return or the maximum ends it first.
+For example, with strobes 16 clocks apart the second L lands in the clock
 with t = 19, so such a STEP is on ``mode_o`` for at least 20 clocks.
 
 Outputs and status
 ~~~~~~~~~~~~~~~~~~
 
-``hold_o`` is high exactly while ``mode_o`` is STEP or RELEASE, including
-a STEP entered from RELEASE by relock, where it stays high throughout.
+``hold_o`` is high exactly while ``mode_o`` is STEP or RELEASE, including a
+STEP entered from RELEASE by relock, where it stays high throughout.
 ``set_all_o`` is high exactly while ``mode_o`` is STEP. ``freeze_o`` is
 high while the mode is not LINEAR or a lockout is active. ``status_o``
 gives the mode, the lockout flag (a lockout of either kind is active) and
 two 16-bit counts saturating at 65535: ``step_count`` goes up by one for
 every sample with ``step_event`` and ``release_count`` for every sample
-with ``release_event``, in the clock after the sample's decision clock, whether or
-not the mode changes and also with ``fast.enable`` 0. A relock entry is
-not counted.
+with ``release_event``, in the clock after the sample's decision clock,
+whether or not the mode changes and also with ``fast.enable`` 0. A relock
+entry is not counted.
 
 Reset and settings
 ~~~~~~~~~~~~~~~~~~
