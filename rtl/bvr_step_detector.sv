@@ -385,6 +385,7 @@ module bvr_step_detector
   `BVR_ASSERT(a_fill_quiet, d_valid_o && !status_o.filled |-> d_o == '0)
   `BVR_ASSERT(a_one_event, sample_valid_o |-> !(sample_o.step_event && sample_o.release_event))
   `BVR_ASSERT(a_sample_after_d, sample_valid_o |-> $past(d_valid_o))
+  `BVR_ASSERT(a_d_latency, raw_valid_i |-> ##5 d_valid_o)
   `BVR_ASSERT_KNOWN(a_outputs_known, {d_valid_o, sample_valid_o})
   `BVR_ASSERT_KNOWN(a_data_known, {d_o, sample_o, status_o})
 
