@@ -145,6 +145,14 @@ ends it at the minimum, because that is the case of inductors that
 already carry surplus current (repetitive steps), where a long STEP would
 ratchet the surplus up.
 
+A long ramp is still served only in part. Each new length is the estimate
+less the current delivered since entry, and once the all-on slew has
+outrun the load ramp the estimate stops growing, so the STEP ends while
+the load is still rising and the re-entry block keeps a second STEP out
+until d comes back down. In a scratch run a 5 to 105 A step at 400 A/us
+got one STEP of 28 clocks (about 44 A), and the undershoot was 60 mV
+against 90 mV with fast mode off.
+
 The physics behind the gains is the following. One all-on clock adds about
 8 x (12 V - Vout) / 150 nH x 2.604 ns, which is 1.56 A at 0.8 V. A jump of
 e by one LSB through the 0.3 mOhm ESR is 2.08 A, and the sum over M = 4
