@@ -34,9 +34,9 @@ module bvr_step_detector
   localparam int unsigned ResponseW = PredictW - LagFracW;
   localparam int unsigned XW = 12;
   localparam int unsigned XDiffW = ResponseW + 1;
-  localparam int unsigned SumCalcW = SumW + 1;
+  localparam int unsigned SumCalcW = DetectSumW + 1;
   localparam int unsigned CompareW = DetectW + 1;
-  localparam int unsigned SlopeCalcW = SlopeW + 1;
+  localparam int unsigned SlopeCalcW = DetectSlopeW + 1;
   localparam int unsigned RunW = 4;
   localparam int unsigned FillW = 5;
   localparam int unsigned SlopeShift = 3;

@@ -84,7 +84,20 @@ module bvr_top
   fast_status_t fast_status;
 
   trim_array_t trims;
+  isense_array_t isense_latest;
+  isense_sum_t total;
+  logic total_valid;
+  balance_status_t balance_status;
+  load_line_status_t load_line_status;
   phase_count_t active_count;
+  logic dropping;
+  phase_status_t phase_status;
+
+  logic reg_req_valid;
+  reg_req_t reg_req;
+  logic reg_rsp_valid;
+  reg_rsp_t reg_rsp;
+  telemetry_t telemetry;
 
   // Reset and pin synchronizers
   bvr_rst_sync u_rst_sync (
@@ -103,17 +116,49 @@ module bvr_top
       .q_o   (en_sync)
   );
 
-  // Settings held at their reset values until the register file is built
-  assign cfg = CfgDefault;
-  assign swap_req = 1'b0;
-  assign coef_wr_valid = 1'b0;
-  assign coef_wr = '0;
-  assign fault_clear_cmd = 1'b0;
+  // Register access
+  bvr_i2c_target u_i2c_target (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_sync_n),
+      .scl_i      (scl_i),
+      .sda_i      (sda_i),
+      .scl_oe_o   (scl_oe_o),
+      .sda_oe_o   (sda_oe_o),
+      .addr_i     (i2c_addr_i),
+      .req_valid_o(reg_req_valid),
+      .req_o      (reg_req),
+      .rsp_valid_i(reg_rsp_valid),
+      .rsp_i      (reg_rsp)
+  );
 
-  // Inputs of units not built yet, held inactive
-  assign trims = '0;
-  assign avp_offset = '0;
-  assign active_count = cfg.dpwm.populated;
+  bvr_regfile u_regfile (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_sync_n),
+      .req_valid_i       (reg_req_valid),
+      .req_i             (reg_req),
+      .rsp_valid_o       (reg_rsp_valid),
+      .rsp_o             (reg_rsp),
+      .cfg_o             (cfg),
+      .swap_req_o        (swap_req),
+      .coef_wr_valid_o   (coef_wr_valid),
+      .coef_wr_o         (coef_wr),
+      .coef_wr_done_i    (coef_wr_done),
+      .coef_wr_refused_i (coef_wr_refused),
+      .active_bank_i     (active_bank),
+      .bank_coef_i       (bank_coef),
+      .fault_clear_o     (fault_clear_cmd),
+      .front_end_status_i(front_end_status),
+      .comp_status_i     (comp_status),
+      .ref_status_i      (ref_status),
+      .seq_status_i      (seq_status),
+      .prot_status_i     (prot_status),
+      .detect_status_i   (detect_status),
+      .fast_status_i     (fast_status),
+      .balance_status_i  (balance_status),
+      .load_line_status_i(load_line_status),
+      .phase_status_i    (phase_status),
+      .telemetry_i       (telemetry)
+  );
 
   bvr_front_end u_front_end (
       .clk_i      (clk_i),
@@ -259,30 +304,98 @@ module bvr_top
       .driven_o      (phase_driven)
   );
 
+  // Current balance and load line
+  bvr_current_balance u_current_balance (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_i          (cfg.balance),
+      .seq_state_i    (seq_status.state),
+      .cycle_start_i  (cycle_start),
+      .isense_valid_i (isense_valid_i),
+      .isense_data_i  (isense_data_i),
+      .driven_i       (phase_driven),
+      .active_count_i (active_count),
+      .dropping_i     (dropping),
+      .freeze_i       (fast_freeze),
+      .isense_latest_o(isense_latest),
+      .total_o        (total),
+      .total_valid_o  (total_valid),
+      .trims_o        (trims),
+      .status_o       (balance_status)
+  );
+
+  bvr_load_line u_load_line (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_sync_n),
+      .cfg_i        (cfg.load_line),
+      .total_valid_i(total_valid),
+      .total_i      (total),
+      .avp_offset_o (avp_offset),
+      .status_o     (load_line_status)
+  );
+
+  // Phase manager, or every populated phase in the stripped builds
+  if (PHASE_MGMT) begin : g_phase_mgr
+    bvr_phase_mgr u_phase_mgr (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_sync_n),
+        .cfg_i         (cfg.phase),
+        .populated_i   (cfg.dpwm.populated),
+        .seq_state_i   (seq_status.state),
+        .cycle_start_i (cycle_start),
+        .total_valid_i (total_valid),
+        .total_i       (total),
+        .isense_valid_i(isense_valid_i),
+        .isense_data_i (isense_data_i),
+        .set_all_i     (fast_set_all),
+        .freeze_i      (fast_freeze),
+        .active_count_o(active_count),
+        .dropping_o    (dropping),
+        .status_o      (phase_status)
+    );
+  end else begin : g_no_phase_mgr
+    logic unused_set_all;
+
+    assign active_count = cfg.dpwm.populated;
+    assign dropping = 1'b0;
+    assign phase_status = '{active: cfg.dpwm.populated, dropping: 1'b0};
+    assign unused_set_all = ^{fast_set_all, cfg.phase};
+  end
+
+  bvr_telemetry #(
+      .Average(TELEMETRY_AVG)
+  ) u_telemetry (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_sync_n),
+      .cfg_i          (cfg.telemetry),
+      .raw_valid_i    (raw_valid),
+      .raw_data_i     (raw_data),
+      .vref_i         (vref),
+      .isense_latest_i(isense_latest),
+      .total_valid_i  (total_valid),
+      .total_i        (total),
+      .duty_valid_i   (duty_valid),
+      .duty_i         (duty),
+      .active_count_i (active_count),
+      .telemetry_o    (telemetry)
+  );
+
   // Pin registers
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       vref_o   <= '0;
       pgood_o  <= 1'b0;
       fault_o  <= 1'b0;
-      scl_oe_o <= 1'b0;
-      sda_oe_o <= 1'b0;
     end else begin
       vref_o   <= vref;
       pgood_o  <= pgood;
       fault_o  <= fault;
-      scl_oe_o <= 1'b0;
-      sda_oe_o <= 1'b0;
     end
   end
 
-  // Inputs, settings and status that wait for units not built yet
-  logic unused_inputs;
-  assign unused_inputs = ^{scl_i, sda_i, i2c_addr_i, PHASE_MGMT, TELEMETRY_AVG,
-                           cfg.balance, cfg.load_line, cfg.phase,
-                           cfg.telemetry, front_end_status, coef_wr_done, coef_wr_refused,
-                           comp_status, seq_status, prot_status, phase_start, detect_d_valid,
-                           detect_d, detect_status, fast_set_all, fast_freeze, fast_status};
+  // Outputs read only by the testbench
+  logic unused_outputs;
+  assign unused_outputs = ^{phase_start, detect_d_valid, detect_d};
 
   `BVR_ASSERT_KNOWN(a_pwm_oe_known, pwm_oe_o, clk_i, rst_sync_n)
   `BVR_ASSERT_KNOWN(a_pwm_known, pwm_o & pwm_oe_o, clk_i, rst_sync_n)
