@@ -89,10 +89,10 @@ sequencer are not built.
 - The load-step detector and the fast-response sequencer are not built. The
   DPWM mode input is held at LINEAR and the compensator hold at 0, so
   targets 3 and 4 are not measured.
-- The load line is off at reset and cannot be enabled before the register
-  file exists, so target 2 is measured with a zero load line.
-- The phase manager's STEP and freeze inputs are held low until the
-  fast-response sequencer exists.
+- The load line is off at reset and no top-level test enables it yet, so
+  target 2 is measured with a zero load line.
+- The phase manager never sheds below two phases, because the default
+  compensator oscillates with a single phase's 150 nH.
 - The I2C target, register file and telemetry are not built. Every setting
   stays at its reset value, both I2C lines stay released, `TELEMETRY_AVG`
   has no effect, no coefficient write, bank swap or I2C fault clear reaches
