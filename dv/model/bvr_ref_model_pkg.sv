@@ -385,4 +385,477 @@ package bvr_ref_model_pkg;
     endfunction
   endclass
 
+  // Load-step detector
+
+  localparam int DetectMin = -(1 << (DetectW - 1));
+  localparam int DetectMax = (1 << (DetectW - 1)) - 1;
+  localparam int FilterInMin = -2048;
+  localparam int FilterInMax = 2047;
+  localparam int RunMax = 15;
+  localparam int WindowMax = 8;
+  localparam int HistoryLength = 2 * WindowMax;
+  localparam int RefHistoryLength = 7;
+  localparam int LagFracW = 8;
+  localparam int DetectDLatency = 5;
+  localparam int DetectSampleLatency = 6;
+
+  // Flags, sums and slope of one sample, as sample_o carries them
+  typedef struct {
+    bit step_event;
+    bit release_event;
+    bit relock;
+    bit step_return;
+    bit release_return;
+    int sum;
+    int past;
+    int slope;
+  } detect_flags_t;
+
+  typedef struct {
+    longint        index;
+    bit            fill;
+    bit            restart;
+    int            predicted;
+    int            x;
+    int            d;
+    bit            step_sample;
+    bit            release_sample;
+    int            confirm;
+    detect_flags_t flags;
+  } detect_result_t;
+
+  typedef struct {
+    longint         due;
+    detect_result_t result;
+  } detect_pending_t;
+
+  function automatic int clamp_window(int value);
+    if (value < 1) return 1;
+    if (value > WindowMax) return WindowMax;
+    return value;
+  endfunction
+
+  function automatic detect_flags_t no_flags();
+    detect_flags_t flags;
+
+    flags.step_event = 1'b0;
+    flags.release_event = 1'b0;
+    flags.relock = 1'b0;
+    flags.step_return = 1'b0;
+    flags.release_return = 1'b0;
+    flags.sum = 0;
+    flags.past = 0;
+    flags.slope = 0;
+    return flags;
+  endfunction
+
+  function automatic detect_result_t no_result();
+    detect_result_t result;
+
+    result.index = 0;
+    result.fill = 1'b0;
+    result.restart = 1'b0;
+    result.predicted = 0;
+    result.x = 0;
+    result.d = 0;
+    result.step_sample = 1'b0;
+    result.release_sample = 1'b0;
+    result.confirm = 0;
+    result.flags = no_flags();
+    return result;
+  endfunction
+
+  // Each sample is classified in its strobe clock T_n and confirmed in the
+  // clock that reads armed_i for it. tick() adds the clocks of the ports.
+  class detector_model extends raw_sample_sink;
+    detect_cfg_t     cfg;
+
+    // Predicted response, cleared by reset only
+    int              ref_history [RefHistoryLength];
+    longint          lag;
+
+    // Filter state, cleared by every restart
+    int              x_history   [HistoryLength];
+    int              window_last;
+    int              delay_last;
+    int              since_restart;
+    int              slope;
+    int              step_run;
+    int              release_run;
+    longint          sample_count;
+
+    // Ports in the clock after the last tick()
+    longint          clock;
+    detect_pending_t pipe        [$];
+    bit              d_valid;
+    int              d;
+    bit              sample_valid;
+    detect_result_t  sample;
+    bit              filled;
+
+    // Results of raw_sample()
+    detect_result_t  results     [$];
+
+    function new();
+      cfg = CfgDefault.detect;
+      reset();
+    endfunction
+
+    // Settings are left alone, as in the compensator model
+    virtual function void reset();
+      foreach (ref_history[k]) ref_history[k] = 0;
+      lag = 0;
+      restart();
+      window_last = 0;
+      delay_last = 0;
+      sample_count = 0;
+      clock = 0;
+      pipe.delete();
+      d_valid = 1'b0;
+      d = 0;
+      sample_valid = 1'b0;
+      sample = no_result();
+      filled = 1'b0;
+      results.delete();
+    endfunction
+
+    function void restart();
+      foreach (x_history[k]) x_history[k] = 0;
+      since_restart = 0;
+      slope = 0;
+      step_run = 0;
+      release_run = 0;
+    endfunction
+
+    // As a front-end sink the runs count as armed
+    virtual function void raw_sample(raw_sample_t raw);
+      detect_result_t result;
+
+      result = classify(raw.code, raw.vref);
+      confirm(result, 1'b1);
+      results.push_back(result);
+    endfunction
+
+    function int predict(int vref);
+      longint delayed;
+      longint target;
+      int latency;
+      int predicted;
+
+      latency = int'(cfg.predict_latency);
+      delayed = latency == 0 ? longint'(vref) : longint'(ref_history[latency-1]);
+      target = delayed <<< LagFracW;
+      lag = lag + ((target - lag) >>> int'(cfg.predict_shift));
+      predicted = cfg.predict_en ? int'((target - lag + 128) >>> LagFracW) : 0;
+
+      for (int k = RefHistoryLength - 1; k > 0; k--) ref_history[k] = ref_history[k-1];
+      ref_history[0] = vref;
+      return predicted;
+    endfunction
+
+    // Sample n with the settings of its strobe clock
+    function detect_result_t classify(int code, int vref);
+      detect_result_t result;
+      int window;
+      int delay;
+      int sum;
+      int past;
+
+      window = clamp_window(int'(cfg.window));
+      delay = clamp_window(int'(cfg.delay));
+      sample_count++;
+      result = no_result();
+      result.index = sample_count;
+      result.confirm = int'(cfg.confirm);
+
+      result.predicted = predict(vref);
+      result.x = int'(sat(longint'(code) - longint'(result.predicted), FilterInMin, FilterInMax));
+
+      // Restart on a changed M or D, and on the first sample after reset
+      if (window != window_last || delay != delay_last) begin
+        restart();
+        result.restart = 1'b1;
+      end
+      window_last = window;
+      delay_last = delay;
+
+      for (int k = HistoryLength - 1; k > 0; k--) x_history[k] = x_history[k-1];
+      x_history[0] = result.x;
+      sum = 0;
+      past = 0;
+      for (int k = 0; k < window; k++) begin
+        sum += x_history[k];
+        past += x_history[k+delay];
+      end
+
+      if (since_restart <= window + delay) since_restart++;
+      result.fill = since_restart <= window + delay;
+      result.d = result.fill ? 0 : int'(sat(longint'(sum - past), DetectMin, DetectMax));
+      result.flags.sum = sum;
+      result.flags.past = past;
+
+      result.step_sample = !result.fill && result.d >= int'(cfg.step_level);
+      result.release_sample = !result.fill && -result.d >= int'(cfg.release_level);
+      result.flags.relock = !result.fill && result.d >= int'(cfg.relock_step_level);
+      result.flags.step_return = result.d < int'(cfg.step_exit_level);
+      result.flags.release_return = -result.d < int'(cfg.release_exit_level);
+
+      if (!result.fill && !result.step_sample) slope = slope - (slope >>> 3) + result.d;
+      result.flags.slope = slope;
+      return result;
+    endfunction
+
+    // Runs of a sample, with armed_i of the clock that reads it
+    function void confirm(ref detect_result_t result, input bit armed);
+      if (!armed) begin
+        disarm();
+        return;
+      end
+      step_run = result.step_sample ? (step_run < RunMax ? step_run + 1 : RunMax) : 0;
+      release_run = result.release_sample ? (release_run < RunMax ? release_run + 1 : RunMax) : 0;
+      result.flags.step_event = result.step_sample && step_run == result.confirm + 1;
+      result.flags.release_event = result.release_sample && release_run == result.confirm + 1;
+    endfunction
+
+    function void disarm();
+      step_run = 0;
+      release_run = 0;
+    endfunction
+
+    // One clock out of reset with the inputs of that clock. A sample in clock
+    // T_n shows d in T_n + 5 and its flags in T_n + 6.
+    function void tick(bit raw_valid, int code, int vref, bit armed);
+      detect_pending_t entry;
+
+      d_valid = 1'b0;
+      sample_valid = 1'b0;
+      if (!armed) disarm();
+
+      // Flags registered in T_n + 5 with armed_i of that clock
+      if (pipe.size() > 0 && pipe[0].due == clock + 1) begin
+        entry = pipe.pop_front();
+        confirm(entry.result, armed);
+        sample_valid = 1'b1;
+        sample = entry.result;
+      end
+
+      if (raw_valid) begin
+        entry.due = clock + DetectSampleLatency;
+        entry.result = classify(code, vref);
+        pipe.push_back(entry);
+      end
+
+      // d shows in T_n + 5
+      foreach (pipe[k]) begin
+        if (pipe[k].due == clock + 2) begin
+          d_valid = 1'b1;
+          d = pipe[k].result.d;
+          filled = !pipe[k].result.fill;
+        end
+      end
+      clock++;
+    endfunction
+  endclass
+
+  // Fast-response sequencer
+
+  localparam int ElapsedMax = 1023;
+  localparam int CountMax = 65535;
+  localparam int SizeLandClocks = 3;
+
+  typedef enum int {
+    EXIT_NONE,
+    EXIT_RETURN,
+    EXIT_SIZE,
+    EXIT_MAX,
+    EXIT_DISARM
+  } exit_reason_e;
+
+  // One clock per tick(); afterwards the members show the outputs of the next clock
+  class fast_seq_model;
+    fast_cfg_t    cfg;
+
+    fast_mode_e   mode;
+    int           elapsed;
+    int           lockout_left;
+    bit           lockout_step;
+    bit           reentry_block;
+    bit           length_known;
+    int           length;
+    bit           size_pending;
+    longint       size_land;
+    longint       size_value;
+    int           sum_ref;
+    int           slope_ref;
+    int           step_count;
+    int           release_count;
+    longint       clock;
+
+    // What the last tick() decided, for tests and cover counts
+    bit           entered;
+    bit           relock_entry;
+    exit_reason_e exit_reason;
+    longint       last_size;
+
+    function new();
+      cfg = CfgDefault.fast;
+      reset();
+    endfunction
+
+    function void reset();
+      mode = MODE_LINEAR;
+      elapsed = 0;
+      lockout_left = 0;
+      lockout_step = 1'b0;
+      reentry_block = 1'b0;
+      length_known = 1'b0;
+      length = 0;
+      size_pending = 1'b0;
+      size_land = 0;
+      size_value = 0;
+      sum_ref = 0;
+      slope_ref = 0;
+      step_count = 0;
+      release_count = 0;
+      clock = 0;
+      entered = 1'b0;
+      relock_entry = 1'b0;
+      exit_reason = EXIT_NONE;
+      last_size = 0;
+    endfunction
+
+    function bit hold();
+      return mode != MODE_LINEAR;
+    endfunction
+
+    function bit set_all();
+      return mode == MODE_STEP;
+    endfunction
+
+    function bit lockout();
+      return lockout_left > 0;
+    endfunction
+
+    function bit freeze();
+      return mode != MODE_LINEAR || lockout_left > 0;
+    endfunction
+
+    function longint size_of(int sum);
+      longint jump;
+
+      jump = longint'(sum) - longint'(sum_ref);
+      return (longint'(cfg.step_gain) * jump + longint'(cfg.slope_gain) * longint'(slope_ref) + 32)
+          >>> 6;
+    endfunction
+
+    function void start_size(int sum);
+      size_value = size_of(sum);
+      last_size = size_value;
+      size_pending = 1'b1;
+      size_land = clock + SizeLandClocks;
+    endfunction
+
+    function void tick(bit armed, bit valid, detect_flags_t flags);
+      fast_mode_e next_mode;
+      bit active;
+      bit step_lockout;
+      bit release_lockout;
+      bit enter_step;
+      bit enter_release;
+      bit leave;
+      bit keep_step;
+
+      next_mode = mode;
+      active = armed && cfg.enable;
+      step_lockout = lockout_left > 0 && lockout_step;
+      release_lockout = lockout_left > 0 && !lockout_step;
+      enter_step = 1'b0;
+      enter_release = 1'b0;
+      leave = 1'b0;
+      keep_step = 1'b0;
+      entered = 1'b0;
+      relock_entry = 1'b0;
+      exit_reason = EXIT_NONE;
+
+      if (active) begin
+        case (mode)
+          MODE_LINEAR: begin
+            if (valid && flags.step_event && !reentry_block && !step_lockout) begin
+              enter_step = 1'b1;
+            end else if (valid && flags.relock && !reentry_block && step_lockout) begin
+              enter_step = 1'b1;
+              relock_entry = 1'b1;
+            end else if (valid && flags.release_event && !release_lockout) begin
+              enter_release = 1'b1;
+            end
+          end
+          MODE_STEP: begin
+            if (valid && flags.step_return) exit_reason = EXIT_RETURN;
+            else if (length_known && elapsed + 1 >= length) exit_reason = EXIT_SIZE;
+            else if (elapsed + 1 >= int'(cfg.step_max_clocks)) exit_reason = EXIT_MAX;
+            else keep_step = 1'b1;
+            leave = exit_reason != EXIT_NONE;
+          end
+          default: begin
+            if (valid && flags.relock && !reentry_block) begin
+              enter_step = 1'b1;
+              relock_entry = 1'b1;
+            end else if (valid && flags.release_return) begin
+              exit_reason = EXIT_RETURN;
+            end else if (elapsed + 1 >= int'(cfg.release_max_clocks)) begin
+              exit_reason = EXIT_MAX;
+            end
+            leave = exit_reason != EXIT_NONE;
+          end
+        endcase
+      end else if (mode != MODE_LINEAR) begin
+        exit_reason = EXIT_DISARM;
+      end
+
+      // Sized length of the STEP, landing three clocks after its decision
+      if (size_pending && size_land == clock) begin
+        length = int'(sat(size_value, longint'(cfg.step_min_clocks),
+                          longint'(cfg.step_max_clocks)));
+        length_known = 1'b1;
+        size_pending = 1'b0;
+      end
+      if (enter_step) begin
+        sum_ref = flags.past;
+        slope_ref = flags.slope;
+        length_known = 1'b0;
+        start_size(flags.sum);
+      end else if (keep_step && valid) begin
+        start_size(flags.sum);
+      end
+
+      // Lockouts and re-entry block
+      if (!active || enter_step || enter_release) begin
+        lockout_left = 0;
+      end else if (leave) begin
+        lockout_left = int'(cfg.lockout_clocks);
+        lockout_step = mode == MODE_RELEASE;
+      end else if (lockout_left > 0) begin
+        lockout_left--;
+      end
+
+      if (!active) reentry_block = 1'b0;
+      else if (enter_step) reentry_block = 1'b1;
+      else if (valid && flags.step_return) reentry_block = 1'b0;
+
+      // Mode and elapsed clocks
+      if (!active || leave) next_mode = MODE_LINEAR;
+      else if (enter_step) next_mode = MODE_STEP;
+      else if (enter_release) next_mode = MODE_RELEASE;
+      entered = enter_step || enter_release;
+      if (next_mode != mode || entered) elapsed = 0;
+      else if (elapsed < ElapsedMax) elapsed++;
+      mode = next_mode;
+
+      // Event counts, whatever the mode does
+      if (valid && flags.step_event && step_count < CountMax) step_count++;
+      if (valid && flags.release_event && release_count < CountMax) release_count++;
+      clock++;
+    endfunction
+  endclass
+
 endpackage

@@ -428,6 +428,515 @@ module tb_model;
     expect_equal("done lasts one clock", model.done, 0);
   endtask
 
+
+  // Load-step detector
+  function automatic detect_cfg_t plain_detect_cfg();
+    detect_cfg_t cfg;
+
+    cfg = CfgDefault.detect;
+    cfg.window = 4'd4;
+    cfg.delay = 4'd2;
+    cfg.confirm = 3'd1;
+    cfg.step_level = 12'd16;
+    cfg.step_exit_level = 12'd6;
+    cfg.release_level = 12'd20;
+    cfg.release_exit_level = 12'd8;
+    cfg.relock_step_level = 12'd24;
+    cfg.predict_shift = 4'd3;
+    cfg.predict_latency = 3'd2;
+    cfg.predict_en = 1'b0;
+    return cfg;
+  endfunction
+
+  function automatic detect_result_t detect_sample(detector_model model, int code, int vref = 0,
+                                                   bit armed = 1'b1);
+    detect_result_t result;
+
+    result = model.classify(code, vref);
+    model.confirm(result, armed);
+    return result;
+  endfunction
+
+  task automatic test_detector_filter();
+    detector_model  model;
+    detect_result_t result;
+    int             expected_d    [int];
+    int             expected_slope[int];
+
+    model = new();
+    model.cfg = plain_detect_cfg();
+
+    // Ramp of 1 LSB per sample settles at M D s = 8 from the 7th sample
+    for (int n = 1; n <= 10; n++) begin
+      result = detect_sample(model, n);
+      expect_equal($sformatf("ramp fill %0d", n), result.fill, n <= 6);
+      expect_equal($sformatf("ramp d %0d", n), result.d, n <= 6 ? 0 : 8);
+      expect_equal($sformatf("ramp sum %0d", n), result.flags.sum, n < 4 ? n * (n + 1) / 2 : 4 * n - 6);
+    end
+
+    // Step of 10 after zeros: d runs 10, 20, 20, 20, 10, 0
+    model.reset();
+    expected_d = '{9: 10, 10: 20, 11: 20, 12: 20, 13: 10, 14: 0, 15: 0};
+    expected_slope = '{8: 0, 9: 10, 10: 10, 11: 10, 12: 10, 13: 19, 14: 17, 15: 15};
+    for (int n = 1; n <= 15; n++) begin
+      result = detect_sample(model, n >= 9 ? 10 : 0);
+      if (expected_d.exists(n)) expect_equal($sformatf("step d %0d", n), result.d, expected_d[n]);
+      if (expected_slope.exists(n)) begin
+        expect_equal($sformatf("step slope %0d", n), result.flags.slope, expected_slope[n]);
+      end
+      expect_equal($sformatf("step sample %0d", n), result.step_sample, n >= 10 && n <= 12);
+      expect_equal($sformatf("step event %0d", n), result.flags.step_event, n == 11);
+      expect_equal($sformatf("step return %0d", n), result.flags.step_return, n <= 8 || n == 14 || n == 15);
+      expect_equal($sformatf("relock %0d", n), result.flags.relock, 0);
+      if (n == 11) begin
+        expect_equal("sum at 11", result.flags.sum, 30);
+        expect_equal("past at 11", result.flags.past, 10);
+      end
+    end
+
+    // Release mirror, and both returns on a fill sample
+    model.reset();
+    for (int n = 1; n <= 12; n++) begin
+      result = detect_sample(model, n >= 9 ? -12 : 0);
+      expect_equal($sformatf("release return %0d", n), result.flags.release_return, n <= 8);
+      expect_equal($sformatf("release event %0d", n), result.flags.release_event, n == 11);
+      if (n <= 6) expect_equal($sformatf("fill returns %0d", n), result.flags.step_return, 1);
+    end
+
+    // Clamped settings, 0 acts as 1 and 15 as 8
+    model.reset();
+    model.cfg.window = 4'd0;
+    model.cfg.delay = 4'd15;
+    for (int n = 1; n <= 12; n++) begin
+      result = detect_sample(model, n == 11 ? 100 : 0);
+      expect_equal($sformatf("M 0 D 15 fill %0d", n), result.fill, n <= 9);
+      if (n == 11) expect_equal("M 0 D 15 d", result.d, 100);
+    end
+    model.cfg.window = 4'd1;
+    model.cfg.delay = 4'd8;
+    result = detect_sample(model, 0);
+    expect_equal("same clamped setting is no restart", result.restart, 0);
+
+    // Saturation at both ends through the predicted response. A reference
+    // jump of 2047 with k = 15 gives p = 2047 on the first sample.
+    model.reset();
+    model.cfg.window = 4'd8;
+    model.cfg.delay = 4'd8;
+    model.cfg.predict_en = 1'b1;
+    model.cfg.predict_latency = 3'd0;
+    model.cfg.predict_shift = 4'd15;
+    repeat (8) void'(detect_sample(model, 0, 0));
+    result = detect_sample(model, -256, 2047);
+    expect_equal("first predicted response", result.predicted, 2047);
+    expect_equal("filter input clamp low", result.x, -2048);
+    for (int n = 10; n <= 17; n++) result = detect_sample(model, -256, 2047);
+    expect_equal("d clamps at -4096", result.d, -4096);
+
+    // k = 0 settles the lag at once, then the fall gives p = -2047
+    model.reset();
+    model.cfg.predict_shift = 4'd0;
+    repeat (8) void'(detect_sample(model, 0, 2047));
+    model.cfg.predict_shift = 4'd15;
+    result = detect_sample(model, 255, 0);
+    expect_equal("predicted response of the fall", result.predicted, -2047);
+    expect_equal("filter input clamp high", result.x, 2047);
+    for (int n = 10; n <= 17; n++) result = detect_sample(model, 255, 0);
+    expect_equal("d clamps at 4095", result.d, 4095);
+  endtask
+
+  task automatic test_detector_predict();
+    detector_model  model;
+    detect_result_t result;
+    int             expected_p[$];
+
+    // k = 1, L = 1, reference 100 from reset
+    model = new();
+    model.cfg = plain_detect_cfg();
+    model.cfg.predict_en = 1'b1;
+    model.cfg.predict_shift = 4'd1;
+    model.cfg.predict_latency = 3'd1;
+    expected_p = '{0, 50, 25, 13, 6, 3, 2, 1, 0, 0};
+    foreach (expected_p[k]) begin
+      result = detect_sample(model, 0, 100);
+      expect_equal($sformatf("p of sample %0d", k + 1), result.predicted, expected_p[k]);
+      expect_equal($sformatf("x of sample %0d", k + 1), result.x, -expected_p[k]);
+    end
+    expect_equal("lag after ten samples", model.lag, 25550);
+    repeat (6) result = detect_sample(model, 0, 100);
+    expect_equal("lag stops one LSB short", model.lag, 25599);
+
+    // A fall floors towards minus infinity
+    result = detect_sample(model, 0, 0);
+    expect_equal("p while the fall is in the delay line", result.predicted, 0);
+    result = detect_sample(model, 0, 0);
+    expect_equal("p after a fall", result.predicted, -50);
+    expect_equal("lag after a fall", model.lag, 12799);
+    result = detect_sample(model, 0, 0);
+    expect_equal("p after a fall, second", result.predicted, -25);
+
+    // The lag runs while prediction is off, so turning it on has no transient
+    model.reset();
+    model.cfg.predict_en = 1'b0;
+    repeat (3) result = detect_sample(model, 0, 100);
+    expect_equal("p off", result.predicted, 0);
+    model.cfg.predict_en = 1'b1;
+    result = detect_sample(model, 0, 100);
+    expect_equal("p turned on at sample 4", result.predicted, 13);
+
+    // k = 0 follows the delayed reference exactly, L = 2 delays by two samples
+    model.reset();
+    model.cfg.predict_shift = 4'd0;
+    model.cfg.predict_latency = 3'd2;
+    for (int n = 1; n <= 5; n++) begin
+      result = detect_sample(model, 0, 10 * n);
+      expect_equal($sformatf("k 0 p %0d", n), result.predicted, 0);
+      expect_equal($sformatf("L 2 lag %0d", n), model.lag, n <= 2 ? 0 : 10 * (n - 2) * 256);
+    end
+
+    // A restart keeps the lag and the delay line
+    model.cfg.window = 4'd3;
+    result = detect_sample(model, 0, 60);
+    expect_equal("restart flagged", result.restart, 1);
+    expect_equal("lag across a restart", model.lag, 40 * 256);
+  endtask
+
+  task automatic test_detector_runs();
+    detector_model  model;
+    detect_result_t result;
+
+    // Confirmation after C + 1 step samples, C = 0 and 7
+    model = new();
+    model.cfg = plain_detect_cfg();
+    model.cfg.step_level = 12'd0;
+    model.cfg.confirm = 3'd0;
+    for (int n = 1; n <= 9; n++) begin
+      result = detect_sample(model, 0);
+      expect_equal($sformatf("C 0 event %0d", n), result.flags.step_event, n == 7);
+    end
+    model.reset();
+    model.cfg.confirm = 3'd7;
+    for (int n = 1; n <= 40; n++) begin
+      result = detect_sample(model, 0);
+      expect_equal($sformatf("C 7 event %0d", n), result.flags.step_event, n == 14);
+    end
+    expect_equal("run saturates", model.step_run, 15);
+
+    // Disarmed samples add nothing and clear the run
+    model.reset();
+    model.cfg.confirm = 3'd2;
+    repeat (6) void'(detect_sample(model, 0));
+    void'(detect_sample(model, 0));
+    void'(detect_sample(model, 0));
+    result = detect_sample(model, 0, 0, 1'b0);
+    expect_equal("disarmed sample, no event", result.flags.step_event, 0);
+    expect_equal("disarmed run", model.step_run, 0);
+    void'(detect_sample(model, 0));
+    void'(detect_sample(model, 0));
+    result = detect_sample(model, 0);
+    expect_equal("event three armed samples later", result.flags.step_event, 1);
+
+    // Lowering C below the present run raises nothing
+    model.reset();
+    model.cfg.confirm = 3'd4;
+    repeat (6) void'(detect_sample(model, 0));
+    repeat (3) void'(detect_sample(model, 0));
+    model.cfg.confirm = 3'd1;
+    result = detect_sample(model, 0);
+    expect_equal("C lowered below the run", result.flags.step_event, 0);
+
+    // Restart on M in mid-stream: five fill samples, sums from a clean history
+    model.reset();
+    model.cfg = plain_detect_cfg();
+    repeat (10) void'(detect_sample(model, 5));
+    model.cfg.window = 4'd3;
+    result = detect_sample(model, 5);
+    expect_equal("restart sample", result.restart, 1);
+    expect_equal("sum after restart", result.flags.sum, 5);
+    expect_equal("past after restart", result.flags.past, 0);
+    expect_equal("slope cleared", result.flags.slope, 0);
+    result = detect_sample(model, 5);
+    result = detect_sample(model, 5);
+    expect_equal("third fill sum", result.flags.sum, 15);
+    expect_equal("third fill past", result.flags.past, 5);
+    void'(detect_sample(model, 5));
+    result = detect_sample(model, 5);
+    expect_equal("fifth sample still fill", result.fill, 1);
+    result = detect_sample(model, 5);
+    expect_equal("sixth sample real", result.fill, 0);
+  endtask
+
+  // Clocked view: d in T_n + 5, flags in T_n + 6, armed_i read in T_n + 5
+  task automatic test_detector_timing();
+    detector_model model;
+    longint        d_clock;
+    longint        sample_clock;
+    int            events;
+
+    model = new();
+    model.cfg = plain_detect_cfg();
+    model.cfg.step_level = 12'd0;
+    model.cfg.confirm = 3'd0;
+    events = 0;
+    for (longint clock = 0; clock < 200; clock++) begin
+      bit strobe;
+      bit armed;
+
+      strobe = clock % 16 == 3;
+      armed = clock != 16 * 7 + 3 + 5;
+      model.tick(strobe, 0, 0, armed);
+      if (model.d_valid) begin
+        d_clock = clock + 1;
+        if ((d_clock - 3 - 5) % 16 != 0) fail($sformatf("d strobe in clock %0d", d_clock));
+        expect_equal($sformatf("filled in clock %0d", d_clock), model.filled, d_clock > 16 * 5 + 8);
+      end
+      if (model.sample_valid) begin
+        sample_clock = clock + 1;
+        if ((sample_clock - 3 - 6) % 16 != 0) fail($sformatf("flags in clock %0d", sample_clock));
+        if (model.sample.flags.step_event) begin
+          events++;
+          if (model.sample.index != 7 && model.sample.index != 9) begin
+            fail($sformatf("event on sample %0d", model.sample.index));
+          end
+        end
+        if (model.sample.index == 8) begin
+          expect_equal("sample 8 armed low in T_n + 5", model.sample.flags.step_event, 0);
+        end
+      end
+    end
+    expect_equal("events from the clocked view", events, 2);
+  endtask
+
+  // Fast-response sequencer
+  function automatic fast_cfg_t plain_fast_cfg();
+    fast_cfg_t cfg;
+
+    cfg = CfgDefault.fast;
+    cfg.enable = 1'b1;
+    cfg.step_min_clocks = 8'd8;
+    cfg.step_max_clocks = 8'd96;
+    cfg.release_max_clocks = 10'd384;
+    cfg.lockout_clocks = 10'd192;
+    cfg.step_gain = 8'd64;
+    cfg.slope_gain = 8'd0;
+    return cfg;
+  endfunction
+
+  function automatic detect_flags_t flags_of(bit step = 0, bit release_event = 0, bit relock = 0,
+                                             bit step_return = 0, bit release_return = 0,
+                                             int sum = 0, int past = 0, int slope = 0);
+    detect_flags_t flags;
+
+    flags.step_event = step;
+    flags.release_event = release_event;
+    flags.relock = relock;
+    flags.step_return = step_return;
+    flags.release_return = release_return;
+    flags.sum = sum;
+    flags.past = past;
+    flags.slope = slope;
+    return flags;
+  endfunction
+
+  // Tick until the model has passed the given clock, then give a sample in it
+  function automatic void seq_idle_until(fast_seq_model model, longint clock, bit armed = 1'b1);
+    while (model.clock < clock) model.tick(armed, 1'b0, no_flags());
+  endfunction
+
+  function automatic void seq_sample_at(fast_seq_model model, longint clock, detect_flags_t flags,
+                                        bit armed = 1'b1);
+    seq_idle_until(model, clock, armed);
+    model.tick(armed, 1'b1, flags);
+  endfunction
+
+  function automatic void expect_mode(fast_seq_model model, string what, fast_mode_e mode);
+    if (model.mode != mode) begin
+      fail($sformatf("%s: mode %s in clock %0d, expected %s", what, model.mode.name(), model.clock,
+                     mode.name()));
+    end
+  endfunction
+
+  task automatic test_fast_seq_modes();
+    fast_seq_model model;
+
+    model = new();
+    model.cfg = plain_fast_cfg();
+
+    // Entry in clock 10, size (64 x 30 + 32) >>> 6 = 30
+    seq_sample_at(model, 10, flags_of(.step(1), .sum(40), .past(10)));
+    expect_mode(model, "entry", MODE_STEP);
+    expect_equal("entry hold", model.hold(), 1);
+    expect_equal("entry set_all", model.set_all(), 1);
+    expect_equal("step count", model.step_count, 1);
+    expect_equal("entry size", model.last_size, 30);
+    seq_idle_until(model, 13);
+    expect_equal("length unknown before clock 14", model.length_known, 0);
+    seq_idle_until(model, 14);
+    expect_equal("length known from clock 14", model.length_known, 1);
+    expect_equal("length", model.length, 30);
+
+    // Update in clock 26 to (64 x 40 + 32) >>> 6 = 40, so STEP shows in clocks 11 to 50
+    seq_sample_at(model, 26, flags_of(.sum(50), .past(999), .slope(999)));
+    expect_equal("update size", model.last_size, 40);
+    seq_idle_until(model, 50);
+    expect_mode(model, "clock 50", MODE_STEP);
+    seq_idle_until(model, 51);
+    expect_mode(model, "clock 51", MODE_LINEAR);
+    expect_equal("exit by size", model.exit_reason, EXIT_SIZE);
+    expect_equal("release lockout", model.lockout(), 1);
+    expect_equal("lockout is not a step lockout", model.lockout_step, 0);
+    expect_equal("freeze in lockout", model.freeze(), 1);
+    expect_equal("hold after exit", model.hold(), 0);
+
+    // Release ignored in the lockout, but counted, and the return clears the block
+    expect_equal("block after STEP", model.reentry_block, 1);
+    seq_sample_at(model, 58, flags_of(.release_event(1), .step_return(1), .release_return(0)));
+    expect_mode(model, "release in lockout", MODE_LINEAR);
+    expect_equal("release counted", model.release_count, 1);
+    expect_equal("block cleared", model.reentry_block, 0);
+
+    // Lockout in clocks 51 to 242
+    seq_idle_until(model, 242);
+    expect_equal("lockout in clock 242", model.lockout(), 1);
+    seq_idle_until(model, 243);
+    expect_equal("lockout over in clock 243", model.lockout(), 0);
+    expect_equal("freeze over", model.freeze(), 0);
+
+    // RELEASE, then its return, then a STEP lockout
+    seq_sample_at(model, 250, flags_of(.release_event(1), .step_return(1)));
+    expect_mode(model, "release entry", MODE_RELEASE);
+    expect_equal("release hold", model.hold(), 1);
+    expect_equal("release set_all", model.set_all(), 0);
+    seq_sample_at(model, 266, flags_of(.release_return(1), .step_return(1)));
+    expect_mode(model, "release return", MODE_LINEAR);
+    expect_equal("release exit reason", model.exit_reason, EXIT_RETURN);
+    expect_equal("step lockout", model.lockout_step, 1);
+
+    // Step ignored in the STEP lockout, relock enters
+    seq_sample_at(model, 282, flags_of(.step(1)));
+    expect_mode(model, "step in STEP lockout", MODE_LINEAR);
+    expect_equal("ignored step counted", model.step_count, 2);
+    seq_sample_at(model, 298, flags_of(.relock(1), .sum(100), .past(20), .slope(8)));
+    expect_mode(model, "relock entry", MODE_STEP);
+    expect_equal("relock entry flag", model.relock_entry, 1);
+    expect_equal("relock not counted", model.step_count, 2);
+    expect_equal("relock size", model.last_size, 80);
+    expect_equal("lockout ended by entry", model.lockout(), 0);
+
+    // Derivative return
+    seq_sample_at(model, 314, flags_of(.step_return(1)));
+    expect_mode(model, "step return", MODE_LINEAR);
+    expect_equal("step exit reason", model.exit_reason, EXIT_RETURN);
+    expect_equal("block cleared by the exit sample", model.reentry_block, 0);
+  endtask
+
+  task automatic test_fast_seq_limits();
+    fast_seq_model model;
+    longint        entry;
+    int            shown;
+
+    // Size below 4 lasts 4 clocks, maximum of 2 lasts 2 clocks
+    model = new();
+    model.cfg = plain_fast_cfg();
+    model.cfg.step_min_clocks = 8'd2;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(0), .past(0), .slope(-100)));
+    shown = 0;
+    while (model.mode == MODE_STEP) begin
+      shown++;
+      model.tick(1'b1, 1'b0, no_flags());
+    end
+    expect_equal("short STEP clocks", shown, 4);
+    expect_equal("short STEP reason", model.exit_reason, EXIT_SIZE);
+
+    model.reset();
+    model.cfg.step_max_clocks = 8'd2;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(300), .past(0)));
+    shown = 0;
+    while (model.mode == MODE_STEP) begin
+      shown++;
+      model.tick(1'b1, 1'b0, no_flags());
+    end
+    expect_equal("maximum of 2", shown, 2);
+    expect_equal("maximum reason", model.exit_reason, EXIT_MAX);
+
+    // Maximum lowered after the length has landed
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(60), .past(0)));
+    seq_idle_until(model, 20);
+    model.cfg.step_max_clocks = 8'd15;
+    model.tick(1'b1, 1'b0, no_flags());
+    expect_mode(model, "maximum lowered", MODE_LINEAR);
+    expect_equal("lowered maximum reason", model.exit_reason, EXIT_MAX);
+
+    // Slope gain and the clamp: (16 x 10 + 64 x 50 + 32) >>> 6 = 53
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    model.cfg.step_gain = 8'd16;
+    model.cfg.slope_gain = 8'd64;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(30), .past(20), .slope(50)));
+    expect_equal("slope sized", model.last_size, 53);
+    model.cfg.step_max_clocks = 8'd40;
+    seq_idle_until(model, 9);
+    expect_equal("length clamped by the maximum of clock 8", model.length, 40);
+
+    // RELEASE maximum, lockout of 1 clock, relock during RELEASE
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    model.cfg.release_max_clocks = 10'd5;
+    model.cfg.lockout_clocks = 10'd1;
+    seq_sample_at(model, 5, flags_of(.release_event(1)));
+    entry = model.clock;
+    while (model.mode == MODE_RELEASE) model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("release maximum clocks", model.clock - entry, 5);
+    expect_equal("release maximum reason", model.exit_reason, EXIT_MAX);
+    expect_equal("one-clock lockout", model.lockout(), 1);
+    model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("one-clock lockout over", model.lockout(), 0);
+    model.cfg.release_max_clocks = 10'd384;
+    seq_sample_at(model, 30, flags_of(.release_event(1)));
+    seq_sample_at(model, 46, flags_of(.relock(1), .step_return(0), .sum(40), .past(0)));
+    expect_mode(model, "relock from RELEASE", MODE_STEP);
+    expect_equal("hold stays high", model.hold(), 1);
+    seq_idle_until(model, 52);
+    expect_mode(model, "relock STEP sized", MODE_STEP);
+
+    // The re-entry block stops a relock from RELEASE too
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    model.cfg.lockout_clocks = 10'd0;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(10), .past(0)));
+    seq_idle_until(model, 20);
+    expect_mode(model, "minimum STEP over", MODE_LINEAR);
+    expect_equal("no lockout at 0", model.lockout(), 0);
+    seq_sample_at(model, 21, flags_of(.release_event(1)));
+    seq_sample_at(model, 37, flags_of(.relock(1), .step(1)));
+    expect_mode(model, "relock blocked", MODE_RELEASE);
+    seq_sample_at(model, 53, flags_of(.release_return(1), .step_return(1)));
+    expect_mode(model, "return from RELEASE", MODE_LINEAR);
+    expect_equal("block cleared", model.reentry_block, 0);
+
+    // Disarm in mid-STEP and run-time disable
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(90), .past(0)));
+    seq_idle_until(model, 12);
+    model.tick(1'b0, 1'b0, no_flags());
+    expect_mode(model, "disarmed", MODE_LINEAR);
+    expect_equal("disarm reason", model.exit_reason, EXIT_DISARM);
+    expect_equal("no lockout after disarm", model.lockout(), 0);
+    expect_equal("no block after disarm", model.reentry_block, 0);
+    model.cfg.enable = 1'b0;
+    seq_sample_at(model, 30, flags_of(.step(1), .sum(90), .past(0)));
+    expect_mode(model, "disabled", MODE_LINEAR);
+    expect_equal("counted while disabled", model.step_count, 2);
+
+    // Count saturation
+    model.step_count = 65534;
+    seq_sample_at(model, 46, flags_of(.step(1)));
+    seq_sample_at(model, 62, flags_of(.step(1)));
+    expect_equal("count saturates", model.step_count, 65535);
+  endtask
+
   // Scoreboard self-check with a behavioural stand-in for the design
   logic                    clk;
   logic                    rst_n;
@@ -771,6 +1280,12 @@ module tb_model;
       "saturation":   test_saturation();
       "rounding":     test_rounding();
       "coef_bank":    test_coef_bank();
+      "detector_filter": test_detector_filter();
+      "detector_predict": test_detector_predict();
+      "detector_runs": test_detector_runs();
+      "detector_timing": test_detector_timing();
+      "fast_seq_modes": test_fast_seq_modes();
+      "fast_seq_limits": test_fast_seq_limits();
       "scoreboard":   test_scoreboard();
       default:        fail({"unknown test ", test_name});
     endcase
