@@ -1,0 +1,691 @@
+// Unit testbench of the fast-response sequencer
+`timescale 1ps / 1ps
+
+module tb_fast_seq;
+  import bvr_pkg::*;
+  import bvr_ref_model_pkg::*;
+
+  localparam bit StopAtFirstFailure = 1'b0;
+  localparam int unsigned HalfPeriod = 1302;
+  localparam int Spacing = 16;
+
+  // Plant of the slow-ramp case
+  localparam real ClockSeconds = 2.604e-9;
+  localparam real AllOnSlew = 8.0 * (12.0 - 0.8) / 150.0e-9;
+  localparam real Esr = 0.3e-3;
+  localparam real Capacitance = 1.5e-3;
+  localparam real AdcLsb = 0.625e-3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  fast_cfg_t cfg;
+  logic armed = 1'b1;
+  logic sample_valid = 1'b0;
+  detect_sample_t sample = '0;
+  fast_mode_e mode;
+  logic hold;
+  logic set_all;
+  logic freeze;
+  fast_status_t status;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  bvr_fast_seq dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .armed_i       (armed),
+      .sample_valid_i(sample_valid),
+      .sample_i      (sample),
+      .mode_o        (mode),
+      .hold_o        (hold),
+      .set_all_o     (set_all),
+      .freeze_o      (freeze),
+      .status_o      (status)
+  );
+
+  `include "bvr_tb_report.svh"
+
+  fast_seq_model model;
+
+  // Counts from the model's decisions
+  int entries[fast_mode_e];
+  int relock_entries = 0;
+  int exits[exit_reason_e];
+  longint compared_clocks = 0;
+
+  // Lengths of the modes shown on mode_o, most recent last
+  int step_lengths[$];
+  int release_lengths[$];
+  int shown_clocks = 0;
+  fast_mode_e shown_mode = MODE_LINEAR;
+  int lockout_lengths[$];
+  int lockout_clocks_shown = 0;
+
+  bit reset_at_edge = 1'b1;
+
+  function automatic detect_flags_t flags_of(detect_sample_t value);
+    detect_flags_t flags;
+
+    flags.step_event = value.step_event;
+    flags.release_event = value.release_event;
+    flags.relock = value.relock;
+    flags.step_return = value.step_return;
+    flags.release_return = value.release_return;
+    flags.sum = int'(value.sum);
+    flags.past = int'(value.past);
+    flags.slope = int'(value.slope);
+    return flags;
+  endfunction
+
+  always @(posedge clk) begin
+    reset_at_edge = !rst_n;
+    if (!rst_n) begin
+      model.reset();
+    end else begin
+      model.cfg = cfg;
+      model.tick(armed, sample_valid, flags_of(sample));
+      if (model.entered) entries[model.mode]++;
+      if (model.relock_entry) relock_entries++;
+      if (model.exit_reason != EXIT_NONE) exits[model.exit_reason]++;
+    end
+  end
+
+  // Compare every clock out of reset; a reset asserted on a falling edge is judged from the next
+  always @(negedge clk) begin
+    if (reset_at_edge && !rst_n) begin
+      check(mode == MODE_LINEAR && !hold && !set_all && !freeze && status == '0,
+            "outputs not at their reset values during reset");
+    end else if (!reset_at_edge && model != null) begin
+      compared_clocks++;
+      if (mode !== model.mode) fail($sformatf("mode_o %s, model %s", mode.name(), model.mode.name()));
+      if (hold !== model.hold()) mismatch("hold_o", int'(hold), int'(model.hold()));
+      if (set_all !== model.set_all()) mismatch("set_all_o", int'(set_all), int'(model.set_all()));
+      if (freeze !== model.freeze()) mismatch("freeze_o", int'(freeze), int'(model.freeze()));
+      if (status.mode !== model.mode) mismatch("status_o.mode", int'(status.mode), int'(model.mode));
+      if (status.lockout !== model.lockout()) begin
+        mismatch("status_o.lockout", int'(status.lockout), int'(model.lockout()));
+      end
+      if (int'(status.step_count) != model.step_count) begin
+        mismatch("status_o.step_count", int'(status.step_count), model.step_count);
+      end
+      if (int'(status.release_count) != model.release_count) begin
+        mismatch("status_o.release_count", int'(status.release_count), model.release_count);
+      end
+    end
+
+    // Mode and lockout lengths as the design shows them
+    if (rst_n && status.lockout) begin
+      lockout_clocks_shown++;
+    end else if (lockout_clocks_shown > 0) begin
+      lockout_lengths.push_back(lockout_clocks_shown);
+      lockout_clocks_shown = 0;
+    end
+    if (rst_n && mode == shown_mode) begin
+      shown_clocks++;
+    end else begin
+      if (shown_mode == MODE_STEP) step_lengths.push_back(shown_clocks);
+      if (shown_mode == MODE_RELEASE) release_lengths.push_back(shown_clocks);
+      shown_mode = rst_n ? mode : MODE_LINEAR;
+      shown_clocks = 1;
+    end
+  end
+
+  // Stimulus from a falling edge
+  task automatic tick(int clocks = 1);
+    repeat (clocks) begin
+      @(negedge clk);
+      sample_valid = 1'b0;
+    end
+  endtask
+
+  function automatic detect_sample_t make_sample(bit step = 0, bit release_event = 0,
+                                                 bit relock = 0, bit step_return = 0,
+                                                 bit release_return = 0, int sum = 0,
+                                                 int past = 0, int slope = 0);
+    detect_sample_t value;
+
+    value.step_event = step;
+    value.release_event = release_event;
+    value.relock = relock;
+    value.step_return = step_return;
+    value.release_return = release_return;
+    value.sum = sum_t'(sum);
+    value.past = sum_t'(past);
+    value.slope = slope_t'(slope);
+    return value;
+  endfunction
+
+  // One sample, then the rest of its 16 clocks (or gap)
+  task automatic send(detect_sample_t value, int gap = Spacing);
+    sample_valid = 1'b1;
+    sample = value;
+    tick();
+    tick(gap - 1);
+  endtask
+
+  // A sample that is no event and no return, so a STEP or RELEASE runs on
+  task automatic send_quiet(int count = 1, int sum = 0);
+    repeat (count) send(make_sample(.sum(sum)));
+  endtask
+
+  task automatic apply_reset(int clocks = 2);
+    rst_n = 1'b0;
+    tick(clocks);
+    rst_n = 1'b1;
+  endtask
+
+  function automatic fast_cfg_t plain_cfg();
+    fast_cfg_t value;
+
+    value = CfgDefault.fast;
+    value.step_gain = 8'd64;
+    value.slope_gain = 8'd0;
+    return value;
+  endfunction
+
+  function automatic int last_step();
+    return step_lengths.size() == 0 ? -1 : step_lengths[$];
+  endfunction
+
+  function automatic int last_lockout();
+    return lockout_lengths.size() == 0 ? -1 : lockout_lengths[$];
+  endfunction
+
+  function automatic int last_release();
+    return release_lengths.size() == 0 ? -1 : release_lengths[$];
+  endfunction
+
+  // Tests
+  task automatic test_step_sizing();
+    cfg = plain_cfg();
+
+    // Entry sized from sum - past = 30, no update
+    send(make_sample(.step(1), .sum(40), .past(10)));
+    send_quiet(4, 40);
+    check(last_step() == 30, $sformatf("STEP of size 30 lasted %0d", last_step()));
+    check(exits[EXIT_SIZE] == 1, "exit by size");
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // Updated by each sample during STEP: 30, then 45, then 60
+    send(make_sample(.step(1), .sum(40), .past(10)));
+    send(make_sample(.sum(55), .past(-99)));
+    send(make_sample(.sum(70), .past(-99)));
+    send_quiet(4, 70);
+    check(last_step() == 60, $sformatf("updated STEP lasted %0d, expected 60", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // An update below the elapsed time ends the STEP as soon as it lands
+    send(make_sample(.step(1), .sum(90), .past(10)));
+    send(make_sample(.sum(20), .past(10)));
+    send_quiet(4);
+    check(last_step() == 16 + 4, $sformatf("STEP shortened by an update lasted %0d", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // Slope term and the default gains: (21 x 24 + 14 x 40 + 32) >>> 6 = 17
+    cfg = CfgDefault.fast;
+    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)));
+    send_quiet(3);
+    check(last_step() == 17, $sformatf("default gains gave %0d clocks, expected 17", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // Deficit at or below zero gives the minimum
+    send(make_sample(.step(1), .sum(10), .past(20), .slope(-50)));
+    send_quiet(3);
+    check(last_step() == int'(cfg.step_min_clocks), $sformatf(
+          "surplus gave %0d clocks, expected the minimum", last_step()));
+  endtask
+
+  task automatic test_step_times();
+    cfg = plain_cfg();
+
+    // Minimum, and the floor of four clocks for a smaller length
+    cfg.step_min_clocks = 8'd12;
+    send(make_sample(.step(1), .sum(1), .past(0)));
+    send_quiet(2);
+    check(last_step() == 12, $sformatf("minimum of 12 gave %0d", last_step()));
+    send(make_sample(.step_return(1)));
+    cfg.step_min_clocks = 8'd1;
+    send(make_sample(.step(1), .sum(0), .past(0)));
+    send_quiet(2);
+    check(last_step() == 4, $sformatf("length 1 lasted %0d, expected 4", last_step()));
+    send(make_sample(.step_return(1)));
+
+    // Maximum: clamps the size, and ends a STEP before its length lands
+    cfg.step_min_clocks = 8'd8;
+    cfg.step_max_clocks = 8'd40;
+    send(make_sample(.step(1), .sum(300), .past(0)));
+    send_quiet(4, 300);
+    check(last_step() == 40, $sformatf("maximum of 40 gave %0d", last_step()));
+    send(make_sample(.step_return(1)));
+    cfg.step_max_clocks = 8'd2;
+    send(make_sample(.step(1), .sum(300), .past(0)));
+    send_quiet(2);
+    check(last_step() == 2 && exits[EXIT_MAX] == 1, $sformatf("maximum of 2 gave %0d", last_step()));
+    send(make_sample(.step_return(1)));
+    cfg.step_max_clocks = 8'd0;
+    send(make_sample(.step(1), .sum(300), .past(0)));
+    send_quiet(2);
+    check(last_step() == 1, $sformatf("maximum of 0 gave %0d", last_step()));
+    send(make_sample(.step_return(1)));
+
+    // Maximum lowered during STEP, below the landed length
+    cfg.step_max_clocks = 8'd96;
+    send(make_sample(.step(1), .sum(80), .past(0)), 1);
+    tick(20);
+    cfg.step_max_clocks = 8'd30;
+    tick(15);
+    send_quiet(3);
+    check(last_step() == 30, $sformatf("maximum lowered to 30 gave %0d", last_step()));
+    check(exits[EXIT_MAX] == 3, "three exits by the maximum");
+    cfg = plain_cfg();
+    send(make_sample(.step_return(1)));
+    send_quiet(12);
+
+    // RELEASE maximum
+    cfg.release_max_clocks = 10'd50;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send_quiet(5);
+    check(last_release() == 50, $sformatf("RELEASE maximum of 50 gave %0d", last_release()));
+    cfg.release_max_clocks = 10'd1023;
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send_quiet(70);
+    check(last_release() == 1023, $sformatf("RELEASE maximum of 1023 gave %0d", last_release()));
+  endtask
+
+  task automatic test_step_exits();
+    cfg = plain_cfg();
+
+    // Derivative return, sized time and maximum, one each
+    send(make_sample(.step(1), .sum(200), .past(0)));
+    send(make_sample(.step_return(1)));
+    check(last_step() == 16 && exits[EXIT_RETURN] == 1, $sformatf(
+          "exit on the return after %0d clocks", last_step()));
+    send_quiet(14);
+    send(make_sample(.step(1), .sum(25), .past(0)));
+    send_quiet(3, 25);
+    check(last_step() == 25 && exits[EXIT_SIZE] == 1, "exit at the sized time");
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // The maximum ends a STEP only before its length lands or after it is lowered
+    cfg.step_max_clocks = 8'd3;
+    send(make_sample(.step(1), .sum(200), .past(0)));
+    check(last_step() == 3 && exits[EXIT_MAX] == 1, "exit at the maximum");
+    send(make_sample(.step_return(1)));
+    cfg.step_max_clocks = 8'd20;
+    send(make_sample(.step(1), .sum(200), .past(0)));
+    send_quiet(3, 200);
+    check(last_step() == 20 && exits[EXIT_SIZE] == 2, "a size clamped to the maximum exits as sized");
+  endtask
+
+  // No second STEP until a sample has returned below step_exit_level
+  task automatic test_step_reentry();
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd0;
+
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send_quiet(2);
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    check(entries[MODE_STEP] == 1, "second step blocked before a return");
+    send(make_sample(.relock(1), .sum(20), .past(0)));
+    check(entries[MODE_STEP] == 1, "relock blocked before a return");
+    send(make_sample(.step_return(1)));
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    check(entries[MODE_STEP] == 2, "step accepted after a return");
+    check(model.step_count == 3, "blocked steps still counted");
+
+    // A return on a blocked step clears the block, a return in an entry clock does not
+    send_quiet(3);
+    send(make_sample(.step(1), .step_return(1), .sum(20), .past(0)));
+    check(entries[MODE_STEP] == 2 && !model.reentry_block, "blocked step with a return");
+    send(make_sample(.step(1), .step_return(1), .sum(20), .past(0)));
+    check(entries[MODE_STEP] == 3 && model.reentry_block, "entry with a return keeps the block");
+  endtask
+
+  task automatic test_release();
+    cfg = plain_cfg();
+
+    send(make_sample(.release_event(1), .step_return(1)));
+    check(mode == MODE_RELEASE && hold && !set_all && freeze, "RELEASE outputs");
+    send(make_sample(.step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    check(last_release() == 32 && exits[EXIT_RETURN] == 1, $sformatf(
+          "RELEASE ended on its return after %0d", last_release()));
+    check(status.lockout && freeze && !hold, "STEP lockout after RELEASE");
+
+    // A release during STEP or RELEASE is ignored
+    send_quiet(14);
+    send(make_sample(.step(1), .sum(200), .past(0)));
+    send(make_sample(.release_event(1), .sum(200)));
+    check(mode == MODE_STEP, "release ignored in STEP");
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.step_return(1)));
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_event(1), .step_return(1)));
+    check(mode == MODE_RELEASE && entries[MODE_RELEASE] == 2, "release ignored in RELEASE");
+    check(model.release_count == 4, "every release counted");
+  endtask
+
+  task automatic test_lockout();
+    int lockouts;
+
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd100;
+
+    // RELEASE lockout after STEP: a release is ignored, a step is not
+    send(make_sample(.step(1), .sum(10), .past(0)));
+    send_quiet(1);
+    send(make_sample(.release_event(1), .step_return(1)));
+    check(mode == MODE_LINEAR && status.lockout, "release ignored in the RELEASE lockout");
+    send(make_sample(.step(1), .sum(10), .past(0)));
+    check(entries[MODE_STEP] == 2, "step accepted in the RELEASE lockout");
+
+    // Lockout in clocks c + 1 to c + 100 after an exit in clock c
+    send_quiet(8);
+    check(last_lockout() == 100, $sformatf("RELEASE lockout lasted %0d", last_lockout()));
+    send(make_sample(.release_event(1), .step_return(1)));
+    check(mode == MODE_RELEASE, "release accepted after the lockout");
+
+    // STEP lockout after RELEASE: a step is ignored, a release is not
+    send(make_sample(.release_return(1), .step_return(1)));
+    send(make_sample(.step(1), .sum(10), .past(0)));
+    check(mode == MODE_LINEAR && status.lockout, "step ignored in the STEP lockout");
+    send(make_sample(.release_event(1), .step_return(1)));
+    check(mode == MODE_RELEASE, "release accepted in the STEP lockout");
+    send(make_sample(.release_return(1), .step_return(1)));
+    send_quiet(8);
+    check(last_lockout() == 100, $sformatf("STEP lockout lasted %0d", last_lockout()));
+    send(make_sample(.step(1), .sum(10), .past(0)));
+    check(entries[MODE_STEP] == 3, "step accepted after the STEP lockout");
+
+    // Lockout of 0 and of 1023
+    send_quiet(8);
+    lockouts = lockout_lengths.size();
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    check(!status.lockout && !freeze, "no lockout at 0");
+    check(lockout_lengths.size() == lockouts, "lockout of 0 shows nothing");
+    cfg.lockout_clocks = 10'd1023;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    send_quiet(70);
+    check(last_lockout() == 1023, $sformatf("lockout of 1023 lasted %0d", last_lockout()));
+  endtask
+
+  // Relock during RELEASE and during the STEP lockout that follows it
+  task automatic test_relock();
+    cfg = plain_cfg();
+
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.step_return(1)));
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_STEP && relock_entries == 1, "relock from RELEASE");
+    check(hold, "hold stays high through the relock");
+    check(model.step_count == 0, "relock not counted");
+    send(make_sample(.step_return(1)));
+
+    // After the RELEASE lockout of that STEP, into RELEASE and out, then a relock in the STEP lockout
+    send_quiet(12);
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    check(status.lockout, "STEP lockout");
+    send(make_sample(.step(1), .relock(0), .sum(40), .past(0)));
+    check(mode == MODE_LINEAR, "confirmed step ignored in the STEP lockout");
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_STEP && relock_entries == 2 && !status.lockout,
+          "relock starts STEP in the STEP lockout");
+
+    // A relock sample in LINEAR without a lockout does nothing
+    send(make_sample(.step_return(1)));
+    send_quiet(12);
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_LINEAR, "relock without a STEP lockout");
+
+    // The re-entry block also holds back a relock from RELEASE
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send_quiet(1);
+    send_quiet(12);
+    send(make_sample(.release_event(1), .sum(20)));
+    check(mode == MODE_RELEASE, "release with the block still set");
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_RELEASE, "relock blocked during RELEASE");
+  endtask
+
+  // Run-time disable: counts go on, mode stays LINEAR
+  task automatic test_disable();
+    cfg = plain_cfg();
+    cfg.enable = 1'b0;
+    send(make_sample(.step(1), .sum(40), .past(0)));
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_LINEAR && !freeze, "disabled");
+    check(status.step_count == 1 && status.release_count == 1, "counts while disabled");
+
+    // Disable in mid-STEP clears the mode, the lockout and the block
+    cfg.enable = 1'b1;
+    send(make_sample(.step(1), .sum(80), .past(0)));
+    tick(5);
+    cfg.enable = 1'b0;
+    tick();
+    cfg.enable = 1'b1;
+    check(mode == MODE_LINEAR && !status.lockout, "disabled in mid-STEP");
+    tick(Spacing - 7);
+    send(make_sample(.step(1), .sum(80), .past(0)));
+    check(mode == MODE_STEP, "no block left after the disable");
+  endtask
+
+  // Disarm by a fault or by leaving ON, in mid-STEP and in mid-RELEASE
+  task automatic test_disarm();
+    cfg = plain_cfg();
+
+    send(make_sample(.step(1), .sum(80), .past(0)), 6);
+    armed = 1'b0;
+    tick();
+    check(mode == MODE_LINEAR && !hold && !set_all, "disarmed in mid-STEP");
+    tick(3);
+    armed = 1'b1;
+    tick(6);
+    send(make_sample(.step(1), .sum(80), .past(0)));
+    check(mode == MODE_STEP, "STEP again after rearming");
+    send(make_sample(.step_return(1)));
+    send_quiet(13);
+
+    send(make_sample(.release_event(1), .step_return(1)), 40);
+    armed = 1'b0;
+    tick();
+    check(mode == MODE_LINEAR && !hold && !status.lockout && !freeze, "disarmed in mid-RELEASE");
+
+    // Samples while disarmed are ignored but counted
+    send(make_sample(.step(1), .sum(80), .past(0)));
+    check(mode == MODE_LINEAR && status.step_count == 3, "disarmed sample");
+    armed = 1'b1;
+    send(make_sample(.release_event(1), .step_return(1)));
+    check(mode == MODE_RELEASE, "no lockout left after the disarm");
+  endtask
+
+  // Reset in mid-STEP, then a sample in the first clock after reset
+  task automatic test_reset();
+    cfg = plain_cfg();
+
+    send(make_sample(.step(1), .sum(80), .past(0)), 5);
+    #(HalfPeriod / 2);
+    rst_n = 1'b0;
+    tick(2);
+    check(mode == MODE_LINEAR && status == '0, "reset clears the mode and the counts");
+    rst_n = 1'b1;
+    send(make_sample(.step(1), .sum(30), .past(0)));
+    check(mode == MODE_STEP && status.step_count == 1, "sample in the first clock after reset");
+    send_quiet(2, 30);
+    check(last_step() == 30, $sformatf("sized STEP after reset lasted %0d", last_step()));
+
+    // Reset in mid-RELEASE and during a lockout
+    send(make_sample(.release_event(1), .step_return(1)), 9);
+    apply_reset(1);
+    check(mode == MODE_LINEAR && !status.lockout, "reset in mid-RELEASE");
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)), 3);
+    apply_reset(3);
+    check(!status.lockout && !freeze, "reset in a lockout");
+    send(make_sample(.step(1), .sum(30), .past(0)));
+    check(mode == MODE_STEP, "no lockout after reset");
+  endtask
+
+  // A 120 A load ramp at 400 A/us into a plant, through the detector model at
+  // the defaults, closed through the design's mode
+  task automatic test_slow_ramp();
+    detector_model detector;
+    real load;
+    real inductor;
+    real capacitor;
+    real error;
+    real peak_deficit;
+    int step_entries;
+    longint ramp_clocks;
+    real at_exit;
+    bit exit_seen;
+    longint entry_clock;
+    int entry_size;
+
+    cfg = CfgDefault.fast;
+    detector = new();
+    detector.cfg.predict_en = 1'b0;
+    load = 0.0;
+    inductor = 0.0;
+    capacitor = 0.0;
+    step_entries = 0;
+    at_exit = 0.0;
+    exit_seen = 1'b0;
+    ramp_clocks = longint'(120.0 / 400.0e6 / ClockSeconds);
+
+    for (longint clock = 0; clock < 2000; clock++) begin
+      bit strobe;
+      detect_result_t result;
+
+      // Load ramp from clock 200, inductors slew all-on while STEP is shown
+      if (clock >= 200) load = 120.0 < (clock - 200) * ClockSeconds * 400.0e6 ?
+          120.0 : (clock - 200) * ClockSeconds * 400.0e6;
+      if (mode == MODE_STEP) inductor += AllOnSlew * ClockSeconds;
+      if (mode == MODE_RELEASE) inductor -= 8.0 * 0.8 / 150.0e-9 * ClockSeconds;
+      capacitor += (inductor - load) * ClockSeconds / Capacitance;
+      error = -(capacitor + (inductor - load) * Esr) / AdcLsb;
+
+      // Detector model, with its flags in the sequencer input six clocks later
+      strobe = clock % Spacing == 0;
+      detector.tick(strobe, $rtoi(error), 1280, 1'b1);
+      if (detector.sample_valid) begin
+        result = detector.sample;
+        sample_valid = 1'b1;
+        sample = make_sample(result.flags.step_event, result.flags.release_event,
+                             result.flags.relock, result.flags.step_return,
+                             result.flags.release_return, result.flags.sum, result.flags.past,
+                             result.flags.slope);
+      end
+      @(negedge clk);
+      sample_valid = 1'b0;
+      if (model.entered && model.mode == MODE_STEP) begin
+        step_entries++;
+        entry_clock = clock;
+        entry_size = int'(model.last_size);
+      end
+      if (!exit_seen && step_entries > 0 && mode == MODE_LINEAR) begin
+        exit_seen = 1'b1;
+        at_exit = inductor;
+      end
+    end
+
+    $display("120 A ramp over %0d clocks from clock 200: %0d STEP entries, STEP of %0d clocks",
+             ramp_clocks, step_entries, last_step());
+    $display("entry in clock %0d, size at entry %0d clocks, inductors at %.1f A at the exit",
+             entry_clock, entry_size, at_exit);
+    check(step_entries == 1, $sformatf("%0d STEP entries for one slow ramp", step_entries));
+    check(at_exit > 0.8 * 120.0 && at_exit < 1.2 * 120.0, $sformatf(
+          "one STEP delivered %.1f A of a 120 A ramp", at_exit));
+  endtask
+
+  // Random flags, settings, arming and resets
+  task automatic test_random(int samples);
+    cfg = CfgDefault.fast;
+    for (int k = 0; k < samples; k++) begin
+      detect_sample_t value;
+      int roll;
+
+      roll = int'(random_below(100));
+      value = make_sample(
+          .step(roll < 12), .release_event(roll >= 12 && roll < 20), .relock(random_below(8) == 0),
+          .step_return(random_below(3) == 0), .release_return(random_below(3) == 0),
+          .sum(int'(random_below(32768)) - 16384), .past(int'(random_below(32768)) - 16384),
+          .slope(int'(random_below(65536)) - 32768));
+      if (random_below(2) == 0) begin
+        value.sum = sum_t'(int'(value.past) + int'(random_below(400)) - 100);
+        value.slope = slope_t'(int'(random_below(400)) - 100);
+      end
+      if (random_below(30) == 0) armed = !armed;
+      if (random_below(60) == 0) cfg.enable = !cfg.enable;
+      if (random_below(20) == 0) begin
+        cfg.step_min_clocks = short_clocks_t'(random_below(40));
+        cfg.step_max_clocks = short_clocks_t'(random_below(256));
+        cfg.release_max_clocks = long_clocks_t'(random_below(600));
+        cfg.lockout_clocks = long_clocks_t'(random_below(400));
+        cfg.step_gain = gain_t'(random_below(256));
+        cfg.slope_gain = gain_t'(random_below(256));
+      end
+      if (random_below(300) == 0) begin
+        #(HalfPeriod / 2);
+        apply_reset(1 + int'(random_below(3)));
+      end
+      send(value, Spacing + (random_below(4) == 0 ? int'(random_below(200)) : 0));
+    end
+    check(entries[MODE_STEP] > 10 && entries[MODE_RELEASE] > 10 && relock_entries > 0,
+          $sformatf("random run entered STEP %0d, RELEASE %0d, relock %0d times",
+                    entries[MODE_STEP], entries[MODE_RELEASE], relock_entries));
+    check(exits[EXIT_RETURN] > 0 && exits[EXIT_SIZE] > 0 && exits[EXIT_MAX] > 0 &&
+          exits[EXIT_DISARM] > 0, "random run saw every exit reason");
+  endtask
+
+  initial begin
+    model = new();
+    entries[MODE_STEP] = 0;
+    entries[MODE_RELEASE] = 0;
+    exits[EXIT_RETURN] = 0;
+    exits[EXIT_SIZE] = 0;
+    exits[EXIT_MAX] = 0;
+    exits[EXIT_DISARM] = 0;
+    watchdog_clocks = 2_000_000;
+    read_test_args("random", 1);
+    cfg = CfgDefault.fast;
+
+    tick(2);
+    rst_n = 1'b1;
+    tick();
+
+    case (test_name)
+      "step_sizing":  test_step_sizing();
+      "step_times":   test_step_times();
+      "step_exits":   test_step_exits();
+      "step_reentry": test_step_reentry();
+      "release":      test_release();
+      "lockout":      test_lockout();
+      "relock":       test_relock();
+      "disable":      test_disable();
+      "disarm":       test_disarm();
+      "reset":        test_reset();
+      "slow_ramp":    test_slow_ramp();
+      "random":       test_random(3000);
+      default:        fail({"unknown test ", test_name});
+    endcase
+
+    tick(4);
+    check(compared_clocks > 0, "nothing was compared");
+    $display("compared %0d clocks, STEP entered %0d times, RELEASE %0d, relock %0d", compared_clocks,
+             entries[MODE_STEP], entries[MODE_RELEASE], relock_entries);
+    finish_test();
+  end
+
+endmodule
