@@ -1,8 +1,12 @@
-// Scoreboard of the raw, decimated and duty streams against the reference model
+// Scoreboard of the raw, decimated, duty, detector and fast-mode streams against the reference model
 module bvr_tb_scoreboard
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
-(
+#(
+    parameter bit CheckFast = 1'b1,
+    parameter int SampleSumW = 15,
+    parameter int SampleSlopeW = 16
+) (
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    err_valid_i,
@@ -18,7 +22,28 @@ module bvr_tb_scoreboard
     input logic                    bank_i,
     input logic        [VrefW-1:0] vref_i,
     input logic                    duty_valid_i,
-    input logic        [DutyW-1:0] duty_i
+    input logic        [DutyW-1:0] duty_i,
+
+    // Load-step detector and fast-response sequencer
+    input logic                           armed_i,
+    input logic                           d_valid_i,
+    input logic signed [     DetectW-1:0] d_i,
+    input logic                           sample_valid_i,
+    input logic                           sample_step_i,
+    input logic                           sample_release_i,
+    input logic                           sample_relock_i,
+    input logic                           sample_step_return_i,
+    input logic                           sample_release_return_i,
+    input logic signed [  SampleSumW-1:0] sample_sum_i,
+    input logic signed [  SampleSumW-1:0] sample_past_i,
+    input logic signed [SampleSlopeW-1:0] sample_slope_i,
+    input logic signed [     DetectW-1:0] status_d_i,
+    input logic                           status_filled_i,
+    input fast_mode_e                     mode_i,
+    input logic                           fast_hold_i,
+    input logic                           lockout_i,
+    input logic        [ EventCountW-1:0] step_count_i,
+    input logic        [ EventCountW-1:0] release_count_i
 );
 
   localparam longint PrintLimit = 10;
@@ -38,6 +63,8 @@ module bvr_tb_scoreboard
 
   front_end_model   front_end;
   compensator_model comp;
+  detector_model    detector;
+  fast_seq_model    fast_seq;
 
   expect_t          raw_queue          [$];
   expect_t          dec_queue          [$];
@@ -48,6 +75,13 @@ module bvr_tb_scoreboard
   longint           raw_compared;
   longint           dec_compared;
   longint           duty_compared;
+  longint           d_compared;
+  longint           flags_compared;
+  longint           mode_compared;
+  longint           step_events;
+  longint           release_events;
+  longint           step_entries;
+  longint           release_entries;
   longint           accepted_total;
   longint           dropped_total;
   longint           mismatches;
@@ -67,6 +101,13 @@ module bvr_tb_scoreboard
   int               dec_file;
   longint           raw_dump_index;
   longint           dec_dump_index;
+  bit               dump_det;
+  int               det_file;
+  longint           det_dump_index;
+  string            det_settings;
+  bit               det_segment_open;
+  int               det_codes          [$];
+  int               det_vrefs          [$];
 
   initial begin
     string outdir;
@@ -74,6 +115,19 @@ module bvr_tb_scoreboard
 
     front_end = new();
     comp = new();
+    detector = new();
+    fast_seq = new();
+    d_compared = 0;
+    flags_compared = 0;
+    mode_compared = 0;
+    step_events = 0;
+    release_events = 0;
+    step_entries = 0;
+    release_entries = 0;
+    det_file = 0;
+    det_dump_index = 0;
+    det_settings = "";
+    det_segment_open = 1'b0;
     clock_count = 0;
     raw_compared = 0;
     dec_compared = 0;
@@ -102,6 +156,19 @@ module bvr_tb_scoreboard
         first_mismatch = {"cannot open dump files in ", outdir};
       end else begin
         dump_dec = 1'b1;
+      end
+    end
+
+    dump_det = 1'b0;
+    if ($value$plusargs("DUMP_DET=%d", dump_arg) && dump_arg != 0) begin
+      if (!$value$plusargs("OUTDIR=%s", outdir)) outdir = ".";
+      det_file = $fopen({outdir, "/det.txt"}, "w");
+      if (det_file == 0) begin
+        $error("scoreboard: cannot open det.txt in %s", outdir);
+        mismatches++;
+        first_mismatch = {"cannot open det.txt in ", outdir};
+      end else begin
+        dump_det = 1'b1;
       end
     end
   end
@@ -239,6 +306,104 @@ module bvr_tb_scoreboard
     if (due) void'(duty_queue.pop_front());
   endfunction
 
+
+  // Detector outputs in the clock they show, then the sample of this clock
+  function automatic void check_detector();
+    detect_flags_t flags;
+
+    if (d_valid_i !== detector.d_valid) begin
+      mismatch($sformatf("d_valid: expected %0d, seen %0d", detector.d_valid, d_valid_i));
+    end
+    if (d_valid_i && detector.d_valid) d_compared++;
+    if (int'(d_i) != detector.d || int'(status_d_i) != detector.d ||
+        status_filled_i !== detector.filled) begin
+      mismatch($sformatf(
+               "detector d: expected d %0d filled %0d, seen d %0d status %0d filled %0d",
+               detector.d,
+               detector.filled,
+               d_i,
+               status_d_i,
+               status_filled_i
+               ));
+    end
+
+    flags = detector.sample.flags;
+    if (sample_valid_i !== detector.sample_valid) begin
+      mismatch($sformatf("sample_valid: expected %0d, seen %0d", detector.sample_valid,
+                         sample_valid_i));
+    end
+    if (sample_valid_i && detector.sample_valid) flags_compared++;
+    if (sample_step_i !== flags.step_event || sample_release_i !== flags.release_event ||
+        sample_relock_i !== flags.relock || sample_step_return_i !== flags.step_return ||
+        sample_release_return_i !== flags.release_return || int'(sample_sum_i) != flags.sum ||
+        int'(sample_past_i) != flags.past || int'(sample_slope_i) != flags.slope) begin
+      mismatch($sformatf(
+               "detector flags of sample %0d (d %0d): expected %b%b%b%b%b sum %0d past %0d slope %0d, seen %b%b%b%b%b sum %0d past %0d slope %0d",
+               detector.sample.index, detector.sample.d, flags.step_event, flags.release_event,
+               flags.relock, flags.step_return, flags.release_return, flags.sum, flags.past,
+               flags.slope, sample_step_i, sample_release_i, sample_relock_i, sample_step_return_i,
+               sample_release_return_i, sample_sum_i, sample_past_i, sample_slope_i));
+    end
+  endfunction
+
+  // The sequencer is judged on the samples it is given
+  function automatic void check_fast_seq();
+    detect_flags_t flags;
+
+    mode_compared++;
+    if (mode_i !== fast_seq.mode || fast_hold_i !== fast_seq.hold() ||
+        lockout_i !== fast_seq.lockout() || int'(step_count_i) != fast_seq.step_count ||
+        int'(release_count_i) != fast_seq.release_count) begin
+      mismatch($sformatf(
+               "fast mode: expected %s hold %0d lockout %0d counts %0d %0d, seen %s hold %0d lockout %0d counts %0d %0d",
+               fast_seq.mode.name(), fast_seq.hold(), fast_seq.lockout(), fast_seq.step_count,
+               fast_seq.release_count, mode_i.name(), fast_hold_i, lockout_i, step_count_i,
+               release_count_i));
+    end
+
+    flags.step_event = sample_step_i;
+    flags.release_event = sample_release_i;
+    flags.relock = sample_relock_i;
+    flags.step_return = sample_step_return_i;
+    flags.release_return = sample_release_return_i;
+    flags.sum = int'(sample_sum_i);
+    flags.past = int'(sample_past_i);
+    flags.slope = int'(sample_slope_i);
+    fast_seq.tick(armed_i, sample_valid_i, flags);
+    if (fast_seq.entered && fast_seq.mode == MODE_STEP) step_entries++;
+    if (fast_seq.entered && fast_seq.mode == MODE_RELEASE) release_entries++;
+  endfunction
+
+  // Detector dump for check_detector.py, written when d shows
+  function automatic void dump_detector();
+    string line;
+
+    if (!dump_det) return;
+    if (raw_valid_i) begin
+      line = $sformatf("settings %0d %0d %0d %0d %0d", clamp_window(int'(detector.cfg.window)),
+                       clamp_window(int'(detector.cfg.delay)), detector.cfg.predict_en,
+                       detector.cfg.predict_shift, detector.cfg.predict_latency);
+      if (!det_segment_open || line != det_settings) $fdisplay(det_file, "%s", line);
+      det_settings = line;
+      det_segment_open = 1'b1;
+      det_codes.push_back(int'(raw_data_i));
+      det_vrefs.push_back(int'(vref_i));
+    end
+    if (d_valid_i && det_codes.size() > 0) begin
+      det_dump_index++;
+      $fdisplay(det_file, "%0d %0d %0d %0d %0d %0d", det_dump_index, det_codes.pop_front(),
+                det_vrefs.pop_front(), d_i, status_filled_i, clock_count);
+    end
+  endfunction
+
+  function automatic void close_detector_segment();
+    if (dump_det && det_segment_open) $fdisplay(det_file, "end %0d", clock_count);
+    det_segment_open = 1'b0;
+    det_dump_index = 0;
+    det_codes.delete();
+    det_vrefs.delete();
+  endfunction
+
   function automatic void enter_update();
     expect_duty_t entry;
 
@@ -268,10 +433,13 @@ module bvr_tb_scoreboard
   // Logic in reset
   function automatic void reset_clock();
     close_segment();
+    close_detector_segment();
     raw_dump_index = 0;
     dec_dump_index = 0;
     front_end.reset();
     comp.reset();
+    detector.reset();
+    fast_seq.reset();
     raw_queue.delete();
     dec_queue.delete();
     duty_queue.delete();
@@ -279,6 +447,9 @@ module bvr_tb_scoreboard
     clock_count = 0;
     if (raw_valid_i === 1'b1 || dec_valid_i === 1'b1 || duty_valid_i === 1'b1) begin
       mismatch("strobe on an observed stream while the logic is in reset");
+    end
+    if (CheckFast && (d_valid_i === 1'b1 || sample_valid_i === 1'b1 || mode_i !== MODE_LINEAR)) begin
+      mismatch("detector strobe or fast mode while the logic is in reset");
     end
   endfunction
 
@@ -296,6 +467,15 @@ module bvr_tb_scoreboard
     if (hold_i) hold_since_entry = 1'b1;
     if (x_valid_i) enter_update();
     check_duty();
+
+    if (CheckFast) begin
+      check_detector();
+      dump_detector();
+      if (sample_valid_i && sample_step_i) step_events++;
+      if (sample_valid_i && sample_release_i) release_events++;
+      detector.tick(raw_valid_i, int'(raw_data_i), int'(vref_i), armed_i);
+      check_fast_seq();
+    end
 
     accepted = front_end.tick(err_valid_i, int'(err_data_i), int'(vref_i), dec_done, dec_value);
     if (err_valid_i && !accepted) dropped_total++;
@@ -330,14 +510,25 @@ module bvr_tb_scoreboard
 
   final begin
     close_segment();
+    close_detector_segment();
     if (dump_dec) begin
       $fclose(raw_file);
       $fclose(dec_file);
     end
+    if (dump_det) $fclose(det_file);
   end
 
   function automatic longint compared_count();
-    return raw_compared + dec_compared + duty_compared;
+    return raw_compared + dec_compared + duty_compared + d_compared;
+  endfunction
+
+  // A test that writes detector or sequencer settings tells the models here
+  function automatic void set_detect_cfg(detect_cfg_t cfg);
+    detector.cfg = cfg;
+  endfunction
+
+  function automatic void set_fast_cfg(fast_cfg_t cfg);
+    fast_seq.cfg = cfg;
   endfunction
 
   function automatic void set_expect_comparisons(bit expect_some);
@@ -349,12 +540,19 @@ module bvr_tb_scoreboard
     $display("SCOREBOARD raw %0d, decimated %0d, duty %0d compared, %0d mismatches", raw_compared,
              dec_compared, duty_compared, mismatches);
     $display("SCOREBOARD accepted %0d, dropped %0d error strobes", accepted_total, dropped_total);
+    if (CheckFast) begin
+      $display("SCOREBOARD detector d %0d, flags %0d, fast mode %0d clocks compared", d_compared,
+               flags_compared, mode_compared);
+      $display("SCOREBOARD %0d step and %0d release events, %0d STEP and %0d RELEASE entries",
+               step_events, release_events, step_entries, release_entries);
+    end
     if (mismatches != 0) $display("SCOREBOARD first mismatch: %s", first_mismatch);
     if (expect_comparisons && compared_count() == 0) $display("SCOREBOARD nothing was compared");
     if (dump_dec) begin
       $fflush(raw_file);
       $fflush(dec_file);
     end
+    if (dump_det) $fflush(det_file);
   endtask
 
 endmodule

@@ -132,7 +132,27 @@ module tb_top
       .bank_i      (u_dut.u_compensator.active_bank_i),
       .vref_i      (u_dut.u_compensator.vref_i),
       .duty_valid_i(u_dut.u_compensator.duty_valid_o),
-      .duty_i      (u_dut.u_compensator.duty_o)
+      .duty_i      (u_dut.u_compensator.duty_o),
+
+      .armed_i                (u_dut.u_fast_seq.armed_i),
+      .d_valid_i              (u_dut.u_step_detector.d_valid_o),
+      .d_i                    (u_dut.u_step_detector.d_o),
+      .sample_valid_i         (u_dut.u_step_detector.sample_valid_o),
+      .sample_step_i          (u_dut.u_step_detector.sample_o.step_event),
+      .sample_release_i       (u_dut.u_step_detector.sample_o.release_event),
+      .sample_relock_i        (u_dut.u_step_detector.sample_o.relock),
+      .sample_step_return_i   (u_dut.u_step_detector.sample_o.step_return),
+      .sample_release_return_i(u_dut.u_step_detector.sample_o.release_return),
+      .sample_sum_i           (u_dut.u_step_detector.sample_o.sum),
+      .sample_past_i          (u_dut.u_step_detector.sample_o.past),
+      .sample_slope_i         (u_dut.u_step_detector.sample_o.slope),
+      .status_d_i             (u_dut.u_step_detector.status_o.d),
+      .status_filled_i        (u_dut.u_step_detector.status_o.filled),
+      .mode_i                 (u_dut.u_fast_seq.mode_o),
+      .fast_hold_i            (u_dut.u_fast_seq.hold_o),
+      .lockout_i              (u_dut.u_fast_seq.status_o.lockout),
+      .step_count_i           (u_dut.u_fast_seq.status_o.step_count),
+      .release_count_i        (u_dut.u_fast_seq.status_o.release_count)
   );
 
   // Observation points

@@ -957,7 +957,10 @@ module tb_model;
   bit                      inject;
   longint                  injected_at;
 
-  bvr_tb_scoreboard u_scoreboard (
+  // The stand-in has no detector or sequencer, so those checks are off here
+  bvr_tb_scoreboard #(
+      .CheckFast(1'b0)
+  ) u_scoreboard (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .err_valid_i (err_valid),
@@ -973,7 +976,27 @@ module tb_model;
       .bank_i      (bank),
       .vref_i      (vref),
       .duty_valid_i(duty_valid),
-      .duty_i      (duty)
+      .duty_i      (duty),
+
+      .armed_i                (1'b0),
+      .d_valid_i              (1'b0),
+      .d_i                    ('0),
+      .sample_valid_i         (1'b0),
+      .sample_step_i          (1'b0),
+      .sample_release_i       (1'b0),
+      .sample_relock_i        (1'b0),
+      .sample_step_return_i   (1'b0),
+      .sample_release_return_i(1'b0),
+      .sample_sum_i           ('0),
+      .sample_past_i          ('0),
+      .sample_slope_i         ('0),
+      .status_d_i             ('0),
+      .status_filled_i        (1'b0),
+      .mode_i                 (MODE_LINEAR),
+      .fast_hold_i            (1'b0),
+      .lockout_i              (1'b0),
+      .step_count_i           ('0),
+      .release_count_i        ('0)
   );
 
   initial clk = 1'b0;
