@@ -3,14 +3,16 @@ Verification plan
 
 Bourges-VRC is verified at two levels. The units with the most arithmetic
 or timing rules (front end, compensator, DPWM, protection, sequencer,
-reference generator) have testbenches of their own. The top-level
+reference generator, load-step detector, fast-response sequencer) have
+testbenches of their own. The top-level
 testbench closes the loop through a plant in real arithmetic, an ADC model
 and a current-sense model, and every top-level test runs the reference
 model scoreboard and the PWM monitor. Expected values come from the
 reference model, from a model inside a unit testbench or from an
 independent calculation, not from the design. The reference model of the
-front end and the compensator (``bvr_ref_model_pkg``) is shared by the
-compensator unit testbench and the top-level scoreboard. Random tests use
+front end, the compensator, the detector and the fast-response sequencer
+(``bvr_ref_model_pkg``) is shared by the unit testbenches of the last
+three and the top-level scoreboard. Random tests use
 fixed seeds, and all tests run with assertions on and from a random
 initial state.
 
@@ -107,6 +109,57 @@ Built units
      - top/steady_state_5a, top/steady_state_120a
    * - Random events at the top level, every fault judged
      - top/random_seed1, top/random_seed2, top/random_seed3
+   * - Detector d, fill flag, sample flags, sums and slope, bit-exact
+       against the model in every clock, with random settings, arming and
+       resets
+     - step_detector/random, step_detector/random_seed2,
+       step_detector/random_seed3, model/detector_filter,
+       model/detector_predict, model/detector_runs, model/detector_timing,
+       the scoreboard in every top test
+   * - Each level one below and at the threshold (step, step return,
+       release, release return, relock), levels of 0 and 4095
+     - step_detector/thresholds
+   * - Confirmation at C = 0, 1 and 7, a broken run, a disarmed sample,
+       hysteresis between the level and its return
+     - step_detector/confirm, step_detector/hysteresis, model/detector_runs
+   * - Fill restart on an M or D write in mid-stream, in the strobe clock,
+       and none when a setting is restored between strobes
+     - step_detector/fill_restart, model/detector_runs
+   * - Predicted-response removal: no event from a reference ramp at
+       20 and 50 mV/us with prediction on, with and without noise of plus
+       or minus 2 LSB, and an event with it off
+     - step_detector/predict_ramp
+   * - d clamped at -4096 and 4095, no wrap
+     - step_detector/saturation, model/detector_filter
+   * - Difference filter against ``lfilter``, identified taps and Welch
+       estimate against ``freqz`` and theory, nulls at 6 and 12 MHz at
+       M = 4
+     - step_detector/filter_scipy, top/detector_scipy, both with
+       ``check_detector.py``
+   * - STEP sizing at entry and its update during STEP, default gains,
+       deficit at or below zero
+     - fast_seq/step_sizing, model/fast_seq_modes, model/fast_seq_limits
+   * - STEP minimum, maximum, 4-clock floor, RELEASE maximum
+     - fast_seq/step_times
+   * - STEP exits by return, sized time and maximum
+     - fast_seq/step_exits
+   * - A 120 A ramp at 400 A/us served by one STEP
+     - fast_seq/step_slow_ramp (known issue, the STEP ends after about
+       19 A)
+   * - Re-entry only after a return below ``step_exit_level``
+     - fast_seq/step_reentry
+   * - RELEASE, its exits, releases ignored in STEP and RELEASE
+     - fast_seq/release
+   * - Lockouts both ways, their lengths, 0 and 1023 clocks
+     - fast_seq/lockout
+   * - Relock during RELEASE and during the STEP lockout, blocked by the
+       re-entry block
+     - fast_seq/relock_in_release
+   * - Run-time disable (counts go on, mode stays LINEAR), disarm in
+       mid-STEP and mid-RELEASE
+     - fast_seq/disable, fast_seq/disarm
+   * - Random samples, settings, arming and resets against the model
+     - fast_seq/random, fast_seq/random_seed2, fast_seq/random_seed3
 
 Units still to come
 -------------------
@@ -117,20 +170,12 @@ Units still to come
 
    * - Feature or rule
      - Tests (all planned)
-   * - Detector d[n] = S_M[n] - S_M[n-D], thresholds, confirmation,
-       predicted-response removal, bit-exact against the model
-     - detector/model_random, detector/thresholds, detector/fill_restart
    * - Fewer than one false trigger per million samples (target 4)
      - detector/false_trigger_rate, top/slew_no_trigger,
        top/phase_drop_sweep
    * - Fast mode within 250 ns of a 40 A step at 400 A/us, undershoot
        cut of 35 % or more (target 3)
      - top/step_detect_positions, top/undershoot_on_off
-   * - STEP sizing, update during STEP, re-entry rule, RELEASE,
-       lockouts, relock during RELEASE
-     - fast_seq/step_sizing, fast_seq/step_slow_ramp,
-       fast_seq/step_reentry, fast_seq/release, fast_seq/lockout,
-       fast_seq/relock_in_release
    * - Active count set to every populated phase at STEP
      - top/step_from_one_phase
    * - Balance trims zero-sum, mean removal, re-centring
@@ -189,7 +234,8 @@ Invariants and corner cases
      - front_end/reset_mid_traffic, compensator/reset, power_seq/reset_mid,
        protection/reset_mid, ref_gen/reset_mid_ramp, dpwm/reset,
        top/reset_mid_pulse, top/reset_mid_soft_start,
-       top/reset_first_clock, model/scoreboard
+       top/reset_first_clock, model/scoreboard, step_detector/reset,
+       fast_seq/reset
    * - Stripped builds
      - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
        top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
@@ -204,7 +250,9 @@ Reference model
 
 The model itself is checked against hand-computed cases before it judges
 the design (model/front_end, model/update_kinds, model/saturation,
-model/rounding, model/coef_bank). The scoreboard is checked against a
+model/rounding, model/coef_bank, model/detector_filter,
+model/detector_predict, model/detector_runs, model/detector_timing,
+model/fast_seq_modes, model/fast_seq_limits). The scoreboard is checked against a
 behavioural stand-in whose duty output comes from a second implementation
 of the update rules, with one injected error that it must report
 (model/scoreboard, model/scoreboard_seed7, model/scoreboard_inject,

@@ -1,13 +1,14 @@
 Reference model and scoreboard
 ==============================
 
-The reference model predicts what the error front end and the compensator
-put on their observation points, bit for bit, from the pin strobes and the
-compensator inputs alone. It is written from the interface specification
-and not from the RTL. The model lives in the package
-``bvr_ref_model_pkg`` (``dv/model``). The module ``bvr_tb_scoreboard``
-wraps it for the top-level testbench, and the compensator unit testbench
-calls it directly. Where the model and the design disagree, the
+The reference model predicts what the error front end, the compensator,
+the load-step detector and the fast-response sequencer put on their
+observation points, bit for bit, from the pin strobes and the inputs of
+each unit alone. It is written from the interface specification and not
+from the RTL. The model lives in the package ``bvr_ref_model_pkg``
+(``dv/model``). The module ``bvr_tb_scoreboard`` wraps it for the top-level
+testbench, and the unit testbenches of the compensator, the detector and
+the sequencer call it directly. Where the model and the design disagree, the
 specification decides which one is fixed. An open case is listed with its
 test in the known issues of the README.
 
@@ -48,6 +49,21 @@ Model classes
        ``raw_sample()``. Each sample carries its index since reset, the
        clock it was accepted in, its code and the reference code seen in
        that clock.
+   * - ``detector_model``
+     - Runs the predicted-response removal, the difference filter, the
+       sample flags, the confirmation runs and the slope estimate. It
+       works per sample (``classify()`` in the strobe clock with the
+       settings of that clock, ``confirm()`` with ``armed_i`` of clock
+       T_n + 5) and per clock (``tick()``), which adds the latencies of
+       ``d_o`` (T_n + 5) and ``sample_o`` (T_n + 6) and holds both between
+       strobes, as the ports do. It also extends ``raw_sample_sink``.
+   * - ``fast_seq_model``
+     - Takes one call of ``tick()`` per clock with ``armed_i``, the sample
+       strobe and the sample flags of that clock, and then holds what the
+       sequencer shows in the next clock: the mode, the lockout, the
+       re-entry block, the sized length and both event counts. It also
+       reports what it decided (entry, relock entry, exit reason) for the
+       tests and the coverage counts.
 
 All arithmetic is done in ``longint``, so no intermediate result can wrap.
 Each shift, rounding constant and clamp is written as the
@@ -65,16 +81,27 @@ within 4096 + 2048 duty LSB of I), and a preload needs at most 12287 duty
 LSB. The clamp is modelled anyway, and a cover point on it is expected
 to stay empty.
 
-Adding the load-step detector
------------------------------
+Detector and sequencer model
+----------------------------
 
-The detector model will be a class in the same package that extends
-``raw_sample_sink``. The scoreboard creates it and registers it with
-``front_end.add_sink()``. It then gets each accepted sample, with the
-reference code it needs for the predicted-response removal, in the same
-clock order as the decimator, and ``reset()`` at each logic reset. The
-detector's settings come from ``CfgDefault.detect`` in the same way as
-the compensator limits.
+The detector model keeps the delay line of the reference code and the lag
+(unsigned, 8 fraction bits) apart from the filter history, because a
+restart clears only the filter. A restart is taken on the first sample
+after reset and on every sample whose clamped M or D differs from the
+previous sample's, so a setting that is written and restored between two
+strobes causes none. The runs are cleared in every clock with ``armed_i``
+low, and a sample confirms when its run becomes exactly C + 1, with C
+read in its strobe clock. For example, at M = 4, D = 2 and C = 1, a step
+of e from 0 to 10 gives d = 10, 20, 20, 20, 10, 0 on the samples after it,
+and the step event comes on the second sample with d = 20.
+
+The sequencer model follows the decision table of the specification in
+its order. The sizing of a sample decided in clock c is computed at once
+and clamped with ``step_min_clocks`` and ``step_max_clocks`` of clock
+c + 3, and the length takes part in the exit test from clock c + 4. The
+gains are read in the decision clock (the specification does not say
+which clock reads them). The counts go up on every sample with an event,
+whatever the mode, the arming and ``fast.enable``.
 
 Scoreboard
 ----------
@@ -110,6 +137,30 @@ the observation points of the specification.
    * - ``duty_valid_i``, ``duty_i``
      - 1, 13
      - ``u_compensator.duty_valid_o``, ``duty_o``
+   * - ``armed_i``
+     - 1
+     - ``u_fast_seq.armed_i``
+   * - ``d_valid_i``, ``d_i``
+     - 1, signed 13
+     - ``u_step_detector.d_valid_o``, ``d_o``
+   * - ``sample_valid_i`` and ``sample_*_i``
+     - 1, 5 flags, signed 15, 15, 16
+     - ``u_step_detector.sample_valid_o`` and each field of ``sample_o``
+   * - ``status_d_i``, ``status_filled_i``
+     - signed 13, 1
+     - ``u_step_detector.status_o``
+   * - ``mode_i``, ``fast_hold_i``
+     - 2, 1
+     - ``u_fast_seq.mode_o``, ``hold_o``
+   * - ``lockout_i``, ``step_count_i``, ``release_count_i``
+     - 1, 16, 16
+     - ``u_fast_seq.status_o``
+
+The fields of ``sample_o`` come in on ports of their own, so the
+scoreboard does not depend on the layout of ``detect_sample_t``. The
+parameter ``CheckFast`` (default 1) turns the detector and sequencer
+checks off, which only the model self-check does, because its stand-in
+has no detector.
 
 It reads its inputs just before the rising edge, as the design's flops
 do, and checks each stream in the clock it is due.
@@ -130,10 +181,26 @@ do, and checks each stream in the clock it is due.
      - u predicted from the observed x and from ``run_i``, ``hold_i``,
        ``bank_i`` and ``vref_i`` in the entry clock, in the 12th
        clock after entry. ``hold_seen`` is collected from all clocks.
+   * - detector
+     - d, the fill flag and every field of ``sample_o`` predicted from the
+       observed raw stream, ``vref_i`` and ``armed_i``, compared in every
+       clock (d and the flags are held between strobes)
+   * - fast mode
+     - Mode, hold, lockout and both counts predicted from the observed
+       samples and ``armed_i``, compared in every clock
 
 The compensator is judged on its own inputs, so a front-end fault shows up
 once, on the raw or decimated stream, and not again as a string of duty
-mismatches.
+mismatches. The detector and the sequencer are judged on their own inputs
+in the same way.
+
+The detector and sequencer settings are not observation points. The
+scoreboard starts from ``CfgDefault.detect`` and ``CfgDefault.fast``, and a
+test that writes either over I2C must pass the new value with
+``set_detect_cfg()`` or ``set_fast_cfg()`` in the clock the write takes
+effect. Note that a value passed in a different clock can still give the
+same result, because the detector reads its settings only in strobe
+clocks.
 
 The compensator unit testbench uses the model in the same way. In the
 entry clock it copies the limits, ``kff`` and the coefficients at the
@@ -156,7 +223,8 @@ mismatch. Nothing is judged before the first fall of ``rst_ni``, because
 the synchronizer flops start from random values.
 
 A test calls ``report(ok)`` at its end. It prints the number of raw,
-decimated and duty comparisons, the mismatch count and the first
+decimated, duty, d, flag and mode comparisons, the events and entries
+seen, the mismatch count and the first
 mismatch, and returns ``ok`` only with no mismatch and at least one
 comparison. A test that expects no traffic calls
 ``set_expect_comparisons(0)`` first. ``compared_count()`` returns the
@@ -196,6 +264,65 @@ x is due one clock after its last raw sample, a group may lack its
 decimated sample only when that raw sample came in the last observed
 clock of its segment (the clock before a reset or the end of the run).
 The script says so when it happens, and any other missing x fails.
+
+Detector and sequencer testbenches
+----------------------------------
+
+Both testbenches drive their unit's ports directly and run the model on
+the same rising edge with the same inputs, so every output is compared in
+every clock out of reset (the detector's d, ``sample_o`` and
+``status_o``, the sequencer's mode, hold, set_all, freeze and status).
+Directed checks then look at what the model produced (a flag of a given
+sample, an exit reason) or at lengths measured on the design's own
+outputs (clocks of STEP, RELEASE and lockout on ``mode_o`` and
+``status_o``). Stimulus for the detector comes as error codes and
+reference codes per sample. At M = 1 and D = 1 d is one difference of e,
+which is how the thresholds are hit exactly. The sequencer gets samples
+with chosen flags, sums and slope, except in ``step_slow_ramp``, where a
+plant in real arithmetic and the detector model close the loop through
+the design's ``mode_o``.
+
+Detector dump and SciPy check
+-----------------------------
+
+With ``+DUMP_DET=1`` the scoreboard, and the detector unit testbench in
+``step_detector/filter_scipy``, write ``det.txt`` in ``+OUTDIR``. A sample
+line holds ``index e vref d filled clock`` with the design's d, written
+when d shows. A line ``settings M D predict_en k L`` (M and D clamped)
+comes before the first sample and before every sample whose settings
+differ, and ``end clock`` closes each reset segment.
+
+``dv/scripts/check_detector.py <dir>`` works on the recording alone.
+
+1. It computes the predicted response from the recorded reference codes
+   and settings with its own implementation of the specification's
+   formulas, clamps e minus it into the filter input range, and filters
+   each run between restarts with ``scipy.signal.lfilter`` and the taps of
+   S_M[n] - S_M[n - D] (1 on taps 0 to M - 1 and -1 on taps D to
+   D + M - 1, summed where they overlap), clamped to the range of d. The
+   first M + D samples of a run must report d = 0 and filled 0, and every
+   later d must match exactly.
+2. For every M and D with at least 1,024 filled samples, it identifies a
+   24-tap FIR by least squares from the filter input and the recorded d
+   and requires the difference taps within 1e-9, then compares
+   ``scipy.signal.freqz`` of the identified taps with
+   \|H(f)\| = 2 \|sin(pi f D / fs)\| \|sin(pi f M / fs) / sin(pi f / fs)\|
+   at 33 frequencies from 0 to 12 MHz.
+3. It estimates the same magnitude without a model, as \|Pxy / Pxx\| from
+   ``scipy.signal.csd`` and ``welch`` on 256-sample segments, and requires
+   it within 5 % of the peak gain of theory. A strong 6 MHz ripple tone in
+   the input leaves a bias of about 3 % there, so the tolerance is looser
+   than for the identified taps.
+4. For M = 4 and 8 it requires the nulls at 6 MHz (the eight-phase ripple
+   at 24 MS/s) and at 12 MHz in both measurements, and every setting must
+   have zero gain at DC.
+
+A missing file, a line that does not parse, an index gap, samples after
+the last end line or no setting long enough for step 2 fail the check.
+The script was tried on a synthetic recording before use, and it passes on
+``step_detector/filter_scipy`` (M = 4, D = 2 with ripple, and M = 6, D = 3
+with reference motion and prediction) and on ``top/detector_scipy`` (the
+5 A steady state, including the soft start).
 
 Compensator checks
 ------------------
@@ -262,6 +389,29 @@ a change of the default design does not move them.
        cycle start kept for the next one, merged requests, a second swap
        from a request on the swapping cycle start, writes refused and
        accepted, a write in the swap clock judged against the old bank
+   * - ``detector_filter``
+     - d of a ramp (M D s = 8) and of a step (10, 20, 20, 20, 10, 0), the
+       fill of M + D samples, the slope estimate, step and release
+       confirmation and returns, clamped M and D, d clamped at both ends
+   * - ``detector_predict``
+     - p and the lag at k = 1 and L = 1 for a reference step up and down
+       (floor on the way down), prediction turned on without a transient,
+       k = 0, L = 2, and the lag kept across a restart
+   * - ``detector_runs``
+     - Confirmation at C = 0 and 7, run saturation, a disarmed sample, C
+       lowered below the run, a restart on M in mid-stream with the sums
+       of the fill samples
+   * - ``detector_timing``
+     - d in T_n + 5, flags in T_n + 6, ``armed_i`` read in T_n + 5
+   * - ``fast_seq_modes``
+     - Entry and sizing, the length known from the fourth clock, an update
+       during STEP, exit by size, the RELEASE lockout, a release ignored but
+       counted, RELEASE and its return, the STEP lockout, relock entry
+   * - ``fast_seq_limits``
+     - The 4-clock floor, a maximum of 2, a maximum lowered after the
+       length landed, the slope gain, the RELEASE maximum, a 1-clock
+       lockout, relock from RELEASE and blocked by the re-entry block,
+       disarm in mid-STEP, run-time disable, count saturation
    * - ``scoreboard``, ``scoreboard_seed7``
      - The scoreboard against a behavioural stand-in with short strobe
        gaps, random run, hold, bank and reference, a strobe in the first
