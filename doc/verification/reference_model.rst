@@ -96,12 +96,10 @@ of e from 0 to 10 gives d = 10, 20, 20, 20, 10, 0 on the samples after it,
 and the step event comes on the second sample with d = 20.
 
 The sequencer model follows the decision table of the specification in
-its order. The sizing of a sample decided in clock c is computed at once
-and clamped with ``step_min_clocks`` and ``step_max_clocks`` of clock
-c + 3, and the length takes part in the exit test from clock c + 4. The
-gains are read in the decision clock (the specification does not say
-which clock reads them). The counts go up on every sample with an event,
-whatever the mode, the arming and ``fast.enable``.
+its order. The length of a sample decided in clock c is computed and
+clamped at once with the gains and bounds of clock c, and it takes part in
+the exit test from clock c + 4. The counts go up on every sample with an
+event, whatever the mode, the arming and ``fast.enable``.
 
 Scoreboard
 ----------
@@ -409,7 +407,7 @@ a change of the default design does not move them.
        counted, RELEASE and its return, the STEP lockout, relock entry
    * - ``fast_seq_limits``
      - The 4-clock floor, a maximum of 2, a maximum lowered after the
-       length landed, the slope gain, the RELEASE maximum, a 1-clock
+       length landed, the slope gain, bounds read in the decision clock, the RELEASE maximum, a 1-clock
        lockout, relock from RELEASE and blocked by the re-entry block,
        disarm in mid-STEP, run-time disable, count saturation
    * - ``scoreboard``, ``scoreboard_seed7``

@@ -748,9 +748,10 @@ package bvr_ref_model_pkg;
           >>> 6;
     endfunction
 
+    // Every sizing setting is read in the decision clock, the length lands three clocks later
     function void start_size(int sum);
-      size_value = size_of(sum);
-      last_size = size_value;
+      last_size = size_of(sum);
+      size_value = sat(last_size, longint'(cfg.step_min_clocks), longint'(cfg.step_max_clocks));
       size_pending = 1'b1;
       size_land = clock + SizeLandClocks;
     endfunction
@@ -814,8 +815,7 @@ package bvr_ref_model_pkg;
 
       // Sized length of the STEP, landing three clocks after its decision
       if (size_pending && size_land == clock) begin
-        length = int'(sat(size_value, longint'(cfg.step_min_clocks),
-                          longint'(cfg.step_max_clocks)));
+        length = int'(size_value);
         length_known = 1'b1;
         size_pending = 1'b0;
       end

@@ -873,11 +873,12 @@ module tb_model;
     model.cfg = plain_fast_cfg();
     model.cfg.step_gain = 8'd16;
     model.cfg.slope_gain = 8'd64;
+    model.cfg.step_max_clocks = 8'd40;
     seq_sample_at(model, 5, flags_of(.step(1), .sum(30), .past(20), .slope(50)));
     expect_equal("slope sized", model.last_size, 53);
-    model.cfg.step_max_clocks = 8'd40;
+    model.cfg.step_max_clocks = 8'd96;
     seq_idle_until(model, 9);
-    expect_equal("length clamped by the maximum of clock 8", model.length, 40);
+    expect_equal("length clamped by the maximum of the decision clock", model.length, 40);
 
     // RELEASE maximum, lockout of 1 clock, relock during RELEASE
     model.reset();

@@ -233,6 +233,17 @@ module tb_fast_seq;
     send(make_sample(.step_return(1)));
     send_quiet(14);
 
+    // Gains and bounds written in the clock after the decision do not count
+    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
+    cfg.step_gain = 8'd255;
+    cfg.slope_gain = 8'd255;
+    cfg.step_min_clocks = 8'd60;
+    tick(Spacing - 1);
+    check(last_step() == 17, $sformatf("settings of the decision clock gave %0d clocks", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+    cfg = CfgDefault.fast;
+
     // Deficit at or below zero gives the minimum
     send(make_sample(.step(1), .sum(10), .past(20), .slope(-50)));
     send_quiet(3);

@@ -61,6 +61,8 @@ module tb_step_detector;
   longint reset_clock = 0;
   bit settings_logged = 1'b0;
   string logged_settings;
+  int dump_code[$];
+  int dump_vref[$];
 
   // Model on the rising edge, with the inputs the flops see
   always @(posedge clk) begin
@@ -158,26 +160,16 @@ module tb_step_detector;
     if (!settings_logged || line != logged_settings) $fdisplay(dump_file, "%s", line);
     settings_logged = 1'b1;
     logged_settings = line;
+    dump_code.push_back(int'(raw_data));
+    dump_vref.push_back(int'(vref));
   endfunction
 
-  // The dump line needs d, so it is written when d shows, five clocks later
-  always @(posedge clk) begin
-    if (dump_enable && rst_n && model.d_valid) begin
+  // The design's d goes in the dump when it shows, with the codes of its sample
+  always @(negedge clk) begin
+    if (dump_enable && rst_n && !reset_at_edge && d_valid && dump_code.size() > 0) begin
       dump_index++;
-      $fdisplay(dump_file, "%0d %0d %0d %0d %0d %0d", dump_index, dump_code[0], dump_vref[0],
-                model.d, model.filled, reset_clock);
-      void'(dump_code.pop_front());
-      void'(dump_vref.pop_front());
-    end
-  end
-
-  int dump_code[$];
-  int dump_vref[$];
-
-  always @(posedge clk) begin
-    if (dump_enable && rst_n && raw_valid) begin
-      dump_code.push_back(int'(raw_data));
-      dump_vref.push_back(int'(vref));
+      $fdisplay(dump_file, "%0d %0d %0d %0d %0d %0d", dump_index, dump_code.pop_front(),
+                dump_vref.pop_front(), d, status.filled, reset_clock);
     end
   end
 
