@@ -252,11 +252,13 @@ The model itself is checked against hand-computed cases before it judges
 the design (model/front_end, model/update_kinds, model/saturation,
 model/rounding, model/coef_bank, model/detector_filter,
 model/detector_predict, model/detector_runs, model/detector_timing,
-model/fast_seq_modes, model/fast_seq_limits). The scoreboard is checked against a
-behavioural stand-in whose duty output comes from a second implementation
-of the update rules, with one injected error that it must report
-(model/scoreboard, model/scoreboard_seed7, model/scoreboard_inject,
-model/scoreboard_dump).
+model/fast_seq_modes, model/fast_seq_limits). The scoreboard is checked
+against a behavioural stand-in whose duty output comes from a second
+implementation of the update rules, and whose detector and sequencer
+outputs come from a second copy of their models, with one injected duty
+error and one injected d error that it must report (model/scoreboard,
+model/scoreboard_seed7, model/scoreboard_inject,
+model/scoreboard_fast_inject, model/scoreboard_dump).
 
 Cover points
 ------------

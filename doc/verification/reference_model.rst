@@ -155,10 +155,7 @@ the observation points of the specification.
      - ``u_fast_seq.status_o``
 
 The fields of ``sample_o`` come in on ports of their own, so the
-scoreboard does not depend on the layout of ``detect_sample_t``. The
-parameter ``CheckFast`` (default 1) turns the detector and sequencer
-checks off, which only the model self-check does, because its stand-in
-has no detector.
+scoreboard does not depend on the layout of ``detect_sample_t``.
 
 It reads its inputs just before the rising edge, as the design's flops
 do, and checks each stream in the clock it is due.
@@ -416,6 +413,9 @@ a change of the default design does not move them.
        clock out of reset and a reset in mid-traffic
    * - ``scoreboard_inject``
      - One duty value off by one LSB must give one mismatch and no more
+   * - ``scoreboard_fast_inject``
+     - One d value off by one for one clock must give one mismatch and no
+       more
    * - ``scoreboard_dump``
      - The dump files of a scoreboard run pass ``check_decimator.py``
 
@@ -426,6 +426,12 @@ coefficients of its own, so swaps change P. Every duty comparison
 therefore checks the model and the scoreboard together against an
 independent result, and not the model against itself. The raw and
 decimated streams of the stand-in are computed in the testbench as well.
+Its detector and sequencer outputs come from a second copy of
+``detector_model`` and ``fast_seq_model``, with ``armed_i`` toggled at
+random, so these runs check the scoreboard's latencies, reset handling
+and reporting for those streams but not the model's arithmetic there.
+The detector and sequencer unit testbenches check that arithmetic against
+the design.
 Note that a rounding fault that moves I by a fraction of a duty LSB
 rarely changes u in these short runs, so it can pass them. The
 hand-computed cases above catch such faults.

@@ -3,7 +3,6 @@ module bvr_tb_scoreboard
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
 #(
-    parameter bit CheckFast = 1'b1,
     parameter int SampleSumW = 15,
     parameter int SampleSlopeW = 16
 ) (
@@ -448,7 +447,7 @@ module bvr_tb_scoreboard
     if (raw_valid_i === 1'b1 || dec_valid_i === 1'b1 || duty_valid_i === 1'b1) begin
       mismatch("strobe on an observed stream while the logic is in reset");
     end
-    if (CheckFast && (d_valid_i === 1'b1 || sample_valid_i === 1'b1 || mode_i !== MODE_LINEAR)) begin
+    if (d_valid_i === 1'b1 || sample_valid_i === 1'b1 || mode_i !== MODE_LINEAR) begin
       mismatch("detector strobe or fast mode while the logic is in reset");
     end
   endfunction
@@ -468,14 +467,12 @@ module bvr_tb_scoreboard
     if (x_valid_i) enter_update();
     check_duty();
 
-    if (CheckFast) begin
-      check_detector();
-      dump_detector();
-      if (sample_valid_i && sample_step_i) step_events++;
-      if (sample_valid_i && sample_release_i) release_events++;
-      detector.tick(raw_valid_i, int'(raw_data_i), int'(vref_i), armed_i);
-      check_fast_seq();
-    end
+    check_detector();
+    dump_detector();
+    if (sample_valid_i && sample_step_i) step_events++;
+    if (sample_valid_i && sample_release_i) release_events++;
+    detector.tick(raw_valid_i, int'(raw_data_i), int'(vref_i), armed_i);
+    check_fast_seq();
 
     accepted = front_end.tick(err_valid_i, int'(err_data_i), int'(vref_i), dec_done, dec_value);
     if (err_valid_i && !accepted) dropped_total++;
@@ -540,12 +537,10 @@ module bvr_tb_scoreboard
     $display("SCOREBOARD raw %0d, decimated %0d, duty %0d compared, %0d mismatches", raw_compared,
              dec_compared, duty_compared, mismatches);
     $display("SCOREBOARD accepted %0d, dropped %0d error strobes", accepted_total, dropped_total);
-    if (CheckFast) begin
-      $display("SCOREBOARD detector d %0d, flags %0d, fast mode %0d clocks compared", d_compared,
-               flags_compared, mode_compared);
-      $display("SCOREBOARD %0d step and %0d release events, %0d STEP and %0d RELEASE entries",
-               step_events, release_events, step_entries, release_entries);
-    end
+    $display("SCOREBOARD detector d %0d, flags %0d, fast mode %0d clocks compared", d_compared,
+             flags_compared, mode_compared);
+    $display("SCOREBOARD %0d step and %0d release events, %0d STEP and %0d RELEASE entries",
+             step_events, release_events, step_entries, release_entries);
     if (mismatches != 0) $display("SCOREBOARD first mismatch: %s", first_mismatch);
     if (expect_comparisons && compared_count() == 0) $display("SCOREBOARD nothing was compared");
     if (dump_dec) begin

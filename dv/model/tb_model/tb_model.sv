@@ -956,12 +956,30 @@ module tb_model;
 
   bit                      standin_active;
   bit                      inject;
+  bit                      inject_detector;
   longint                  injected_at;
 
-  // The stand-in has no detector or sequencer, so those checks are off here
-  bvr_tb_scoreboard #(
-      .CheckFast(1'b0)
-  ) u_scoreboard (
+  // Detector and sequencer side of the stand-in
+  logic                    fast_armed;
+  logic                    fast_d_valid;
+  logic signed [DetectW-1:0] fast_d;
+  logic                    fast_sample_valid;
+  logic                    fast_step;
+  logic                    fast_release;
+  logic                    fast_relock;
+  logic                    fast_step_return;
+  logic                    fast_release_return;
+  logic signed [     14:0] fast_sum;
+  logic signed [     14:0] fast_past;
+  logic signed [     15:0] fast_slope;
+  logic                    fast_filled;
+  fast_mode_e              fast_mode;
+  logic                    fast_hold;
+  logic                    fast_lockout;
+  logic        [     15:0] fast_step_count;
+  logic        [     15:0] fast_release_count;
+
+  bvr_tb_scoreboard u_scoreboard (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .err_valid_i (err_valid),
@@ -979,25 +997,25 @@ module tb_model;
       .duty_valid_i(duty_valid),
       .duty_i      (duty),
 
-      .armed_i                (1'b0),
-      .d_valid_i              (1'b0),
-      .d_i                    ('0),
-      .sample_valid_i         (1'b0),
-      .sample_step_i          (1'b0),
-      .sample_release_i       (1'b0),
-      .sample_relock_i        (1'b0),
-      .sample_step_return_i   (1'b0),
-      .sample_release_return_i(1'b0),
-      .sample_sum_i           ('0),
-      .sample_past_i          ('0),
-      .sample_slope_i         ('0),
-      .status_d_i             ('0),
-      .status_filled_i        (1'b0),
-      .mode_i                 (MODE_LINEAR),
-      .fast_hold_i            (1'b0),
-      .lockout_i              (1'b0),
-      .step_count_i           ('0),
-      .release_count_i        ('0)
+      .armed_i                (fast_armed),
+      .d_valid_i              (fast_d_valid),
+      .d_i                    (fast_d),
+      .sample_valid_i         (fast_sample_valid),
+      .sample_step_i          (fast_step),
+      .sample_release_i       (fast_release),
+      .sample_relock_i        (fast_relock),
+      .sample_step_return_i   (fast_step_return),
+      .sample_release_return_i(fast_release_return),
+      .sample_sum_i           (fast_sum),
+      .sample_past_i          (fast_past),
+      .sample_slope_i         (fast_slope),
+      .status_d_i             (fast_d),
+      .status_filled_i        (fast_filled),
+      .mode_i                 (fast_mode),
+      .fast_hold_i            (fast_hold),
+      .lockout_i              (fast_lockout),
+      .step_count_i           (fast_step_count),
+      .release_count_i        (fast_release_count)
   );
 
   initial clk = 1'b0;
@@ -1207,6 +1225,80 @@ module tb_model;
     end
   end
 
+  // The detector and sequencer of the stand-in are a second copy of the
+  // models. They check the scoreboard's latencies, reset handling and
+  // reporting, not the arithmetic, which the unit testbenches check
+  // against the design.
+  detector_model standin_detector;
+  fast_seq_model standin_seq;
+
+  always @(posedge clk or negedge standin_rst_n) begin
+    if (!standin_rst_n) begin
+      fast_d_valid <= 1'b0;
+      fast_d <= '0;
+      fast_filled <= 1'b0;
+      fast_sample_valid <= 1'b0;
+      {fast_step, fast_release, fast_relock, fast_step_return, fast_release_return} <= '0;
+      fast_sum <= '0;
+      fast_past <= '0;
+      fast_slope <= '0;
+      fast_mode <= MODE_LINEAR;
+      fast_hold <= 1'b0;
+      fast_lockout <= 1'b0;
+      fast_step_count <= '0;
+      fast_release_count <= '0;
+      if (standin_detector != null) begin
+        standin_detector.reset();
+        standin_seq.reset();
+      end
+    end else if (standin_active) begin
+      detect_flags_t flags;
+
+      flags.step_event = fast_step;
+      flags.release_event = fast_release;
+      flags.relock = fast_relock;
+      flags.step_return = fast_step_return;
+      flags.release_return = fast_release_return;
+      flags.sum = int'(fast_sum);
+      flags.past = int'(fast_past);
+      flags.slope = int'(fast_slope);
+      standin_seq.tick(fast_armed, fast_sample_valid, flags);
+      standin_detector.tick(raw_valid, int'(raw_data), int'(vref), fast_armed);
+
+      fast_d_valid <= standin_detector.d_valid;
+      fast_d <= DetectW'(standin_detector.d);
+      fast_filled <= standin_detector.filled;
+      fast_sample_valid <= standin_detector.sample_valid;
+      fast_step <= standin_detector.sample.flags.step_event;
+      fast_release <= standin_detector.sample.flags.release_event;
+      fast_relock <= standin_detector.sample.flags.relock;
+      fast_step_return <= standin_detector.sample.flags.step_return;
+      fast_release_return <= standin_detector.sample.flags.release_return;
+      fast_sum <= 15'(standin_detector.sample.flags.sum);
+      fast_past <= 15'(standin_detector.sample.flags.past);
+      fast_slope <= 16'(standin_detector.sample.flags.slope);
+      fast_mode <= standin_seq.mode;
+      fast_hold <= standin_seq.hold();
+      fast_lockout <= standin_seq.lockout();
+      fast_step_count <= 16'(standin_seq.step_count);
+      fast_release_count <= 16'(standin_seq.release_count);
+
+      // One d off by one, held for one clock only
+      if (inject_detector && injected_at == 0 && cycles > 3000 && standin_detector.d_valid) begin
+        fast_d <= DetectW'(standin_detector.d + 1);
+        injected_at = cycles;
+      end else if (inject_detector && injected_at != 0 && injected_at == cycles - 1) begin
+        fast_d <= DetectW'(standin_detector.d);
+      end
+    end
+  end
+
+  // Arming toggles from the testbench's own random source, so the other
+  // stimulus does not change
+  always @(posedge clk) begin
+    if (standin_active && random_below(700) == 0) fast_armed <= !fast_armed;
+  end
+
   // ADC strobes with short gaps now and then, and slow control inputs
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -1237,6 +1329,9 @@ module tb_model;
     bit ok;
 
     standin_comp = new();
+    standin_detector = new();
+    standin_seq = new();
+    fast_armed = 1'b1;
     err_valid = 1'b0;
     err_data = '0;
     run = 1'b1;
@@ -1269,9 +1364,9 @@ module tb_model;
     repeat (20) @(posedge clk);
 
     u_scoreboard.report(ok);
-    if (inject) begin
+    if (inject || inject_detector) begin
       if (injected_at == 0) fail("no fault was injected");
-      else if (ok) fail("scoreboard missed the injected duty error");
+      else if (ok) fail("scoreboard missed the injected error");
       else if (u_scoreboard.mismatches != 1) begin
         fail($sformatf("one injected error gave %0d mismatches", u_scoreboard.mismatches));
       end
@@ -1285,6 +1380,15 @@ module tb_model;
              ));
       end
       if (u_scoreboard.dropped_total == 0) fail("no strobe was dropped");
+      if (u_scoreboard.d_compared < 500 || u_scoreboard.step_entries == 0 ||
+          u_scoreboard.release_entries == 0) begin
+        fail($sformatf(
+             "too few detector comparisons or entries (d %0d, STEP %0d, RELEASE %0d)",
+             u_scoreboard.d_compared,
+             u_scoreboard.step_entries,
+             u_scoreboard.release_entries
+             ));
+      end
     end
   endtask
 
@@ -1295,7 +1399,8 @@ module tb_model;
     watchdog_clocks = WatchdogClocks;
     read_test_args("update_kinds", 1);
     if (!$value$plusargs("INJECT=%d", inject_arg)) inject_arg = 0;
-    inject = inject_arg != 0;
+    inject = inject_arg == 1;
+    inject_detector = inject_arg == 2;
     void'($urandom(seed));
 
     case (test_name)
