@@ -144,8 +144,8 @@ Built units
    * - STEP exits by return, sized time and maximum
      - fast_seq/step_exits
    * - A 120 A ramp at 400 A/us served by one STEP
-     - fast_seq/step_slow_ramp (known issue, the STEP ends after about
-       19 A)
+     - fast_seq/step_slow_ramp (known issue, the one STEP delivers about
+       31 A)
    * - Re-entry only after a return below ``step_exit_level``
      - fast_seq/step_reentry
    * - RELEASE, its exits, releases ignored in STEP and RELEASE

@@ -98,7 +98,10 @@ and the step event comes on the second sample with d = 20.
 The sequencer model follows the decision table of the specification in
 its order. The length of a sample decided in clock c is computed and
 clamped at once with the gains and bounds of clock c, and it takes part in
-the exit test from clock c + 4. The counts go up on every sample with an
+the exit test from clock c + 4. The entering sample's length is kept but
+can end the STEP only when its size is at most ``step_min_clocks``, so at
+the reset values a STEP entered with a larger size lasts until the second
+sample's length lands, at least 20 clocks. The counts go up on every sample with an
 event, whatever the mode, the arming and ``fast.enable``.
 
 Scoreboard
@@ -399,12 +402,13 @@ a change of the default design does not move them.
    * - ``detector_timing``
      - d in T_n + 5, flags in T_n + 6, ``armed_i`` read in T_n + 5
    * - ``fast_seq_modes``
-     - Entry and sizing, the length known from the fourth clock, an update
-       during STEP, exit by size, the RELEASE lockout, a release ignored but
+     - Entry and sizing, an entry length that cannot end the STEP, an
+       update during STEP, exit by size, the RELEASE lockout, a release ignored but
        counted, RELEASE and its return, the STEP lockout, relock entry
    * - ``fast_seq_limits``
      - The 4-clock floor, a maximum of 2, a maximum lowered after the
-       length landed, the slope gain, bounds read in the decision clock, the RELEASE maximum, a 1-clock
+       length landed, an entry length above and at the minimum, the slope
+       gain, bounds read in the decision clock, the RELEASE maximum, a 1-clock
        lockout, relock from RELEASE and blocked by the re-entry block,
        disarm in mid-STEP, run-time disable, count saturation
    * - ``scoreboard``, ``scoreboard_seed7``

@@ -680,9 +680,10 @@ package bvr_ref_model_pkg;
     int           lockout_left;
     bit           lockout_step;
     bit           reentry_block;
-    bit           length_known;
+    bit           length_ends;
     int           length;
     bit           size_pending;
+    bit           size_can_end;
     longint       size_land;
     longint       size_value;
     int           sum_ref;
@@ -708,9 +709,10 @@ package bvr_ref_model_pkg;
       lockout_left = 0;
       lockout_step = 1'b0;
       reentry_block = 1'b0;
-      length_known = 1'b0;
+      length_ends = 1'b0;
       length = 0;
       size_pending = 1'b0;
+      size_can_end = 1'b0;
       size_land = 0;
       size_value = 0;
       sum_ref = 0;
@@ -748,10 +750,13 @@ package bvr_ref_model_pkg;
           >>> 6;
     endfunction
 
-    // Every sizing setting is read in the decision clock, the length lands three clocks later
-    function void start_size(int sum);
+    // Every sizing setting is read in the decision clock, the length lands three
+    // clocks later. The entering sample's length can end the STEP only when its
+    // size is at most the minimum, because it sees just the start of a ramp.
+    function void start_size(int sum, bit entering);
       last_size = size_of(sum);
       size_value = sat(last_size, longint'(cfg.step_min_clocks), longint'(cfg.step_max_clocks));
+      size_can_end = !entering || last_size <= longint'(cfg.step_min_clocks);
       size_pending = 1'b1;
       size_land = clock + SizeLandClocks;
     endfunction
@@ -792,7 +797,7 @@ package bvr_ref_model_pkg;
           end
           MODE_STEP: begin
             if (valid && flags.step_return) exit_reason = EXIT_RETURN;
-            else if (length_known && elapsed + 1 >= length) exit_reason = EXIT_SIZE;
+            else if (length_ends && elapsed + 1 >= length) exit_reason = EXIT_SIZE;
             else if (elapsed + 1 >= int'(cfg.step_max_clocks)) exit_reason = EXIT_MAX;
             else keep_step = 1'b1;
             leave = exit_reason != EXIT_NONE;
@@ -816,16 +821,16 @@ package bvr_ref_model_pkg;
       // Sized length of the STEP, landing three clocks after its decision
       if (size_pending && size_land == clock) begin
         length = int'(size_value);
-        length_known = 1'b1;
+        length_ends = size_can_end;
         size_pending = 1'b0;
       end
       if (enter_step) begin
         sum_ref = flags.past;
         slope_ref = flags.slope;
-        length_known = 1'b0;
-        start_size(flags.sum);
+        length_ends = 1'b0;
+        start_size(flags.sum, 1'b1);
       end else if (keep_step && valid) begin
-        start_size(flags.sum);
+        start_size(flags.sum, 1'b0);
       end
 
       // Lockouts and re-entry block

@@ -214,9 +214,21 @@ def check_response(window, delay, pieces):
         raise CheckError(f"M {window}, D {delay}: freqz of the identified taps is off theory by "
                          f"{worst:.3g}")
 
-    filled_inputs = np.concatenate([piece[0][piece[2]] for piece in pieces])
-    filled_outputs = np.concatenate([piece[1][piece[2]] for piece in pieces]).astype(float)
-    estimate = welch_response(filled_inputs, filled_outputs, frequencies)
+    # The estimate assumes a linear filter, so it starts after the last clamped d of a piece
+    welch_inputs, welch_outputs = [], []
+    for piece_inputs, piece_outputs, due in pieces:
+        clamped = np.nonzero(due & ((piece_outputs <= D_MIN) | (piece_outputs >= D_MAX)))[0]
+        start = clamped[-1] + ID_TAPS if clamped.size else 0
+        keep = due.copy()
+        keep[:start] = False
+        if keep.sum() >= WELCH_LENGTH:
+            welch_inputs.append(piece_inputs[keep])
+            welch_outputs.append(piece_outputs[keep])
+    if sum(len(part) for part in welch_inputs) < RESPONSE_SAMPLES:
+        raise CheckError(f"M {window}, D {delay}: fewer than {RESPONSE_SAMPLES} unclamped samples "
+                         f"for the Welch estimate")
+    estimate = welch_response(np.concatenate(welch_inputs),
+                              np.concatenate(welch_outputs).astype(float), frequencies)
     peak = np.max(theory)
     worst_welch = np.max(np.abs(estimate - theory)) / peak
     print("  f (MHz)   |H| identified   |H| Welch   |H| theory")

@@ -768,15 +768,16 @@ module tb_model;
     expect_equal("entry set_all", model.set_all(), 1);
     expect_equal("step count", model.step_count, 1);
     expect_equal("entry size", model.last_size, 30);
-    seq_idle_until(model, 13);
-    expect_equal("length unknown before clock 14", model.length_known, 0);
+    // The entering sample's length lands in clock 13 but cannot end the STEP
     seq_idle_until(model, 14);
-    expect_equal("length known from clock 14", model.length_known, 1);
-    expect_equal("length", model.length, 30);
+    expect_equal("entry length recorded", model.length, 30);
+    expect_equal("entry length above the minimum does not end", model.length_ends, 0);
 
     // Update in clock 26 to (64 x 40 + 32) >>> 6 = 40, so STEP shows in clocks 11 to 50
     seq_sample_at(model, 26, flags_of(.sum(50), .past(999), .slope(999)));
     expect_equal("update size", model.last_size, 40);
+    seq_idle_until(model, 30);
+    expect_equal("second length ends the STEP", model.length_ends, 1);
     seq_idle_until(model, 50);
     expect_mode(model, "clock 50", MODE_STEP);
     seq_idle_until(model, 51);
@@ -868,6 +869,23 @@ module tb_model;
     expect_mode(model, "maximum lowered", MODE_LINEAR);
     expect_equal("lowered maximum reason", model.exit_reason, EXIT_MAX);
 
+    // An entry length above the minimum with no later sample runs to the maximum
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    model.cfg.step_max_clocks = 8'd50;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(20), .past(0)));
+    entry = model.clock;
+    while (model.mode == MODE_STEP) model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("entry length 20 cannot end", model.clock - entry, 50);
+    expect_equal("ended by the maximum", model.exit_reason, EXIT_MAX);
+
+    // An entry length at the minimum ends it
+    model.reset();
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(8), .past(0)));
+    entry = model.clock;
+    while (model.mode == MODE_STEP) model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("entry length at the minimum", model.clock - entry, 8);
+
     // Slope gain and the clamp: (16 x 10 + 64 x 50 + 32) >>> 6 = 53
     model.reset();
     model.cfg = plain_fast_cfg();
@@ -905,7 +923,7 @@ module tb_model;
     model.reset();
     model.cfg = plain_fast_cfg();
     model.cfg.lockout_clocks = 10'd0;
-    seq_sample_at(model, 5, flags_of(.step(1), .sum(10), .past(0)));
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(8), .past(0)));
     seq_idle_until(model, 20);
     expect_mode(model, "minimum STEP over", MODE_LINEAR);
     expect_equal("no lockout at 0", model.lockout(), 0);

@@ -225,21 +225,25 @@ module tb_fast_seq;
     send(make_sample(.step_return(1)));
     send_quiet(14);
 
-    // Slope term and the default gains: (21 x 24 + 14 x 40 + 32) >>> 6 = 17
+    // Slope term and the default gains: (21 x 24 + 14 x 40 + 32) >>> 6 = 17. The
+    // entering sample cannot end the STEP, the second sample's length lands at t = 19.
     cfg = CfgDefault.fast;
-    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)));
-    send_quiet(3);
-    check(last_step() == 17, $sformatf("default gains gave %0d clocks, expected 17", last_step()));
+    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
+    check(model.last_size == 17, $sformatf("default gains sized %0d, expected 17", model.last_size));
+    tick(Spacing - 1);
+    send_quiet(3, 30);
+    check(last_step() == 20, $sformatf("default gains gave %0d clocks, expected 20", last_step()));
     send(make_sample(.step_return(1)));
     send_quiet(14);
 
     // Gains and bounds written in the clock after the decision do not count
+    cfg.step_min_clocks = 8'd20;
     send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
     cfg.step_gain = 8'd255;
     cfg.slope_gain = 8'd255;
     cfg.step_min_clocks = 8'd60;
     tick(Spacing - 1);
-    check(last_step() == 17, $sformatf("settings of the decision clock gave %0d clocks", last_step()));
+    check(last_step() == 20, $sformatf("settings of the decision clock gave %0d clocks", last_step()));
     send(make_sample(.step_return(1)));
     send_quiet(14);
     cfg = CfgDefault.fast;
@@ -284,6 +288,15 @@ module tb_fast_seq;
     check(last_step() == 1, $sformatf("maximum of 0 gave %0d", last_step()));
     send(make_sample(.step_return(1)));
 
+    // An entering size above the minimum cannot end the STEP on its own
+    cfg.step_max_clocks = 8'd70;
+    send(make_sample(.step(1), .sum(30), .past(0)), 1);
+    tick(80);
+    check(last_step() == 70, $sformatf("entering size 30 alone gave %0d, expected the maximum",
+                                       last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(12);
+
     // Maximum lowered during STEP, below the landed length
     cfg.step_max_clocks = 8'd96;
     send(make_sample(.step(1), .sum(80), .past(0)), 1);
@@ -292,7 +305,7 @@ module tb_fast_seq;
     tick(15);
     send_quiet(3);
     check(last_step() == 30, $sformatf("maximum lowered to 30 gave %0d", last_step()));
-    check(exits[EXIT_MAX] == 3, "three exits by the maximum");
+    check(exits[EXIT_MAX] == 4, "four exits by the maximum");
     cfg = plain_cfg();
     send(make_sample(.step_return(1)));
     send_quiet(12);

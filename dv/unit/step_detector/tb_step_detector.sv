@@ -223,10 +223,16 @@ module tb_step_detector;
     return int'(random_below(2 * amplitude + 1)) - amplitude;
   endfunction
 
+  // Levels of their own, so the directed cases do not follow the reset values
   function automatic detect_cfg_t plain_cfg();
     detect_cfg_t value;
 
     value = CfgDefault.detect;
+    value.step_level = 12'd16;
+    value.step_exit_level = 12'd6;
+    value.release_level = 12'd20;
+    value.release_exit_level = 12'd8;
+    value.relock_step_level = 12'd24;
     value.predict_en = 1'b0;
     return value;
   endfunction
@@ -271,13 +277,13 @@ module tb_step_detector;
     check(CfgDefault.detect.confirm == 1, "C reset value");
     check(CfgDefault.detect.step_level == 16 && CfgDefault.detect.step_exit_level == 6,
           "step levels");
-    check(CfgDefault.detect.release_level == 20 && CfgDefault.detect.release_exit_level == 8,
+    check(CfgDefault.detect.release_level == 20 && CfgDefault.detect.release_exit_level == 0,
           "release levels");
     check(CfgDefault.detect.relock_step_level == 24, "relock level");
-    check(CfgDefault.detect.predict_shift == 3 && CfgDefault.detect.predict_latency == 2 &&
+    check(CfgDefault.detect.predict_shift == 5 && CfgDefault.detect.predict_latency == 2 &&
           CfgDefault.detect.predict_en == 1, "prediction reset values");
     check(CfgDefault.fast.enable == 1 && CfgDefault.fast.step_min_clocks == 8 &&
-          CfgDefault.fast.step_max_clocks == 96 && CfgDefault.fast.release_max_clocks == 384 &&
+          CfgDefault.fast.step_max_clocks == 96 && CfgDefault.fast.release_max_clocks == 1023 &&
           CfgDefault.fast.lockout_clocks == 192, "sequencer reset values");
     check(CfgDefault.fast.step_gain == 21 && CfgDefault.fast.slope_gain == 14, "sizing gains");
 
@@ -338,7 +344,7 @@ module tb_step_detector;
           if (k < length) reference += rate;
           if (reference < 0.0) reference = 0.0;
           if (reference > 2047.0) reference = 2047.0;
-          output_level += (reference - output_level) * 0.1175;
+          output_level += (reference - output_level) * (1.0 - $exp(-1.0 / 32.0));
           send_with_ref($rtoi(reference - output_level) + noise(2), $rtoi(reference));
         end
       end
@@ -615,11 +621,13 @@ module tb_step_detector;
     reference = 1000.0;
     output_level = reference;
     vref = vref_t'(1000);
-    repeat (40) send(with_noise ? noise(2) : 0);
+
+    // The lag starts from 0 at reset, so it settles first
+    repeat (400) send(with_noise ? noise(2) : 0);
     base = model.sample_count;
 
-    // The plant sees the reference two samples late, and follows it with a
-    // continuous lag of 8 samples
+    // The plant sees the reference two samples late and follows it with a
+    // continuous lag of 32 samples, about what the closed loop shows at the top
     history.delete();
     for (int k = 0; k < 400; k++) begin
       real delayed;
@@ -627,7 +635,7 @@ module tb_step_detector;
       if (k >= 40 && k < 240) reference += rate;
       history.push_front(reference);
       delayed = history.size() > 2 ? history[2] : history[history.size()-1];
-      output_level += (delayed - output_level) * (1.0 - $exp(-1.0 / 8.0));
+      output_level += (delayed - output_level) * (1.0 - $exp(-1.0 / 32.0));
       send_with_ref($rtoi($floor(delayed - output_level + 0.5)) + (with_noise ? noise(2) : 0),
                     $rtoi($floor(reference)));
     end
@@ -753,6 +761,9 @@ module tb_step_detector;
     cfg.window = 4'd6;
     cfg.delay = 4'd3;
     cfg.predict_en = 1'b1;
+
+    // k = 0 lets the lag follow at once, so the reset leaves no slow transient
+    cfg.predict_shift = 4'd0;
     for (int k = 0; k < 1500; k++) begin
       if (k % 100 == 50) cfg.predict_shift = shift_t'(random_below(16));
       send_with_ref(noise(20), 1200 + int'(random_below(100)));
