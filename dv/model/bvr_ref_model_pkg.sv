@@ -647,7 +647,7 @@ package bvr_ref_model_pkg;
 
       // d shows in T_n + 5
       foreach (pipe[k]) begin
-        if (pipe[k].due == clock + 2) begin
+        if (pipe[k].due - (DetectSampleLatency - DetectDLatency) == clock + 1) begin
           d_valid = 1'b1;
           d = pipe[k].result.d;
           filled = !pipe[k].result.fill;

@@ -150,9 +150,9 @@ module tb_fast_seq;
     value.relock = relock;
     value.step_return = step_return;
     value.release_return = release_return;
-    value.sum = sum_t'(sum);
-    value.past = sum_t'(past);
-    value.slope = slope_t'(slope);
+    value.sum = $bits(value.sum)'(sum);
+    value.past = $bits(value.past)'(past);
+    value.slope = $bits(value.slope)'(slope);
     return value;
   endfunction
 
@@ -647,8 +647,8 @@ module tb_fast_seq;
           .sum(int'(random_below(32768)) - 16384), .past(int'(random_below(32768)) - 16384),
           .slope(int'(random_below(65536)) - 32768));
       if (random_below(2) == 0) begin
-        value.sum = sum_t'(int'(value.past) + int'(random_below(400)) - 100);
-        value.slope = slope_t'(int'(random_below(400)) - 100);
+        value.sum = $bits(value.sum)'(int'(value.past) + int'(random_below(400)) - 100);
+        value.slope = $bits(value.slope)'(int'(random_below(400)) - 100);
       end
       if (random_below(30) == 0) armed = !armed;
       if (random_below(60) == 0) cfg.enable = !cfg.enable;
