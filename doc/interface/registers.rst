@@ -391,7 +391,7 @@ Fast response
    * - 0x54
      - ``FAST_GAIN``
      - RW
-     - 0x1010
+     - 0x0E15
      - [7:0] ``fast.step_gain``, [15:8] ``fast.slope_gain``
    * - 0x58
      - ``FAST_STATUS``
@@ -460,12 +460,12 @@ Current balance and load line
    * - 0x70
      - ``BAL_CONFIG``
      - RW
-     - 0x0061
+     - 0x00C1
      - [0] ``balance.enable``, [7:4] ``balance.gain_shift``
    * - 0x71
      - ``BAL_TRIM_LIMIT``
      - RW
-     - 0x00A0
+     - 0x0040
      - [9:0] ``balance.trim_limit``, 0 to 511
    * - 0x72
      - ``BAL_TOTAL``
@@ -486,7 +486,7 @@ Current balance and load line
    * - 0x81
      - ``LL_RESISTANCE``
      - RW
-     - 0x0000
+     - 0x0040
      - [7:0] ``load_line.resistance``
    * - 0x82
      - ``LL_AVP``
@@ -514,12 +514,12 @@ Phase management
    * - 0x91
      - ``PH_ADD_LEVEL``
      - RW
-     - 0x0000
+     - 0x0060
      - [10:0] ``phase.add_level``
    * - 0x92
      - ``PH_DROP_LEVEL``
      - RW
-     - 0x0000
+     - 0x0040
      - [10:0] ``phase.drop_level``
    * - 0x93
      - ``PH_DWELL``
@@ -529,8 +529,8 @@ Phase management
    * - 0x94
      - ``PH_DROP_TIMEOUT``
      - RW
-     - 0x0010
-     - [7:0] ``phase.drop_timeout_cycles``, 1 to 255
+     - 0x0400
+     - [15:0] ``phase.drop_timeout_cycles``, 1 to 65535
    * - 0x95
      - ``PH_ZERO_LEVEL``
      - RW
@@ -607,10 +607,11 @@ Each telemetry channel takes one sample per strobe of its source:
      - compensator output strobe (6 MS/s)
      - u
 
-In the default build each channel adds its samples in blocks of 2^k. When
-a block is complete, the register takes the block's mean rounded to the
-nearest code (halves round up) in the second clock after the block's last
-sample, and the next block starts with the next sample. The register
+In the default build each channel adds its samples in blocks of 2^k,
+counted from reset. When a block is complete, the register takes the
+block's mean rounded to the nearest code (halves round up) in the third
+clock after the strobe of the block's last sample, and the next block
+starts with the next sample. The register
 keeps its value between blocks and is 0 until the first block of a channel
 completes. A change of ``average_shift`` discards the blocks in progress
 on every channel, and the next blocks start with the next samples. The
@@ -619,7 +620,7 @@ an average never wraps, and it saturates at the range limits if it ever
 had to.
 
 With ``TELEMETRY_AVG`` = 0 the averaging logic is left out. Each register
-then takes its channel's latest sample in the clock after its strobe,
+then takes its channel's latest sample in the second clock after its strobe,
 ``average_shift`` is written and read back as usual, and it has no effect.
 
 A register holds the exact rounded mean of its block, so it is within
