@@ -229,6 +229,9 @@ The testbench may read these signals of the instance hierarchy below
      - Fast-response mode (DPWM mode input) and compensator hold
    * - ``u_fast_seq.status_o``
      - Mode, lockout and the step and release counts
+   * - ``u_step_detector.cfg_i``, ``u_fast_seq.cfg_i``
+     - Detector and sequencer settings as the units read them, so that the
+       scoreboard follows a register write in the clock it takes effect
 
 .. include:: interface/front_end.rst
 .. include:: interface/compensator.rst

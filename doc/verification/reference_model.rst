@@ -138,6 +138,9 @@ the observation points of the specification.
    * - ``duty_valid_i``, ``duty_i``
      - 1, 13
      - ``u_compensator.duty_valid_o``, ``duty_o``
+   * - ``detect_cfg_i``, ``fast_cfg_i``
+     - ``detect_cfg_t``, ``fast_cfg_t``
+     - ``u_step_detector.cfg_i``, ``u_fast_seq.cfg_i``
    * - ``armed_i``
      - 1
      - ``u_fast_seq.armed_i``
@@ -192,13 +195,11 @@ once, on the raw or decimated stream, and not again as a string of duty
 mismatches. The detector and the sequencer are judged on their own inputs
 in the same way.
 
-The detector and sequencer settings are not observation points. The
-scoreboard starts from ``CfgDefault.detect`` and ``CfgDefault.fast``, and a
-test that writes either over I2C must pass the new value with
-``set_detect_cfg()`` or ``set_fast_cfg()`` in the clock the write takes
-effect. Note that a value passed in a different clock can still give the
-same result, because the detector reads its settings only in strobe
-clocks.
+The models take the detector and sequencer settings from the units'
+``cfg_i`` in every clock, so a register write over I2C reaches them in the
+clock it reaches the design, and no test has to repeat it. The settings
+are the one input that the scoreboard does not predict, because the
+register file has tests of its own.
 
 The compensator unit testbench uses the model in the same way. In the
 entry clock it copies the limits, ``kff`` and the coefficients at the

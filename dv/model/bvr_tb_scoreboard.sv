@@ -24,6 +24,8 @@ module bvr_tb_scoreboard
     input logic        [DutyW-1:0] duty_i,
 
     // Load-step detector and fast-response sequencer
+    input detect_cfg_t                    detect_cfg_i,
+    input fast_cfg_t                      fast_cfg_i,
     input logic                           armed_i,
     input logic                           d_valid_i,
     input logic signed [     DetectW-1:0] d_i,
@@ -468,6 +470,8 @@ module bvr_tb_scoreboard
     check_duty();
 
     check_detector();
+    detector.cfg = detect_cfg_i;
+    fast_seq.cfg = fast_cfg_i;
     dump_detector();
     if (sample_valid_i && sample_step_i) step_events++;
     if (sample_valid_i && sample_release_i) release_events++;
@@ -519,14 +523,6 @@ module bvr_tb_scoreboard
     return raw_compared + dec_compared + duty_compared + d_compared;
   endfunction
 
-  // A test that writes detector or sequencer settings tells the models here
-  function automatic void set_detect_cfg(detect_cfg_t cfg);
-    detector.cfg = cfg;
-  endfunction
-
-  function automatic void set_fast_cfg(fast_cfg_t cfg);
-    fast_seq.cfg = cfg;
-  endfunction
 
   function automatic void set_expect_comparisons(bit expect_some);
     expect_comparisons = expect_some;

@@ -146,6 +146,8 @@ module tb_top
       .duty_valid_i(u_dut.u_compensator.duty_valid_o),
       .duty_i      (u_dut.u_compensator.duty_o),
 
+      .detect_cfg_i           (u_dut.u_step_detector.cfg_i),
+      .fast_cfg_i             (u_dut.u_fast_seq.cfg_i),
       .armed_i                (u_dut.u_fast_seq.armed_i),
       .d_valid_i              (u_dut.u_step_detector.d_valid_o),
       .d_i                    (u_dut.u_step_detector.d_o),

@@ -1015,6 +1015,8 @@ module tb_model;
       .duty_valid_i(duty_valid),
       .duty_i      (duty),
 
+      .detect_cfg_i           (CfgDefault.detect),
+      .fast_cfg_i             (CfgDefault.fast),
       .armed_i                (fast_armed),
       .d_valid_i              (fast_d_valid),
       .d_i                    (fast_d),
