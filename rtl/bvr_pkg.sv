@@ -10,6 +10,9 @@ package bvr_pkg;
   localparam int unsigned SampleSpacing = 16;
   localparam int unsigned DecimFactor = 4;
 
+  // The default compensator is unstable with one phase's 150 nH, so shedding stops at two
+  localparam int unsigned MinActivePhases = 2;
+
   // Data widths
   localparam int unsigned ErrW = 9;
   localparam int unsigned DecW = 11;
@@ -245,7 +248,7 @@ package bvr_pkg;
     isense_sum_t add_level;
     isense_sum_t drop_level;
     dwell_t      dwell_cycles;
-    dwell_t      drop_timeout_cycles;
+    timeout_t    drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
@@ -410,14 +413,14 @@ package bvr_pkg;
           step_gain: 8'd21,
           slope_gain: 8'd14
       },
-      balance: '{enable: 1'b1, gain_shift: 4'd12, trim_limit: 10'sd64},
+      balance: '{enable: 1'b1, gain_shift: 4'd10, trim_limit: 10'sd64},
       load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
       phase: '{
           enable: 1'b1,
           add_level: 11'd96,
           drop_level: 11'd64,
           dwell_cycles: 16'd750,
-          drop_timeout_cycles: 16'd1024,
+          drop_timeout_cycles: 8'd255,
           zero_level: 8'd8
       },
       telemetry: '{average_shift: 4'd6}
@@ -728,7 +731,7 @@ package bvr_pkg;
   localparam int unsigned FieldPhDwellLsb = 0;
   localparam int unsigned FieldPhDwellW = DwellW;
   localparam int unsigned FieldPhDropTimeoutLsb = 0;
-  localparam int unsigned FieldPhDropTimeoutW = DwellW;
+  localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
@@ -771,7 +774,7 @@ package bvr_pkg;
   localparam int unsigned MinPhDwell = 1;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
-  localparam int unsigned MaxPhDropTimeout = 65535;
+  localparam int unsigned MaxPhDropTimeout = 255;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault
