@@ -107,6 +107,61 @@ Built units
      - top/steady_state_5a, top/steady_state_120a
    * - Random events at the top level, every fault judged
      - top/random_seed1, top/random_seed2, top/random_seed3
+   * - I2C target at 1 MHz: address match and mismatch (no acknowledge,
+       lines left alone), single and burst writes and reads, pointer wrap,
+       repeated START in all four direction pairs, an acknowledged last
+       read byte, responses without a request
+     - i2c_target/address, i2c_target/write_single,
+       i2c_target/write_burst, i2c_target/read_single,
+       i2c_target/read_burst, i2c_target/repeated_start,
+       i2c_target/read_ack_last, i2c_target/spurious_response,
+       i2c_target/random, i2c_target/random_seed9
+   * - The same at 400 kHz and 100 kHz
+     - i2c_target/\*_400k, i2c_target/\*_100k
+   * - Refused write: not acknowledged on its second byte, pointer kept,
+       the rest of the transfer ignored
+     - i2c_target/nack, i2c_target/nack_100k
+   * - Clock stretching at both stretch points with slow answers, and the
+       edge table of the target (stretch on edge 23, SDA on edge 70 or
+       max(70, R + 1), SCL released 480 clocks later)
+     - i2c_target/stretch and its rate variants. The edge checker runs in
+       every i2c_target test except pulse_width
+   * - Spike filter: spikes of 2 to 50 ns on both lines ignored, a 45 ns
+       pulse ignored and a 65 ns pulse taken (an extra SCL clock, an SDA
+       pulse as a repeated START)
+     - i2c_target/spikes, i2c_target/pulse_width and their rate variants
+   * - START and STOP after every bit of every byte of a write and of a
+       read, with no half register written
+     - i2c_target/start_stop_positions and its rate variants
+   * - Reset in mid-transfer, a START in the first clock after reset and
+       one that began before reset ended
+     - i2c_target/reset_mid_transfer, i2c_target/reset_first_clock and
+       their rate variants
+   * - Reset value of every register read through the pins, unmapped
+       addresses reading 0, the header's addresses and reset values
+     - top/regs_reset, top/regs_reset_no_phase_mgmt
+   * - Every writable field at both ends of its range and one step
+       outside, reserved bits, the active-bank rule and both commands
+     - top/regs_write_read
+   * - Writes to read-only and unmapped addresses refused
+     - top/regs_refused
+   * - Register access at 100 kHz, 400 kHz and 1 MHz
+     - top/regs_rates
+   * - VID change slewing ``vref_o`` at the slew rate, and target 2 at
+       0.6 V and 1.2 V
+     - top/regs_vid_slew
+   * - Fault clear over I2C, granted and refused while ADC lost or OV
+       persists
+     - top/regs_fault_clear
+   * - Coefficient write to the inactive bank and a swap while the loop
+       runs, u moving by at most 1 LSB at the swap preload
+     - top/regs_bank_swap
+   * - Telemetry against the plant and against the sample streams, in
+       the default and the ``TELEMETRY_AVG`` = 0 build
+     - top/regs_telemetry, top/regs_telemetry_no_avg
+   * - Pin reset in the middle of an I2C transfer, no transfer taken in
+       reset, a START in each of the first clocks after reset
+     - top/regs_reset_mid_transfer
 
 Units still to come
 -------------------
@@ -140,9 +195,6 @@ Units still to come
    * - Phase add, drop one per dwell, current steering, drop time-out,
        deferral during fast mode
      - phase_mgr/add_drop, phase_mgr/drop_timeout, phase_mgr/deferral
-   * - I2C target: addressing, repeated START, clock stretching, spike
-       filter, NACK of read-only, unmapped and out-of-range writes
-     - i2c/protocol, i2c/stretch, i2c/spike_filter, i2c/nack
    * - Register map, register header against the package
      - regfile/map, regfile/header
    * - Telemetry averaging

@@ -106,9 +106,7 @@ module bvr_tb_i2c_ctrl
 
   // Timing watch
   realtime scl_fall_time = 0;
-  realtime scl_rise_time = 0;
   realtime sda_change_time = 0;
-  realtime target_sda_time = 0;
   realtime reset_time = 0;
   bit condition_pending = 1'b0;
 
@@ -126,7 +124,6 @@ module bvr_tb_i2c_ctrl
 
   always @(scl_line) begin
     if (scl_line === 1'b1) begin
-      scl_rise_time = $realtime;
       if (since_ns(sda_change_time) < setup_ns && target_checked())
         error($sformatf("SDA changed %.1f ns before SCL rose, set-up is %.0f ns",
                         since_ns(sda_change_time), setup_ns));
@@ -143,7 +140,6 @@ module bvr_tb_i2c_ctrl
 
   always @(sda_oe_i) begin
     if (target_checked()) begin
-      target_sda_time = $realtime;
       if (sda_oe_i === 1'b1) target_sda_pulls++;
       if (scl_line === 1'b1) error("target moved SDA while SCL was high");
       else if (since_ns(scl_fall_time) < target_hold_min_ns)

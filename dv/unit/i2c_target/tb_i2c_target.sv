@@ -922,7 +922,6 @@ module tb_i2c_target;
     delay_max = 40;
     for (int n = 0; n < 60; n++) begin
       foreach (refused[i]) refused[i] = random_below(16) == 0;
-      spurious_responses = random_below(4) == 0;
       pointer = random_below(256);
       choice = random_below(6);
       case (choice)
@@ -940,22 +939,24 @@ module tb_i2c_target;
       endcase
     end
     foreach (refused[i]) refused[i] = 1'b0;
-    spurious_responses = 1'b0;
   endtask
 
   // Test selection
   initial begin
     int unsigned rate;
+    int unsigned hold;
     read_test_args("write_single", 1);
     if (!$value$plusargs("RATE=%d", rate)) rate = 1000;
     u_i2c.set_rate(rate);
+    if ($value$plusargs("HOLD=%d", hold)) u_i2c.hold_ns = real'(hold);
     u_i2c.target_address = TargetAddress;
     watchdog_clocks = 400_000_000;
     foreach (memory[i]) begin
       memory[i]  = reg_data_t'(next_random());
       refused[i] = 1'b0;
     end
-    $display("tb_i2c_target: test %s, seed %0d, %0d kHz", test_name, seed, rate);
+    $display("tb_i2c_target: test %s, seed %0d, %0d kHz, controller data hold %.0f ns", test_name,
+             seed, rate, u_i2c.hold_ns);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
