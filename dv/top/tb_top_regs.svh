@@ -321,8 +321,6 @@ task automatic expect_written(input int addr, input int value);
 endtask
 
 // Header for software, when it exists, against the specification
-int header_names_checked = 0;
-
 task automatic check_register_header();
   string path;
   string line;
@@ -353,7 +351,6 @@ task automatic check_register_header();
 
   // Every address in the header names the register the specification puts there
   foreach (header_addr[key]) begin
-    header_names_checked++;
     check(header_addr[key] < RegCount && spec_name[header_addr[key]] == key, $sformatf(
           "header puts %s at 0x%02h, the specification has %s there", key, header_addr[key],
           header_addr[key] < RegCount ? spec_name[header_addr[key]] : "nothing"));
@@ -363,7 +360,8 @@ task automatic check_register_header();
   for (int a = 0; a < RegCount; a++) begin
     if (spec_kind[a] != REG_RW) continue;
     base = spec_name[a];
-    if (base.len() > 6 && base.substr(0, 3) == "COEF") base = {"COEF", base.substr(5, base.len() - 1)};
+    if (base.len() > 6 && base.substr(0, 3) == "COEF")
+      base = {"COEF", base.substr(5, base.len() - 1)};
     if (!header_reset.exists(base)) begin
       fail($sformatf("header has no reset value for %s", spec_name[a]));
       continue;
@@ -408,7 +406,6 @@ endtask
 // Every writable register at both ends of each field's range and just
 // outside it, reserved bits, the coefficient bank rule and the commands
 task automatic test_regs_write_read();
-  int value;
   int low;
   int high;
   int reserved;

@@ -192,8 +192,8 @@ module tb_i2c_target;
       n = int'(edge_count - fall_edge);
       if (scl_oe === 1'b1 && scl_oe_q !== 1'b1) begin
         stretch_points++;
-        if (!at_edge(n, StretchEdge)) timing_error($sformatf("SCL stretch began on edge %0d, not %0d", n,
-                                                     StretchEdge));
+        if (!at_edge(n, StretchEdge))
+          timing_error($sformatf("SCL stretch began on edge %0d, not %0d", n, StretchEdge));
         if (req_valid !== 1'b1) timing_error("SCL stretch began without a request");
       end
       if (req_valid === 1'b1 && !(scl_oe === 1'b1 && scl_oe_q !== 1'b1))
