@@ -98,8 +98,8 @@ Pins
 Every output comes from a flop. The build parameters ``PHASE_MGMT`` and
 ``TELEMETRY_AVG`` default to 1.
 
-The I2C target is not built yet. Its pins are ignored and ``scl_oe_o`` and
-``sda_oe_o`` stay 0, so both lines are released.
+The I2C lines are open drain. The block only ever pulls them low, and
+the pull-ups are on the board.
 
 Reset
 -----
@@ -116,9 +116,9 @@ is no partial reset.
 Settings
 --------
 
-Until the register file is built, every setting is held at its reset value.
-The reset values bring the rail up from ``en_i`` alone at the boot VID with
-the default compensator.
+Every setting is written and read through the register file. The reset
+values bring the rail up from ``en_i`` alone at the boot VID with the
+default compensator.
 
 .. list-table::
    :header-rows: 1
@@ -186,19 +186,9 @@ the default compensator.
      - 8
      - Populated phases
 
-The settings of the units that are not built yet (detector, fast response,
-balance, load line, phase management, telemetry) are listed in ``bvr_pkg``
-with their planned reset values and take effect when their units land.
-
-Units not built yet
--------------------
-
-Until their units are built these internal inputs are held:
-
-* the fast-response mode is LINEAR and the compensator hold is 0,
-* every balance trim is 0 and the AVP offset is 0,
-* the active phase count equals ``dpwm.populated``,
-* no coefficient write, bank swap or I2C fault clear is ever requested.
+The settings of the detector and fast response, of the balance, load line
+and phase manager, and of the telemetry are given in their own sections.
+The register map gives the register and field of every setting.
 
 Observation points
 ------------------
@@ -227,11 +217,25 @@ The testbench may read these signals of the instance hierarchy below
      - Sequencer state and arming flags
    * - ``u_protection.status_o``
      - Latched fault causes
+   * - ``u_step_detector.d_valid_o``, ``d_o``
+     - Detector output d of each raw sample
+   * - ``u_step_detector.sample_valid_o``, ``sample_o``
+     - Sample flags, confirmed step and release events
+   * - ``u_step_detector.status_o``
+     - Last d and the fill flag
+   * - ``u_fast_seq.armed_i``
+     - Fast response armed (state ON, no fault latched)
+   * - ``u_fast_seq.mode_o``, ``hold_o``
+     - Fast-response mode (DPWM mode input) and compensator hold
+   * - ``u_fast_seq.status_o``
+     - Mode, lockout and the step and release counts
 
 .. include:: interface/front_end.rst
 .. include:: interface/compensator.rst
 .. include:: interface/sequencing.rst
 .. include:: interface/protection.rst
 .. include:: interface/dpwm.rst
+.. include:: interface/balance.rst
 .. include:: interface/fast_response.rst
+.. include:: interface/i2c.rst
 .. include:: interface/registers.rst

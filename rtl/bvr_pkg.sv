@@ -22,6 +22,8 @@ package bvr_pkg;
   localparam int unsigned CoefW = 16;
   localparam int unsigned RateW = 16;
   localparam int unsigned DetectW = 13;
+  localparam int unsigned DetectSumW = 15;
+  localparam int unsigned DetectSlopeW = 16;
   localparam int unsigned ThreshW = 12;
   localparam int unsigned AvpW = 9;
   localparam int unsigned I2cAddrW = 7;
@@ -70,6 +72,8 @@ package bvr_pkg;
   typedef logic [PhaseCountW-1:0] phase_count_t;
   typedef logic [NumPhases-1:0] phase_mask_t;
   typedef logic signed [DetectW-1:0] detect_t;
+  typedef logic signed [DetectSumW-1:0] sum_t;
+  typedef logic signed [DetectSlopeW-1:0] slope_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -125,6 +129,17 @@ package bvr_pkg;
     REF_SOFT_STOP = 3'd3,
     REF_HOLD = 3'd4
   } ref_cmd_e;
+
+  // I2C target, the byte in progress
+  typedef enum logic [2:0] {
+    I2C_IDLE      = 3'd0,
+    I2C_ADDRESS   = 3'd1,
+    I2C_POINTER   = 3'd2,
+    I2C_WRITE_MSB = 3'd3,
+    I2C_WRITE_LSB = 3'd4,
+    I2C_READ_MSB  = 3'd5,
+    I2C_READ_LSB  = 3'd6
+  } i2c_state_e;
 
   typedef struct packed {
     logic adc_lost;
@@ -230,7 +245,7 @@ package bvr_pkg;
     isense_sum_t add_level;
     isense_sum_t drop_level;
     dwell_t      dwell_cycles;
-    timeout_t    drop_timeout_cycles;
+    dwell_t      drop_timeout_cycles;
     isense_t     zero_level;
   } phase_cfg_t;
 
@@ -290,6 +305,18 @@ package bvr_pkg;
     detect_t d;
     logic    filled;
   } detect_status_t;
+
+  // Per-sample result from the detector to the sequencer
+  typedef struct packed {
+    logic   step_event;
+    logic   release_event;
+    logic   relock;
+    logic   step_return;
+    logic   release_return;
+    sum_t   sum;
+    sum_t   past;
+    slope_t slope;
+  } detect_sample_t;
 
   typedef struct packed {
     fast_mode_e   mode;
@@ -380,17 +407,17 @@ package bvr_pkg;
           step_max_clocks: 8'd96,
           release_max_clocks: 10'd384,
           lockout_clocks: 10'd192,
-          step_gain: 8'd16,
-          slope_gain: 8'd16
+          step_gain: 8'd21,
+          slope_gain: 8'd14
       },
-      balance: '{enable: 1'b1, gain_shift: 4'd6, trim_limit: 10'sd160},
-      load_line: '{enable: 1'b0, resistance: 8'd0, filter_shift: 4'd6},
+      balance: '{enable: 1'b1, gain_shift: 4'd12, trim_limit: 10'sd64},
+      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
       phase: '{
           enable: 1'b1,
-          add_level: 11'd0,
-          drop_level: 11'd0,
+          add_level: 11'd96,
+          drop_level: 11'd64,
           dwell_cycles: 16'd750,
-          drop_timeout_cycles: 8'd16,
+          drop_timeout_cycles: 16'd1024,
           zero_level: 8'd8
       },
       telemetry: '{average_shift: 4'd6}
@@ -701,7 +728,7 @@ package bvr_pkg;
   localparam int unsigned FieldPhDwellLsb = 0;
   localparam int unsigned FieldPhDwellW = DwellW;
   localparam int unsigned FieldPhDropTimeoutLsb = 0;
-  localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
+  localparam int unsigned FieldPhDropTimeoutW = DwellW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
@@ -744,7 +771,7 @@ package bvr_pkg;
   localparam int unsigned MinPhDwell = 1;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
-  localparam int unsigned MaxPhDropTimeout = 255;
+  localparam int unsigned MaxPhDropTimeout = 65535;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault
@@ -752,17 +779,17 @@ package bvr_pkg;
   localparam reg_data_t ResetOperation = reg_data_t'(CfgDefault.seq.operation);
   localparam reg_data_t ResetSeqConfig = reg_data_t'(CfgDefault.seq.fresh_skip);
   localparam reg_data_t ResetOcPhase = reg_data_t'({
-      CfgDefault.prot.oc_phase_debounce, CfgDefault.prot.oc_phase_level
+    CfgDefault.prot.oc_phase_debounce, CfgDefault.prot.oc_phase_level
   });
   localparam reg_data_t ResetOcTotal = reg_data_t'({
-      CfgDefault.prot.oc_total_debounce, 1'b0, CfgDefault.prot.oc_total_level
+    CfgDefault.prot.oc_total_debounce, 1'b0, CfgDefault.prot.oc_total_level
   });
   localparam reg_data_t ResetOv = reg_data_t'({
-      CfgDefault.prot.ov_debounce, CfgDefault.prot.ov_level
+    CfgDefault.prot.ov_debounce, CfgDefault.prot.ov_level
   });
   localparam reg_data_t ResetOvClear = reg_data_t'(CfgDefault.prot.ov_clear_level);
   localparam reg_data_t ResetUv = reg_data_t'({
-      CfgDefault.prot.uv_debounce, CfgDefault.prot.uv_level
+    CfgDefault.prot.uv_debounce, CfgDefault.prot.uv_level
   });
   localparam reg_data_t ResetVid = reg_data_t'(CfgDefault.ref_gen.vid);
   localparam reg_data_t ResetSoftStartRate = reg_data_t'(CfgDefault.ref_gen.soft_start_rate);
@@ -778,7 +805,7 @@ package bvr_pkg;
   localparam reg_data_t ResetCoefKf = reg_data_t'(PidCoefDefault.kf);
   localparam reg_data_t ResetAdcLostClocks = reg_data_t'(CfgDefault.front_end.adc_lost_clocks);
   localparam reg_data_t ResetDetWindow = reg_data_t'({
-      1'b0, CfgDefault.detect.confirm, CfgDefault.detect.delay, CfgDefault.detect.window
+    1'b0, CfgDefault.detect.confirm, CfgDefault.detect.delay, CfgDefault.detect.window
   });
   localparam reg_data_t ResetDetStepLevel = reg_data_t'(CfgDefault.detect.step_level);
   localparam reg_data_t ResetDetStepExit = reg_data_t'(CfgDefault.detect.step_exit_level);
@@ -786,30 +813,30 @@ package bvr_pkg;
   localparam reg_data_t ResetDetReleaseExit = reg_data_t'(CfgDefault.detect.release_exit_level);
   localparam reg_data_t ResetDetRelockLevel = reg_data_t'(CfgDefault.detect.relock_step_level);
   localparam reg_data_t ResetDetPredict = reg_data_t'({
-      CfgDefault.detect.predict_en,
-      1'b0,
-      CfgDefault.detect.predict_latency,
-      CfgDefault.detect.predict_shift
+    CfgDefault.detect.predict_en,
+    1'b0,
+    CfgDefault.detect.predict_latency,
+    CfgDefault.detect.predict_shift
   });
   localparam reg_data_t ResetFastEnable = reg_data_t'(CfgDefault.fast.enable);
   localparam reg_data_t ResetFastStepClocks = reg_data_t'({
-      CfgDefault.fast.step_max_clocks, CfgDefault.fast.step_min_clocks
+    CfgDefault.fast.step_max_clocks, CfgDefault.fast.step_min_clocks
   });
   localparam reg_data_t ResetFastReleaseMax = reg_data_t'(CfgDefault.fast.release_max_clocks);
   localparam reg_data_t ResetFastLockout = reg_data_t'(CfgDefault.fast.lockout_clocks);
   localparam reg_data_t ResetFastGain = reg_data_t'({
-      CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
+    CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
   });
   localparam reg_data_t ResetDpwmTonMin = reg_data_t'(CfgDefault.dpwm.ton_min);
   localparam reg_data_t ResetDpwmToffMin = reg_data_t'(CfgDefault.dpwm.toff_min);
   localparam reg_data_t ResetDpwmDither = reg_data_t'(CfgDefault.dpwm.dither_en);
   localparam reg_data_t ResetDpwmPopulated = reg_data_t'(CfgDefault.dpwm.populated);
   localparam reg_data_t ResetBalConfig = reg_data_t'({
-      CfgDefault.balance.gain_shift, 3'b000, CfgDefault.balance.enable
+    CfgDefault.balance.gain_shift, 3'b000, CfgDefault.balance.enable
   });
   localparam reg_data_t ResetBalTrimLimit = reg_data_t'(CfgDefault.balance.trim_limit);
   localparam reg_data_t ResetLlConfig = reg_data_t'({
-      CfgDefault.load_line.filter_shift, 3'b000, CfgDefault.load_line.enable
+    CfgDefault.load_line.filter_shift, 3'b000, CfgDefault.load_line.enable
   });
   localparam reg_data_t ResetLlResistance = reg_data_t'(CfgDefault.load_line.resistance);
   localparam reg_data_t ResetPhEnable = reg_data_t'(CfgDefault.phase.enable);
