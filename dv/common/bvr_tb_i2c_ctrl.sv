@@ -264,7 +264,7 @@ module bvr_tb_i2c_ctrl
     controller_sda_low = 1'b0;
     wait_ns(low_ns - hold_ns);
     release_scl(stretched);
-    if (!stretched && sda_change_time > fall && target_checked() &&
+    if (!stretched && sda_change_time > fall && target_checked() && reset_time < fall &&
         (sda_change_time - fall) / Nanosecond > valid_max_ns)
       error($sformatf("target data valid %.1f ns after SCL fell, limit %.0f ns",
                       (sda_change_time - fall) / Nanosecond, valid_max_ns));

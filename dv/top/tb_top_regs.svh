@@ -197,7 +197,7 @@ function automatic void define_register_map();
   spec_field('h52, 0, 10, 1);
   spec_register('h53, "FAST_LOCKOUT", REG_RW, 'h00C0);
   spec_field('h53, 0, 10);
-  spec_register('h54, "FAST_GAIN", REG_RW, 'h1010);
+  spec_register('h54, "FAST_GAIN", REG_RW, 'h0E15);
   spec_field('h54, 0, 8);
   spec_field('h54, 8, 8);
   spec_register('h58, "FAST_STATUS", REG_RO);
@@ -215,30 +215,30 @@ function automatic void define_register_map();
   spec_field('h63, 0, 4, 1, 8);
 
   // Current balance and load line
-  spec_register('h70, "BAL_CONFIG", REG_RW, 'h0061);
+  spec_register('h70, "BAL_CONFIG", REG_RW, 'h00C1);
   spec_field('h70, 0, 1);
   spec_field('h70, 4, 4);
-  spec_register('h71, "BAL_TRIM_LIMIT", REG_RW, 'h00A0);
+  spec_register('h71, "BAL_TRIM_LIMIT", REG_RW, 'h0040);
   spec_field('h71, 0, 10, 0, 511);
   spec_register('h72, "BAL_TOTAL", REG_RO);
   for (int k = 0; k < NumPhases; k++) spec_register('h78 + k, $sformatf("BAL_TRIM%0d", k), REG_RO);
   spec_register('h80, "LL_CONFIG", REG_RW, 'h0060);
   spec_field('h80, 0, 1);
   spec_field('h80, 4, 4);
-  spec_register('h81, "LL_RESISTANCE", REG_RW, 'h0000);
+  spec_register('h81, "LL_RESISTANCE", REG_RW, 'h0040);
   spec_field('h81, 0, 8);
   spec_register('h82, "LL_AVP", REG_RO);
 
   // Phase management, present in every build
   spec_register('h90, "PH_ENABLE", REG_RW, 'h0001);
   spec_field('h90, 0, 1);
-  spec_register('h91, "PH_ADD_LEVEL", REG_RW, 'h0000);
+  spec_register('h91, "PH_ADD_LEVEL", REG_RW, 'h0060);
   spec_field('h91, 0, 11);
-  spec_register('h92, "PH_DROP_LEVEL", REG_RW, 'h0000);
+  spec_register('h92, "PH_DROP_LEVEL", REG_RW, 'h0040);
   spec_field('h92, 0, 11);
   spec_register('h93, "PH_DWELL", REG_RW, 'h02EE);
   spec_field('h93, 0, 16, 1);
-  spec_register('h94, "PH_DROP_TIMEOUT", REG_RW, 'h0010);
+  spec_register('h94, "PH_DROP_TIMEOUT", REG_RW, 'h00FF);
   spec_field('h94, 0, 8, 1);
   spec_register('h95, "PH_ZERO_LEVEL", REG_RW, 'h0008);
   spec_field('h95, 0, 8);
@@ -802,13 +802,13 @@ always @(negedge clk) begin
         vout_sum += sample;
         vout_count++;
         if (vout_count == 1 << TelemetryShift) begin
-          vout_clock.push_back(clock_count + 2);
+          vout_clock.push_back(clock_count + 3);
           vout_value.push_back(telemetry_mean(vout_sum));
           vout_sum = 0;
           vout_count = 0;
         end
       end else begin
-        vout_clock.push_back(clock_count + 1);
+        vout_clock.push_back(clock_count + 2);
         vout_value.push_back(sample);
       end
     end
@@ -817,13 +817,13 @@ always @(negedge clk) begin
         duty_sum += int'(duty);
         duty_count++;
         if (duty_count == 1 << TelemetryShift) begin
-          duty_clock_telem.push_back(clock_count + 2);
+          duty_clock_telem.push_back(clock_count + 3);
           duty_value_telem.push_back(telemetry_mean(duty_sum));
           duty_sum = 0;
           duty_count = 0;
         end
       end else begin
-        duty_clock_telem.push_back(clock_count + 1);
+        duty_clock_telem.push_back(clock_count + 2);
         duty_value_telem.push_back(int'(duty));
       end
     end

@@ -586,12 +586,13 @@ module tb_i2c_target;
     spurious_responses = 1'b0;
   endtask
 
-  // Slow register file, so every access is stretched
+  // Register file slower than the controller's low time, so the controller
+  // sees every access stretched
   task automatic test_stretch();
     reg_data_t values[];
     int unsigned points;
-    delay_min = 200;
-    delay_max = 3000;
+    delay_min = int'(u_i2c.low_ns / 2.604);
+    delay_max = delay_min + 3000;
     points = stretch_points;
     random_values(values, 4);
     write_transfer(8'h70, values);
@@ -601,7 +602,8 @@ module tb_i2c_target;
     read_transfer(8'h70, 4);
     check(stretch_points == points + 4, $sformatf("%0d stretches for 4 register reads",
                                                   stretch_points - points));
-    check(u_i2c.stretches >= 8, "controller saw no stretching");
+    check(u_i2c.stretches >= 8, $sformatf("controller saw %0d stretches for 8 accesses",
+                                          u_i2c.stretches));
     delay_min = 0;
     delay_max = 0;
     points = stretch_points;
