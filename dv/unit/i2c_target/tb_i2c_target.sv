@@ -192,8 +192,8 @@ module tb_i2c_target;
       n = int'(edge_count - fall_edge);
       if (scl_oe === 1'b1 && scl_oe_q !== 1'b1) begin
         stretch_points++;
-        if (!at_edge(n, StretchEdge)) timing_error($sformatf("SCL stretch began on edge %0d, not %0d", n,
-                                                     StretchEdge));
+        if (!at_edge(n, StretchEdge))
+          timing_error($sformatf("SCL stretch began on edge %0d, not %0d", n, StretchEdge));
         if (req_valid !== 1'b1) timing_error("SCL stretch began without a request");
       end
       if (req_valid === 1'b1 && !(scl_oe === 1'b1 && scl_oe_q !== 1'b1))
@@ -586,12 +586,13 @@ module tb_i2c_target;
     spurious_responses = 1'b0;
   endtask
 
-  // Slow register file, so every access is stretched
+  // Register file slower than the controller's low time, so the controller
+  // sees every access stretched
   task automatic test_stretch();
     reg_data_t values[];
     int unsigned points;
-    delay_min = 200;
-    delay_max = 3000;
+    delay_min = int'(u_i2c.low_ns / 2.604);
+    delay_max = delay_min + 3000;
     points = stretch_points;
     random_values(values, 4);
     write_transfer(8'h70, values);
@@ -601,7 +602,8 @@ module tb_i2c_target;
     read_transfer(8'h70, 4);
     check(stretch_points == points + 4, $sformatf("%0d stretches for 4 register reads",
                                                   stretch_points - points));
-    check(u_i2c.stretches >= 8, "controller saw no stretching");
+    check(u_i2c.stretches >= 8, $sformatf("controller saw %0d stretches for 8 accesses",
+                                          u_i2c.stretches));
     delay_min = 0;
     delay_max = 0;
     points = stretch_points;
@@ -922,7 +924,6 @@ module tb_i2c_target;
     delay_max = 40;
     for (int n = 0; n < 60; n++) begin
       foreach (refused[i]) refused[i] = random_below(16) == 0;
-      spurious_responses = random_below(4) == 0;
       pointer = random_below(256);
       choice = random_below(6);
       case (choice)
@@ -940,22 +941,24 @@ module tb_i2c_target;
       endcase
     end
     foreach (refused[i]) refused[i] = 1'b0;
-    spurious_responses = 1'b0;
   endtask
 
   // Test selection
   initial begin
     int unsigned rate;
+    int unsigned hold;
     read_test_args("write_single", 1);
     if (!$value$plusargs("RATE=%d", rate)) rate = 1000;
     u_i2c.set_rate(rate);
+    if ($value$plusargs("HOLD=%d", hold)) u_i2c.hold_ns = real'(hold);
     u_i2c.target_address = TargetAddress;
     watchdog_clocks = 400_000_000;
     foreach (memory[i]) begin
       memory[i]  = reg_data_t'(next_random());
       refused[i] = 1'b0;
     end
-    $display("tb_i2c_target: test %s, seed %0d, %0d kHz", test_name, seed, rate);
+    $display("tb_i2c_target: test %s, seed %0d, %0d kHz, controller data hold %.0f ns", test_name,
+             seed, rate, u_i2c.hold_ns);
 
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
