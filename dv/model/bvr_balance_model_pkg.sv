@@ -1,0 +1,390 @@
+// Clock-level models of the phase manager, the balance trims and the AVP code
+package bvr_balance_model_pkg;
+
+  import bvr_pkg::*;
+
+  localparam int TrimFracW = 22;
+  localparam int AvpMax = 511;
+  localparam int DwellMax = 65535;
+  localparam int TotalLatency = 4;
+  localparam int PassLatency = 7;
+  localparam int AvpLatency = 5;
+  localparam int LeaveWeightMax = 8;
+  localparam longint ReciprocalTable[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
+
+  // Floor shift of a signed value
+  function automatic longint shift_floor(longint value, int amount);
+    return value >>> amount;
+  endfunction
+
+  function automatic longint sat(longint value, longint low, longint high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
+  // Inputs of one clock as the phase manager sees them
+  typedef struct {
+    phase_cfg_t  cfg;
+    int          populated;
+    seq_state_e  state;
+    bit          cycle_start;
+    bit          total_valid;
+    int          total;
+    phase_mask_t isense_valid;
+    int          isense[NumPhases];
+    bit          set_all;
+    bit          freeze;
+  } phase_in_t;
+
+  // Phase manager, one call of tick() per clock out of reset
+  // After tick() the fields hold the registers of the next clock.
+  class phase_mgr_model;
+    int n;
+    bit dropping;
+    int dwell;
+    int timeout;
+    bit zero_seen;
+    longint z;
+
+    // What the last clock decided, for the tests
+    int rule;
+    bit drop_started;
+    bit drop_timed_out;
+    bit drop_cancelled;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      n = 0;
+      dropping = 0;
+      dwell = 0;
+      timeout = 0;
+      zero_seen = 0;
+      z = 0;
+      rule = 0;
+      drop_started = 0;
+      drop_timed_out = 0;
+      drop_cancelled = 0;
+    endfunction
+
+    function int filtered();
+      return int'(z >> 8);
+    endfunction
+
+    function void tick(phase_in_t in);
+      int next_n;
+      bit next_dropping;
+      bit restart;
+      bit ready;
+      bit zero_now;
+      int ip;
+      int leaving;
+
+      ip = filtered();
+      next_n = n;
+      next_dropping = dropping;
+      restart = 0;
+      drop_started = 0;
+      drop_timed_out = 0;
+      drop_cancelled = 0;
+      ready = zero_seen || (timeout + 1 >= int'(in.cfg.drop_timeout_cycles));
+      leaving = n - 1;
+
+      if (in.set_all) begin
+        rule = 1;
+        next_n = in.populated;
+        next_dropping = 0;
+        restart = 1;
+      end else if (in.state != SEQ_ON || !in.cfg.enable) begin
+        rule = 2;
+        next_n = in.populated;
+        next_dropping = 0;
+        restart = 1;
+      end else if (n > in.populated) begin
+        rule = 3;
+        next_n = in.populated;
+        next_dropping = 0;
+        restart = 1;
+      end else if (in.freeze) begin
+        rule = 4;
+        next_dropping = 0;
+        restart = 1;
+      end else if (in.cycle_start && ip > n * int'(in.cfg.add_level) &&
+                   (dropping || n < in.populated)) begin
+        rule = 5;
+        if (dropping) begin
+          next_dropping = 0;
+          drop_cancelled = 1;
+        end else begin
+          next_n = n + 1;
+        end
+        restart = 1;
+      end else if (in.cycle_start && dropping && ready) begin
+        rule = 6;
+        next_n = n - 1;
+        next_dropping = 0;
+        restart = 1;
+        drop_timed_out = !zero_seen;
+      end else if (in.cycle_start && !dropping && n > 1 &&
+                   ip < (n - 1) * int'(in.cfg.drop_level) &&
+                   dwell + 1 >= int'(in.cfg.dwell_cycles)) begin
+        rule = 7;
+        next_dropping = 1;
+        drop_started = 1;
+      end else begin
+        rule = 8;
+      end
+
+      // Zero sample of the leaving phase, taken while the flag is set
+      zero_now = dropping && leaving >= 0 && leaving < NumPhases && in.isense_valid[leaving] &&
+          in.isense[leaving] < int'(in.cfg.zero_level);
+
+      if (drop_started) timeout = 0;
+      else if (dropping && in.cycle_start && timeout < DwellMax) timeout++;
+      if (!dropping) zero_seen = 0;
+      else if (zero_now) zero_seen = 1;
+
+      if (restart) dwell = 0;
+      else if (in.cycle_start && dwell < DwellMax) dwell++;
+
+      if (in.total_valid) z = z + shift_floor((longint'(in.total) <<< 8) - z, 4);
+
+      n = next_n;
+      dropping = next_dropping;
+    endfunction
+  endclass
+
+  // Inputs of one clock as the balance sees them
+  typedef struct {
+    balance_cfg_t cfg;
+    seq_state_e   state;
+    bit           cycle_start;
+    int           n;
+    bit           dropping;
+    bit           freeze;
+    phase_mask_t  isense_valid;
+    int           isense[NumPhases];
+    phase_mask_t  driven;
+  } balance_in_t;
+
+  typedef struct {
+    longint clock;
+    int     n;
+    longint acc[NumPhases];
+  } pass_t;
+
+  // Current balance, one call of tick() per clock out of reset
+  // After tick() the fields hold the registers of the next clock. A pass is
+  // computed in its cycle-start clock and written six clocks later, where
+  // the clears of the write clock still win.
+  class balance_model;
+    int latest[NumPhases];
+    longint acc[NumPhases];
+    int weight;
+    int previous_n;
+    longint now;
+
+    // Total pipeline
+    longint total_due;
+    int total_pending;
+    bit total_valid;
+    int total;
+
+    pass_t passes[$];
+    bit pass_written;
+    bit pass_saturated;
+    int passes_done;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (latest[k]) latest[k] = 0;
+      foreach (acc[k]) acc[k] = 0;
+      weight = LeaveWeightMax;
+      previous_n = 0;
+      now = 0;
+      total_due = -1;
+      total_pending = 0;
+      total_valid = 0;
+      total = 0;
+      passes.delete();
+      pass_written = 0;
+      pass_saturated = 0;
+      passes_done = 0;
+    endfunction
+
+    function int trim(int phase);
+      return int'(acc[phase] >>> TrimFracW);
+    endfunction
+
+    function void tick(balance_in_t in);
+      int snapshot[NumPhases];
+      int sum;
+      int w;
+      int big_w;
+      longint a_sum;
+      longint mean;
+      longint limit;
+      longint next_acc[NumPhases];
+      int gain;
+      int shift;
+      bit clear_all;
+      bit pass_now;
+      pass_t pass;
+
+      // Latest codes
+      for (int k = 0; k < NumPhases; k++) begin
+        if (!in.driven[k]) latest[k] = 0;
+        else if (in.isense_valid[k]) latest[k] = in.isense[k];
+      end
+
+      // Snapshot and total
+      sum = 0;
+      for (int k = 0; k < NumPhases; k++) begin
+        snapshot[k] = (k < in.n) ? latest[k] : 0;
+        sum += snapshot[k];
+      end
+      total_valid = 0;
+      if (total_due == now) begin
+        total_valid = 1;
+        total = total_pending;
+      end
+      if (in.cycle_start) begin
+        total_due = now + TotalLatency - 1;
+        total_pending = sum;
+      end
+
+      // Leave weight
+      pass_now = in.cycle_start && in.state == SEQ_ON && in.cfg.enable && !in.freeze;
+      w = weight;
+      if (pass_now) begin
+        if (in.dropping) w = (w > 0) ? w - 1 : 0;
+        else w = (w < LeaveWeightMax) ? w + 1 : LeaveWeightMax;
+      end
+      if (in.n != previous_n || in.state != SEQ_ON) w = LeaveWeightMax;
+
+      // Pass
+      if (pass_now && in.n > 0) begin
+        big_w = LeaveWeightMax * (in.n - 1) + w;
+        a_sum = 0;
+        for (int k = 0; k < in.n; k++) a_sum += acc[k];
+        mean = (shift_floor(a_sum, 19) * ReciprocalTable[in.n]) <<< 4;
+        gain = int'(in.cfg.gain_shift);
+        limit = (in.cfg.trim_limit < 0) ? 0 : longint'(in.cfg.trim_limit) <<< TrimFracW;
+        pass.clock = now;
+        pass.n = in.n;
+        for (int k = 0; k < NumPhases; k++) pass.acc[k] = acc[k];
+        pass_saturated = 0;
+        for (int k = 0; k < in.n; k++) begin
+          longint error;
+          longint value;
+          error = longint'(big_w) * snapshot[k] -
+              longint'((k == in.n - 1) ? w : LeaveWeightMax) * sum;
+          shift = 15 - gain;
+          if (k == in.n - 1 && in.dropping) shift = (19 - gain < 15) ? 19 - gain : 15;
+          value = acc[k] + (error <<< shift) - mean;
+          if (value > limit || value < -limit) pass_saturated = 1;
+          pass.acc[k] = sat(value, -limit, limit);
+        end
+        passes.push_back(pass);
+        passes_done++;
+      end
+
+      // Accumulator registers
+      clear_all = in.state == SEQ_OFF || in.state == SEQ_SOFT_START || in.state == SEQ_FAULT ||
+          !in.cfg.enable;
+      foreach (next_acc[k]) next_acc[k] = acc[k];
+      pass_written = 0;
+      if (passes.size() > 0 && passes[0].clock + PassLatency - 1 == now) begin
+        pass = passes.pop_front();
+        pass_written = 1;
+        for (int k = 0; k < NumPhases; k++)
+        if (k < pass.n && k < in.n) next_acc[k] = pass.acc[k];
+      end
+      for (int k = 0; k < NumPhases; k++) if (clear_all || k >= in.n) next_acc[k] = 0;
+      foreach (acc[k]) acc[k] = next_acc[k];
+
+      weight = w;
+      previous_n = in.n;
+      now++;
+    endfunction
+
+    // Mean of the active trims, in duty LSB
+    function real mean_trim(int n);
+      real sum;
+      sum = 0.0;
+      for (int k = 0; k < n; k++) sum += real'(trim(k));
+      return (n > 0) ? sum / n : 0.0;
+    endfunction
+  endclass
+
+  // Load line, one call of tick() per clock out of reset
+  class load_line_model;
+    longint y;
+    int avp;
+    longint now;
+    longint result_due[$];
+    int result_value[$];
+    // Filter state and resistance as the pipeline stages take them
+    longint y_due[$];
+    longint y_clock[$];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      y = 0;
+      avp = 0;
+      now = 0;
+      result_due.delete();
+      result_value.delete();
+      y_due.delete();
+      y_clock.delete();
+    endfunction
+
+    function int code_of(longint filter_state, int resistance);
+      longint current;
+      longint product;
+      longint scaled;
+      longint value;
+      current = filter_state >> 11;
+      product = current * resistance;
+      scaled = (product >> 7) * 52429;
+      value = scaled >> 21;
+      return (value > AvpMax) ? AvpMax : int'(value);
+    endfunction
+
+    // The new y holds from s + 2 and is multiplied there with R of that
+    // clock, and the code reaches the output register at the end of s + 4.
+    function void tick(bit total_valid, int total, load_line_cfg_t cfg);
+      int next_avp;
+      if (y_due.size() > 0 && y_clock[0] + 2 == now) begin
+        result_due.push_back(now + 2);
+        result_value.push_back(code_of(y_due[0], int'(cfg.resistance)));
+        void'(y_due.pop_front());
+        void'(y_clock.pop_front());
+      end
+      next_avp = avp;
+      if (result_due.size() > 0 && result_due[0] == now) begin
+        next_avp = result_value[0];
+        void'(result_due.pop_front());
+        void'(result_value.pop_front());
+      end
+      if (!cfg.enable) next_avp = 0;
+      if (total_valid) begin
+        y = y + shift_floor((longint'(total) <<< 15) - y, int'(cfg.filter_shift));
+        y_due.push_back(y);
+        y_clock.push_back(now);
+      end
+      avp = next_avp;
+      now++;
+    endfunction
+  endclass
+
+endpackage

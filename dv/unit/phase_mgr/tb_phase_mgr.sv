@@ -1,0 +1,366 @@
+// Unit testbench of bvr_phase_mgr
+module tb_phase_mgr;
+
+  import bvr_pkg::*;
+  import bvr_balance_model_pkg::*;
+
+  localparam bit StopAtFirstFailure = 1'b0;
+  localparam int DefaultWatchdog = 2_000_000;
+  localparam int TotalDelay = 4;
+
+  logic clk;
+  logic rst_n;
+  phase_cfg_t cfg;
+  phase_count_t populated;
+  seq_state_e seq_state;
+  logic cycle_start;
+  logic total_valid;
+  isense_sum_t total;
+  phase_mask_t isense_valid;
+  isense_array_t isense_data;
+  logic set_all;
+  logic freeze;
+  phase_count_t active_count;
+  logic dropping;
+  phase_status_t status;
+
+  bvr_phase_mgr dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .populated_i   (populated),
+      .seq_state_i   (seq_state),
+      .cycle_start_i (cycle_start),
+      .total_valid_i (total_valid),
+      .total_i       (total),
+      .isense_valid_i(isense_valid),
+      .isense_data_i (isense_data),
+      .set_all_i     (set_all),
+      .freeze_i      (freeze),
+      .active_count_o(active_count),
+      .dropping_o    (dropping),
+      .status_o      (status)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  `include "bvr_tb_report.svh"
+
+  // Model and comparison
+  // Inputs change only after the falling edge, so the model takes at the
+  // rising edge exactly what the design takes, and both are compared at the
+  // next falling edge.
+  phase_mgr_model model = new();
+  longint unsigned tick_count = 0;
+  longint unsigned compared = 0;
+  int mismatches = 0;
+
+  // Events seen by the model, for the directed checks and the coverage totals
+  int adds = 0;
+  int drops = 0;
+  int drop_starts = 0;
+  int timeouts = 0;
+  int cancels = 0;
+  int set_alls = 0;
+  int freezes = 0;
+  int bounds = 0;
+  longint unsigned last_drop_start = 0;
+  longint unsigned last_count_change = 0;
+  int cycle_index = 0;
+  int drop_start_cycle = 0;
+  int change_cycle = 0;
+  int shortest_dwell = 1 << 30;
+
+  function automatic phase_in_t sample_inputs();
+    phase_in_t in;
+    in.cfg = cfg;
+    in.populated = int'(populated);
+    in.state = seq_state;
+    in.cycle_start = cycle_start;
+    in.total_valid = total_valid;
+    in.total = int'(total);
+    in.isense_valid = isense_valid;
+    foreach (in.isense[k]) in.isense[k] = int'(isense_data[k]);
+    in.set_all = set_all;
+    in.freeze = freeze;
+    return in;
+  endfunction
+
+  always @(posedge clk) begin
+    int previous;
+    if (!rst_n) begin
+      model.reset();
+    end else begin
+      previous = model.n;
+      if (cycle_start) cycle_index++;
+      model.tick(sample_inputs());
+      if (model.n != previous) begin
+        if (model.rule == 5) adds++;
+        if (model.rule == 6) begin
+          drops++;
+          if (model.drop_timed_out) timeouts++;
+        end
+        last_count_change = tick_count;
+        change_cycle = cycle_index;
+      end
+      if (model.rule == 1) set_alls++;
+      if (model.rule == 3) bounds++;
+      if (model.rule == 4) freezes++;
+      if (model.drop_cancelled) cancels++;
+      if (model.drop_started) begin
+        drop_starts++;
+        if (cycle_index - change_cycle < shortest_dwell) shortest_dwell = cycle_index - change_cycle;
+        last_drop_start = tick_count;
+        drop_start_cycle = cycle_index;
+      end
+    end
+    tick_count++;
+  end
+
+  // The reset pin may fall at this same falling edge, so the reset values
+  // are judged from the next one on
+  bit reset_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      compared++;
+      if (int'(active_count) != model.n || dropping !== model.dropping ||
+          int'(status.active) != model.n || status.dropping !== model.dropping) begin
+        mismatches++;
+        fail($sformatf(
+             "count %0d dropping %0b (status %0d %0b), model %0d %0b after rule %0d",
+             active_count,
+             dropping,
+             status.active,
+             status.dropping,
+             model.n,
+             model.dropping,
+             model.rule
+             ));
+      end
+    end else if (reset_seen && (active_count !== '0 || dropping !== 1'b0)) begin
+      fail($sformatf("count %0d dropping %0b during reset", active_count, dropping));
+    end
+    reset_seen = !rst_n;
+  end
+
+  // Stimulus
+  // Tests advance time only through step(), which sets the inputs of the
+  // next rising edge. With cycles_on, a cycle start comes every
+  // cycle_clocks clocks with a total strobe four clocks later, as the
+  // balance sends it, and every active phase gets one current sample per
+  // cycle. The one-shot requests add strobes of their own.
+  int cycle_clocks = 24;
+  bit cycles_on = 1'b0;
+  bit totals_on = 1'b1;
+  bit samples_on = 1'b1;
+  int total_code = 0;
+  int phase_code[NumPhases];
+  int phase_jitter = 0;
+  int cycle_phase = 0;
+
+  bit request_cycle_start = 1'b0;
+  bit request_total = 1'b0;
+  int request_total_code = 0;
+  phase_mask_t request_sample = '0;
+  int request_code[NumPhases];
+
+  initial
+    foreach (phase_code[k]) begin
+      phase_code[k] = 40;
+      request_code[k] = 0;
+    end
+
+  task automatic idle_inputs();
+    cfg = CfgDefault.phase;
+    cfg.dwell_cycles = 16'd4;
+    cfg.drop_timeout_cycles = 16'd8;
+    populated = phase_count_t'(NumPhases);
+    seq_state = SEQ_ON;
+    cycle_start = 1'b0;
+    total_valid = 1'b0;
+    total = '0;
+    isense_valid = '0;
+    isense_data = '0;
+    set_all = 1'b0;
+    freeze = 1'b0;
+  endtask
+
+  function automatic int clip_code(int value);
+    if (value < 0) return 0;
+    if (value > 255) return 255;
+    return value;
+  endfunction
+
+  task automatic step();
+    int code;
+    cycle_start = 1'b0;
+    total_valid = 1'b0;
+    isense_valid = '0;
+    if (cycles_on) begin
+      cycle_phase = (cycle_phase + 1) % cycle_clocks;
+      if (cycle_phase == 0) cycle_start = 1'b1;
+      if (cycle_phase == TotalDelay && totals_on) begin
+        total_valid = 1'b1;
+        total = isense_sum_t'(total_code);
+      end
+      if (samples_on)
+        for (int k = 0; k < NumPhases; k++)
+        if (k < int'(active_count) && cycle_phase == (3 * k + 7) % cycle_clocks) begin
+          code = phase_code[k];
+          if (phase_jitter > 0) code += int'(random_below(2 * phase_jitter + 1)) - phase_jitter;
+          isense_valid[k] = 1'b1;
+          isense_data[k]  = isense_t'(clip_code(code));
+        end
+    end
+    if (request_cycle_start) cycle_start = 1'b1;
+    if (request_total) begin
+      total_valid = 1'b1;
+      total = isense_sum_t'(request_total_code);
+    end
+    for (int k = 0; k < NumPhases; k++)
+    if (request_sample[k]) begin
+      isense_valid[k] = 1'b1;
+      isense_data[k]  = isense_t'(request_code[k]);
+    end
+    request_cycle_start = 1'b0;
+    request_total = 1'b0;
+    request_sample = '0;
+    @(negedge clk);
+  endtask
+
+  task automatic wait_clocks(int count);
+    repeat (count) step();
+  endtask
+
+  // Steps up to and including the next cycle-start clock
+  task automatic wait_cycle_start();
+    do step(); while (cycle_start !== 1'b1);
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) wait_cycle_start();
+  endtask
+
+  // Reset pin low for some clocks. The inputs of the first clock after reset
+  // are whatever the caller requests before its next step.
+  task automatic pin_reset(int clocks = 3);
+    rst_n = 1'b0;
+    repeat (clocks) step();
+    rst_n = 1'b1;
+    cycle_phase = cycle_clocks - 1;
+  endtask
+
+  // Reset, one clock in OFF so the count starts at the populated count, then ON
+  task automatic restart();
+    seq_state = SEQ_OFF;
+    pin_reset();
+    step();
+    seq_state = SEQ_ON;
+    step();
+  endtask
+
+  // Filtered current settled to an exact code, without cycle starts
+  // From below the filter stops short of its input, so it is driven one
+  // code above the target until it gets there. Later strobes of the target
+  // itself keep it there.
+  task automatic settle_filter(int target);
+    int guard;
+    bit was_on;
+    was_on = cycles_on;
+    cycles_on = 1'b0;
+    guard = 0;
+    while (model.filtered() != target && guard < 2000) begin
+      request_total = 1'b1;
+      request_total_code = (model.filtered() < target) ? target + 1 : target;
+      step();
+      step();
+      guard++;
+    end
+    check(model.filtered() == target, $sformatf(
+          "filter did not settle at %0d (at %0d)", target, model.filtered()));
+    total_code = target;
+    cycle_phase = cycle_clocks - 1;
+    cycles_on = was_on;
+  endtask
+
+  // One cycle start alone, with no strobe around it
+  task automatic single_cycle_start();
+    bit was_on;
+    was_on = cycles_on;
+    cycles_on = 1'b0;
+    request_cycle_start = 1'b1;
+    step();
+    step();
+    cycles_on = was_on;
+  endtask
+
+  // Bring the count to n through quick adds or drops
+  task automatic reach_count(int n);
+    phase_cfg_t saved;
+    int guard;
+    saved = cfg;
+    if (model.n < n) begin
+      settle_filter(NumPhases * int'(cfg.add_level) + 1);
+      cycles_on = 1'b1;
+      guard = 0;
+      while (model.n < n && guard < 64) begin
+        wait_cycle_start();
+        step();
+        guard++;
+      end
+    end
+    if (model.n > n) begin
+      cfg.dwell_cycles = 16'd1;
+      cfg.drop_timeout_cycles = 16'd1;
+      settle_filter(0);
+      cycles_on = 1'b1;
+      guard = 0;
+      while (model.n > n && guard < 200) begin
+        wait_cycle_start();
+        step();
+        guard++;
+      end
+    end
+    cycles_on = 1'b0;
+    cfg = saved;
+    wait_clocks(2);
+    check(model.n == n, $sformatf("could not reach %0d phases (at %0d)", n, model.n));
+  endtask
+
+  `include "tb_phase_mgr_tests.svh"
+
+  initial begin
+    read_test_args("add_drop_levels", 1);
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_clocks)) watchdog_clocks = DefaultWatchdog;
+    rst_n = 1'b0;
+    idle_inputs();
+    @(negedge clk);
+    restart();
+
+    case (test_name)
+      "add_drop_levels": test_add_drop_levels();
+      "hysteresis": test_hysteresis();
+      "dwell": test_dwell();
+      "one_drop_per_dwell": test_one_drop_per_dwell();
+      "drop_zero_level": test_drop_zero_level();
+      "drop_timeout": test_drop_timeout();
+      "set_all": test_set_all();
+      "freeze": test_freeze();
+      "populated_bound": test_populated_bound();
+      "not_on": test_not_on();
+      "reset_mid_drop": test_reset_mid_drop();
+      "random": test_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    wait_clocks(4);
+    $display("%0d clocks compared, %0d mismatches", compared, mismatches);
+    $display("adds %0d, drops %0d (%0d timed out), drop starts %0d, cancels %0d, set-all %0d, freeze clocks %0d, bound %0d",
+             adds, drops, timeouts, drop_starts, cancels, set_alls, freezes, bounds);
+    check(compared > 0, "nothing compared");
+    finish_test();
+  end
+
+endmodule

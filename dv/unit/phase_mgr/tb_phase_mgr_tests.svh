@@ -1,0 +1,510 @@
+// Directed and random tests of tb_phase_mgr
+
+// Count and flag as the model holds them, checked against an expectation
+// that the test works out itself
+task automatic expect_state(int n, bit drop_flag, string what);
+  check(model.n == n && model.dropping == drop_flag, $sformatf(
+        "%s: model at %0d phases, dropping %0b, expected %0d and %0b",
+        what,
+        model.n,
+        model.dropping,
+        n,
+        drop_flag
+        ));
+endtask
+
+// Add exactly above N x add_level and drop exactly below (N - 1) x drop_level
+task automatic test_add_drop_levels();
+  int level;
+
+  cfg.dwell_cycles = 16'd1;
+  restart();
+  expect_state(NumPhases, 0, "after reset and ON");
+
+  // Adds from one phase up
+  reach_count(1);
+  for (int n = 1; n < NumPhases; n++) begin
+    level = n * int'(cfg.add_level);
+    settle_filter(level);
+    single_cycle_start();
+    expect_state(n, 0, $sformatf("filtered current at the add level of %0d phases", n));
+    settle_filter(level + 1);
+    single_cycle_start();
+    expect_state(n + 1, 0, $sformatf("one code above the add level of %0d phases", n));
+  end
+  settle_filter(2000);
+  wait_cycles_alone(3);
+  expect_state(NumPhases, 0, "far above the add level at the populated count");
+
+  // Drops from eight down, each completed by a zero sample
+  for (int n = NumPhases; n > 1; n--) begin
+    level = (n - 1) * int'(cfg.drop_level);
+    settle_filter(level);
+    wait_cycles_alone(2);
+    expect_state(n, 0, $sformatf("filtered current at the drop level of %0d phases", n));
+    settle_filter(level - 1);
+    single_cycle_start();
+    expect_state(n, 1, $sformatf("one code below the drop level of %0d phases", n));
+    request_sample[n-1] = 1'b1;
+    request_code[n-1] = 0;
+    step();
+    single_cycle_start();
+    expect_state(n - 1, 0, $sformatf("zero sample of phase %0d", n - 1));
+  end
+  settle_filter(0);
+  wait_cycles_alone(4);
+  expect_state(1, 0, "one phase never drops");
+endtask
+
+task automatic wait_cycles_alone(int count);
+  repeat (count) single_cycle_start();
+endtask
+
+// No change anywhere inside the band between the two levels
+task automatic test_hysteresis();
+  int low;
+  int high;
+  int value;
+
+  cfg.dwell_cycles = 16'd1;
+  restart();
+  for (int n = NumPhases; n >= 1; n--) begin
+    reach_count(n);
+    low  = (n > 1) ? (n - 1) * int'(cfg.drop_level) : 0;
+    high = (n < NumPhases) ? n * int'(cfg.add_level) : 2000;
+    for (int trial = 0; trial < 6; trial++) begin
+      case (trial)
+        0: value = low;
+        1: value = high;
+        default: value = low + int'(random_below(high - low + 1));
+      endcase
+      settle_filter(value);
+      cycles_on = 1'b1;
+      wait_cycles(5);
+      cycles_on = 1'b0;
+      expect_state(n, 0, $sformatf("%0d phases with the filtered current at %0d", n, value));
+    end
+  end
+endtask
+
+// The earliest drop comes at the dwell-th cycle start after ON or a change
+task automatic test_dwell();
+  int dwell_settings[] = '{0, 1, 2, 3, 7, 40};
+  int seen;
+  foreach (dwell_settings[i]) begin
+    cfg.dwell_cycles = 16'(dwell_settings[i]);
+    restart();
+
+    // Counted from ON
+    settle_filter(0);
+    seen = 0;
+    while (!model.dropping && seen < 100) begin
+      single_cycle_start();
+      seen++;
+    end
+    check(seen == (dwell_settings[i] > 1 ? dwell_settings[i] : 1), $sformatf(
+          "dwell %0d: first drop at cycle start %0d after ON", dwell_settings[i], seen));
+
+    // Counted from an add that cancels the drop at C0
+    settle_filter(NumPhases * int'(cfg.add_level) + 1);
+    single_cycle_start();
+    expect_state(NumPhases, 0, "cancel");
+    settle_filter(0);
+    seen = 0;
+    while (!model.dropping && seen < 100) begin
+      single_cycle_start();
+      seen++;
+    end
+    check(seen == (dwell_settings[i] > 1 ? dwell_settings[i] : 1), $sformatf(
+          "dwell %0d: drop at cycle start %0d after the cancel", dwell_settings[i], seen));
+
+    // Counted from a completed drop
+    request_sample[NumPhases-1] = 1'b1;
+    request_code[NumPhases-1] = 0;
+    step();
+    single_cycle_start();
+    expect_state(NumPhases - 1, 0, "drop completed");
+    seen = 0;
+    while (!model.dropping && seen < 100) begin
+      single_cycle_start();
+      seen++;
+    end
+    check(seen == (dwell_settings[i] > 1 ? dwell_settings[i] : 1), $sformatf(
+          "dwell %0d: next drop at cycle start %0d after the last", dwell_settings[i], seen));
+  end
+endtask
+
+// From eight phases with no load, drops come one at a time, a dwell apart
+task automatic test_one_drop_per_dwell();
+  int starts[$];
+  cfg.dwell_cycles = 16'd6;
+  cfg.drop_timeout_cycles = 16'd2;
+  restart();
+  settle_filter(0);
+  cycles_on = 1'b1;
+  shortest_dwell = 1 << 30;
+  repeat (NumPhases * 10 + 20) wait_cycle_start();
+  cycles_on = 1'b0;
+  wait_clocks(2);
+  expect_state(1, 0, "after the drops");
+  check(drops == NumPhases - 1, $sformatf("%0d drops, expected %0d", drops, NumPhases - 1));
+  check(shortest_dwell >= 6, $sformatf("a drop started %0d cycle starts after a change",
+                                       shortest_dwell));
+  check(timeouts == NumPhases - 1, "drops without a zero sample must all time out");
+endtask
+
+// Only a sample of the leaving phase below zero_level, taken while the flag
+// is set and before the cycle start, ends a drop
+task automatic test_drop_zero_level();
+  cfg.dwell_cycles = 16'd1;
+  cfg.drop_timeout_cycles = 16'd200;
+  cfg.zero_level = 8'd8;
+  restart();
+  reach_count(5);
+
+  // A zero sample in the clock that starts the drop does not count
+  settle_filter(4 * int'(cfg.drop_level) - 1);
+  request_cycle_start = 1'b1;
+  request_sample[4] = 1'b1;
+  request_code[4] = 0;
+  step();
+  step();
+  expect_state(5, 1, "drop started");
+  single_cycle_start();
+  expect_state(5, 1, "sample taken in the start clock");
+
+  // At the level, and below it on another phase
+  request_sample[4] = 1'b1;
+  request_code[4] = 8;
+  request_sample[3] = 1'b1;
+  request_code[3] = 0;
+  step();
+  single_cycle_start();
+  expect_state(5, 1, "sample at zero_level, and a low sample of phase 3");
+
+  // Below it in the cycle-start clock counts from the next cycle start
+  request_cycle_start = 1'b1;
+  request_sample[4] = 1'b1;
+  request_code[4] = 7;
+  step();
+  step();
+  expect_state(5, 1, "zero sample in the cycle-start clock");
+  single_cycle_start();
+  expect_state(4, 0, "zero sample seen at the next cycle start");
+
+  // A cancel by a rising load, then a zero sample before a new drop is ignored
+  wait_clocks(3);
+  settle_filter(3 * int'(cfg.drop_level) - 1);
+  single_cycle_start();
+  expect_state(4, 1, "second drop started");
+  settle_filter(4 * int'(cfg.add_level) + 1);
+  single_cycle_start();
+  expect_state(4, 0, "drop cancelled by the add level");
+  check(cancels == 1, "cancel not seen");
+  request_sample[3] = 1'b1;
+  request_code[3] = 0;
+  step();
+  settle_filter(3 * int'(cfg.drop_level) - 1);
+  single_cycle_start();
+  expect_state(4, 1, "third drop started");
+  single_cycle_start();
+  expect_state(4, 1, "a zero sample from before the drop ends nothing");
+endtask
+
+// With no zero sample the drop ends at the time-out-th cycle start
+task automatic test_drop_timeout();
+  int timeout_settings[] = '{0, 1, 2, 5, 17};
+  int seen;
+  cfg.dwell_cycles = 16'd1;
+  samples_on = 1'b1;
+  foreach (phase_code[k]) phase_code[k] = 40;
+  foreach (timeout_settings[i]) begin
+    cfg.drop_timeout_cycles = 16'(timeout_settings[i]);
+    restart();
+    settle_filter(7 * int'(cfg.drop_level) - 1);
+    cycles_on = 1'b1;
+    while (!model.dropping) step();
+    seen = 0;
+    while (model.dropping && seen < 40) begin
+      wait_cycle_start();
+      seen++;
+      step();
+    end
+    cycles_on = 1'b0;
+    check(seen == (timeout_settings[i] > 1 ? timeout_settings[i] : 1), $sformatf(
+          "time-out %0d: drop ended at cycle start %0d", timeout_settings[i], seen));
+    expect_state(7, 0, "after the time-out");
+  end
+endtask
+
+// STEP sets every populated phase at once and the phases stay after it
+task automatic test_set_all();
+  cfg.dwell_cycles = 16'd5;
+  cfg.drop_timeout_cycles = 16'd50;
+  restart();
+  reach_count(2);
+
+  // In the middle of a drop, away from any cycle start
+  settle_filter(0);
+  single_cycle_start();
+  wait_cycles_alone(5);
+  expect_state(2, 1, "drop in progress");
+  wait_clocks(5);
+  set_all = 1'b1;
+  step();
+  set_all = 1'b0;
+  expect_state(NumPhases, 0, "clock after set_all");
+
+  // Kept after exit until a full dwell has passed
+  cycles_on = 1'b1;
+  cycle_phase = 3;
+  wait_cycles(4);
+  expect_state(NumPhases, 0, "four cycle starts after set_all");
+  wait_cycles(1);
+  step();
+  expect_state(NumPhases, 1, "drop after the dwell");
+
+  // Held high over cycle starts, with freeze, from a lower populated count
+  populated = 4'd6;
+  step();
+  expect_state(6, 0, "populated lowered");
+  reach_count(3);
+  set_all = 1'b1;
+  freeze = 1'b1;
+  cycles_on = 1'b1;
+  wait_cycles(3);
+  expect_state(6, 0, "set_all held");
+  set_all = 1'b0;
+  wait_cycles(2);
+  freeze = 1'b0;
+  expect_state(6, 0, "after set_all and freeze");
+  cycles_on = 1'b0;
+  wait_clocks(2);
+endtask
+
+// Freeze defers every change, clears a drop, and the dwell starts at its end
+task automatic test_freeze();
+  int pulses[] = '{1, 2, 24, 100};
+  cfg.dwell_cycles = 16'd3;
+  cfg.drop_timeout_cycles = 16'd50;
+  restart();
+  reach_count(4);
+
+  // Add deferred
+  settle_filter(4 * int'(cfg.add_level) + 20);
+  freeze = 1'b1;
+  wait_cycles_alone(3);
+  expect_state(4, 0, "add during freeze");
+  freeze = 1'b0;
+  single_cycle_start();
+  expect_state(5, 0, "add after freeze");
+
+  // Drop cleared and restarted only a dwell after each exit
+  settle_filter(0);
+  wait_cycles_alone(3);
+  expect_state(5, 1, "drop in progress");
+  foreach (pulses[i]) begin
+    freeze = 1'b1;
+    wait_clocks(pulses[i]);
+    expect_state(5, 0, $sformatf("freeze of %0d clocks", pulses[i]));
+    freeze = 1'b0;
+    wait_cycles_alone(2);
+    expect_state(5, 0, "two cycle starts after the exit");
+    single_cycle_start();
+    expect_state(5, 1, "drop a dwell after the exit");
+  end
+
+  // Freeze over a cycle start that would end the drop
+  request_sample[4] = 1'b1;
+  request_code[4] = 0;
+  step();
+  freeze = 1'b1;
+  single_cycle_start();
+  freeze = 1'b0;
+  expect_state(5, 0, "zero sample before freeze");
+endtask
+
+// The populated count bounds every rule
+task automatic test_populated_bound();
+  cfg.dwell_cycles = 16'd1;
+  restart();
+  settle_filter(2000);
+  for (int p = NumPhases; p >= 1; p--) begin
+    populated = phase_count_t'(p);
+    step();
+    step();
+    expect_state(p, 0, $sformatf("populated %0d", p));
+    wait_cycles_alone(3);
+    expect_state(p, 0, $sformatf("no add past populated %0d", p));
+  end
+
+  // One populated phase never drops
+  settle_filter(0);
+  wait_cycles_alone(4);
+  expect_state(1, 0, "populated 1 at no load");
+
+  // Raised again, adds one per cycle start
+  populated = 4'd8;
+  settle_filter(2000);
+  for (int n = 2; n <= NumPhases; n++) begin
+    single_cycle_start();
+    expect_state(n, 0, "add after populated raised");
+  end
+
+  // Lowered in the middle of a drop
+  settle_filter(0);
+  wait_cycles_alone(2);
+  expect_state(NumPhases, 1, "drop in progress");
+  populated = 4'd5;
+  step();
+  step();
+  expect_state(5, 0, "populated lowered during a drop");
+endtask
+
+// Outside ON, or disabled, the count is the populated count
+task automatic test_not_on();
+  seq_state_e states[] = '{SEQ_SOFT_STOP, SEQ_FAULT, SEQ_OFF, SEQ_SOFT_START};
+  cfg.dwell_cycles = 16'd1;
+  restart();
+  foreach (states[i]) begin
+    reach_count(3);
+    seq_state = states[i];
+    step();
+    step();
+    expect_state(NumPhases, 0, $sformatf("state %s", states[i].name()));
+    settle_filter(0);
+    wait_cycles_alone(4);
+    expect_state(NumPhases, 0, $sformatf("no drop in %s", states[i].name()));
+    seq_state = SEQ_ON;
+    step();
+  end
+  reach_count(3);
+  cfg.enable = 1'b0;
+  step();
+  step();
+  expect_state(NumPhases, 0, "phase.enable 0");
+  wait_cycles_alone(4);
+  cfg.enable = 1'b1;
+  step();
+endtask
+
+// Reset in the middle of a drop, and every input in the first clock after
+task automatic test_reset_mid_drop();
+  cfg.dwell_cycles = 16'd1;
+  cfg.drop_timeout_cycles = 16'd100;
+  for (int variant = 0; variant < 4; variant++) begin
+    restart();
+    reach_count(6);
+    settle_filter(0);
+    wait_cycles_alone(2);
+    expect_state(6, 1, "drop in progress");
+    rst_n = 1'b0;
+    step();
+    check(active_count == '0 && dropping == 1'b0, "outputs not cleared by reset");
+    step();
+    rst_n = 1'b1;
+
+    // First clock after reset
+    request_cycle_start = 1'b1;
+    request_total = 1'b1;
+    request_total_code = 2000;
+    request_sample = '1;
+    foreach (request_code[k]) request_code[k] = 0;
+    set_all = variant == 1;
+    freeze = variant == 2;
+    seq_state = (variant == 3) ? SEQ_OFF : SEQ_ON;
+    step();
+    set_all = 1'b0;
+    freeze = 1'b0;
+    seq_state = SEQ_ON;
+    wait_clocks(4);
+    single_cycle_start();
+    check(model.filtered() == 2000 / 16, "first-clock total strobe not in the filter");
+    wait_clocks(4);
+  end
+endtask
+
+// Random stimulus against the model
+task automatic test_random();
+  int runs;
+  int pick;
+  int level;
+  int ramp_to;
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 400;
+  cycle_clocks = 16 + int'(random_below(24));
+  phase_jitter = 4;
+  restart();
+  cycles_on = 1'b1;
+  total_code = 400;
+  for (int run = 0; run < runs; run++) begin
+    pick = int'(random_below(100));
+    if (pick < 30) begin
+      // Load move, slow or sudden
+      ramp_to = int'(random_below(NumPhases * int'(cfg.add_level) + 100));
+      if (model.dropping && random_below(2) == 0) begin
+        // A load rise that should cancel the drop in progress
+        total_code = 2 * model.n * int'(cfg.add_level) + 60;
+        if (total_code > 2040) total_code = 2040;
+        wait_cycles(1 + random_below(20));
+      end else begin
+        repeat (1 + random_below(40)) begin
+          total_code += (ramp_to - total_code) / 4;
+          wait_cycle_start();
+        end
+      end
+    end else if (pick < 42) begin
+      // Leaving phase current toward zero or not
+      foreach (phase_code[k]) phase_code[k] = int'(random_below(3)) == 0 ? int'(random_below(12)) : 30 + int'(random_below(60));
+      wait_cycles(1 + random_below(6));
+    end else if (pick < 50) begin
+      set_all = 1'b1;
+      freeze = 1'b1;
+      wait_clocks(1 + random_below(60));
+      set_all = 1'b0;
+      wait_clocks(random_below(200));
+      freeze = 1'b0;
+    end else if (pick < 56) begin
+      freeze = 1'b1;
+      wait_clocks(1 + random_below(3 * cycle_clocks));
+      freeze = 1'b0;
+    end else if (pick < 62) begin
+      populated = phase_count_t'(1 + random_below(NumPhases));
+      wait_cycles(1 + random_below(8));
+    end else if (pick < 70) begin
+      // Settings, written at any clock
+      level = 16 + int'(random_below(120));
+      cfg.add_level = isense_sum_t'(level);
+      cfg.drop_level = isense_sum_t'(random_below(level));
+      cfg.dwell_cycles = 16'(random_below(8));
+      cfg.zero_level = isense_t'(random_below(20));
+      if (!model.dropping) cfg.drop_timeout_cycles = 16'(random_below(40));
+      wait_clocks(random_below(2 * cycle_clocks));
+    end else if (pick < 74) begin
+      seq_state = seq_state_e'(random_below(5));
+      wait_clocks(1 + random_below(3 * cycle_clocks));
+      seq_state = SEQ_ON;
+    end else if (pick < 77) begin
+      cfg.enable = 1'b0;
+      wait_clocks(1 + random_below(2 * cycle_clocks));
+      cfg.enable = 1'b1;
+    end else if (pick < 80) begin
+      // Reset pin at any clock, with inputs running through it
+      rst_n = 1'b0;
+      wait_clocks(1 + random_below(4));
+      rst_n = 1'b1;
+      if (random_below(2) == 0) request_cycle_start = 1'b1;
+      if (random_below(2) == 0) begin
+        request_total = 1'b1;
+        request_total_code = int'(random_below(2048));
+      end
+    end else begin
+      wait_cycles(1 + random_below(10));
+    end
+  end
+  cycles_on = 1'b0;
+  wait_clocks(4);
+  check(adds > 10 && drops > 10 && drop_starts > 10 && set_alls > 0 && freezes > 0,
+        "random run did not reach every rule");
+  check(timeouts > 0 && drops > timeouts && cancels > 0,
+        "random run did not end drops every way");
+endtask
