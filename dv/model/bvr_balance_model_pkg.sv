@@ -58,7 +58,7 @@ package bvr_balance_model_pkg;
     endfunction
 
     function void reset();
-      n = 0;
+      n = NumPhases;
       dropping = 0;
       dwell = 0;
       timeout = 0;
@@ -72,6 +72,11 @@ package bvr_balance_model_pkg;
 
     function int filtered();
       return int'(z >> 8);
+    endfunction
+
+    // The count output follows the populated count outside ON or when disabled
+    function int active(phase_in_t in);
+      return (in.state == SEQ_ON && in.cfg.enable) ? n : in.populated;
     endfunction
 
     function void tick(phase_in_t in);
@@ -179,10 +184,12 @@ package bvr_balance_model_pkg;
   // Current balance, one call of tick() per clock out of reset
   // After tick() the fields hold the registers of the next clock. A pass is
   // computed in its cycle-start clock and written six clocks later, where
-  // the clears of the write clock still win.
+  // the clears of the write clock still win, and the trims show the
+  // rounding one clock after that.
   class balance_model;
     int latest[NumPhases];
     longint acc[NumPhases];
+    int trims[NumPhases];
     int weight;
     int previous_n;
     longint now;
@@ -205,6 +212,7 @@ package bvr_balance_model_pkg;
     function void reset();
       foreach (latest[k]) latest[k] = 0;
       foreach (acc[k]) acc[k] = 0;
+      foreach (trims[k]) trims[k] = 0;
       weight = LeaveWeightMax;
       previous_n = 0;
       now = 0;
@@ -218,8 +226,9 @@ package bvr_balance_model_pkg;
       passes_done = 0;
     endfunction
 
+    // Rounded to nearest, halves upward
     function int trim(int phase);
-      return int'(acc[phase] >>> TrimFracW);
+      return int'((acc[phase] + (longint'(1) <<< (TrimFracW - 1))) >>> TrimFracW);
     endfunction
 
     function void tick(balance_in_t in);
@@ -236,6 +245,9 @@ package bvr_balance_model_pkg;
       bit clear_all;
       bit pass_now;
       pass_t pass;
+
+      // Trim register, from the accumulators of this clock
+      foreach (trims[k]) trims[k] = trim(k);
 
       // Latest codes
       for (int k = 0; k < NumPhases; k++) begin
@@ -318,7 +330,7 @@ package bvr_balance_model_pkg;
     function real mean_trim(int n);
       real sum;
       sum = 0.0;
-      for (int k = 0; k < n; k++) sum += real'(trim(k));
+      for (int k = 0; k < n; k++) sum += real'(trims[k]);
       return (n > 0) ? sum / n : 0.0;
     endfunction
   endclass

@@ -48,9 +48,10 @@ module tb_phase_mgr;
   `include "bvr_tb_report.svh"
 
   // Model and comparison
-  // Inputs change only after the falling edge, so the model takes at the
-  // rising edge exactly what the design takes, and both are compared at the
-  // next falling edge.
+  // Inputs change only after the falling edge. At the rising edge the
+  // outputs still show the registers of the ending clock (the count output
+  // also depends on that clock's inputs), so they are compared there and
+  // then the model takes the same inputs the design takes.
   phase_mgr_model model = new();
   longint unsigned tick_count = 0;
   longint unsigned compared = 0;
@@ -88,13 +89,36 @@ module tb_phase_mgr;
   endfunction
 
   always @(posedge clk) begin
+    phase_in_t in;
     int previous;
-    if (!rst_n) begin
-      model.reset();
-    end else begin
+    int expected;
+    string where;
+
+    in = sample_inputs();
+    where = rst_n ? "" : "in reset, ";
+    if (!rst_n) model.reset();
+    expected = model.active(in);
+    compared++;
+    if (int'(active_count) != expected || dropping !== model.dropping ||
+        int'(status.active) != expected || status.dropping !== model.dropping) begin
+      mismatches++;
+      fail($sformatf(
+           "%scount %0d dropping %0b (status %0d %0b), model %0d %0b after rule %0d",
+           where,
+           active_count,
+           dropping,
+           status.active,
+           status.dropping,
+           expected,
+           model.dropping,
+           model.rule
+           ));
+    end
+
+    if (rst_n) begin
       previous = model.n;
       if (cycle_start) cycle_index++;
-      model.tick(sample_inputs());
+      model.tick(in);
       if (model.n != previous) begin
         if (model.rule == 5) adds++;
         if (model.rule == 6) begin
@@ -116,33 +140,6 @@ module tb_phase_mgr;
       end
     end
     tick_count++;
-  end
-
-  // The reset pin may fall at this same falling edge, so the reset values
-  // are judged from the next one on
-  bit reset_seen = 1'b0;
-
-  always @(negedge clk) begin
-    if (rst_n) begin
-      compared++;
-      if (int'(active_count) != model.n || dropping !== model.dropping ||
-          int'(status.active) != model.n || status.dropping !== model.dropping) begin
-        mismatches++;
-        fail($sformatf(
-             "count %0d dropping %0b (status %0d %0b), model %0d %0b after rule %0d",
-             active_count,
-             dropping,
-             status.active,
-             status.dropping,
-             model.n,
-             model.dropping,
-             model.rule
-             ));
-      end
-    end else if (reset_seen && (active_count !== '0 || dropping !== 1'b0)) begin
-      fail($sformatf("count %0d dropping %0b during reset", active_count, dropping));
-    end
-    reset_seen = !rst_n;
   end
 
   // Stimulus

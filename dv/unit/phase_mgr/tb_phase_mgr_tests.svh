@@ -400,7 +400,7 @@ task automatic test_reset_mid_drop();
     expect_state(6, 1, "drop in progress");
     rst_n = 1'b0;
     step();
-    check(active_count == '0 && dropping == 1'b0, "outputs not cleared by reset");
+    check(int'(active_count) == NumPhases && dropping == 1'b0, "count and flag not reset");
     step();
     rst_n = 1'b1;
 
