@@ -295,8 +295,8 @@ package bvr_balance_model_pkg;
         for (int k = 0; k < in.n; k++) begin
           longint error;
           longint value;
-          error = longint'(big_w) * snapshot[k] -
-              longint'((k == in.n - 1) ? w : LeaveWeightMax) * sum;
+          error = longint'((k == in.n - 1) ? w : LeaveWeightMax) * sum -
+              longint'(big_w) * snapshot[k];
           shift = 15 - gain;
           if (k == in.n - 1 && in.dropping) shift = (19 - gain < 15) ? 19 - gain : 15;
           value = acc[k] + (error <<< shift) - mean;

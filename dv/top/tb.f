@@ -1,6 +1,7 @@
 -f rtl/bvr.f
 +incdir+dv/top
 dv/model/bvr_ref_model_pkg.sv
+dv/model/bvr_balance_model_pkg.sv
 dv/model/bvr_tb_scoreboard.sv
 dv/top/bvr_tb_plant.sv
 dv/top/bvr_tb_adc.sv

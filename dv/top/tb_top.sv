@@ -165,6 +165,7 @@ module tb_top
   `include "tb_top_checks.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_regs.svh"
+  `include "tb_top_balance.svh"
 
   // Test selection
   initial begin

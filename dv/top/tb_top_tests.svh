@@ -1310,6 +1310,9 @@ task automatic test_random();
 endtask
 
 task automatic run_test(input string name);
+  bit found;
+  run_balance_test(name, found);
+  if (found) return;
   case (name)
     "plant_open_loop": test_plant_open_loop();
     "soft_start": test_soft_start();
