@@ -31,13 +31,19 @@ function automatic bit observed_dropping();
   return dropping_seen === 1'b1;
 endfunction
 
-// Fast response, held inactive until its units are built
+// Fast response
+fast_mode_e mode_seen;
+fast_status_t fast_status_seen;
+
+assign mode_seen = u_dut.u_fast_seq.mode_o;
+assign fast_status_seen = u_dut.u_fast_seq.status_o;
+
 function automatic fast_mode_e observed_mode();
-  return MODE_LINEAR;
+  return mode_seen;
 endfunction
 
 function automatic bit observed_frozen();
-  return 1'b0;
+  return mode_seen != MODE_LINEAR || fast_status_seen.lockout === 1'b1;
 endfunction
 
 function automatic int avp_code();
@@ -47,14 +53,12 @@ endfunction
 // Models of the trims, the AVP code and the count, fed from the pins
 // Every clock from the logic's first clock out of reset, at mid-clock, the
 // observation points are compared with the models and then the models take
-// that clock's inputs. They stop judging once a fast mode shows at the pins,
-// since set_all and freeze are not observed.
+// that clock's inputs.
 bvr_balance_model_pkg::balance_model balance_ref = new();
 bvr_balance_model_pkg::load_line_model line_ref = new();
 bvr_balance_model_pkg::phase_mgr_model phase_ref = new();
 
 bit predict_on = 1'b1;
-bit fast_seen = 1'b0;
 longint unsigned predict_clocks = 0;
 int predict_errors = 0;
 int trim_errors = 0;
@@ -97,12 +101,11 @@ always @(negedge clk) begin
     phase_ref.reset();
     mean_checks.delete();
   end else begin
-    if (u_monitor.fast_now) fast_seen = 1'b1;
     cycle_start_now = ((clock_count - logic_start_clock) % ClocksPerCycle) == 0;
     trims_now = trims_seen;
 
     // Compare this clock
-    if (predict_on && !fast_seen) begin
+    if (predict_on) begin
       predict_clocks++;
       for (int k = 0; k < NumPhases; k++) begin
         if (int'(latest_seen[k]) != balance_ref.latest[k]) begin
@@ -204,13 +207,10 @@ always @(negedge clk) begin
 end
 
 task automatic report_prediction(input string what);
-  string stopped;
-  stopped = fast_seen ? " (stopped at a fast mode)" : "";
   note($sformatf(
-       "%s: models compared over %0d clocks%s, %0d passes, %0d trim means checked (worst %.3f), largest |trim| %0d",
+       "%s: models compared over %0d clocks, %0d passes, %0d trim means checked (worst %.3f), largest |trim| %0d",
        what,
        predict_clocks,
-       stopped,
        balance_ref.passes_done,
        mean_checked,
        mean_worst,
@@ -248,6 +248,8 @@ int count_low = NumPhases;
 int count_high = 0;
 int fast_entries = 0;
 bit fast_q = 1'b0;
+int step_count_start = 0;
+int release_count_start = 0;
 logic [NumPhases-1:0] high_q = '0;
 logic [NumPhases-1:0] drive_q = '0;
 
@@ -295,6 +297,8 @@ task automatic cadence_reset();
   count_high = count_now;
   count_change_clock = clock_count;
   fast_entries = 0;
+  step_count_start = int'(fast_status_seen.step_count);
+  release_count_start = int'(fast_status_seen.release_count);
   tristate_events = 0;
   tristate_hot = 0;
   tristate_worst = 0.0;
@@ -375,9 +379,7 @@ always @(negedge clk) begin
         last_any_rise = clock_count;
         last_rise[k] = clock_count;
         driven_since_rise[k] = 1'b1;
-        last_width[k] = 0;
       end
-      if (high[k] === 1'b1) last_width[k]++;
 
       // Tri-state edges, judged against the phase current the plant holds
       if (pwm_oe[k] !== 1'b1) driven_since_rise[k] = 1'b0;
@@ -388,15 +390,21 @@ always @(negedge clk) begin
         if (current > tristate_worst) tristate_worst = current;
         if (current > limit) begin
           tristate_hot++;
-          cadence_error($sformatf(
-                        "phase %0d tri-stated carrying %.2f A (limit %.2f A)", k, u_plant.il[k], limit
-                        ));
+          if (tristate_hot <= 8)
+            fail($sformatf("phase %0d tri-stated carrying %.2f A (limit %.2f A)", k, u_plant.il[k],
+                           limit));
         end
       end
     end
   end else begin
     foreach (driven_since_rise[k]) driven_since_rise[k] = 1'b0;
     fast_q = 1'b0;
+  end
+
+  // Width of the latest pulse of each phase
+  for (int k = 0; k < NumPhases; k++) begin
+    if (high[k] === 1'b1 && high_q[k] !== 1'b1) last_width[k] = 0;
+    if (high[k] === 1'b1) last_width[k]++;
   end
   high_q  = high;
   drive_q = pwm_oe;
@@ -411,7 +419,21 @@ function automatic real tristate_limit(input int phase);
   return real'(cfg_shadow.phase.zero_level) * PhaseLsb + 0.5 * ripple + 0.5;
 endfunction
 
+function automatic int step_events();
+  return int'(fast_status_seen.step_count) - step_count_start;
+endfunction
+
+function automatic int release_events();
+  return int'(fast_status_seen.release_count) - release_count_start;
+endfunction
+
 task automatic report_cadence(input string what);
+  note($sformatf(
+       "%s: %0d step and %0d release events counted by the sequencer",
+       what,
+       step_events(),
+       release_events()
+       ));
   note($sformatf(
        "%s: %0d rises, %0d count changes (%0d to %0d phases), widest gap %0d clocks, %0d fast-mode entries",
        what,
@@ -862,8 +884,12 @@ task automatic load_sweep(input bit expect_fixed);
   report_cadence("load sweep");
   report_prediction("load sweep");
 
-  check(fast_entries == 0, $sformatf("%0d fast-mode entries during the sweep", fast_entries));
+  check(fast_entries == 0, $sformatf("%0d fast-mode entries at the pins during the sweep",
+                                     fast_entries));
+  check(step_events() == 0 && release_events() == 0, $sformatf(
+        "%0d step and %0d release events during the sweep", step_events(), release_events()));
   check(cadence_errors == 0, "pulse cadence broken at a count change");
+  check(tristate_hot == 0, $sformatf("%0d phases tri-stated while carrying current", tristate_hot));
   check(predict_errors == 0, "trims, totals, AVP or count off the model");
   if (expect_fixed) begin
     check(count_changes == 0 && count_low == populated, $sformatf(
