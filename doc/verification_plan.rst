@@ -112,6 +112,53 @@ Built units
        current_balance/load_line_example
    * - Balance trims in closed loop, checked in every PWM pulse
      - every top test with the balance at its reset values
+   * - Phase manager rules against a clock model from the
+       specification: add and drop at each level and one code past it,
+       hysteresis band, dwell counted from ON, from a cancel and from a
+       completed drop, one drop per dwell, the zero-sample rule and the
+       time-out, set-all at any clock and the phases kept after it,
+       deferral and the dwell restarted by freeze, the populated bound,
+       states other than ON, reset in mid-drop and inputs in the first
+       clock after reset, random stimulus on three seeds
+     - phase_mgr/add_drop_levels, phase_mgr/hysteresis, phase_mgr/dwell,
+       phase_mgr/one_drop_per_dwell, phase_mgr/drop_zero_level,
+       phase_mgr/drop_timeout, phase_mgr/set_all, phase_mgr/freeze,
+       phase_mgr/populated_bound, phase_mgr/not_on,
+       phase_mgr/reset_mid_drop, phase_mgr/random,
+       phase_mgr/random_seed2, phase_mgr/random_seed3
+   * - Latest codes, totals, trims, AVP code and active count at the top
+       level, compared in every clock with the models of
+       ``bvr_balance_model_pkg`` fed from the pins and observation points,
+       and the mean of the active trims within plus or minus 1 duty LSB
+       eight clocks after every pass without saturation or boost
+     - every test below
+   * - Sharing with the DCRs 20 % above and below nominal on alternate
+       phases, judged 8192 cycles after the last count change: every
+       active phase within 0.5 A of the mean over 2048 cycles and within
+       2.5 A over every 64 cycles
+     - top/balance_share_30a, top/balance_share_120a
+   * - The same at 3, 5, 6 and 7 active phases, each count reached
+       through the phase manager's own drops from eight
+     - top/balance_long_run_n3, top/balance_long_run_n5,
+       top/balance_long_run_n6, top/balance_long_run_n7
+   * - Target 2 with a 1 mOhm load line: average output over 1,000
+       cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
+       load current, at 0.6 V and 1.2 V, 5 A and 120 A
+     - top/load_line_0v6_light, top/load_line_0v6_full,
+       top/load_line_1v2_light, top/load_line_1v2_full
+   * - Load sweep from 2 A to 120 A and back through every add and drop:
+       every rise at its slot for the count before or after the latest
+       change, no skipped or doubled pulse, no stretch without a rise
+       longer than one spacing of each count, no phase tri-stated above
+       its zero level plus half its ripple, no STEP at the pins and no
+       step or release event counted by the sequencer
+     - top/load_sweep
+   * - AVP with plus or minus 4 LSB of sense noise on every sample at a
+       constant 60 A: ``vref_o`` does not move over 2 ms
+     - top/avp_noise
+   * - Without phase management the active count stays at the populated
+       count and every phase stays driven through the same sweep
+     - top/load_sweep_no_phase_mgmt
    * - Plant model against hand calculation
      - top/plant_open_loop
    * - Closed-loop regulation (target 2)
@@ -157,13 +204,6 @@ Units still to come
        fast_seq/relock_in_release
    * - Active count set to every populated phase at STEP
      - top/step_from_one_phase
-   * - Balance trims zero-sum, mean removal, re-centring
-     - balance/long_run, balance/count_change
-   * - Load line and AVP offset
-     - load_line/avp_offset, load_line/steady_vref
-   * - Phase add, drop one per dwell, current steering, drop time-out,
-       deferral during fast mode
-     - phase_mgr/add_drop, phase_mgr/drop_timeout, phase_mgr/deferral
    * - I2C target: addressing, repeated START, clock stretching, spike
        filter, NACK of read-only, unmapped and out-of-range writes
      - i2c/protocol, i2c/stretch, i2c/spike_filter, i2c/nack
@@ -197,7 +237,7 @@ Invariants and corner cases
    * - Load step during a VID slew
      - top/step_during_slew (planned)
    * - Release coinciding with a phase drop
-     - top/release_at_drop (planned)
+     - top/release_at_drop
    * - Repetitive steps at 1 MHz
      - top/repetitive_steps (planned)
    * - Error ADC pinned at full scale

@@ -331,6 +331,12 @@ always @(negedge clk) begin
     if (u_monitor.fast_now && !fast_q) fast_entries++;
     fast_q = u_monitor.fast_now;
 
+    // A fast mode drives or blanks every phase, so the cadence restarts after it
+    if (observed_mode() != MODE_LINEAR) begin
+      foreach (driven_since_rise[k]) driven_since_rise[k] = 1'b0;
+      last_any_rise = 0;
+    end
+
     for (int k = 0; k < NumPhases; k++) begin
       // Rises
       if (high[k] === 1'b1 && high_q[k] !== 1'b1) begin
@@ -338,7 +344,7 @@ always @(negedge clk) begin
         position = rise_position(clock_count);
         at_old = k < count_before && position == int'(PhaseOffsetTable[count_before][k]);
         at_new = k < count_now && position == int'(PhaseOffsetTable[count_now][k]);
-        if (!u_monitor.fast_now && !at_old && !at_new)
+        if (observed_mode() == MODE_LINEAR && !at_old && !at_new)
           cadence_error($sformatf(
                         "phase %0d rose at carrier %0d, off its slot for %0d or %0d phases",
                         k,
@@ -346,7 +352,7 @@ always @(negedge clk) begin
                         count_before,
                         count_now
                         ));
-        if (driven_since_rise[k] && !u_monitor.fast_now) begin
+        if (driven_since_rise[k]) begin
           if (clock_count - last_rise[k] < ClocksPerCycle / 2)
             cadence_error($sformatf(
                           "phase %0d pulsed twice within %0d clocks",
@@ -362,7 +368,7 @@ always @(negedge clk) begin
         end
 
         // Coverage across all phases
-        if (last_any_rise != 0) begin
+        if (last_any_rise != 0 && observed_mode() == MODE_LINEAR) begin
           if (clock_count - count_change_clock > 2 * ClocksPerCycle)
             gap_limit = spacing_of(count_now) + 1;
           else gap_limit = spacing_of(count_now) + spacing_of(count_before) + 2;
@@ -638,8 +644,11 @@ endtask
 // Rail up from OFF at a load, reaching it at 2 A/us once in ON
 task automatic rail_up(input real load);
   bit ok;
+  longint unsigned ramp_clocks;
   u_plant.set_load(load > 5.0 ? 5.0 : load);
-  start_rail(ok);
+  ramp_clocks = (longint'(cfg_shadow.ref_gen.vid) << 16) / CfgDefault.ref_gen.soft_start_rate;
+  set_enable(1'b1);
+  wait_pgood(ramp_clocks + 20_000, ok);
   check(ok, "rail did not reach ON");
   if (load > 5.0) begin
     u_plant.set_load(load, 2.0);
@@ -745,6 +754,11 @@ task automatic test_load_line();
   real line;
   real error_lsb;
   real dac_lsb;
+  real vref_sum;
+  int vref_low;
+  int vref_high;
+  int avp_low;
+  int avp_high;
   longint unsigned count;
   bit ok;
 
@@ -763,12 +777,22 @@ task automatic test_load_line();
   v_sum = 0.0;
   i_sum = 0.0;
   dac_sum = 0.0;
+  vref_sum = 0.0;
+  vref_low = int'(vref);
+  vref_high = int'(vref);
+  avp_low = avp_code();
+  avp_high = avp_code();
   count = 0;
   repeat (1000 * ClocksPerCycle) begin
     @(negedge clk);
     v_sum += u_plant.vout;
     i_sum += u_plant.i_load;
     dac_sum += u_plant.vout - setpoint();
+    vref_sum += real'(vref);
+    if (int'(vref) < vref_low) vref_low = int'(vref);
+    if (int'(vref) > vref_high) vref_high = int'(vref);
+    if (avp_code() < avp_low) avp_low = avp_code();
+    if (avp_code() > avp_high) avp_high = avp_code();
     count++;
   end
 
@@ -783,6 +807,14 @@ task automatic test_load_line();
        line * 1e3,
        avp_code(),
        vref
+       ));
+  note($sformatf(
+       "over the window: vref_o %0d to %0d (average %.3f), AVP code %0d to %0d",
+       vref_low,
+       vref_high,
+       vref_sum / count,
+       avp_low,
+       avp_high
        ));
   note($sformatf(
        "average vout - (setpoint - load line) %.3f LSB, vout - DAC %.3f LSB over 1000 cycles",
