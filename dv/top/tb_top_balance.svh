@@ -53,12 +53,13 @@ endfunction
 // Models of the trims, the AVP code and the count, fed from the pins
 // Every clock from the logic's first clock out of reset, at mid-clock, the
 // observation points are compared with the models and then the models take
-// that clock's inputs.
+// that clock's inputs. Only the tests here turn them on, because the shadow
+// of the settings follows write_setting alone.
 bvr_balance_model_pkg::balance_model balance_ref = new();
 bvr_balance_model_pkg::load_line_model line_ref = new();
 bvr_balance_model_pkg::phase_mgr_model phase_ref = new();
 
-bit predict_on = 1'b1;
+bit predict_on = 1'b0;
 longint unsigned predict_clocks = 0;
 int predict_errors = 0;
 int trim_errors = 0;
@@ -95,80 +96,78 @@ always @(negedge clk) begin
   int passes_before;
   trim_array_t trims_now;
 
-  if (!rst_n || clock_count < logic_start_clock) begin
+  if (predict_on && (!rst_n || clock_count < logic_start_clock)) begin
     balance_ref.reset();
     line_ref.reset();
     phase_ref.reset();
     mean_checks.delete();
-  end else begin
+  end else if (predict_on) begin
     cycle_start_now = ((clock_count - logic_start_clock) % ClocksPerCycle) == 0;
     trims_now = trims_seen;
 
     // Compare this clock
-    if (predict_on) begin
-      predict_clocks++;
-      for (int k = 0; k < NumPhases; k++) begin
-        if (int'(latest_seen[k]) != balance_ref.latest[k]) begin
-          total_errors++;
-          predict_error($sformatf(
-                        "latest code of phase %0d is %0d, model %0d", k, latest_seen[k],
-                        balance_ref.latest[k]));
-        end
-        if (int'(trims_now[k]) != balance_ref.trims[k]) begin
-          trim_errors++;
-          predict_error($sformatf(
-                        "trim of phase %0d is %0d, model %0d (N %0d)", k, trims_now[k],
-                        balance_ref.trims[k], active_seen));
-        end
-      end
-      if (total_valid_seen !== balance_ref.total_valid ||
-          (balance_ref.total_valid && int'(total_seen) != balance_ref.total)) begin
+    predict_clocks++;
+    for (int k = 0; k < NumPhases; k++) begin
+      if (int'(latest_seen[k]) != balance_ref.latest[k]) begin
         total_errors++;
         predict_error($sformatf(
-                      "total strobe %b with %0d, model %b with %0d", total_valid_seen, total_seen,
-                      balance_ref.total_valid, balance_ref.total));
+                      "latest code of phase %0d is %0d, model %0d", k, latest_seen[k],
+                      balance_ref.latest[k]));
       end
-      if (int'(avp_seen) != line_ref.avp) begin
-        avp_errors++;
-        predict_error($sformatf("AVP offset %0d, model %0d", avp_seen, line_ref.avp));
+      if (int'(trims_now[k]) != balance_ref.trims[k]) begin
+        trim_errors++;
+        predict_error($sformatf(
+                      "trim of phase %0d is %0d, model %0d (N %0d)", k, trims_now[k],
+                      balance_ref.trims[k], active_seen));
       end
-      if (PHASE_MGMT) begin
-        pin.cfg = cfg_shadow.phase;
-        pin.populated = int'(cfg_shadow.dpwm.populated);
-        pin.state = seq_status.state;
-        expected = phase_ref.active(pin);
-        if (int'(active_seen) != expected || dropping_seen !== phase_ref.dropping) begin
-          count_errors++;
-          predict_error($sformatf(
-                        "active count %0d dropping %b, model %0d %b", active_seen, dropping_seen,
-                        expected, phase_ref.dropping));
-        end
-      end else if (int'(active_seen) != int'(cfg_shadow.dpwm.populated) || dropping_seen !== 1'b0) begin
+    end
+    if (total_valid_seen !== balance_ref.total_valid ||
+        (balance_ref.total_valid && int'(total_seen) != balance_ref.total)) begin
+      total_errors++;
+      predict_error($sformatf(
+                    "total strobe %b with %0d, model %b with %0d", total_valid_seen, total_seen,
+                    balance_ref.total_valid, balance_ref.total));
+    end
+    if (int'(avp_seen) != line_ref.avp) begin
+      avp_errors++;
+      predict_error($sformatf("AVP offset %0d, model %0d", avp_seen, line_ref.avp));
+    end
+    if (PHASE_MGMT) begin
+      pin.cfg = cfg_shadow.phase;
+      pin.populated = int'(cfg_shadow.dpwm.populated);
+      pin.state = seq_status.state;
+      expected = phase_ref.active(pin);
+      if (int'(active_seen) != expected || dropping_seen !== phase_ref.dropping) begin
         count_errors++;
-        predict_error($sformatf("active count %0d without phase management", active_seen));
+        predict_error($sformatf(
+                      "active count %0d dropping %b, model %0d %b", active_seen, dropping_seen,
+                      expected, phase_ref.dropping));
       end
+    end else if (int'(active_seen) != int'(cfg_shadow.dpwm.populated) || dropping_seen !== 1'b0) begin
+      count_errors++;
+      predict_error($sformatf("active count %0d without phase management", active_seen));
+    end
 
-      // Mean of the active trims, eight clocks after a clean pass
-      while (mean_checks.size() > 0 && mean_checks[0].due <= clock_count) begin
-        if (mean_checks[0].due == clock_count && mean_checks[0].clean &&
-            mean_checks[0].n == int'(active_seen)) begin
-          mean = 0.0;
-          for (int k = 0; k < mean_checks[0].n; k++) mean += real'(trims_now[k]);
-          mean = mean / mean_checks[0].n;
-          mean_checked++;
-          if ((mean < 0.0 ? -mean : mean) > mean_worst) mean_worst = (mean < 0.0 ? -mean : mean);
-          if (mean > 1.0 || mean < -1.0) begin
-            mean_errors++;
-            predict_error($sformatf("mean of %0d active trims is %.3f duty LSB", mean_checks[0].n,
-                                    mean));
-          end
+    // Mean of the active trims, eight clocks after a clean pass
+    while (mean_checks.size() > 0 && mean_checks[0].due <= clock_count) begin
+      if (mean_checks[0].due == clock_count && mean_checks[0].clean &&
+          mean_checks[0].n == int'(active_seen)) begin
+        mean = 0.0;
+        for (int k = 0; k < mean_checks[0].n; k++) mean += real'(trims_now[k]);
+        mean = mean / mean_checks[0].n;
+        mean_checked++;
+        if ((mean < 0.0 ? -mean : mean) > mean_worst) mean_worst = (mean < 0.0 ? -mean : mean);
+        if (mean > 1.0 || mean < -1.0) begin
+          mean_errors++;
+          predict_error($sformatf("mean of %0d active trims is %.3f duty LSB", mean_checks[0].n,
+                                  mean));
         end
-        void'(mean_checks.pop_front());
       end
-      for (int k = 0; k < NumPhases; k++) begin
-        if (int'(trims_now[k]) > trim_largest) trim_largest = int'(trims_now[k]);
-        if (-int'(trims_now[k]) > trim_largest) trim_largest = -int'(trims_now[k]);
-      end
+      void'(mean_checks.pop_front());
+    end
+    for (int k = 0; k < NumPhases; k++) begin
+      if (int'(trims_now[k]) > trim_largest) trim_largest = int'(trims_now[k]);
+      if (-int'(trims_now[k]) > trim_largest) trim_largest = -int'(trims_now[k]);
     end
 
     // Models take this clock
@@ -1014,6 +1013,7 @@ endtask
 
 task automatic run_balance_test(input string name, output bit found);
   found = 1'b1;
+  predict_on = 1'b1;
   case (name)
     "balance_share": test_balance_share();
     "balance_long_run": test_balance_long_run();
@@ -1021,6 +1021,9 @@ task automatic run_balance_test(input string name, output bit found);
     "load_sweep": load_sweep(!PHASE_MGMT);
     "avp_noise": test_avp_noise();
     "release_at_drop": test_release_at_drop();
-    default: found = 1'b0;
+    default: begin
+      found = 1'b0;
+      predict_on = 1'b0;
+    end
   endcase
 endtask
