@@ -30,6 +30,12 @@ module bvr_tb_plant
   real load_slew = 0.0;  // A per clock, 0 means an instant step
   real load_resistance = 0.0;  // 0 means no resistor
 
+  // Record of the latest load step: time of the first clock that carries the
+  // new load, taken at the posedge that ends that clock
+  bit step_armed = 1'b0;
+  realtime step_start_time = 0;
+  real step_from = 0.0;
+
   // External source that holds the output (back-feed cases)
   bit force_on = 1'b0;
   real force_voltage = 0.0;
@@ -79,6 +85,13 @@ module bvr_tb_plant
     if (amps_per_us <= 0.0) load_source = amps;
   endtask
 
+  // Load step whose start the testbench times
+  task automatic step_load(input real amps, input real amps_per_us);
+    step_from  = load_source;
+    step_armed = 1'b1;
+    set_load(amps, amps_per_us);
+  endtask
+
   task automatic set_resistor(input real ohms);
     load_resistance = ohms;
   endtask
@@ -123,6 +136,11 @@ module bvr_tb_plant
     oe_now  = override_on ? override_oe : pwm_oe_i;
 
     // Load slew
+    if (step_armed && load_source != step_from) begin
+      // Instant step, already applied by set_load
+      step_armed = 1'b0;
+      step_start_time = $realtime;
+    end
     if (load_slew > 0.0) begin
       if (load_source < load_goal) begin
         load_source += load_slew;
@@ -130,6 +148,10 @@ module bvr_tb_plant
       end else if (load_source > load_goal) begin
         load_source -= load_slew;
         if (load_source < load_goal) load_source = load_goal;
+      end
+      if (step_armed && load_source != step_from) begin
+        step_armed = 1'b0;
+        step_start_time = $realtime;
       end
     end
 
