@@ -21,7 +21,7 @@ PARAMS_stripped := PHASE_MGMT=0 TELEMETRY_AVG=0
 JOBS ?=
 JOBS_ARG := $(if $(JOBS),-j $(JOBS))
 
-.PHONY: ci lint elab test mutants synth clean
+.PHONY: ci lint elab test mutants synth clean false-triggers
 
 # Every CI target runs even after an earlier one fails, so one run reports all of them
 ci:
@@ -67,6 +67,37 @@ test:
 
 mutants:
 	python3 dv/mutants/run.py $(JOBS_ARG)
+
+# Full false-trigger count of target 4, outside CI
+# The CI tests build the testbench and run a short count first. Then each
+# phase count runs its share of the samples, and the shares are added up.
+FALSE_TRIGGER_PHASES := 1 4 8
+FALSE_TRIGGER_SAMPLES ?= 1000000
+FALSE_TRIGGER_DIR := $(BUILD)/false_triggers
+
+false-triggers:
+	python3 dv/run_tests.py 'top/false_trigger_' $(JOBS_ARG)
+	@mkdir -p $(FALSE_TRIGGER_DIR)
+	@status=0; \
+	printf '%s\n' $(FALSE_TRIGGER_PHASES) | xargs -P $(if $(JOBS),$(JOBS),3) -I{} sh -c ' \
+	  mkdir -p $(FALSE_TRIGGER_DIR)/phases_{} && \
+	  $(BUILD)/tests/top/default/sim +verilator+rand+reset+2 +TEST=false_trigger \
+	    +PHASES={} +SAMPLES=$(FALSE_TRIGGER_SAMPLES) +SEED={} \
+	    +OUTDIR=$(FALSE_TRIGGER_DIR)/phases_{} > $(FALSE_TRIGGER_DIR)/phases_{}/test.log 2>&1' \
+	  || status=1; \
+	for phases in $(FALSE_TRIGGER_PHASES); do \
+	  grep -q '^TEST PASSED' $(FALSE_TRIGGER_DIR)/phases_$$phases/test.log || status=1; \
+	  grep 'false triggers in' $(FALSE_TRIGGER_DIR)/phases_$$phases/test.log; \
+	done; \
+	cat $(FALSE_TRIGGER_DIR)/phases_*/false_trigger.txt | awk ' \
+	  $$1 == "samples" { samples += $$2 } \
+	  $$1 == "false_triggers" { events += $$2 } \
+	  END { \
+	    printf "total: %d false triggers in %d armed samples\n", events, samples; \
+	    if (samples > 0 && events == 0) \
+	      printf "rate below %.2f per million samples at 95 %% confidence\n", 2.996e6 / samples; \
+	    exit (samples == 0 || events > 0) }' || status=1; \
+	exit $$status
 
 # Synthesis and timing at the slow corner, outside CI
 FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \

@@ -92,9 +92,28 @@ Targets
      - the OpenROAD flow through synthesis, then ``syn/synth_timing.tcl`` in
        OpenSTA
      - a flow error or a negative setup slack
+   * - ``false-triggers``
+     - the full false-trigger count of target 4 (below)
+     - a false trigger or a failed run
 
 ``make test`` and ``make mutants`` take ``JOBS=N`` for the number of parallel
-jobs. Yosys runs with ``TMPDIR=/tmp`` because its abc step can hang on a
+jobs.
+
+False-trigger count
+-------------------
+
+``make false-triggers`` measures target 4 in full and is kept out of CI,
+because it simulates about 50 million clocks. It first runs the three
+``top/false_trigger_*`` tests of ``make test`` (100,000 armed samples each),
+which also builds the testbench. Then it runs the same test with one
+active phase count per simulation (1, 4 and 8 populated phases) and
+``FALSE_TRIGGER_SAMPLES`` armed samples each (1,000,000 by default), in
+parallel up to ``JOBS`` (3 by default). Each run writes
+``false_trigger.txt`` under ``build/false_triggers/phases_<N>/``. The target
+adds the runs up and prints the number of false triggers and the number of
+samples. With no false trigger it also prints the 95 % upper bound of the
+rate, 3.0 divided by the number of samples (below one per million for
+3,000,000 samples). It fails on any false trigger or any failed run. Yosys runs with ``TMPDIR=/tmp`` because its abc step can hang on a
 long temporary path.
 
 Note that ``read_slang`` ties a variable that nothing assigns to a constant

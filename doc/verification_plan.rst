@@ -121,18 +121,12 @@ Units still to come
        predicted-response removal, bit-exact against the model
      - detector/model_random, detector/thresholds, detector/fill_restart
    * - Fewer than one false trigger per million samples (target 4)
-     - detector/false_trigger_rate, top/slew_no_trigger,
-       top/phase_drop_sweep
-   * - Fast mode within 250 ns of a 40 A step at 400 A/us, undershoot
-       cut of 35 % or more (target 3)
-     - top/step_detect_positions, top/undershoot_on_off
+     - detector/false_trigger_rate, top/phase_drop_sweep
    * - STEP sizing, update during STEP, re-entry rule, RELEASE,
        lockouts, relock during RELEASE
      - fast_seq/step_sizing, fast_seq/step_slow_ramp,
        fast_seq/step_reentry, fast_seq/release, fast_seq/lockout,
        fast_seq/relock_in_release
-   * - Active count set to every populated phase at STEP
-     - top/step_from_one_phase
    * - Balance trims zero-sum, mean removal, re-centring
      - balance/long_run, balance/count_change
    * - Load line and AVP offset
@@ -152,6 +146,58 @@ Units still to come
    * - Swap landing before, on and after the exit update
      - top/swap_at_exit
 
+Fast response at the top level
+------------------------------
+
+These tests drive load steps through the plant and settings through the
+I2C pins, and read only the pins and the listed observation points. A STEP
+counts as seen when every populated phase is high at the pins in one
+clock, timed from the first clock that carries the new load. Every step
+case measures the peak undershoot against the mean output of the
+switching period before it. The grids run every case twice, first with
+fast mode and then with ``fast.enable`` written to 0, with the default
+compensator in both runs and phase management off so that the populated
+count is the active count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Feature or rule
+     - Tests
+   * - Fast mode within 250 ns of a 40 A step at 400 A/us, at each of
+       the 16 clock positions within a sample period, undershoot cut of
+       35 % or more (target 3)
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
+       top/step_grid_4ph_1v2 (also 80 A, and 120 A at 8 phases),
+       top/step_positions_boot (reset settings, 60 A base, fast mode only)
+   * - Step from one active phase: every populated phase driven, none
+       tri-stated in the 20 us after, target 3 from that state
+     - top/step_from_one_phase
+   * - No fast mode from VID slews at the full rate, up and down, at
+       light and heavy load
+     - top/slew_no_trigger_1ph, top/slew_no_trigger_4ph,
+       top/slew_no_trigger_8ph
+   * - A 40 A step at the start, middle and end of a slew, each way,
+       detected within 250 ns
+     - top/step_during_slew_1ph, top/step_during_slew_4ph,
+       top/step_during_slew_8ph
+   * - Relock: a step during RELEASE, during its lockout and after it
+     - top/release_then_step
+   * - Repetitive 40 A steps at 1 MHz for 50 periods: a STEP on every
+       step, no chatter, no fault, output inside the OV and UV levels, no
+       growth of the surplus current
+     - top/repetitive_steps_0v6, top/repetitive_steps_1v2
+   * - Fewer than one false trigger per million samples (target 4), at
+       1, 4 and 8 phases, 0.6 and 1.2 V, light and full load, with VID
+       slews, AVP moves and phase-count changes
+     - top/false_trigger_1ph, top/false_trigger_4ph, top/false_trigger_8ph
+       (100,000 armed samples each), and ``make false-triggers``
+       (1,000,000 each)
+   * - Error ADC pinned at full scale with fast mode armed: one entry at
+       most, disarmed by the fault
+     - top/adc_pinned_fast_high, top/adc_pinned_fast_low
+
 Invariants and corner cases
 ---------------------------
 
@@ -166,22 +212,27 @@ Invariants and corner cases
    * - Integrators saturate and never wrap
      - compensator/integ_extreme, compensator/saturation, model/saturation
    * - Minimum on and off times outside fast mode
-     - The PWM monitor in every top test, dpwm/min_times, dpwm/clamp_edges
+     - The PWM monitor in every top test (it reads ``u_fast_seq.mode_o``
+       to exempt the pulses that a fast mode cuts or starts),
+       dpwm/min_times, dpwm/clamp_edges
    * - u steps by at most 1 LSB at a fast-mode exit
-     - compensator/exit_held, compensator/exit_between,
+     - The exit watch of ``tb_top`` on every exit update in every top
+       test, compensator/exit_held, compensator/exit_between,
        compensator/swap_exit, compensator/swap_preload,
        compensator/deriv_pending. The testbench checks every exit and swap
        preload whose limits did not change and whose previous u lies
        inside them, and compensator/limit_change_exit checks the clamped
        u where a limit did change
    * - Load step during a VID slew
-     - top/step_during_slew (planned)
+     - top/step_during_slew_1ph, top/step_during_slew_4ph,
+       top/step_during_slew_8ph
    * - Release coinciding with a phase drop
      - top/release_at_drop (planned)
    * - Repetitive steps at 1 MHz
-     - top/repetitive_steps (planned)
+     - top/repetitive_steps_0v6, top/repetitive_steps_1v2
    * - Error ADC pinned at full scale
-     - top/adc_pinned_high, top/adc_pinned_low
+     - top/adc_pinned_high, top/adc_pinned_low, top/adc_pinned_fast_high,
+       top/adc_pinned_fast_low
    * - Coefficient-bank write during fast mode
      - compensator/bank_write, top/bank_write_in_fast_mode (planned)
    * - Reset alone, in mid-traffic, and a sample in the first clock after

@@ -10,7 +10,8 @@ module bvr_tb_pwm_monitor
     input logic                 pgood_i,
     input logic                 fault_i,
     input logic                 scl_oe_i,
-    input logic                 sda_oe_i
+    input logic                 sda_oe_i,
+    input fast_mode_e           mode_i
 );
 
   int unsigned ton_min = CfgDefault.dpwm.ton_min;
@@ -38,6 +39,16 @@ module bvr_tb_pwm_monitor
   int unsigned clocks_out_of_reset = 0;
   bit fast_now = 1'b0;
 
+  // Fast-mode view: the mode input leads the pins by one clock, so a short
+  // history of it covers every pin edge that a mode change causes. Cycles
+  // after an exit may start late under the off-time guard, so fast_now stays
+  // up for toff_min plus a margin after the last fast clock.
+  localparam int ModeHistory = 3;
+  fast_mode_e mode_q[ModeHistory];
+  bit step_recent = 1'b0;
+  bit release_recent = 1'b0;
+  int unsigned since_fast = 1 << 30;
+
   task automatic flag(input string msg);
     error_count++;
     if (first_error == "") first_error = msg;
@@ -52,6 +63,7 @@ module bvr_tb_pwm_monitor
       gap_exempt[k]   = 1'b1;
     end
     pwm_q = '0;
+    foreach (mode_q[i]) mode_q[i] = MODE_LINEAR;
     min_pulse = 1 << 30;
     min_gap = 1 << 30;
   end
@@ -68,6 +80,7 @@ module bvr_tb_pwm_monitor
     logic [NumPhases-1:0] high;
     logic [NumPhases-1:0] populated_mask;
     bit fast;
+    bit fast_pins;
 
     populated_mask = (NumPhases'(1) << populated) - 1;
     if (populated >= NumPhases) populated_mask = '1;
@@ -83,8 +96,20 @@ module bvr_tb_pwm_monitor
         low_clocks[k]   = 0;
       end
       pwm_q = '0;
+      foreach (mode_q[i]) mode_q[i] = MODE_LINEAR;
+      since_fast = 1 << 30;
     end else begin
       clocks_out_of_reset++;
+
+      // Mode history
+      for (int i = ModeHistory - 1; i > 0; i--) mode_q[i] = mode_q[i-1];
+      mode_q[0] = mode_i;
+      step_recent = 1'b0;
+      release_recent = 1'b0;
+      foreach (mode_q[i]) begin
+        if (mode_q[i] == MODE_STEP) step_recent = 1'b1;
+        if (mode_q[i] == MODE_RELEASE) release_recent = 1'b1;
+      end
 
       // No X outside reset (two clocks of synchronizer after the pin)
       if (clocks_out_of_reset > 2 && $isunknown(
@@ -93,9 +118,12 @@ module bvr_tb_pwm_monitor
         flag("X or Z on an output outside reset");
 
       high = pwm_i & pwm_oe_i;
-      fast = ((high & populated_mask) == populated_mask) && populated > 1;
-      if (fast) fast_clocks++;
-      fast_now = fast;
+      fast_pins = ((high & populated_mask) == populated_mask) && populated > 1;
+      if (fast_pins) fast_clocks++;
+      fast = fast_pins || step_recent || release_recent;
+      if (fast) since_fast = 0;
+      else if (since_fast < (1 << 30)) since_fast++;
+      fast_now = since_fast <= toff_min + 4;
 
       if (pgood_i === 1'b1 && fault_i === 1'b1) flag("pgood_o and fault_o both high");
       if (scl_oe_i !== 1'b0 || sda_oe_i !== 1'b0) flag("I2C line pulled while target absent");
@@ -109,8 +137,8 @@ module bvr_tb_pwm_monitor
 
         if (high[k]) begin
           if (!pwm_q[k]) begin
-            // Rising edge, judge the gap before it
-            if (!gap_exempt[k]) begin
+            // Rising edge, judge the gap before it unless STEP forced the rise
+            if (!gap_exempt[k] && !fast_pins && !step_recent) begin
               if (low_clocks[k] < min_gap) min_gap = low_clocks[k];
               if (low_clocks[k] < toff_min)
                 flag($sformatf("phase %0d: off time %0d < %0d clocks", k, low_clocks[k], toff_min));
@@ -124,6 +152,7 @@ module bvr_tb_pwm_monitor
           if (pwm_q[k]) begin
             // Falling edge, judge the pulse
             pulses++;
+            if (fast) pulse_exempt[k] = 1'b1;
             if (!pulse_exempt[k]) begin
               if (high_clocks[k] < min_pulse) min_pulse = high_clocks[k];
               if (high_clocks[k] < ton_min)

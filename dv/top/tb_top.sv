@@ -115,6 +115,10 @@ module tb_top
   assign isense_valid = direct_isense ? direct_isense_valid : sense_valid;
   assign isense_data = direct_isense ? direct_isense_data : sense_data;
 
+  // Fast-response mode at the DPWM input (observation point)
+  fast_mode_e fast_mode;
+  assign fast_mode = u_dut.u_fast_seq.mode_o;
+
   // Checkers
   bvr_tb_pwm_monitor u_monitor (
       .clk_i   (clk),
@@ -125,7 +129,8 @@ module tb_top
       .pgood_i (pgood),
       .fault_i (fault),
       .scl_oe_i(scl_oe),
-      .sda_oe_i(sda_oe)
+      .sda_oe_i(sda_oe),
+      .mode_i  (fast_mode)
   );
 
   bvr_tb_scoreboard u_scoreboard (
@@ -165,6 +170,7 @@ module tb_top
   `include "tb_top_checks.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_regs.svh"
+  `include "tb_top_fast.svh"
 
   // Test selection
   initial begin

@@ -1310,6 +1310,7 @@ task automatic test_random();
 endtask
 
 task automatic run_test(input string name);
+  bit found;
   case (name)
     "plant_open_loop": test_plant_open_loop();
     "soft_start": test_soft_start();
@@ -1337,6 +1338,9 @@ task automatic run_test(input string name);
     "reset_mid_soft_start": test_reset_mid_soft_start();
     "reset_first_clock": test_reset_first_clock();
     "random": test_random();
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      run_fast_test(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

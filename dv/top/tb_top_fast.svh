@@ -1,0 +1,921 @@
+// Fast-response tests of tb_top: load steps, slews, targets 3 and 4
+
+localparam real StepSlew = 400.0;
+localparam real DetectLimitNs = 250.0;
+localparam int DetectLimitClocks = 96;
+localparam real UndershootCutMin = 0.35;
+localparam real ClockNs = 2.604;
+localparam int StepWindowClocks = 20 * ClocksPerUs;
+localparam int SettleTolerance = 2;
+localparam int MaxSlewVid = 1920;
+localparam int MinSlewVid = 960;
+
+// Observation points of the transient path
+fast_status_t fast_status;
+logic fast_armed;
+logic detect_sample_valid;
+logic detect_step_event;
+logic detect_release_event;
+
+assign fast_status = u_dut.u_fast_seq.status_o;
+assign fast_armed = u_dut.u_fast_seq.armed_i;
+assign detect_sample_valid = u_dut.u_step_detector.sample_valid_o;
+assign detect_step_event = u_dut.u_step_detector.sample_o.step_event;
+assign detect_release_event = u_dut.u_step_detector.sample_o.release_event;
+
+// Settings through the I2C BFM
+task automatic set_fast_enable(input bit on);
+  reg_write(AddrFastEnable, 16'(on));
+endtask
+
+task automatic set_populated(input int phases);
+  reg_write(AddrDpwmPopulated, 16'(phases));
+  u_monitor.populated = phases;
+  dpwm_check_phases = phases;
+endtask
+
+task automatic set_phase_management(input bit on);
+  reg_write(AddrPhEnable, 16'(on));
+endtask
+
+task automatic set_phase_dwell(input int cycles);
+  reg_write(AddrPhDwell, 16'(cycles));
+endtask
+
+task automatic enable_load_line();
+  logic [15:0] value;
+  reg_read(AddrLlConfig, value);
+  reg_write(AddrLlConfig, value | 16'h0001);
+endtask
+
+// VID write, then wait until the reference has stopped moving
+// The reference is VID minus the AVP offset, so we wait for vref_o to hold
+// still rather than for the VID code itself. At the full slew rate it moves
+// once every 12 clocks.
+localparam int VrefStillClocks = 128;
+
+task automatic move_vid(input int code, input bit wait_arrival = 1'b1);
+  longint unsigned limit;
+  longint unsigned still;
+  int last;
+  reg_write(AddrVid, 16'(code));
+  if (!wait_arrival) return;
+  limit = clock_count + 200 * ClocksPerUs;
+  still = 0;
+  last  = int'(vref);
+  while (still < VrefStillClocks && clock_count < limit) begin
+    @(negedge clk);
+    if (int'(vref) == last) still++;
+    else still = 0;
+    last = int'(vref);
+  end
+  check(still >= VrefStillClocks, $sformatf("vref_o still moving 200 us after VID %0d", code));
+endtask
+
+// Event watch
+// Every counter here runs in every test. A STEP is seen at the pins as every
+// populated phase high in one clock, timed at the posedge that ends it, which
+// is also how the plant times the start of a load step.
+longint unsigned step_events = 0;
+longint unsigned release_events = 0;
+longint unsigned step_entries = 0;
+longint unsigned release_entries = 0;
+longint unsigned pins_fast_rises = 0;
+longint unsigned armed_samples = 0;
+realtime pins_fast_rise_time = 0;
+fast_mode_e watch_mode_q = MODE_LINEAR;
+bit watch_pins_fast_q = 1'b0;
+
+function automatic logic [NumPhases-1:0] populated_mask();
+  if (u_monitor.populated >= NumPhases) return '1;
+  return (NumPhases'(1) << u_monitor.populated) - 1;
+endfunction
+
+always @(posedge clk) begin
+  logic [NumPhases-1:0] mask;
+  bit pins_fast;
+
+  if (!rst_n) begin
+    watch_mode_q = MODE_LINEAR;
+    watch_pins_fast_q = 1'b0;
+  end else begin
+    mask = populated_mask();
+    pins_fast = u_monitor.populated > 1 && (pwm & pwm_oe & mask) === mask;
+    if (pins_fast && !watch_pins_fast_q) begin
+      pins_fast_rises++;
+      pins_fast_rise_time = $realtime;
+    end
+    watch_pins_fast_q = pins_fast;
+
+    if (fast_mode == MODE_STEP && watch_mode_q != MODE_STEP) step_entries++;
+    if (fast_mode == MODE_RELEASE && watch_mode_q != MODE_RELEASE) release_entries++;
+    watch_mode_q = fast_mode;
+
+    if (detect_sample_valid === 1'b1) begin
+      if (detect_step_event === 1'b1) step_events++;
+      if (detect_release_event === 1'b1) release_events++;
+    end
+    if (raw_valid === 1'b1 && fast_armed === 1'b1) armed_samples++;
+  end
+end
+
+// Compensator output at every fast-mode exit
+// The first update whose entry clock follows a held update, or a hold that
+// fell between two entries, is the exit update. Its u must be within 1 LSB
+// of the u before it. The limits never change in these tests. This check
+// runs in every top-level test.
+bit exit_hold_seen = 1'b0;
+bit exit_previous_held = 1'b0;
+longint unsigned exit_due[$];
+int exit_last_duty = 0;
+longint unsigned exits_checked = 0;
+int exit_largest_step = 0;
+
+always @(negedge clk) begin
+  int step;
+
+  if (!rst_n) begin
+    exit_hold_seen = 1'b0;
+    exit_previous_held = 1'b0;
+    exit_due.delete();
+    exit_last_duty = 0;
+  end else begin
+    if (u_dut.u_compensator.hold_i === 1'b1) exit_hold_seen = 1'b1;
+    if (u_dut.u_compensator.x_valid_i === 1'b1) begin
+      if (u_dut.u_compensator.run_i === 1'b1 && u_dut.u_compensator.hold_i === 1'b0 &&
+          (exit_hold_seen || exit_previous_held))
+        exit_due.push_back(clock_count + CompLatency);
+      exit_previous_held = u_dut.u_compensator.run_i === 1'b1 &&
+                           u_dut.u_compensator.hold_i === 1'b1;
+      exit_hold_seen = 1'b0;
+    end
+    if (duty_valid === 1'b1) begin
+      if (exit_due.size() > 0 && exit_due[0] <= clock_count) begin
+        check(exit_due[0] == clock_count, $sformatf(
+              "exit update not answered %0d clocks after its entry", CompLatency));
+        void'(exit_due.pop_front());
+        step = int'(duty) - exit_last_duty;
+        if (step < 0) step = -step;
+        exits_checked++;
+        if (step > exit_largest_step) exit_largest_step = step;
+        check(step <= 1, $sformatf(
+              "u moved by %0d LSB at a fast-mode exit (%0d to %0d)", step, exit_last_duty, duty));
+      end
+      exit_last_duty = int'(duty);
+    end
+  end
+end
+
+// Wait until the mean output of one carrier period sits within a few LSB of the
+// setpoint, then return that mean
+task automatic settle_output(input real limit_us, input string what, output real mean);
+  longint unsigned limit;
+  real sum;
+  limit = clock_count + longint'(limit_us * ClocksPerUs);
+  do begin
+    sum = 0.0;
+    repeat (ClocksPerCycle) begin
+      @(negedge clk);
+      sum += u_plant.vout - setpoint();
+    end
+    mean = sum / ClocksPerCycle;
+  end while ((mean > SettleTolerance * AdcLsb || mean < -SettleTolerance * AdcLsb) &&
+             clock_count < limit);
+  check(mean <= SettleTolerance * AdcLsb && mean >= -SettleTolerance * AdcLsb, $sformatf(
+        "%s: output not settled within %.0f us (mean error %.2f mV)", what, limit_us, mean * 1e3));
+  mean = mean + setpoint();
+endtask
+
+// Place the next clock at a given distance after an ADC conversion
+task automatic align_to_sample(input int position);
+  do @(negedge clk);
+  while ((u_adc.clock_count + SampleSpacing - u_adc.strobe_phase) % SampleSpacing != position);
+endtask
+
+// Clocks from the first clock of the latest load step to the latest STEP at the pins
+function automatic real detect_ns_since_step();
+  return (pins_fast_rise_time - u_plant.step_start_time) / (2 * HalfPeriodPs) * ClockNs;
+endfunction
+
+// One load step up and back down
+// The step starts a random number of samples into the carrier period and then
+// position clocks after a conversion. The figures are the time from the first
+// clock of the ramp to every populated phase high at the pins (-1 when never)
+// and the peak undershoot against the mean output of the period before it.
+// A fault ends the case at once, and the undershoot is then the one seen
+// before the fault.
+typedef struct {
+  real amps;
+  int position;
+  real detect_ns;
+  real undershoot_mv;
+  real overshoot_mv;
+  int entries;
+  int step_clocks;
+  int tristate_clocks;
+  bit faulted;
+} step_result_t;
+
+task automatic run_step_case(input real base, input real amps, input int position,
+                             output step_result_t result);
+  real baseline;
+  real v_min;
+  real v_max;
+  real ignored;
+  logic [NumPhases-1:0] mask;
+  longint unsigned rises;
+  longint unsigned entries;
+
+  result.amps = amps;
+  result.position = position;
+  result.detect_ns = -1.0;
+  result.overshoot_mv = 0.0;
+  result.step_clocks = 0;
+  result.tristate_clocks = 0;
+  result.faulted = 1'b0;
+  settle_output(200, $sformatf("before the %.0f A step", amps), baseline);
+
+  wait_clocks(random_range(ClocksPerCycle / SampleSpacing - 1) * SampleSpacing);
+  align_to_sample(position);
+  mask    = populated_mask();
+  rises   = pins_fast_rises;
+  entries = step_entries;
+  u_plant.step_load(base + amps, StepSlew);
+  v_min = baseline;
+  repeat (StepWindowClocks) begin
+    @(negedge clk);
+    if (fault === 1'b1) begin
+      result.faulted = 1'b1;
+      break;
+    end
+    if (u_plant.vout < v_min) v_min = u_plant.vout;
+    if (fast_mode == MODE_STEP) result.step_clocks++;
+    if (result.detect_ns < 0.0 && pins_fast_rises != rises) result.detect_ns = detect_ns_since_step();
+    if (result.detect_ns >= 0.0 && (pwm_oe & mask) !== mask) result.tristate_clocks++;
+  end
+  result.undershoot_mv = (baseline - v_min) * 1e3;
+  result.entries = int'(step_entries - entries);
+  if (result.faulted) begin
+    u_plant.set_load(base);
+    return;
+  end
+
+  settle_output(200, $sformatf("after the %.0f A step", amps), baseline);
+  u_plant.step_load(base, StepSlew);
+  v_max = baseline;
+  repeat (StepWindowClocks) begin
+    @(negedge clk);
+    if (u_plant.vout > v_max) v_max = u_plant.vout;
+  end
+  result.overshoot_mv = (v_max - baseline) * 1e3;
+  settle_output(200, $sformatf("after the %.0f A release", amps), ignored);
+endtask
+
+// Table of step results, to the log and to a file in the test folder
+task automatic print_step_table(input string title, input step_result_t with_fast[$],
+                                input step_result_t without_fast[$], input string file_name);
+  int file;
+  string line;
+  real cut;
+
+  file = $fopen({out_dir, "/", file_name}, "w");
+  note(title);
+  line = "  amps  pos  detect_ns  entries  step_clocks  under_on_mv  under_off_mv  cut_%  over_on_mv";
+  $display("%s", line);
+  if (file != 0) $fdisplay(file, "# %s\n#%s", title, line);
+  foreach (with_fast[i]) begin
+    cut = -1.0;
+    if (i < without_fast.size() && without_fast[i].undershoot_mv > 0.0)
+      cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / without_fast[i].undershoot_mv);
+    line = $sformatf(
+        "  %4.0f  %3d  %9.1f  %7d  %11d  %11.2f  %12.2f  %5.1f  %10.2f",
+        with_fast[i].amps,
+        with_fast[i].position,
+        with_fast[i].detect_ns,
+        with_fast[i].entries,
+        with_fast[i].step_clocks,
+        with_fast[i].undershoot_mv,
+        i < without_fast.size() ? without_fast[i].undershoot_mv : -1.0,
+        cut,
+        with_fast[i].overshoot_mv
+    );
+    $display("%s", line);
+    if (file != 0) $fdisplay(file, "%s", line);
+  end
+  if (file != 0) $fclose(file);
+endtask
+
+// Target 3: 40 A steps at every position within a sample period, plus larger
+// steps, first with fast mode and then with fast.enable at 0
+// +PHASES, +VID, and +FAST_ONLY=1 for the run without the I2C setting
+task automatic test_step_grid();
+  bit ok;
+  bit fast_only;
+  int phases;
+  int vid;
+  real base;
+  real amps[$];
+  int positions[$];
+  step_result_t with_fast[$];
+  step_result_t without_fast[$];
+  step_result_t result;
+  real worst_detect;
+  real worst_cut;
+  int worst_detect_case;
+  int worst_cut_case;
+  real cut;
+  int file;
+
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
+  if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
+  if (!$value$plusargs("FAST_ONLY=%d", fast_only)) fast_only = 1'b0;
+
+  // Without register writes the phase manager stays on, and 60 A keeps all
+  // eight phases active
+  base = fast_only ? 60.0 : 0.0;
+  for (int p = 0; p < SampleSpacing; p++) begin
+    amps.push_back(40.0);
+    positions.push_back(p);
+  end
+  if (!fast_only) amps.push_back(80.0);
+  if (!fast_only) begin
+    positions.push_back(3);
+    amps.push_back(80.0);
+    positions.push_back(11);
+  end
+  if (phases == NumPhases && !fast_only) begin
+    amps.push_back(120.0);
+    positions.push_back(7);
+    amps.push_back(120.0);
+    positions.push_back(15);
+  end
+
+  begin_test(SoftStartClocks + (fast_only ? 1 : 2) * amps.size() * 110 * ClocksPerUs
+             + 300 * ClocksPerUs);
+  u_plant.set_load(base);
+  if (!fast_only) set_phase_management(1'b0);
+  if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (vid != BootVid) move_vid(vid);
+  wait_us(50);
+  note($sformatf("%0d phases at VID %0d, %0d cases", phases, vid, amps.size()));
+
+  foreach (amps[i]) begin
+    run_step_case(base, amps[i], positions[i], result);
+    with_fast.push_back(result);
+    check(result.detect_ns >= 0.0, $sformatf(
+          "%.0f A step at position %0d: fast mode never seen at the pins", amps[i], positions[i]));
+    check(result.detect_ns <= DetectLimitNs, $sformatf(
+          "%.0f A step at position %0d: fast mode %.1f ns after the ramp start",
+          amps[i], positions[i], result.detect_ns));
+    if (amps[i] == 40.0)
+      check(result.entries == 1, $sformatf(
+            "40 A step at position %0d: %0d STEP entries", positions[i], result.entries));
+  end
+
+  if (!fast_only) begin
+    set_fast_enable(1'b0);
+    foreach (amps[i]) begin
+      run_step_case(base, amps[i], positions[i], result);
+      without_fast.push_back(result);
+      check(result.detect_ns < 0.0 && result.entries == 0, $sformatf(
+            "%.0f A step at position %0d: fast mode with fast.enable at 0", amps[i], positions[i]));
+    end
+  end
+
+  print_step_table($sformatf("load steps at %0d phases, VID %0d", phases, vid), with_fast,
+                   without_fast, "step_grid.txt");
+
+  // Worst cases
+  worst_detect = 0.0;
+  worst_detect_case = 0;
+  worst_cut = 100.0;
+  worst_cut_case = 0;
+  foreach (with_fast[i]) begin
+    if (with_fast[i].detect_ns > worst_detect) begin
+      worst_detect = with_fast[i].detect_ns;
+      worst_detect_case = i;
+    end
+    if (i < without_fast.size()) begin
+      cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / without_fast[i].undershoot_mv);
+      if (cut < worst_cut) begin
+        worst_cut = cut;
+        worst_cut_case = i;
+      end
+      check(cut >= 100.0 * UndershootCutMin, $sformatf(
+            "%.0f A step at position %0d: undershoot %.2f mV with fast mode, %.2f mV without (cut %.1f %%)",
+            amps[i], positions[i], with_fast[i].undershoot_mv, without_fast[i].undershoot_mv, cut));
+    end
+  end
+  note($sformatf("worst detection %.1f ns (%.0f A, position %0d)", worst_detect,
+                 amps[worst_detect_case], positions[worst_detect_case]));
+  if (!fast_only)
+    note($sformatf("worst undershoot cut %.1f %% (%.0f A, position %0d: %.2f mV against %.2f mV)",
+                   worst_cut, amps[worst_cut_case], positions[worst_cut_case],
+                   with_fast[worst_cut_case].undershoot_mv,
+                   without_fast[worst_cut_case].undershoot_mv));
+  note($sformatf("%0d fast-mode exits checked, largest u step %0d LSB", exits_checked,
+                 exit_largest_step));
+  check(exits_checked >= amps.size(), "fewer exit updates checked than steps");
+
+  file = $fopen({out_dir, "/step_worst.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "phases %0d vid %0d", phases, vid);
+    $fdisplay(file, "worst_detect_ns %.1f", worst_detect);
+    if (!fast_only) $fdisplay(file, "worst_cut_percent %.1f", worst_cut);
+    $fclose(file);
+  end
+endtask
+
+// Step from one active phase
+// A short drop dwell sheds the rail to one phase at light load. The dwell goes
+// back to its reset value before the step, so no phase that STEP drove may be
+// tri-stated in the 20 us that follow. The same cases then run again with
+// fast.enable at 0. Without fast mode one phase cannot carry the step, and
+// a UV fault there stands for an undershoot of at least the UV level.
+localparam int ShedDwellCycles = 16;
+
+task automatic wait_active_count(input int count, input real limit_us, output bit ok);
+  longint unsigned limit;
+  limit = clock_count + longint'(limit_us * ClocksPerUs);
+  while (int'(u_dut.u_dpwm.active_count_i) != count && clock_count < limit) @(negedge clk);
+  ok = int'(u_dut.u_dpwm.active_count_i) == count;
+endtask
+
+task automatic test_step_from_one_phase();
+  bit ok;
+  step_result_t with_fast[$];
+  step_result_t without_fast[$];
+  step_result_t result;
+  real cut;
+  real off_mv;
+  int positions[3] = '{0, 6, 11};
+
+  begin_test(SoftStartClocks + 6000 * ClocksPerUs);
+  dpwm_check_phases = 0;
+  u_plant.set_load(3.0);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+
+  for (int pass = 0; pass < 2; pass++) begin
+    if (pass == 1) set_fast_enable(1'b0);
+    foreach (positions[i]) begin
+      set_phase_dwell(ShedDwellCycles);
+      wait_active_count(1, 2000, ok);
+      check(ok, "rail did not shed to one phase at 3 A");
+      set_phase_dwell(CfgDefault.phase.dwell_cycles);
+      wait_us(20);
+      check(pwm_oe === 8'h01, $sformatf("one phase active but drive enables %b", pwm_oe));
+      if (pass == 1) fault_expected = 1'b1;
+      run_step_case(3.0, 40.0, positions[i], result);
+      if (pass == 0) begin
+        with_fast.push_back(result);
+        check(result.detect_ns >= 0.0 && result.detect_ns <= DetectLimitNs, $sformatf(
+              "step from one phase at position %0d: fast mode at %.1f ns", result.position,
+              result.detect_ns));
+        check(result.tristate_clocks == 0, $sformatf(
+              "step from one phase: a phase driven in STEP was tri-stated for %0d clocks",
+              result.tristate_clocks));
+        check(!result.faulted, "fault after a step from one phase");
+      end else begin
+        if (result.faulted) begin
+          note($sformatf("fault %b without fast mode, undershoot %.1f mV before it",
+                         prot_status.first, result.undershoot_mv));
+          if (prot_status.first.uv && result.undershoot_mv < UvLevel * AdcLsb * 1e3)
+            result.undershoot_mv = UvLevel * AdcLsb * 1e3;
+          clear_and_restart(300 * ClocksPerUs, "UV without fast mode");
+          fault_expected = 1'b1;
+        end
+        without_fast.push_back(result);
+      end
+    end
+  end
+  fault_expected = 1'b0;
+  print_step_table("40 A steps from one active phase of 8", with_fast, without_fast,
+                   "step_grid.txt");
+  foreach (with_fast[i]) begin
+    off_mv = without_fast[i].undershoot_mv;
+    cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / off_mv);
+    check(cut >= 100.0 * UndershootCutMin, $sformatf(
+          "step from one phase at position %0d: undershoot cut %.1f %%", with_fast[i].position,
+          cut));
+  end
+endtask
+
+// Pins and mode must stay linear while nothing steps the load
+task automatic check_no_fast(input longint unsigned events, input longint unsigned entries,
+                             input longint unsigned rises, input string what);
+  check(step_events + release_events == events, $sformatf(
+        "%s: %0d confirmed step or release events", what, step_events + release_events - events));
+  check(step_entries + release_entries == entries, $sformatf(
+        "%s: %0d fast-mode entries", what, step_entries + release_entries - entries));
+  check(pins_fast_rises == rises, $sformatf(
+        "%s: %0d fast-mode starts at the pins", what, pins_fast_rises - rises));
+endtask
+
+// VID slews at the full rate, up and down, at light and heavy load
+// An up-slew at 20 mV/us charges the output capacitor with 30 A on top of the
+// load, so the heavy load is 15 A per phase (at most 90 A) to stay clear of
+// the overcurrent levels. A single phase cannot add 30 A at all, so with one
+// phase the slews run at 5 mV/us.
+localparam int SlewRateOnePhase = 1365;
+
+function automatic real slew_load(input int phases);
+  return phases >= 6 ? 90.0 : 15.0 * phases;
+endfunction
+
+task automatic test_slew_no_trigger();
+  bit ok;
+  int phases;
+  real loads[2];
+  longint unsigned events;
+  longint unsigned entries;
+  longint unsigned rises;
+  int vids[4] = '{MinSlewVid, MaxSlewVid, MinSlewVid, BootVid};
+
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
+  loads[0] = 2.0;
+  loads[1] = slew_load(phases);
+
+  begin_test(SoftStartClocks + (phases == 1 ? 2400 : 1200) * ClocksPerUs);
+  u_plant.set_load(loads[0]);
+  set_phase_management(1'b0);
+  if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  if (phases == 1) reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  wait_us(30);
+
+  foreach (loads[j]) begin
+    u_plant.set_load(loads[j], 2.0);
+    wait_us(loads[j] / 2.0 + 60.0);
+    events  = step_events + release_events;
+    entries = step_entries + release_entries;
+    rises   = pins_fast_rises;
+    foreach (vids[i]) begin
+      move_vid(vids[i]);
+      wait_us(20);
+    end
+    check_no_fast(events, entries, rises, $sformatf("slews at %.0f A", loads[j]));
+  end
+  note($sformatf("%0d phases: slews at %.0f and %.0f A, %0d armed samples", phases, loads[0],
+                 loads[1], armed_samples));
+endtask
+
+task automatic wait_vref(input int code, output bit ok);
+  longint unsigned limit;
+  limit = clock_count + 200 * ClocksPerUs;
+  while (int'(vref) != code && clock_count < limit) @(negedge clk);
+  ok = int'(vref) == code;
+endtask
+
+// A 40 A step at the start, the middle and the end of a VID slew, each way
+// With +SHED=1 the rail keeps eight populated phases and sheds to one active
+// phase before each case, as in test_step_from_one_phase.
+task automatic test_step_during_slew();
+  bit ok;
+  bit shed;
+  int phases;
+  int from_vid;
+  int to_vid;
+  int at_code;
+  real detect;
+  real mean;
+  longint unsigned rises;
+  string where[3] = '{"start", "middle", "end"};
+  string what;
+
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
+  if (!$value$plusargs("SHED=%d", shed)) shed = 1'b0;
+  begin_test(SoftStartClocks + (shed ? 8000 : 1500) * ClocksPerUs);
+  u_plant.set_load(5.0);
+  if (shed) begin
+    dpwm_check_phases = 0;
+    reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
+  end else begin
+    set_phase_management(1'b0);
+  end
+  if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  move_vid(MinSlewVid);
+  settle_output(100, "at the low VID", mean);
+
+  for (int direction = 0; direction < 2; direction++) begin
+    for (int place = 0; place < 3; place++) begin
+      from_vid = direction == 0 ? MinSlewVid : MaxSlewVid;
+      to_vid = direction == 0 ? MaxSlewVid : MinSlewVid;
+      if (place == 0) at_code = from_vid + (direction == 0 ? 2 : -2);
+      else if (place == 1) at_code = (from_vid + to_vid) / 2;
+      else at_code = to_vid;
+      what = $sformatf("40 A step at the %s of the slew %s", where[place],
+                       direction == 0 ? "up" : "down");
+
+      if (shed) begin
+        set_phase_dwell(ShedDwellCycles);
+        wait_active_count(1, 2000, ok);
+        check(ok, "rail did not shed to one phase at 5 A");
+        set_phase_dwell(CfgDefault.phase.dwell_cycles);
+        wait_us(20);
+      end
+
+      move_vid(to_vid, 1'b0);
+      wait_vref(at_code, ok);
+      check(ok, $sformatf("%s: vref_o never passed %0d", what, at_code));
+      rises = pins_fast_rises;
+      u_plant.step_load(45.0, StepSlew);
+      detect = -1.0;
+      repeat (DetectLimitClocks + 200) begin
+        @(negedge clk);
+        if (detect < 0.0 && pins_fast_rises != rises) detect = detect_ns_since_step();
+      end
+      note($sformatf("%s: fast mode %.1f ns after the ramp start", what, detect));
+      check(detect >= 0.0 && detect <= DetectLimitNs, $sformatf(
+            "%s: fast mode at %.1f ns (limit %.0f)", what, detect, DetectLimitNs));
+
+      wait_vref(to_vid, ok);
+      settle_output(200, what, mean);
+      u_plant.step_load(5.0, StepSlew);
+      wait_us(20);
+      settle_output(200, {what, ", load back"}, mean);
+
+      // Back to the start VID for the next case
+      move_vid(from_vid);
+      settle_output(200, "back at the start VID", mean);
+    end
+  end
+endtask
+
+// A release and then a 40 A step while RELEASE or its lockout runs
+// The step starts a given time after RELEASE is entered, so it meets RELEASE
+// itself or the STEP lockout after it, and must start STEP by relock.
+task automatic test_release_then_step();
+  bit ok;
+  real mean;
+  real detect;
+  longint unsigned rises;
+  longint unsigned releases;
+  longint unsigned limit;
+  int delays_ns[4] = '{0, 200, 500, 800};
+  string what;
+
+  begin_test(SoftStartClocks + 800 * ClocksPerUs);
+  dpwm_check_phases = 0;
+  u_plant.set_load(45.0);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+
+  foreach (delays_ns[i]) begin
+    what = $sformatf("step %0d ns after RELEASE entry", delays_ns[i]);
+    settle_output(200, "at 45 A", mean);
+    releases = release_entries;
+    u_plant.step_load(5.0, StepSlew);
+    limit = clock_count + DetectLimitClocks + 100;
+    while (release_entries == releases && clock_count < limit) @(negedge clk);
+    check(release_entries == releases + 1, "no RELEASE after a 40 A release");
+    wait_clocks(longint'(delays_ns[i] / ClockNs));
+    note($sformatf("%s: mode %s, lockout %0d", what, fast_mode.name(), fast_status.lockout));
+    rises = pins_fast_rises;
+    u_plant.step_load(45.0, StepSlew);
+    detect = -1.0;
+    repeat (DetectLimitClocks + 200) begin
+      @(negedge clk);
+      if (detect < 0.0 && pins_fast_rises != rises) detect = detect_ns_since_step();
+    end
+    note($sformatf("%s: fast mode %.1f ns after the ramp start", what, detect));
+    check(detect >= 0.0 && detect <= DetectLimitNs, $sformatf(
+          "%s: fast mode at %.1f ns (limit %.0f)", what, detect, DetectLimitNs));
+  end
+  settle_output(200, "at the end", mean);
+endtask
+
+// Repetitive 40 A steps at 1 MHz
+// The load rises for 500 ns and falls for 500 ns, each edge at 400 A/us.
+// Surplus current is the inductor total minus the load, taken at the peak of
+// each period, and it must not grow from the first periods to the last.
+localparam int RepeatPeriods = 50;
+localparam int RepeatHalfClocks = ClocksPerUs / 2;
+
+task automatic test_repetitive_steps();
+  bit ok;
+  int vid;
+  real mean;
+  real surplus[RepeatPeriods];
+  real low_error;
+  real high_error;
+  real e;
+  real first_peak;
+  real last_peak;
+  longint unsigned entries;
+  longint unsigned releases;
+  longint unsigned period_steps;
+  longint unsigned period_releases;
+  int chatter;
+  int missed;
+
+  if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
+  begin_test(SoftStartClocks + 600 * ClocksPerUs);
+  dpwm_check_phases = 0;
+  u_plant.set_load(5.0);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (vid != BootVid) move_vid(vid);
+  settle_output(100, "before the steps", mean);
+
+  entries  = step_entries;
+  releases = release_entries;
+  low_error = 0.0;
+  high_error = 0.0;
+  chatter = 0;
+  missed = 0;
+  for (int period = 0; period < RepeatPeriods; period++) begin
+    period_steps = step_entries;
+    period_releases = release_entries;
+    surplus[period] = -1e3;
+    u_plant.step_load(45.0, StepSlew);
+    repeat (RepeatHalfClocks) begin
+      @(negedge clk);
+      if (u_plant.i_total - u_plant.i_load > surplus[period])
+        surplus[period] = u_plant.i_total - u_plant.i_load;
+      e = setpoint() - u_plant.vout;
+      if (e > high_error) high_error = e;
+      if (e < low_error) low_error = e;
+    end
+    u_plant.step_load(5.0, StepSlew);
+    repeat (RepeatHalfClocks) begin
+      @(negedge clk);
+      e = setpoint() - u_plant.vout;
+      if (e > high_error) high_error = e;
+      if (e < low_error) low_error = e;
+    end
+    if (step_entries == period_steps) missed++;
+    if (step_entries - period_steps > 1 || release_entries - period_releases > 1) chatter++;
+  end
+
+  first_peak = -1e3;
+  last_peak = -1e3;
+  for (int period = 0; period < 10; period++) begin
+    if (surplus[period] > first_peak) first_peak = surplus[period];
+    if (surplus[RepeatPeriods-1-period] > last_peak) last_peak = surplus[RepeatPeriods-1-period];
+  end
+  note($sformatf("%0d periods at VID %0d: %0d STEP and %0d RELEASE entries", RepeatPeriods, vid,
+                 step_entries - entries, release_entries - releases));
+  note($sformatf("error from %.1f to %.1f mV, peak surplus %.1f A in the first 10 periods, %.1f A in the last 10",
+                 low_error * 1e3, high_error * 1e3, first_peak, last_peak));
+  check(missed == 0, $sformatf("%0d steps without a STEP", missed));
+  check(chatter == 0, $sformatf("%0d periods with more than one STEP or RELEASE", chatter));
+  check(high_error < UvLevel * AdcLsb, "output below the UV level");
+  check(-low_error < OvLevel * AdcLsb, "output above the OV level");
+  check(last_peak <= first_peak + 5.0, "surplus current grows from step to step");
+  check(fault === 1'b0, "fault during repetitive steps");
+  settle_output(200, "after the steps", mean);
+endtask
+
+// Error ADC pinned at full scale with fast mode armed
+// Pinned high looks like a huge step and pinned low like a huge release. The
+// sequencer may enter its mode once and must leave it by its maximum time,
+// and the fault that follows must disarm it.
+task automatic test_adc_pinned_fast(input int code);
+  bit ok;
+  bit is_ov;
+  longint unsigned pin_clock;
+  longint unsigned entries;
+
+  is_ov = code < 0;
+  begin_test(2 * SoftStartClocks + 300 * ClocksPerUs);
+  u_plant.set_load(10.0);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  wait_us(20);
+
+  fault_expected = 1'b1;
+  entries = step_entries + release_entries;
+  u_adc.pin(1'b1, code);
+  pin_clock = clock_count;
+  while (fault !== 1'b1 && clock_count - pin_clock < 40 * SampleSpacing) @(negedge clk);
+  check(fault === 1'b1, $sformatf("no fault with the ADC pinned at %0d", code));
+  check(step_entries + release_entries - entries <= 1, $sformatf(
+        "%0d fast-mode entries with the ADC pinned", step_entries + release_entries - entries));
+  if (is_ov) check(prot_status.first.ov, "first cause is not OV");
+  else check(prot_status.first.uv, "first cause is not UV");
+  wait_clocks(4);
+  check(fast_mode == MODE_LINEAR && fast_armed === 1'b0, "fast response still armed after the fault");
+  note($sformatf("pinned at %0d: %0d fast-mode entries, fault after %0d clocks", code,
+                 step_entries + release_entries - entries, clock_count - pin_clock));
+  check_fault_state(is_ov, "ADC pinned with fast mode");
+  wait_us(2);
+
+  u_adc.pin(1'b0);
+  if (is_ov) begin
+    wait_all_tristate(2000, ok);
+    check(ok, "phases not tri-stated once the ADC read the real output");
+  end
+  clear_and_restart(100 * ClocksPerUs, "ADC pinned with fast mode");
+endtask
+
+// Target 4: false triggers under ripple and noise
+// Each lap visits 0.6 V and 1.2 V. At light load the VID slews there at the
+// full rate and makes small moves, then the load ramps to full and back with
+// the load line on, so the AVP offset moves the reference, and the phase
+// manager adds and drops phases with a short dwell. Full load is 25 A per
+// phase (at most 120 A), and light load a tenth of it. Slews stay at light
+// load, where their 30 A of capacitor current fits the overcurrent levels.
+// Every confirmed step or release, every mode entry and every STEP at the
+// pins is a false trigger, since the load never steps. +SAMPLES sets the
+// number of armed samples.
+localparam int FalseTriggerDwell = 64;
+
+task automatic ramp_load_and_wait(input real amps);
+  real from;
+  from = u_plant.load_goal;
+  u_plant.set_load(amps, 2.0);
+  wait_us((amps > from ? amps - from : from - amps) / 2.0 + 30.0);
+endtask
+
+task automatic test_false_trigger();
+  bit ok;
+  int phases;
+  longint unsigned target;
+  real full;
+  real light;
+  int vids[2] = '{MinSlewVid, MaxSlewVid};
+  longint unsigned events;
+  longint unsigned entries;
+  longint unsigned rises;
+  longint unsigned samples;
+  longint unsigned false_triggers;
+  int laps;
+  int file;
+
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
+  if (!$value$plusargs("SAMPLES=%d", target)) target = 100_000;
+  full = phases >= 5 ? 120.0 : 25.0 * phases;
+  light = 0.1 * full;
+
+  begin_test(SoftStartClocks + target * SampleSpacing * 2);
+  u_plant.set_load(light);
+  if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  dpwm_check_phases = 0;
+  if (phases == 1) reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  enable_load_line();
+  set_phase_dwell(FalseTriggerDwell);
+  wait_us(50);
+
+  events  = step_events + release_events;
+  entries = step_entries + release_entries;
+  rises   = pins_fast_rises;
+  samples = armed_samples;
+  laps    = 0;
+  while (armed_samples - samples < target && fault !== 1'b1) begin
+    foreach (vids[v]) begin
+      ramp_load_and_wait(light);
+      move_vid(vids[v]);
+      wait_us(20);
+      move_vid(vids[v] + (v == 0 ? 32 : -32));
+      wait_us(20);
+      move_vid(vids[v]);
+      wait_us(20);
+      ramp_load_and_wait(full);
+      ramp_load_and_wait(0.7 * full);
+      ramp_load_and_wait(full);
+      wait_us(40);
+    end
+    laps++;
+  end
+
+  samples = armed_samples - samples;
+  false_triggers = step_events + release_events - events;
+  if (step_entries + release_entries - entries > false_triggers)
+    false_triggers = step_entries + release_entries - entries;
+  if (pins_fast_rises - rises > false_triggers) false_triggers = pins_fast_rises - rises;
+  note($sformatf("%0d phases: %0d false triggers in %0d armed samples (%0d laps)", phases,
+                 false_triggers, samples, laps));
+  file = $fopen({out_dir, "/false_trigger.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "phases %0d", phases);
+    $fdisplay(file, "samples %0d", samples);
+    $fdisplay(file, "false_triggers %0d", false_triggers);
+    $fclose(file);
+  end
+  check(samples >= target, $sformatf("only %0d armed samples", samples));
+  check_no_fast(events, entries, rises, "false-trigger run");
+endtask
+
+task automatic run_fast_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "step_grid": test_step_grid();
+    "step_from_one_phase": test_step_from_one_phase();
+    "slew_no_trigger": test_slew_no_trigger();
+    "step_during_slew": test_step_during_slew();
+    "release_then_step": test_release_then_step();
+    "repetitive_steps": test_repetitive_steps();
+    "adc_pinned_fast_high": test_adc_pinned_fast(255);
+    "adc_pinned_fast_low": test_adc_pinned_fast(-256);
+    "false_trigger": test_false_trigger();
+    default: found = 1'b0;
+  endcase
+endtask
