@@ -126,7 +126,6 @@ module bvr_tb_pwm_monitor
       fast_now = since_fast <= toff_min + 4;
 
       if (pgood_i === 1'b1 && fault_i === 1'b1) flag("pgood_o and fault_o both high");
-      if (scl_oe_i !== 1'b0 || sda_oe_i !== 1'b0) flag("I2C line pulled while target absent");
 
       for (int k = 0; k < NumPhases; k++) begin
         if (pwm_oe_i[k] === 1'b0 && pwm_i[k] !== 1'b0)

@@ -550,7 +550,6 @@ localparam int ToffMin = CfgDefault.dpwm.toff_min;
 longint unsigned duty_clock[DutyHistory];
 int duty_value[DutyHistory];
 bit dpwm_strict = 1'b0;
-int dpwm_check_phases = CfgDefault.dpwm.populated;
 longint unsigned dpwm_cycles_checked = 0;
 int unsigned dpwm_errors = 0;
 
@@ -620,7 +619,7 @@ always @(negedge clk) begin
       duty_value[0] = int'(duty);
     end
 
-    active = dpwm_check_phases;
+    active = CfgDefault.dpwm.populated;
     for (int k = 0; k < active; k++) begin
       offset = PhaseOffsetTable[active][k];
       since  = clock_count - logic_start_clock;

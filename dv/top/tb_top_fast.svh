@@ -1,6 +1,7 @@
 // Fast-response tests of tb_top: load steps, slews, targets 3 and 4
 
 localparam real StepSlew = 400.0;
+localparam real ReleaseSlew = 40.0;
 localparam real DetectLimitNs = 250.0;
 localparam int DetectLimitClocks = 96;
 localparam real UndershootCutMin = 0.35;
@@ -9,6 +10,7 @@ localparam int StepWindowClocks = 20 * ClocksPerUs;
 localparam int SettleTolerance = 2;
 localparam int MaxSlewVid = 1920;
 localparam int MinSlewVid = 960;
+localparam int ShedDwellCycles = 16;
 
 // Observation points of the transient path
 fast_status_t fast_status;
@@ -31,7 +33,6 @@ endtask
 task automatic set_populated(input int phases);
   reg_write(AddrDpwmPopulated, 16'(phases));
   u_monitor.populated = phases;
-  dpwm_check_phases = phases;
 endtask
 
 task automatic set_phase_management(input bit on);
@@ -40,6 +41,26 @@ endtask
 
 task automatic set_phase_dwell(input int cycles);
   reg_write(AddrPhDwell, 16'(cycles));
+endtask
+
+task automatic wait_active_count(input int count, input real limit_us, output bit ok);
+  longint unsigned limit;
+  limit = clock_count + longint'(limit_us * ClocksPerUs);
+  while (int'(u_dut.u_dpwm.active_count_i) != count && clock_count < limit) @(negedge clk);
+  ok = int'(u_dut.u_dpwm.active_count_i) == count;
+endtask
+
+// Short dwell and drop time-out, so the rail sheds to one phase within a few
+// hundred microseconds at light load
+task automatic shed_to_one_phase(input string what);
+  bit ok;
+  reg_write(AddrPhDropTimeout, 16'(ShedDwellCycles));
+  set_phase_dwell(ShedDwellCycles);
+  wait_active_count(1, 2000, ok);
+  check(ok, $sformatf("%s: rail did not shed to one phase", what));
+  set_phase_dwell(CfgDefault.phase.dwell_cycles);
+  wait_us(20);
+  check(pwm_oe === 8'h01, $sformatf("%s: one phase active but drive enables %b", what, pwm_oe));
 endtask
 
 task automatic enable_load_line();
@@ -83,6 +104,8 @@ longint unsigned release_entries = 0;
 longint unsigned pins_fast_rises = 0;
 longint unsigned armed_samples = 0;
 realtime pins_fast_rise_time = 0;
+bit log_events = 1'b0;
+string event_name[2] = '{"release", "step"};
 fast_mode_e watch_mode_q = MODE_LINEAR;
 bit watch_pins_fast_q = 1'b0;
 
@@ -114,6 +137,10 @@ always @(posedge clk) begin
     if (detect_sample_valid === 1'b1) begin
       if (detect_step_event === 1'b1) step_events++;
       if (detect_release_event === 1'b1) release_events++;
+      if (log_events && (detect_step_event === 1'b1 || detect_release_event === 1'b1))
+        note($sformatf("confirmed %s at vref_o %0d, vout %.2f mV, load %.1f A, %0d active",
+                       event_name[detect_step_event === 1'b1], vref,
+                       u_plant.vout * 1e3, u_plant.load_source, u_dut.u_dpwm.active_count_i));
     end
     if (raw_valid === 1'b1 && fast_armed === 1'b1) armed_samples++;
   end
@@ -203,24 +230,25 @@ endfunction
 // clock of the ramp to every populated phase high at the pins (-1 when never)
 // and the peak undershoot against the mean output of the period before it.
 // A fault ends the case at once, and the undershoot is then the one seen
-// before the fault.
+// before the fault. The load returns at 40 A/us by default, slow enough not
+// to trigger a release, because an 80 A release at full speed meets the OV
+// level at 0.6 V.
 typedef struct {
   real amps;
   int position;
   real detect_ns;
   real undershoot_mv;
-  real overshoot_mv;
   int entries;
   int step_clocks;
+  real peak_total;
   int tristate_clocks;
   bit faulted;
 } step_result_t;
 
 task automatic run_step_case(input real base, input real amps, input int position,
-                             output step_result_t result);
+                             output step_result_t result, input real release_slew = ReleaseSlew);
   real baseline;
   real v_min;
-  real v_max;
   real ignored;
   logic [NumPhases-1:0] mask;
   longint unsigned rises;
@@ -229,8 +257,8 @@ task automatic run_step_case(input real base, input real amps, input int positio
   result.amps = amps;
   result.position = position;
   result.detect_ns = -1.0;
-  result.overshoot_mv = 0.0;
   result.step_clocks = 0;
+  result.peak_total = 0.0;
   result.tristate_clocks = 0;
   result.faulted = 1'b0;
   settle_output(200, $sformatf("before the %.0f A step", amps), baseline);
@@ -244,6 +272,7 @@ task automatic run_step_case(input real base, input real amps, input int positio
   v_min = baseline;
   repeat (StepWindowClocks) begin
     @(negedge clk);
+    if (u_plant.i_total > result.peak_total) result.peak_total = u_plant.i_total;
     if (fault === 1'b1) begin
       result.faulted = 1'b1;
       break;
@@ -261,13 +290,8 @@ task automatic run_step_case(input real base, input real amps, input int positio
   end
 
   settle_output(200, $sformatf("after the %.0f A step", amps), baseline);
-  u_plant.step_load(base, StepSlew);
-  v_max = baseline;
-  repeat (StepWindowClocks) begin
-    @(negedge clk);
-    if (u_plant.vout > v_max) v_max = u_plant.vout;
-  end
-  result.overshoot_mv = (v_max - baseline) * 1e3;
+  u_plant.step_load(base, release_slew);
+  wait_clocks(StepWindowClocks);
   settle_output(200, $sformatf("after the %.0f A release", amps), ignored);
 endtask
 
@@ -280,7 +304,7 @@ task automatic print_step_table(input string title, input step_result_t with_fas
 
   file = $fopen({out_dir, "/", file_name}, "w");
   note(title);
-  line = "  amps  pos  detect_ns  entries  step_clocks  under_on_mv  under_off_mv  cut_%  over_on_mv";
+  line = "  amps  pos  detect_ns  entries  step_clocks  peak_total_a  under_on_mv  under_off_mv  cut_%";
   $display("%s", line);
   if (file != 0) $fdisplay(file, "# %s\n#%s", title, line);
   foreach (with_fast[i]) begin
@@ -288,21 +312,53 @@ task automatic print_step_table(input string title, input step_result_t with_fas
     if (i < without_fast.size() && without_fast[i].undershoot_mv > 0.0)
       cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / without_fast[i].undershoot_mv);
     line = $sformatf(
-        "  %4.0f  %3d  %9.1f  %7d  %11d  %11.2f  %12.2f  %5.1f  %10.2f",
+        "  %4.0f  %3d  %9.1f  %7d  %11d  %12.1f  %11.2f  %12.2f  %5.1f",
         with_fast[i].amps,
         with_fast[i].position,
         with_fast[i].detect_ns,
         with_fast[i].entries,
         with_fast[i].step_clocks,
+        with_fast[i].peak_total,
         with_fast[i].undershoot_mv,
         i < without_fast.size() ? without_fast[i].undershoot_mv : -1.0,
-        cut,
-        with_fast[i].overshoot_mv
+        cut
     );
     $display("%s", line);
     if (file != 0) $fdisplay(file, "%s", line);
   end
   if (file != 0) $fclose(file);
+endtask
+
+// Clear by en low and restart, with a soft start long enough for any VID
+localparam longint unsigned SoftStartMaxClocks =
+    (longint'(MaxSlewVid) << 16) / CfgDefault.ref_gen.soft_start_rate + 40_000;
+
+task automatic restart_after_fault(input string what);
+  bit ok;
+  longint unsigned limit;
+  fault_expected = 1'b1;
+  set_enable(1'b0);
+  limit = clock_count + 400 * ClocksPerUs;
+  while (fault === 1'b1 && clock_count < limit) @(negedge clk);
+  check(fault === 1'b0, $sformatf("%s: fault not cleared 400 us after en fell", what));
+  wait_clocks(4);
+  fault_expected = 1'b0;
+  set_enable(1'b1);
+  wait_pgood(SoftStartMaxClocks, ok);
+  check(ok, $sformatf("%s: rail did not restart", what));
+endtask
+
+// A fault in a step case fails the test, and the rail restarts so that the
+// remaining cases still give their figures. The settings written over I2C
+// survive the restart.
+localparam int MaxRecoveries = 3;
+
+task automatic recover_from_fault(input step_result_t result, inout int recoveries);
+  fail($sformatf("%.0f A step at position %0d: fault %b (adc_lost uv ov oc_total oc_phase)",
+                 result.amps, result.position, prot_status.first));
+  recoveries++;
+  if (recoveries > MaxRecoveries) return;
+  restart_after_fault("recovery after a step case");
 endtask
 
 // Target 3: 40 A steps at every position within a sample period, plus larger
@@ -314,11 +370,13 @@ task automatic test_step_grid();
   int phases;
   int vid;
   real base;
+  real release_slew;
   real amps[$];
   int positions[$];
   step_result_t with_fast[$];
   step_result_t without_fast[$];
   step_result_t result;
+  int recoveries;
   real worst_detect;
   real worst_cut;
   int worst_detect_case;
@@ -329,10 +387,13 @@ task automatic test_step_grid();
   if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
   if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
   if (!$value$plusargs("FAST_ONLY=%d", fast_only)) fast_only = 1'b0;
+  if (!$value$plusargs("RELEASE_SLEW=%f", release_slew)) release_slew = ReleaseSlew;
 
   // Without register writes the phase manager stays on, and 60 A keeps all
-  // eight phases active
-  base = fast_only ? 60.0 : 0.0;
+  // eight phases active. Otherwise 2 A, which also lets the output decay
+  // after an overvoltage.
+  base = fast_only ? 60.0 : 2.0;
+  recoveries = 0;
   for (int p = 0; p < SampleSpacing; p++) begin
     amps.push_back(40.0);
     positions.push_back(p);
@@ -350,8 +411,8 @@ task automatic test_step_grid();
     positions.push_back(15);
   end
 
-  begin_test(SoftStartClocks + (fast_only ? 1 : 2) * amps.size() * 110 * ClocksPerUs
-             + 300 * ClocksPerUs);
+  begin_test((MaxRecoveries + 2) * SoftStartMaxClocks + (fast_only ? 1 : 2) * amps.size() * 110 *
+             ClocksPerUs + 300 * ClocksPerUs);
   u_plant.set_load(base);
   if (!fast_only) set_phase_management(1'b0);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
@@ -362,8 +423,10 @@ task automatic test_step_grid();
   note($sformatf("%0d phases at VID %0d, %0d cases", phases, vid, amps.size()));
 
   foreach (amps[i]) begin
-    run_step_case(base, amps[i], positions[i], result);
+    run_step_case(base, amps[i], positions[i], result, release_slew);
     with_fast.push_back(result);
+    if (result.faulted) recover_from_fault(result, recoveries);
+    if (recoveries > MaxRecoveries) break;
     check(result.detect_ns >= 0.0, $sformatf(
           "%.0f A step at position %0d: fast mode never seen at the pins", amps[i], positions[i]));
     check(result.detect_ns <= DetectLimitNs, $sformatf(
@@ -374,11 +437,14 @@ task automatic test_step_grid();
             "40 A step at position %0d: %0d STEP entries", positions[i], result.entries));
   end
 
-  if (!fast_only) begin
+  if (!fast_only && recoveries <= MaxRecoveries) begin
     set_fast_enable(1'b0);
     foreach (amps[i]) begin
-      run_step_case(base, amps[i], positions[i], result);
+      run_step_case(base, amps[i], positions[i], result, release_slew);
       without_fast.push_back(result);
+      if (result.faulted) recover_from_fault(result, recoveries);
+      if (recoveries > MaxRecoveries) break;
+    if (recoveries > MaxRecoveries) break;
       check(result.detect_ns < 0.0 && result.entries == 0, $sformatf(
             "%.0f A step at position %0d: fast mode with fast.enable at 0", amps[i], positions[i]));
     end
@@ -410,7 +476,9 @@ task automatic test_step_grid();
   end
   note($sformatf("worst detection %.1f ns (%.0f A, position %0d)", worst_detect,
                  amps[worst_detect_case], positions[worst_detect_case]));
-  if (!fast_only)
+  check(fast_only || without_fast.size() == with_fast.size(),
+        "cases without fast mode not run after the faults");
+  if (without_fast.size() > 0)
     note($sformatf("worst undershoot cut %.1f %% (%.0f A, position %0d: %.2f mV against %.2f mV)",
                    worst_cut, amps[worst_cut_case], positions[worst_cut_case],
                    with_fast[worst_cut_case].undershoot_mv,
@@ -434,15 +502,6 @@ endtask
 // tri-stated in the 20 us that follow. The same cases then run again with
 // fast.enable at 0. Without fast mode one phase cannot carry the step, and
 // a UV fault there stands for an undershoot of at least the UV level.
-localparam int ShedDwellCycles = 16;
-
-task automatic wait_active_count(input int count, input real limit_us, output bit ok);
-  longint unsigned limit;
-  limit = clock_count + longint'(limit_us * ClocksPerUs);
-  while (int'(u_dut.u_dpwm.active_count_i) != count && clock_count < limit) @(negedge clk);
-  ok = int'(u_dut.u_dpwm.active_count_i) == count;
-endtask
-
 task automatic test_step_from_one_phase();
   bit ok;
   step_result_t with_fast[$];
@@ -451,9 +510,9 @@ task automatic test_step_from_one_phase();
   real cut;
   real off_mv;
   int positions[3] = '{0, 6, 11};
+  string pass_name[2] = '{"on", "off"};
 
-  begin_test(SoftStartClocks + 6000 * ClocksPerUs);
-  dpwm_check_phases = 0;
+  begin_test(4 * SoftStartClocks + 15000 * ClocksPerUs);
   u_plant.set_load(3.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
@@ -461,12 +520,9 @@ task automatic test_step_from_one_phase();
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) set_fast_enable(1'b0);
     foreach (positions[i]) begin
-      set_phase_dwell(ShedDwellCycles);
-      wait_active_count(1, 2000, ok);
-      check(ok, "rail did not shed to one phase at 3 A");
-      set_phase_dwell(CfgDefault.phase.dwell_cycles);
-      wait_us(20);
-      check(pwm_oe === 8'h01, $sformatf("one phase active but drive enables %b", pwm_oe));
+      shed_to_one_phase("before a step at 3 A");
+      note($sformatf("one active phase, fast mode %s, step at position %0d", pass_name[pass],
+                     positions[i]));
       if (pass == 1) fault_expected = 1'b1;
       run_step_case(3.0, 40.0, positions[i], result);
       if (pass == 0) begin
@@ -484,7 +540,7 @@ task automatic test_step_from_one_phase();
                          prot_status.first, result.undershoot_mv));
           if (prot_status.first.uv && result.undershoot_mv < UvLevel * AdcLsb * 1e3)
             result.undershoot_mv = UvLevel * AdcLsb * 1e3;
-          clear_and_restart(300 * ClocksPerUs, "UV without fast mode");
+          restart_after_fault("UV without fast mode");
           fault_expected = 1'b1;
         end
         without_fast.push_back(result);
@@ -539,6 +595,7 @@ task automatic test_slew_no_trigger();
   loads[1] = slew_load(phases);
 
   begin_test(SoftStartClocks + (phases == 1 ? 2400 : 1200) * ClocksPerUs);
+  log_events = 1'b1;
   u_plant.set_load(loads[0]);
   set_phase_management(1'b0);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
@@ -583,7 +640,9 @@ task automatic test_step_during_slew();
   real detect;
   real mean;
   longint unsigned rises;
+  int start_code;
   string where[3] = '{"start", "middle", "end"};
+  string way[2] = '{"up", "down"};
   string what;
 
   if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
@@ -591,7 +650,6 @@ task automatic test_step_during_slew();
   begin_test(SoftStartClocks + (shed ? 8000 : 1500) * ClocksPerUs);
   u_plant.set_load(5.0);
   if (shed) begin
-    dpwm_check_phases = 0;
     reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
   end else begin
     set_phase_management(1'b0);
@@ -599,30 +657,26 @@ task automatic test_step_during_slew();
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
   start_rail(ok);
   check(ok, "rail did not reach ON");
-  move_vid(MinSlewVid);
-  settle_output(100, "at the low VID", mean);
 
   for (int direction = 0; direction < 2; direction++) begin
     for (int place = 0; place < 3; place++) begin
       from_vid = direction == 0 ? MinSlewVid : MaxSlewVid;
       to_vid = direction == 0 ? MaxSlewVid : MinSlewVid;
-      if (place == 0) at_code = from_vid + (direction == 0 ? 2 : -2);
-      else if (place == 1) at_code = (from_vid + to_vid) / 2;
-      else at_code = to_vid;
-      what = $sformatf("40 A step at the %s of the slew %s", where[place],
-                       direction == 0 ? "up" : "down");
+      at_code = place == 1 ? (from_vid + to_vid) / 2 : to_vid;
+      what = $sformatf("40 A step at the %s of the slew %s", where[place], way[direction]);
 
-      if (shed) begin
-        set_phase_dwell(ShedDwellCycles);
-        wait_active_count(1, 2000, ok);
-        check(ok, "rail did not shed to one phase at 5 A");
-        set_phase_dwell(CfgDefault.phase.dwell_cycles);
-        wait_us(20);
-      end
+      move_vid(from_vid);
+      settle_output(200, "at the start VID", mean);
+      if (shed) shed_to_one_phase(what);
 
+      // The VID takes effect before the write's STOP, so the start case
+      // steps as soon as the write returns, a few codes into the slew
       move_vid(to_vid, 1'b0);
-      wait_vref(at_code, ok);
-      check(ok, $sformatf("%s: vref_o never passed %0d", what, at_code));
+      if (place > 0) begin
+        wait_vref(at_code, ok);
+        check(ok, $sformatf("%s: vref_o never reached %0d", what, at_code));
+      end
+      start_code = int'(vref);
       rises = pins_fast_rises;
       u_plant.step_load(45.0, StepSlew);
       detect = -1.0;
@@ -630,7 +684,8 @@ task automatic test_step_during_slew();
         @(negedge clk);
         if (detect < 0.0 && pins_fast_rises != rises) detect = detect_ns_since_step();
       end
-      note($sformatf("%s: fast mode %.1f ns after the ramp start", what, detect));
+      note($sformatf("%s (vref_o %0d): fast mode %.1f ns after the ramp start", what, start_code,
+                     detect));
       check(detect >= 0.0 && detect <= DetectLimitNs, $sformatf(
             "%s: fast mode at %.1f ns (limit %.0f)", what, detect, DetectLimitNs));
 
@@ -639,10 +694,6 @@ task automatic test_step_during_slew();
       u_plant.step_load(5.0, StepSlew);
       wait_us(20);
       settle_output(200, {what, ", load back"}, mean);
-
-      // Back to the start VID for the next case
-      move_vid(from_vid);
-      settle_output(200, "back at the start VID", mean);
     end
   end
 endtask
@@ -661,7 +712,6 @@ task automatic test_release_then_step();
   string what;
 
   begin_test(SoftStartClocks + 800 * ClocksPerUs);
-  dpwm_check_phases = 0;
   u_plant.set_load(45.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
@@ -716,7 +766,6 @@ task automatic test_repetitive_steps();
 
   if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
   begin_test(SoftStartClocks + 600 * ClocksPerUs);
-  dpwm_check_phases = 0;
   u_plant.set_load(5.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
@@ -854,9 +903,9 @@ task automatic test_false_trigger();
   light = 0.1 * full;
 
   begin_test(SoftStartClocks + target * SampleSpacing * 2);
+  log_events = 1'b1;
   u_plant.set_load(light);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
-  dpwm_check_phases = 0;
   if (phases == 1) reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
   start_rail(ok);
   check(ok, "rail did not reach ON");
