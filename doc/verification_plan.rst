@@ -101,12 +101,36 @@ Built units
      - dpwm/fault, dpwm/fast_modes, dpwm/switching
    * - Random duty, trims and counts against the DPWM testbench model
      - dpwm/random, dpwm/random_seed2, dpwm/random_seed3
+   * - Balance trims bit-exact against a cycle model from the
+       specification: snapshot, weighted share errors, mean removal,
+       saturation, drop weight and boost, clears, reset in mid-pass
+     - current_balance/trims_fixed, current_balance/trims_random,
+       current_balance/trims_random_seed7, current_balance/drop_weight,
+       current_balance/reset_mid
+   * - Load-line filter and AVP code bit-exact against the same model
+     - current_balance/load_line_random,
+       current_balance/load_line_example
+   * - Balance trims in closed loop, checked in every PWM pulse
+     - every top test with the balance at its reset values
    * - Plant model against hand calculation
      - top/plant_open_loop
    * - Closed-loop regulation (target 2)
      - top/steady_state_5a, top/steady_state_120a
    * - Random events at the top level, every fault judged
      - top/random_seed1, top/random_seed2, top/random_seed3
+   * - Register map: reset values, writes at the edges of every range,
+       refusals, status read-back, answer timing, reset with a request in
+       flight (register file in its own testbench, not yet at the top)
+     - regfile/map_reset, regfile/map_write, regfile/status,
+       regfile/read_timing, regfile/reset_mid, regfile/random,
+       regfile/random_seed9
+   * - Coefficient writes, bank swap command and fault clear through the
+       register file
+     - regfile/coef, regfile/fault_clear
+   * - Register header generated from the package and its reset values
+     - regfile/header
+   * - Telemetry averaging and the latest-sample build
+     - regfile/telemetry_average, regfile/telemetry_latest
 
 Units still to come
 -------------------
@@ -137,10 +161,6 @@ Units still to come
    * - I2C target: addressing, repeated START, clock stretching, spike
        filter, NACK of read-only, unmapped and out-of-range writes
      - i2c/protocol, i2c/stretch, i2c/spike_filter, i2c/nack
-   * - Register map, register header against the package
-     - regfile/map, regfile/header
-   * - Telemetry averaging
-     - telemetry/average, telemetry/latest (stripped build)
    * - Coefficient write during fast mode
      - top/bank_write_in_fast_mode
    * - Swap landing before, on and after the exit update
@@ -245,10 +265,9 @@ Invariants and corner cases
      - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
        top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
        top/soft_start_stripped, top/random_stripped, and ``make lint`` on
-       every build. Until the phase manager and the telemetry unit exist,
-       the two parameters change nothing in the RTL, so these tests run the
-       same logic as the default build and only show that the stripped
-       builds compile and run
+       every build. Without phase management the phase manager is not
+       built and the active count is the populated count. Until the
+       telemetry unit exists, ``TELEMETRY_AVG`` changes nothing in the RTL
 
 Reference model
 ---------------
