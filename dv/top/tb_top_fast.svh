@@ -50,17 +50,20 @@ task automatic wait_active_count(input int count, input real limit_us, output bi
   ok = int'(u_dut.u_dpwm.active_count_i) == count;
 endtask
 
-// Short dwell and drop time-out, so the rail sheds to one phase within a few
-// hundred microseconds at light load
-task automatic shed_to_one_phase(input string what);
+// Short dwell and drop time-out, so the rail sheds to its fewest active
+// phases (MinActivePhases) within a few hundred microseconds at light load
+task automatic shed_phases(input string what);
   bit ok;
+  logic [NumPhases-1:0] mask;
+  mask = (NumPhases'(1) << MinActivePhases) - 1;
   reg_write(AddrPhDropTimeout, 16'(ShedDwellCycles));
   set_phase_dwell(ShedDwellCycles);
-  wait_active_count(1, 2000, ok);
-  check(ok, $sformatf("%s: rail did not shed to one phase", what));
+  wait_active_count(MinActivePhases, 2000, ok);
+  check(ok, $sformatf("%s: rail did not shed to %0d phases", what, MinActivePhases));
   set_phase_dwell(CfgDefault.phase.dwell_cycles);
   wait_us(20);
-  check(pwm_oe === 8'h01, $sformatf("%s: one phase active but drive enables %b", what, pwm_oe));
+  check(pwm_oe === mask, $sformatf("%s: %0d phases active but drive enables %b", what,
+                                   MinActivePhases, pwm_oe));
 endtask
 
 task automatic enable_load_line();
@@ -496,13 +499,14 @@ task automatic test_step_grid();
   end
 endtask
 
-// Step from one active phase
-// A short drop dwell sheds the rail to one phase at light load. The dwell goes
-// back to its reset value before the step, so no phase that STEP drove may be
-// tri-stated in the 20 us that follow. The same cases then run again with
-// fast.enable at 0. Without fast mode one phase cannot carry the step, and
-// a UV fault there stands for an undershoot of at least the UV level.
-task automatic test_step_from_one_phase();
+// Step from the fewest active phases
+// A short drop dwell sheds the rail to MinActivePhases at light load. The
+// dwell goes back to its reset value before the step, so no phase that STEP
+// drove may be tri-stated in the 20 us that follow. The same cases then run
+// again with fast.enable at 0. Without fast mode the remaining phases cannot
+// carry the step, and a UV fault there stands for an undershoot of at least
+// the UV level.
+task automatic test_step_from_shed();
   bit ok;
   step_result_t with_fast[$];
   step_result_t without_fast[$];
@@ -520,20 +524,20 @@ task automatic test_step_from_one_phase();
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) set_fast_enable(1'b0);
     foreach (positions[i]) begin
-      shed_to_one_phase("before a step at 3 A");
-      note($sformatf("one active phase, fast mode %s, step at position %0d", pass_name[pass],
-                     positions[i]));
+      shed_phases("before a step at 3 A");
+      note($sformatf("%0d active phases, fast mode %s, step at position %0d", MinActivePhases,
+                     pass_name[pass], positions[i]));
       if (pass == 1) fault_expected = 1'b1;
       run_step_case(3.0, 40.0, positions[i], result);
       if (pass == 0) begin
         with_fast.push_back(result);
         check(result.detect_ns >= 0.0 && result.detect_ns <= DetectLimitNs, $sformatf(
-              "step from one phase at position %0d: fast mode at %.1f ns", result.position,
+              "step from shed phases at position %0d: fast mode at %.1f ns", result.position,
               result.detect_ns));
         check(result.tristate_clocks == 0, $sformatf(
-              "step from one phase: a phase driven in STEP was tri-stated for %0d clocks",
+              "step from shed phases: a phase driven in STEP was tri-stated for %0d clocks",
               result.tristate_clocks));
-        check(!result.faulted, "fault after a step from one phase");
+        check(!result.faulted, "fault after a step from shed phases");
       end else begin
         if (result.faulted) begin
           note($sformatf("fault %b without fast mode, undershoot %.1f mV before it",
@@ -548,13 +552,13 @@ task automatic test_step_from_one_phase();
     end
   end
   fault_expected = 1'b0;
-  print_step_table("40 A steps from one active phase of 8", with_fast, without_fast,
-                   "step_grid.txt");
+  print_step_table($sformatf("40 A steps from %0d active phases of 8", MinActivePhases),
+                   with_fast, without_fast, "step_grid.txt");
   foreach (with_fast[i]) begin
     off_mv = without_fast[i].undershoot_mv;
     cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / off_mv);
     check(cut >= 100.0 * UndershootCutMin, $sformatf(
-          "step from one phase at position %0d: undershoot cut %.1f %%", with_fast[i].position,
+          "step from shed phases at position %0d: undershoot cut %.1f %%", with_fast[i].position,
           cut));
   end
 endtask
@@ -628,8 +632,8 @@ task automatic wait_vref(input int code, output bit ok);
 endtask
 
 // A 40 A step at the start, the middle and the end of a VID slew, each way
-// With +SHED=1 the rail keeps eight populated phases and sheds to one active
-// phase before each case, as in test_step_from_one_phase.
+// With +SHED=1 the rail keeps eight populated phases and sheds to its fewest
+// active phases before each case, as in test_step_from_shed.
 task automatic test_step_during_slew();
   bit ok;
   bit shed;
@@ -649,11 +653,7 @@ task automatic test_step_during_slew();
   if (!$value$plusargs("SHED=%d", shed)) shed = 1'b0;
   begin_test(SoftStartClocks + (shed ? 8000 : 1500) * ClocksPerUs);
   u_plant.set_load(5.0);
-  if (shed) begin
-    reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
-  end else begin
-    set_phase_management(1'b0);
-  end
+  if (!shed) set_phase_management(1'b0);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
   start_rail(ok);
   check(ok, "rail did not reach ON");
@@ -667,7 +667,7 @@ task automatic test_step_during_slew();
 
       move_vid(from_vid);
       settle_output(200, "at the start VID", mean);
-      if (shed) shed_to_one_phase(what);
+      if (shed) shed_phases(what);
 
       // The VID takes effect before the write's STOP, so the start case
       // steps as soon as the write returns, a few codes into the slew
@@ -957,7 +957,7 @@ task automatic run_fast_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "step_grid": test_step_grid();
-    "step_from_one_phase": test_step_from_one_phase();
+    "step_from_shed": test_step_from_shed();
     "slew_no_trigger": test_slew_no_trigger();
     "step_during_slew": test_step_during_slew();
     "release_then_step": test_release_then_step();
