@@ -1352,6 +1352,7 @@ task automatic run_test(input string name);
     "random": test_random();
     default: begin
       run_regs_test(name, found);
+      if (!found) run_fast_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase
