@@ -424,11 +424,11 @@ function automatic real tristate_limit(input int phase);
   return real'(cfg_shadow.phase.zero_level) * PhaseLsb + 0.5 * ripple + 0.5;
 endfunction
 
-function automatic int step_events();
+function automatic int sequencer_step_events();
   return int'(fast_status_seen.step_count) - step_count_start;
 endfunction
 
-function automatic int release_events();
+function automatic int sequencer_release_events();
   return int'(fast_status_seen.release_count) - release_count_start;
 endfunction
 
@@ -436,8 +436,8 @@ task automatic report_cadence(input string what);
   note($sformatf(
        "%s: %0d step and %0d release events counted by the sequencer",
        what,
-       step_events(),
-       release_events()
+       sequencer_step_events(),
+       sequencer_release_events()
        ));
   note($sformatf(
        "%s: %0d rises, %0d count changes (%0d to %0d phases), widest gap %0d clocks, %0d fast-mode entries",
@@ -917,8 +917,8 @@ task automatic load_sweep(input bit expect_fixed);
 
   check(fast_entries == 0, $sformatf("%0d fast-mode entries at the pins during the sweep",
                                      fast_entries));
-  check(step_events() == 0 && release_events() == 0, $sformatf(
-        "%0d step and %0d release events during the sweep", step_events(), release_events()));
+  check(sequencer_step_events() == 0 && sequencer_release_events() == 0, $sformatf(
+        "%0d step and %0d release events during the sweep", sequencer_step_events(), sequencer_release_events()));
   check(cadence_errors == 0, "pulse cadence broken at a count change");
   check(tristate_hot == 0, $sformatf("%0d phases tri-stated while carrying current", tristate_hot));
   check(predict_errors == 0, "trims, totals, AVP or count off the model");
