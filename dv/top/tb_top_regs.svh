@@ -12,11 +12,70 @@ task automatic check_i2c_transfer(input int unsigned errors_before, input string
   if (u_i2c.error_count != errors_before) fail($sformatf("%s: %s", what, u_i2c.last_error));
 endtask
 
-task automatic reg_write_ack(input logic [7:0] addr, input logic [15:0] value, output bit ack);
+// Transfer server. Every register task hands its transfer to this one
+// process, so Verilator expands the controller's tasks once instead of at
+// every call site, which kept the top-level build from finishing.
+typedef enum {
+  TRANSFER_WRITE,
+  TRANSFER_READ,
+  TRANSFER_WRITE_BURST,
+  TRANSFER_READ_BURST
+} transfer_kind_e;
+
+transfer_kind_e transfer_kind;
+logic [7:0] transfer_addr;
+int transfer_count;
+logic [15:0] transfer_values[];
+bit transfer_ack;
+bit transfer_busy = 1'b0;
+bit transfer_pending = 1'b0;
+bit transfer_finished = 1'b0;
+
+initial begin
+  logic [15:0] value;
+  forever begin
+    wait (transfer_pending);
+    transfer_pending = 1'b0;
+    unique case (transfer_kind)
+      TRANSFER_WRITE: u_i2c.write_register(transfer_addr, transfer_values[0], transfer_ack);
+      TRANSFER_READ: begin
+        u_i2c.read_register(transfer_addr, value, transfer_ack);
+        transfer_values = new[1];
+        transfer_values[0] = value;
+      end
+      TRANSFER_WRITE_BURST: u_i2c.write_registers(transfer_addr, transfer_values, transfer_ack);
+      TRANSFER_READ_BURST:
+      u_i2c.read_registers(transfer_addr, transfer_count, transfer_values, transfer_ack);
+    endcase
+    transfer_finished = 1'b1;
+  end
+end
+
+task automatic run_transfer(input transfer_kind_e kind, input logic [7:0] addr, input int count,
+                            inout logic [15:0] values[], output bit ack, input string what);
   int unsigned errors;
+  wait (!transfer_busy);
+  transfer_busy = 1'b1;
   errors = u_i2c.error_count;
-  u_i2c.write_register(addr, value, ack);
-  check_i2c_transfer(errors, $sformatf("I2C write of 0x%04h to 0x%02h", value, addr));
+  transfer_kind = kind;
+  transfer_addr = addr;
+  transfer_count = count;
+  transfer_values = values;
+  transfer_finished = 1'b0;
+  transfer_pending = 1'b1;
+  wait (transfer_finished);
+  values = transfer_values;
+  ack = transfer_ack;
+  transfer_busy = 1'b0;
+  check_i2c_transfer(errors, what);
+endtask
+
+task automatic reg_write_ack(input logic [7:0] addr, input logic [15:0] value, output bit ack);
+  logic [15:0] values[];
+  values = new[1];
+  values[0] = value;
+  run_transfer(TRANSFER_WRITE, addr, 1, values, ack,
+               $sformatf("I2C write of 0x%04h to 0x%02h", value, addr));
 endtask
 
 task automatic reg_write(input logic [7:0] addr, input logic [15:0] value);
@@ -28,10 +87,9 @@ task automatic reg_write(input logic [7:0] addr, input logic [15:0] value);
 endtask
 
 task automatic reg_read_ack(input logic [7:0] addr, output logic [15:0] value, output bit ack);
-  int unsigned errors;
-  errors = u_i2c.error_count;
-  u_i2c.read_register(addr, value, ack);
-  check_i2c_transfer(errors, $sformatf("I2C read of 0x%02h", addr));
+  logic [15:0] values[];
+  run_transfer(TRANSFER_READ, addr, 1, values, ack, $sformatf("I2C read of 0x%02h", addr));
+  value = values[0];
 endtask
 
 task automatic reg_read(input logic [7:0] addr, output logic [15:0] value);
@@ -42,18 +100,18 @@ endtask
 
 // Bursts from one pointer, with auto-increment
 task automatic reg_write_burst(input logic [7:0] addr, input logic [15:0] values[], output bit ack);
-  int unsigned errors;
-  errors = u_i2c.error_count;
-  u_i2c.write_registers(addr, values, ack);
-  check_i2c_transfer(errors, $sformatf("I2C burst write from 0x%02h", addr));
+  logic [15:0] copy[];
+  copy = values;
+  run_transfer(TRANSFER_WRITE_BURST, addr, values.size(), copy, ack,
+               $sformatf("I2C burst write from 0x%02h", addr));
 endtask
 
 task automatic reg_read_burst(input logic [7:0] addr, input int count, output logic [15:0] values[],
                               output bit ack);
-  int unsigned errors;
-  errors = u_i2c.error_count;
-  u_i2c.read_registers(addr, count, values, ack);
-  check_i2c_transfer(errors, $sformatf("I2C burst read from 0x%02h", addr));
+  logic [15:0] copy[];
+  run_transfer(TRANSFER_READ_BURST, addr, count, copy, ack,
+               $sformatf("I2C burst read from 0x%02h", addr));
+  values = copy;
 endtask
 
 // Register map as the specification states it
@@ -254,6 +312,10 @@ function automatic void define_register_map();
     spec_register('hA8 + k, $sformatf("TELEM_IPHASE%0d", k), REG_RO);
 endfunction
 
+// Built once at time zero, outside the timed test process, so the table does
+// not get expanded into every test that reads it
+initial define_register_map();
+
 function automatic int field_mask(input int index);
   return ((1 << field_width[index]) - 1) << field_lsb[index];
 endfunction
@@ -277,7 +339,7 @@ endfunction
 // Start with en low and the ADC stopped, so every status register keeps its
 // reset value. The ADC-lost timer only starts at the first strobe.
 task automatic begin_register_test(input longint unsigned limit);
-  define_register_map();
+  wait (register_map_defined);
   reset_shadow();
   u_adc.strobes_stopped = 1'b1;
   begin_test(limit);
@@ -592,7 +654,7 @@ endtask
 task automatic test_regs_vid_slew();
   bit ok;
   real load;
-  define_register_map();
+  wait (register_map_defined);
   reset_shadow();
   if (!$value$plusargs("LOAD=%f", load)) load = 20.0;
   begin_test(3_500_000);
@@ -620,7 +682,7 @@ task automatic test_regs_fault_clear();
   logic [15:0] status;
   longint unsigned start;
 
-  define_register_map();
+  wait (register_map_defined);
   begin_test(2_500_000);
   u_plant.set_load(10.0);
   start_rail(ok);
@@ -726,7 +788,7 @@ endtask
 task automatic test_regs_bank_swap();
   bit ok;
   int preloads;
-  define_register_map();
+  wait (register_map_defined);
   reset_shadow();
   begin_test(2_000_000);
   u_plant.set_load(5.0);
@@ -866,7 +928,7 @@ task automatic test_regs_telemetry();
   real tolerance_vout;
   real vout_codes;
 
-  define_register_map();
+  wait (register_map_defined);
   if (!$value$plusargs("LOAD=%f", load)) load = 40.0;
   begin_test(2_500_000);
   u_plant.set_load(5.0);
