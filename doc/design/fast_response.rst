@@ -159,7 +159,10 @@ e by one LSB through the 0.3 mOhm ESR is 2.08 A, and the sum over M = 4
 samples counts it four times, so one unit of jump is 0.52 A or 0.335
 all-on clocks. A slope of one LSB per sample is 22.5 A into 1.5 mF. It
 makes d = M x D = 8 and g about 64, so one unit of g is 0.35 A or 0.226
-clocks. With 6 fraction bits those ratios give gains of 21 and 14.
+clocks. With 6 fraction bits those ratios give gains of 21 and 14. The
+all-on slew scales with the populated count and with 12 V - Vout, so the
+gains assume 8 populated phases, and a board with N populated phases
+should scale both by 8/N.
 
 The slope estimate g is a first-order low-pass of d with a gain of 8 that
 stops on step samples, so at entry it still holds the slope from before
