@@ -45,6 +45,7 @@ module bvr_current_balance
   localparam int unsigned TotalWeightW = 7;
   localparam int unsigned ProductW = TotalWeightW + IsenseW;
   localparam int unsigned ShareErrW = ProductW + 1;
+  localparam int unsigned UnseenNegativeCode = 8;
 
   // Mean removal, top 16 bits of the sum times round(2^15 / N)
   localparam int unsigned AccPairW = TrimAccW + 1;
@@ -226,12 +227,17 @@ module bvr_current_balance
     end
   end
 
-  // Share errors w_k * S - W * I_k, positive for a phase below its share
+  // Share errors w_k * S - W * I_k, positive for a phase below its share.
+  // The sense cannot show a negative current, so a leaving phase that reads 0 may be sinking
+  // current after the boosted steering overshot. We count it as -1 A to steer it back up.
   always_comb begin
     share_err_d = share_err_q;
     if (stage_q[3]) begin
       for (int k = 0; k < NumPhases; k++) begin
-        if (phase_count_t'(k + 1) == pass_count_q) begin
+        if (phase_count_t'(k + 1) == pass_count_q && pass_boost_q && snap_q[k] == '0) begin
+          share_err_d[k] = share_err_t'({1'b0, product_t'(pass_weight_q) * product_t'(total_q)}) +
+              share_err_t'({1'b0, product_t'(total_weight) * product_t'(UnseenNegativeCode)});
+        end else if (phase_count_t'(k + 1) == pass_count_q) begin
           share_err_d[k] = share_err_t'({1'b0, product_t'(pass_weight_q) * product_t'(total_q)}) -
               share_err_t'({1'b0, product_q[k]});
         end else begin

@@ -1,7 +1,8 @@
 // Load line. Each total strobe updates a first-order filter of the total
 // current, and the filtered current times the load-line resistance becomes
 // the AVP offset code. Dividing by 320 (0.625 mV over 0.125 A times
-// 1/64 mOhm) is a multiply by 52429 / 2^21 after a shift of 7.
+// 1/64 mOhm) is a multiply by 52429 / 2^21 after a shift of 7, rounded to
+// nearest.
 module bvr_load_line
   import bvr_pkg::*;
 (
@@ -45,6 +46,7 @@ module bvr_load_line
   typedef logic [ProductW-1:0] product_t;
   typedef logic [ScaledW-1:0] scaled_t;
   typedef logic [CodeW-1:0] code_t;
+  typedef logic [CodeW:0] half_code_t;
 
   logic [Stages-1:0] stage_q;
   filter_diff_t diff_q, diff_d;
@@ -55,6 +57,7 @@ module bvr_load_line
   avp_t avp_q, avp_d;
 
   current_t current;
+  half_code_t half_code;
   code_t code;
 
   // Filter
@@ -71,7 +74,9 @@ module bvr_load_line
 
   // Resistance and scale
   assign current = current_t'(filter_q >> (FilterFracW - CurrentFracW));
-  assign code = code_t'(scaled_q >> ScaleShift);
+  // Round to nearest, a floor here alone would cost up to one reference LSB
+  assign half_code = scaled_q[ScaledW-1:ScaleShift-1] + half_code_t'(1);
+  assign code = code_t'(half_code >> 1);
 
   always_comb begin
     product_d = product_q;

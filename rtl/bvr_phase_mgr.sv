@@ -79,8 +79,9 @@ module bvr_phase_mgr
 
   // Leaving phase sample
   assign leaving = phase_idx_t'(count_q - 1'b1);
+  // A code of 0 can hide a negative current, so it does not end a drop
   assign leaving_zero = dropping_q && isense_valid_i[leaving] &&
-      (isense_data_i[leaving] < cfg_i.zero_level);
+      (isense_data_i[leaving] != '0) && (isense_data_i[leaving] < cfg_i.zero_level);
   assign ready = zero_seen_q || timed_out;
 
   assign running = (seq_state_i == SEQ_ON) && cfg_i.enable;

@@ -145,8 +145,10 @@ dropping, because the normal gain needs thousands of cycles to empty a
 phase. For example, a leaving phase carrying 6 A (48 codes) at N = 6 with
 w = 0 has e = -40 x 48 = -1920, and with the boost its trim moves by 1920 x
 2^9 / 2^22, about 0.23 duty LSB, per cycle instead of 0.015. The loop
-rings at that gain, which is fine because the phase manager removes the
-phase at the first sample below the zero level.
+rings at that gain. A ring below zero is the hazard, because the sense
+clamps a negative current to a code of 0. So a code of 0 never ends a
+drop, and while dropping the balance counts it as -1 A and steers the
+phase back up.
 
 Load line
 ^^^^^^^^^
@@ -191,7 +193,8 @@ Adds take one phase per cycle start with no dwell. A GPU load rises much
 faster than the dwell, and the STEP path covers real steps anyway by
 setting every populated phase at once. A drop needs the dwell since the
 last count change and then steers first. It ends at the first sample of
-the leaving phase below ``zero_level`` (1 A) or at the time-out. At the
+the leaving phase from 1 to ``zero_level`` - 1 (under 1 A) or at the
+time-out. At the
 default levels the leaving phase carries at most 8 A when the drop starts,
 so even a time-out dumps little current into the output.
 

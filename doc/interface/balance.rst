@@ -59,6 +59,7 @@ the new trims show in clock t + 8.
    w_k    = 8 for k < N - 1,  w for k = N - 1
    W      = 8 * (N - 1) + w
    e_k    = w_k * S - W * I_k                        for k < N
+   e_k    = w * S + 8 * W     instead, for k = N - 1 while dropping with I_k = 0
    A      = a_0 + ... + a_(N-1)                      (35 bits, exact)
    m      = ((A >>> 19) * R_N) <<< 4                  (A >>> 19 fits 16 bits)
    h_k    = 15 - g,  or min(19 - g, 15) for k = N - 1 while dropping
@@ -146,11 +147,18 @@ for every w.
 The normal gain is far too slow to empty a phase within a drop time-out,
 so while ``dropping`` is high in the pass clock the leaving phase's
 increment is shifted four places further (h = min(19 - g, 15), sixteen
-times the step for g >= 4). Its loop then rings, which does no harm
-because the drop ends at the first sample under ``zero_level``. The boost
-breaks the zero sum, and the mean removal of the next pass takes the
-common part out again, which moves the load to the other phases as
-wanted.
+times the step for g >= 4). Its loop then rings. The drop ends at the
+first positive sample under ``zero_level``, so the ringing matters only
+where it overshoots below zero (next paragraph). The boost breaks the
+zero sum, and the mean removal of the next pass takes the common part
+out again, which moves the load to the other phases as wanted.
+
+The current sense cannot show a negative current, so a code of 0 from
+the leaving phase may hide a phase that the steering has pushed below
+zero. While dropping, a snapshot code of 0 of the leaving phase therefore
+gives the error w S + 8 W, as if it carried -1 A (-8 codes) with the rest
+of the total unchanged, and its trim is steered back up. The phase
+manager does not end a drop on a code of 0 either.
 
 Sharing accuracy
 ~~~~~~~~~~~~~~~~
@@ -204,7 +212,7 @@ result passes a pipeline of one multiply or one add per stage:
    i_f = y >> 11                           current, 4 fraction bits
    p   = i_f * R                           R = load_line.resistance
    q   = (p >> 7) * 52429
-   avp = min(q >> 21, 511)
+   avp = min((q + 2^20) >> 21, 511)
 
 The new y holds from clock s + 2, p is formed in clock s + 2 with R of that
 clock, and ``avp_offset_o`` shows the result from clock s + 5. The filter
@@ -217,7 +225,8 @@ R is in mOhm with 6 fraction bits, so 64 is 1 mOhm and the range is 0 to
 3.98 mOhm in steps of 15.6 uOhm. The output is in reference LSB (0.625 mV).
 The product of a current code (0.125 A) and R is 1/512 mV, so the exact
 offset is i_f R / 320, and 52429 / 2^21 is 1/40 to within 4 ppm. The
-result floors. For example, 100 A steady (S = 800) at R = 64 gives
+result is rounded to nearest, because a floor would cost up to one
+reference LSB of static error against the load line. For example, 100 A steady (S = 800) at R = 64 gives
 y = 800 x 2^15, i_f = 12800, p = 819200, q = 6400 x 52429 and an offset
 of 160 (100 mV). The filter time constant is 2^f cycles (64 cycles, 85 us,
 at the reset value 6). The reference generator adds hysteresis and slews
@@ -291,8 +300,8 @@ C0 with ``dwell_cycles`` = 3, the earliest drop can start at C3. While
 every exit from fast mode or lockout.
 
 The leaving phase is N - 1. It is *ready* in a cycle-start clock when a
-strobe of that phase with a code below ``zero_level`` came in an earlier
-clock while dropping was set, or when the number of cycle starts since
+strobe of that phase with a code from 1 to ``zero_level`` - 1 came in an
+earlier clock while dropping was set, or when the number of cycle starts since
 the drop started (counting this one and not the start) is at least
 ``drop_timeout_cycles``. A time-out of 0 or 1 ends the drop at the first
 cycle start after it begins, and a time-out lowered during a drop below
@@ -404,7 +413,8 @@ Settings
        anyway (340 us)
    * - ``phase.zero_level``
      - 8
-     - A sample of the leaving phase below this (1 A) ends the drop
+     - A sample of the leaving phase from 1 to this value minus 1 (under
+       1 A) ends the drop
 
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears

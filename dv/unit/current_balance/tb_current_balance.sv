@@ -143,6 +143,7 @@ module tb_current_balance;
     for (int k = 0; k < NumPhases; k++) begin
       share_weight = (k == count - 1) ? weight : 8;
       share_error = share_weight * sum - total_weight * snapshot[k];
+      if (dropping && k == count - 1 && snapshot[k] == 0) share_error = weight * sum + total_weight * 8;
       shift = 15 - gain;
       if (dropping && k == count - 1) begin
         shift = (19 - gain > 15) ? 15 : 19 - gain;
@@ -224,7 +225,10 @@ module tb_current_balance;
 
       // Load line stages
       if (!load_line_cfg.enable) model_avp = 0;
-      else if (line_stage[3]) model_avp = ((line_scaled >>> 21) > 511) ? 511 : line_scaled >>> 21;
+      else if (line_stage[3]) begin
+        model_avp = (line_scaled + (longint'(1) <<< 20)) >>> 21;
+        if (model_avp > 511) model_avp = 511;
+      end
       if (line_stage[2]) line_scaled = (line_product >>> 7) * 52429;
       if (line_stage[1]) line_product = (filter >>> 11) * longint'(load_line_cfg.resistance);
       if (line_stage[0]) filter = filter + floor_shift(filter_diff, filter_shift);
