@@ -194,9 +194,9 @@ A balance test can expect, once 4096 cycles have passed since the last
 count change with the load and resistances steady (DCRs within 20 % of
 each other), that every active phase's current averaged over 4096 cycles
 is within 2 A of the mean of the active phases. Averages over 64 cycles
-can differ by 5 A and say little about the balance. A test must also find
-the mean of the active trims inside plus or minus 1 duty LSB after every
-pass that did not saturate.
+can differ by several amperes and say little about the balance. A test
+must also find the mean of the active trims inside plus or minus 1 duty
+LSB after every pass that did not saturate.
 
 Load line
 ~~~~~~~~~
