@@ -41,6 +41,7 @@ module bvr_phase_mgr
   typedef logic [LevelW-1:0] level_t;
 
   filter_t filter_q, filter_d;
+  isense_sum_t total_q;
   phase_count_t count_q, count_d;
   logic dropping_q, dropping_d;
   dwell_t dwell_q, dwell_d;
@@ -70,7 +71,8 @@ module bvr_phase_mgr
   assign current = level_t'(filter_q >> FilterFracW);
   assign add_level = level_t'(count_q) * level_t'(cfg_i.add_level);
   assign drop_level = (level_t'(count_q) - level_t'(1)) * level_t'(cfg_i.drop_level);
-  assign add_wanted = current > add_level;
+  // Adds use the latest total, because the filter lags a fast ramp by tens of amperes
+  assign add_wanted = level_t'(total_q) > add_level;
   assign drop_wanted = (count_q > phase_count_t'(MinActivePhases)) && (current < drop_level);
 
   // Dwell and time-out count this cycle start too
@@ -123,6 +125,7 @@ module bvr_phase_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_q <= '0;
+      total_q <= '0;
       count_q <= CfgDefault.dpwm.populated;
       dropping_q <= 1'b0;
       dwell_q <= '0;
@@ -130,6 +133,7 @@ module bvr_phase_mgr
       zero_seen_q <= 1'b0;
     end else begin
       filter_q <= filter_d;
+      if (total_valid_i) total_q <= total_i;
       count_q <= count_d;
       dropping_q <= dropping_d;
       dwell_q <= dwell_d;

@@ -189,7 +189,10 @@ output mux hands the DPWM the populated count directly outside ON, which
 keeps OFF, soft start and soft stop exactly as in the build without phase
 management.
 
-Adds take one phase per cycle start with no dwell. A GPU load rises much
+Adds compare the latest total rather than the filtered one, because the
+filter lags a 2 A/us ramp by about 40 A, which at four phases is enough to
+reach the per-phase overcurrent level. Adds take one phase per cycle start
+with no dwell. A GPU load rises much
 faster than the dwell, and the STEP path covers real steps anyway by
 setting every populated phase at once. A drop needs the dwell since the
 last count change and then steers first. It ends at the first sample of

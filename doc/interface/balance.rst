@@ -266,7 +266,7 @@ A change of N shows in the next clock.
      - ``freeze_i`` high
      - N held, dropping cleared, dwell restarts
    * - 5
-     - cycle start, I_p > N x ``add_level``, and dropping or N < P
+     - cycle start, S > N x ``add_level``, and dropping or N < P
      - If dropping, the drop is cancelled and N held. Otherwise
        N = N + 1. The dwell restarts in both cases.
    * - 6
@@ -280,7 +280,10 @@ A change of N shows in the next clock.
      - otherwise
      - N held
 
-The products use N and the settings of the same clock. The levels are per
+S here is the latest total, from the clock after its strobe, because the
+filter lags a load ramp of 2 A/us by about 40 A and an add must not wait
+for it. Drops use the filtered I_p. The products use N and the settings
+of the same clock. The levels are per
 phase: a phase is added when the active phases carry more than
 ``add_level`` each, and one is dropped when the phases that stay would
 carry less than ``drop_level`` each. The gap between the two is the
@@ -419,7 +422,7 @@ Settings
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears
 the trims and returns N to ``dpwm.populated``). A reset clears every
-accumulator, trim, latest code, filter and count, sets w to 8, N to 8
+accumulator, trim, latest code, filter, total and count, sets w to 8, N to 8
 and dropping to 0. The active count follows ``dpwm.populated`` from the
 first clock after reset because the state is then OFF.
 
