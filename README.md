@@ -93,6 +93,12 @@ sequencer are not built.
   target 2 is measured with a zero load line.
 - The phase manager never sheds below two phases, because the default
   compensator oscillates with a single phase's 150 nH.
+- At light load the current sense reads a negative phase current as 0, so
+  while the balance settles after a drop the sensed total exceeds the load
+  and the AVP offset depends on the active count.
+- Noise in u reaches every phase as its own duty error, so phase currents
+  wander around their shares by about 1.4 A (one standard deviation),
+  which the balance cannot remove.
 - The I2C target, register file and telemetry are not built. Every setting
   stays at its reset value, both I2C lines stay released, `TELEMETRY_AVG`
   has no effect, no coefficient write, bank swap or I2C fault clear reaches
