@@ -30,6 +30,10 @@ UNIT_AREAS = {
     "bvr_dpwm_channel": "dpwm",
     "bvr_sync": "front_end",
     "bvr_rst_sync": "front_end",
+    "bvr_load_line": "current_balance",
+    "bvr_i2c_filter": "i2c_target",
+    "bvr_telemetry": "regfile",
+    "bvr_telemetry_channel": "regfile",
 }
 
 SKIP_START = re.compile(
