@@ -69,27 +69,28 @@ mutants:
 	python3 dv/mutants/run.py $(JOBS_ARG)
 
 # Full false-trigger count of target 4, outside CI
-# The CI tests build the testbench and run a short count first. Then each
-# phase count runs its share of the samples, and the shares are added up.
+# The CI tests build the testbench and run a short count first. Then every
+# entry of FALSE_TRIGGER_PHASES (a phase count, repeated for more runs) runs
+# its own share of the samples on its own seed, and the shares are added up.
 FALSE_TRIGGER_PHASES := 1 4 8
 FALSE_TRIGGER_SAMPLES ?= 1000000
 FALSE_TRIGGER_DIR := $(BUILD)/false_triggers
 
 false-triggers:
 	python3 dv/run_tests.py 'top/false_trigger_' $(JOBS_ARG)
-	@mkdir -p $(FALSE_TRIGGER_DIR)
+	@rm -rf $(FALSE_TRIGGER_DIR) && mkdir -p $(FALSE_TRIGGER_DIR)
 	@status=0; \
-	printf '%s\n' $(FALSE_TRIGGER_PHASES) | xargs -P $(if $(JOBS),$(JOBS),3) -I{} sh -c ' \
-	  mkdir -p $(FALSE_TRIGGER_DIR)/phases_{} && \
-	  $(BUILD)/tests/top/default/sim +verilator+rand+reset+2 +TEST=false_trigger \
-	    +PHASES={} +SAMPLES=$(FALSE_TRIGGER_SAMPLES) +SEED={} \
-	    +OUTDIR=$(FALSE_TRIGGER_DIR)/phases_{} > $(FALSE_TRIGGER_DIR)/phases_{}/test.log 2>&1' \
-	  || status=1; \
-	for phases in $(FALSE_TRIGGER_PHASES); do \
-	  grep -q '^TEST PASSED' $(FALSE_TRIGGER_DIR)/phases_$$phases/test.log || status=1; \
-	  grep 'false triggers in' $(FALSE_TRIGGER_DIR)/phases_$$phases/test.log; \
+	printf '%s\n' $(FALSE_TRIGGER_PHASES) | awk '{ print NR, $$1 }' | \
+	  xargs -P $(if $(JOBS),$(JOBS),3) -L 1 sh -c ' \
+	    out=$(FALSE_TRIGGER_DIR)/run_$$0; mkdir -p $$out && \
+	    $(BUILD)/tests/top/default/sim +verilator+rand+reset+2 +TEST=false_trigger \
+	      +PHASES=$$1 +SAMPLES=$(FALSE_TRIGGER_SAMPLES) +SEED=$$0$$1 +OUTDIR=$$out \
+	      > $$out/test.log 2>&1' || status=1; \
+	for log in $(FALSE_TRIGGER_DIR)/run_*/test.log; do \
+	  grep -q '^TEST PASSED' $$log || status=1; \
+	  grep 'false triggers in' $$log; \
 	done; \
-	cat $(FALSE_TRIGGER_DIR)/phases_*/false_trigger.txt | awk ' \
+	cat $(FALSE_TRIGGER_DIR)/run_*/false_trigger.txt | awk ' \
 	  $$1 == "samples" { samples += $$2 } \
 	  $$1 == "false_triggers" { events += $$2 } \
 	  END { \

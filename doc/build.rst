@@ -105,25 +105,19 @@ False-trigger count
 ``make false-triggers`` measures target 4 in full and is kept out of CI,
 because it simulates about 50 million clocks. It first runs the three
 ``top/false_trigger_*`` tests of ``make test`` (100,000 armed samples each),
-which also builds the testbench. Then it runs the same test with one
-active phase count per simulation (1, 4 and 8 populated phases) and
-``FALSE_TRIGGER_SAMPLES`` armed samples each (1,000,000 by default), in
+which also builds the testbench. Then it runs the same test once for every
+entry of ``FALSE_TRIGGER_PHASES`` (populated phase counts, ``1 4 8`` by
+default, and a count may be repeated for more runs), each on its own seed
+with ``FALSE_TRIGGER_SAMPLES`` armed samples (1,000,000 by default), in
 parallel up to ``JOBS`` (3 by default). Each run writes
-``false_trigger.txt`` under ``build/false_triggers/phases_<N>/``. The target
+``false_trigger.txt`` under ``build/false_triggers/run_<N>/``. The target
 adds the runs up and prints the number of false triggers and the number of
 samples. With no false trigger it also prints the 95 % upper bound of the
 rate, 3.0 divided by the number of samples (below one per million for
-3,000,000 samples). It fails on any false trigger or any failed run. Yosys runs with ``TMPDIR=/tmp`` because its abc step can hang on a
-long temporary path.
-
-Note that ``read_slang`` ties a variable that nothing assigns to a constant
-x rather than leaving it without a driver, so ``check`` alone never reports
-it. ``syn/check_undriven.py`` reads the JSON netlist that ``elab`` writes
-under ``build/elab/`` and fails on every named net bit tied to x. We tried
-each kind of fault on a small example (an incomplete ``always_comb``, an
-``always_latch``, a loop through two assigns, an unassigned variable and
-output, a half-assigned struct, two assigns and two instance outputs on one
-net), and each one fails the target.
+3,000,000 samples). It fails on any false trigger or any failed run. For
+example, ``make false-triggers FALSE_TRIGGER_PHASES="8 8"
+FALSE_TRIGGER_SAMPLES=1500000 JOBS=2`` gives 3,000,000 samples at eight
+phases in two runs.
 
 Tests
 -----

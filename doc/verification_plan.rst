@@ -191,16 +191,17 @@ count is the active count.
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
        top/step_grid_4ph_1v2 (also 80 A, and 120 A at 8 phases),
        top/step_positions_boot (reset settings, 60 A base, fast mode only)
-   * - Step from one active phase: every populated phase driven, none
+   * - Step from the fewest active phases (two, because the phase
+       manager never sheds to one): every populated phase driven, none
        tri-stated in the 20 us after, target 3 from that state
-     - top/step_from_one_phase
+     - top/step_from_shed
    * - No fast mode from VID slews at the full rate, up and down, at
        light and heavy load
      - top/slew_no_trigger_1ph, top/slew_no_trigger_4ph,
        top/slew_no_trigger_8ph
    * - A 40 A step at the start, middle and end of a slew, each way,
        detected within 250 ns
-     - top/step_during_slew_1ph, top/step_during_slew_4ph,
+     - top/step_during_slew_shed, top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Relock: a step during RELEASE, during its lockout and after it
      - top/release_then_step
@@ -244,7 +245,7 @@ Invariants and corner cases
        inside them, and compensator/limit_change_exit checks the clamped
        u where a limit did change
    * - Load step during a VID slew
-     - top/step_during_slew_1ph, top/step_during_slew_4ph,
+     - top/step_during_slew_shed, top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Release coinciding with a phase drop
      - top/release_at_drop (planned)

@@ -867,7 +867,10 @@ endtask
 // Each lap visits 0.6 V and 1.2 V. At light load the VID slews there at the
 // full rate and makes small moves, then the load ramps to full and back with
 // the load line on, so the AVP offset moves the reference, and the phase
-// manager adds and drops phases with a short dwell. Full load is 25 A per
+// manager adds and drops phases with a short dwell. The load ramps at
+// 0.5 A/us, because the phase manager's filtered total lags a faster ramp by
+// tens of amperes and the active phases then reach the overcurrent level.
+// Full load is 25 A per
 // phase (at most 120 A), and light load a tenth of it. Slews stay at light
 // load, where their 30 A of capacitor current fits the overcurrent levels.
 // Every confirmed step or release, every mode entry and every STEP at the
@@ -875,11 +878,13 @@ endtask
 // number of armed samples.
 localparam int FalseTriggerDwell = 64;
 
+localparam real FalseTriggerRamp = 0.5;
+
 task automatic ramp_load_and_wait(input real amps);
   real from;
   from = u_plant.load_goal;
-  u_plant.set_load(amps, 2.0);
-  wait_us((amps > from ? amps - from : from - amps) / 2.0 + 30.0);
+  u_plant.set_load(amps, FalseTriggerRamp);
+  wait_us((amps > from ? amps - from : from - amps) / FalseTriggerRamp + 30.0);
 endtask
 
 task automatic test_false_trigger();
