@@ -219,6 +219,48 @@ count is the active count.
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
+The figures below come from ``make test`` on this tree (the known-issue
+grids still print their tables in ``step_grid.txt`` under
+``build/tests/out/top/<test>/``) and from ``make false-triggers``. The
+phase manager never sheds below two phases, so ``step_from_shed`` steps
+from two active phases, and with one populated phase the default
+compensator oscillates, so the one-phase tests are known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 30 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Fast mode at the pins after the start of the ramp, worst of all
+       positions, phase counts and voltages
+     - 250 ns
+     - 216.1 ns (0.8 V, 8 phases, position 6)
+     - top/step_positions_boot, and 208.3 ns or less in the grids
+   * - Undershoot cut, 40 A, 8 phases, worst position
+     - 35 %
+     - 24.0 % at 0.6 V, 7.0 % at 1.2 V (4 of 16 positions below 35 %
+       at each voltage)
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
+   * - Undershoot cut, 40 A, 4 phases, worst position
+     - 35 %
+     - -5.0 % at 0.6 V, 9.6 % at 1.2 V, two STEP entries at some positions
+     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2 (known issues)
+   * - Undershoot cut, 80 A and 120 A, 8 phases
+     - 35 %
+     - 14.4 to 55.2 % at 80 A, 120 A latches total overcurrent
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
+   * - Undershoot cut, 40 A from two active phases of 8
+     - 35 %
+     - 76.3 % or more (without fast mode the two phases trip overcurrent)
+     - top/step_from_shed
+   * - False triggers at 8 phases, 0.6 and 1.2 V, light and full load
+     - fewer than 1 per million samples
+     - 0 in 129,449 armed samples
+     - top/false_trigger_8ph
+
 Invariants and corner cases
 ---------------------------
 
