@@ -100,6 +100,9 @@ The load is a current source that moves to a new value at once or at a
 given slew (``set_load(amps, amps_per_us)``), plus an optional resistor
 (``set_resistor``). The source part fades out below 50 mV, so an output
 left without drive decays to zero instead of going negative.
+``step_load(amps, amps_per_us)`` is ``set_load`` with a time stamp: the
+plant records ``step_start_time`` at the posedge that ends the first clock
+carrying the new load, so a load-step test can time the pins against it.
 ``set_output`` sets a pre-bias, ``set_phase_current`` an initial inductor
 current, and ``force_output(1, volts)`` makes an external source hold the
 output (the back-feed cases). ``override_on`` lets the testbench drive the
@@ -178,10 +181,13 @@ count from ``CfgDefault``.
        cut by reset or one that overlaps fast mode
    * - Minimum off time
      - Every low gap between two pulses lasts at least ``toff_min`` clocks,
-       except a gap that contains tri-state or reset
+       except a gap that contains tri-state or reset, or ends in a rise
+       that STEP forces
    * - Fast mode
      - Seen at the pins as every populated phase high at once, which never
-       happens in interleaved operation
+       happens in interleaved operation, and read from
+       ``u_fast_seq.mode_o`` (which leads the pins by one clock), so that
+       RELEASE and one-phase STEP are seen too
    * - Fault
      - No rising edge of ``pwm_o`` while ``fault_o`` is high
    * - Tri-state
