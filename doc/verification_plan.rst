@@ -258,8 +258,11 @@ compensator oscillates, so the one-phase tests are known issues.
      - top/step_from_shed
    * - False triggers at 8 phases, 0.6 and 1.2 V, light and full load
      - fewer than 1 per million samples
-     - 0 in 129,449 armed samples
-     - top/false_trigger_8ph
+     - 0 in 129,449 armed samples. The full count gave 0 in 1,443,998
+       samples (below 2.07 per million at 95 %), short of 3,000,000
+       because both runs ended in an overcurrent fault near full load
+     - top/false_trigger_8ph, ``make false-triggers
+       FALSE_TRIGGER_PHASES="8 8" FALSE_TRIGGER_SAMPLES=1500000``
 
 Invariants and corner cases
 ---------------------------
