@@ -350,16 +350,17 @@ count is the active count.
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
        top/step_grid_4ph_1v2 (also 80 A, and 120 A at 8 phases),
        top/step_positions_boot (reset settings, 60 A base, fast mode only)
-   * - Step from one active phase: every populated phase driven, none
+   * - Step from the fewest active phases (two, because the phase
+       manager never sheds to one): every populated phase driven, none
        tri-stated in the 20 us after, target 3 from that state
-     - top/step_from_one_phase
+     - top/step_from_shed
    * - No fast mode from VID slews at the full rate, up and down, at
        light and heavy load
      - top/slew_no_trigger_1ph, top/slew_no_trigger_4ph,
        top/slew_no_trigger_8ph
    * - A 40 A step at the start, middle and end of a slew, each way,
        detected within 250 ns
-     - top/step_during_slew_1ph, top/step_during_slew_4ph,
+     - top/step_during_slew_shed, top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Relock: a step during RELEASE, during its lockout and after it
      - top/release_then_step
@@ -376,6 +377,51 @@ count is the active count.
    * - Error ADC pinned at full scale with fast mode armed: one entry at
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
+
+The figures below come from ``make test`` on this tree (the known-issue
+grids still print their tables in ``step_grid.txt`` under
+``build/tests/out/top/<test>/``) and from ``make false-triggers``. The
+phase manager never sheds below two phases, so ``step_from_shed`` steps
+from two active phases, and with one populated phase the default
+compensator oscillates, so the one-phase tests are known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 30 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Fast mode at the pins after the start of the ramp, worst of all
+       positions, phase counts and voltages
+     - 250 ns
+     - 216.1 ns (0.8 V, 8 phases, position 6)
+     - top/step_positions_boot, and 208.3 ns or less in the grids
+   * - Undershoot cut, 40 A, 8 phases, worst position
+     - 35 %
+     - 24.0 % at 0.6 V, 7.0 % at 1.2 V (4 of 16 positions below 35 %
+       at each voltage)
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
+   * - Undershoot cut, 40 A, 4 phases, worst position
+     - 35 %
+     - -5.0 % at 0.6 V, 9.6 % at 1.2 V, two STEP entries at some positions
+     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2 (known issues)
+   * - Undershoot cut, 80 A and 120 A, 8 phases
+     - 35 %
+     - 14.4 to 55.2 % at 80 A, 120 A latches total overcurrent
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
+   * - Undershoot cut, 40 A from two active phases of 8
+     - 35 %
+     - 76.3 % or more (without fast mode the two phases trip overcurrent)
+     - top/step_from_shed
+   * - False triggers at 8 phases, 0.6 and 1.2 V, light and full load
+     - fewer than 1 per million samples
+     - 0 in 129,449 armed samples. The full count gave 0 in 1,443,998
+       samples (below 2.07 per million at 95 %), short of 3,000,000
+       because both runs ended in an overcurrent fault near full load
+     - top/false_trigger_8ph, ``make false-triggers
+       FALSE_TRIGGER_PHASES="8 8" FALSE_TRIGGER_SAMPLES=1500000``
 
 Invariants and corner cases
 ---------------------------
@@ -403,7 +449,7 @@ Invariants and corner cases
        inside them, and compensator/limit_change_exit checks the clamped
        u where a limit did change
    * - Load step during a VID slew
-     - top/step_during_slew_1ph, top/step_during_slew_4ph,
+     - top/step_during_slew_shed, top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Release coinciding with a phase drop
      - top/release_at_drop
