@@ -654,21 +654,22 @@ task automatic test_regs_fault_clear();
   wait_pgood(SoftStartClocks + 20_000, ok);
   check(ok, "rail did not restart after the clear");
 
-  // Overvoltage held by an outside source
-  u_plant.force_output(1'b1, setpoint() + 0.15);
-  wait_fault(20_000, ok);
+  // Overvoltage that the ADC keeps reporting
+  u_adc.pin(1'b1, -(OvLevel + 40));
+  wait_fault(2000, ok);
   check(ok && prot_status.first.ov, "OV did not latch");
-  wait_us(2);
   reg_write_ack(8'h1A, 16'h0001, ack);
-  check(!ack && fault === 1'b1, "clear granted while the output is still high");
-  u_plant.force_output(1'b0);
-  wait_us(30);
+  check(!ack && fault === 1'b1, "clear granted while the ADC still reports OV");
+  u_adc.pin(1'b0);
+  wait_us(5);
   reg_read(8'h18, status);
-  check(status[2] && status[10], $sformatf("FAULT_STATUS 0x%04h with OV latched", status));
+  check(status == 16'h8404, $sformatf("FAULT_STATUS 0x%04h with OV latched and a clear refused",
+                                      status));
   reg_write_ack(8'h1A, 16'h0001, ack);
   check(ack, "clear refused after the overvoltage ended");
   wait_pgood(SoftStartClocks + 40_000, ok);
-  check(ok, "rail did not restart after the OV clear");
+  check(ok, $sformatf("rail did not restart after the OV clear (state %s, causes %b)",
+                      seq_status.state.name(), prot_status.latched));
 
   // Nothing latched: granted, and only the refused flag is reset
   reg_write_ack(8'h1A, 16'h0001, ack);
@@ -776,7 +777,56 @@ int vout_count = 0;
 int duty_sum = 0;
 int duty_count = 0;
 longint unsigned scl_stretch_clock = 0;
+longint unsigned stretch_clocks[$];
 logic scl_oe_q_telem = 1'b0;
+
+// Plant phase currents averaged over each switching cycle, to judge the
+// current registers against whichever block of cycles they were taken from
+localparam int CycleHistory = 160;
+
+real cycle_current[NumPhases][$];
+longint unsigned cycle_end[$];
+real cycle_sum[NumPhases];
+int cycle_clocks = 0;
+
+always @(negedge clk) begin
+  for (int k = 0; k < NumPhases; k++) cycle_sum[k] += u_plant.il[k];
+  cycle_clocks++;
+  if (cycle_clocks == ClocksPerCycle) begin
+    for (int k = 0; k < NumPhases; k++) begin
+      cycle_current[k].push_back(cycle_sum[k] / ClocksPerCycle);
+      cycle_sum[k] = 0.0;
+      if (cycle_current[k].size() > CycleHistory) void'(cycle_current[k].pop_front());
+    end
+    cycle_end.push_back(clock_count);
+    if (cycle_end.size() > CycleHistory) void'(cycle_end.pop_front());
+    cycle_clocks = 0;
+  end
+end
+
+initial for (int k = 0; k < NumPhases; k++) cycle_sum[k] = 0.0;
+
+// A current register (phase, or -1 for the total) against every run of
+// `span` plant cycles that ends in the span before the read
+function automatic bit current_matches(input int phase, input int code, input longint unsigned read,
+                                       input int span, input real tolerance);
+  int last;
+  real sum;
+  last = -1;
+  foreach (cycle_end[i]) if (cycle_end[i] <= read) last = i;
+  for (int finish = last; finish >= span - 1 && finish >= last - span; finish--) begin
+    sum = 0.0;
+    for (int i = finish - span + 1; i <= finish; i++) begin
+      if (phase >= 0) sum += cycle_current[phase][i];
+      else for (int k = 0; k < NumPhases; k++) sum += cycle_current[k][i];
+    end
+    sum = sum / span;
+    if (real'(code) * 0.125 >= sum - tolerance * 0.125 &&
+        real'(code) * 0.125 <= sum + tolerance * 0.125)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
 
 function automatic int telemetry_mean(input int sum);
   return (sum + (1 << (TelemetryShift - 1))) >> TelemetryShift;
@@ -836,7 +886,10 @@ always @(negedge clk) begin
       void'(duty_value_telem.pop_front());
     end
   end
-  if (scl_oe === 1'b1 && scl_oe_q_telem !== 1'b1) scl_stretch_clock = clock_count;
+  if (scl_oe === 1'b1 && scl_oe_q_telem !== 1'b1) begin
+    scl_stretch_clock = clock_count;
+    stretch_clocks.push_back(clock_count);
+  end
   scl_oe_q_telem = scl_oe;
 end
 
@@ -858,13 +911,12 @@ task automatic test_regs_telemetry();
   bit ack;
   real load;
   real vout_sum_plant;
-  real phase_sum[NumPhases];
-  real total;
   longint unsigned samples;
   logic [15:0] value;
   logic [15:0] phases[];
   real tolerance_vout;
   real vout_codes;
+  int span;
 
   define_register_map();
   if (!$value$plusargs("LOAD=%f", load)) load = 40.0;
@@ -875,20 +927,17 @@ task automatic test_regs_telemetry();
   u_plant.set_load(load, 2.0);
   wait_us(load / 2.0 + 100.0);
   tolerance_vout = TELEMETRY_AVG ? 2.0 : 3.5;
+  span = TELEMETRY_AVG ? 1 << TelemetryShift : 1;
 
   repeat (3) begin
-    // Plant averages over one block of samples before the reads
+    // Output voltage, exact and against the plant
     vout_sum_plant = 0.0;
-    foreach (phase_sum[k]) phase_sum[k] = 0.0;
     samples = 0;
-    repeat (64 * ClocksPerCycle / 8) begin
+    repeat ((1 << TelemetryShift) * SampleSpacing) begin
       @(negedge clk);
       vout_sum_plant += u_plant.vout;
-      foreach (phase_sum[k]) phase_sum[k] += u_plant.il[k];
       samples++;
     end
-
-    // Output voltage, exact and against the plant
     reg_read(8'hA1, value);
     check(telemetry_matches(int'(value), vout_clock, vout_value, scl_stretch_clock), $sformatf(
           "TELEM_VOUT 0x%04h is no value the samples gave", value));
@@ -903,20 +952,18 @@ task automatic test_regs_telemetry();
           $sformatf("TELEM_DUTY %0d is no value the updates gave", value));
 
     // Currents against the plant, one code and its rounding per phase
+    stretch_clocks.delete();
     reg_read_burst(8'hA8, NumPhases, phases, ack);
-    check(ack, "phase current burst refused");
-    total = 0.0;
-    foreach (phase_sum[k]) begin
-      total += phase_sum[k] / samples;
-      check(ack && real'(phases[k]) * 0.125 > phase_sum[k] / samples - 1.5 * 0.125 &&
-              real'(phases[k]) * 0.125 < phase_sum[k] / samples + 1.5 * 0.125, $sformatf(
-            "TELEM_IPHASE%0d %0d (%.3f A), plant %.3f A", k, phases[k], phases[k] * 0.125,
-            phase_sum[k] / samples));
-    end
+    check(ack && stretch_clocks.size() == NumPhases, "phase current burst refused");
+    for (int k = 0; k < NumPhases && ack; k++)
+      check(current_matches(k, int'(phases[k]), stretch_clocks[k], span, 1.5), $sformatf(
+            "TELEM_IPHASE%0d %0d (%.3f A) matches no plant average of %0d cycles", k,
+            phases[k], phases[k] * 0.125, span));
     reg_read(8'hA2, value);
-    note($sformatf("TELEM_IOUT %0d (%.2f A), plant %.2f A", value, value * 0.125, total));
-    check(real'(value) * 0.125 > total - 12 * 0.125 && real'(value) * 0.125 < total + 12 * 0.125,
-          $sformatf("TELEM_IOUT %.2f A against %.2f A at the plant", value * 0.125, total));
+    note($sformatf("TELEM_IOUT %0d (%.2f A)", value, value * 0.125));
+    check(current_matches(-1, int'(value), scl_stretch_clock, span, 12.0), $sformatf(
+          "TELEM_IOUT %0d (%.2f A) matches no plant average of %0d cycles", value,
+          value * 0.125, span));
   end
 endtask
 
