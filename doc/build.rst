@@ -145,8 +145,8 @@ its plusargs and ``+OUTDIR=build/tests/out/<area>/<test>``. Its log is
 last line that reports a result is exactly ``TEST PASSED``. A ``post=``
 script then runs as ``python3 SCRIPT <outdir>`` and must exit with 0 too.
 The wall-clock limit is 600 s per test unless ``timeout=`` sets another,
-and a test that reaches it fails. A build that fails fails every test of
-that build.
+and a test that reaches it fails. A build has 2400 s, and a build that
+fails or runs out of time fails every test of that build.
 
 .. list-table::
    :header-rows: 1
