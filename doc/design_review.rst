@@ -5,8 +5,8 @@ The architecture was reviewed before design work started, by reviewers who
 had only the requirements and the architecture. Each row below is a fault
 they could show with a concrete case, the change made to the architecture,
 and the test that covers it. Rows A to C come from a second review of the
-architecture. A test in a unit that is not built yet is marked
-*planned* and has not run yet. Test names are written as area/test.
+architecture. A covering test listed as a known issue in the README runs in
+``make test`` but does not pass yet. Test names are written as area/test.
 
 .. list-table::
    :header-rows: 1
@@ -27,8 +27,11 @@ architecture. A test in a unit that is not built yet is marked
        no deferral and no wait for a cycle start. Phases driven in STEP
        stay active after exit at the populated count's offsets. The drop
        dwell restarts at exit.
-     - top/step_from_one_phase (planned): no phase driven in STEP is
-       tri-stated afterwards, and target 3 measured from that state
+     - top/step_from_shed: a 40 A step from the fewest phases the phase
+       manager keeps (two), no phase driven in STEP tri-stated afterwards,
+       target 3 measured from that state. The phase manager never sheds
+       below two phases, because a single phase oscillates with the
+       default compensator
    * - R2
      - The exit preload I = u_hold - P - D absorbs the derivative of the
        recovery, so u climbs by about Kd times the error change (160 LSB
@@ -55,7 +58,7 @@ architecture. A test in a unit that is not built yet is marked
        rejected, since a tracking output carries the slew for its whole
        length.
      - ref_gen/vid_slew, ref_gen/exact_rate for the limiter.
-       top/slew_no_trigger and top/step_during_slew (planned)
+       top/slew_no_trigger_8ph and top/step_during_slew_8ph (see R11)
    * - R4
      - Balance trims driven by I_k minus a truncated or table-scaled mean
        sum to a nonzero value every update. The PID hides the common
@@ -64,8 +67,10 @@ architecture. A test in a unit that is not built yet is marked
      - Trims are driven by N I_k - sum(I) over the active phases, which is
        exact and sums to zero. The mean trim is removed on each update
        and the trims are re-centred when the count changes.
-     - balance/long_run (planned): N = 3, 5, 6 and 7 with unequal DCRs,
-       mean trim stays 0 and the phase currents converge
+     - top/balance_long_run_n3, _n5, _n6 and _n7 with unequal DCRs (mean
+       trim within 1 duty LSB of 0 after every pass, currents converge),
+       top/balance_share_30a and _120a with a DCR mismatch of plus and
+       minus 20 %, current_balance/trims_random
    * - R5
      - Clamping u + trim to {0} and [Ton_min, 512 - Toff_min] before the
        dither gives 1-count pulses at u = 0.5 count in soft start and an
@@ -115,7 +120,8 @@ architecture. A test in a unit that is not built yet is marked
        update), compensator/swap_preload, compensator/bank_link,
        compensator/limit_change_exit, model/update_kinds, with u predicted
        by the reference model and the 1 LSB step checked at every swap.
-       top/swap_at_exit (planned, needs the fast response)
+       At the top level every fast-mode exit is checked to move u by at
+       most 1 LSB in every test with the fast response wired in
    * - R9
      - Detection time depends on where the step falls within a sample
        period. With a threshold of 24 and two confirmations, a step
@@ -124,8 +130,10 @@ architecture. A test in a unit that is not built yet is marked
      - Detection is budgeted as crossing time plus (C + 1) samples plus
        the pipeline, worst case over step positions. Defaults are M = 4,
        D = 2, C = 1, step threshold 16 and release threshold 20.
-     - top/step_detect_positions (planned): each of the 16 clock
-       positions, 4 and 8 phases, 0.6 and 1.2 V
+     - top/step_positions_boot and top/step_grid_8ph_0v6, _8ph_1v2,
+       _4ph_0v6, _4ph_1v2: each of the 16 clock positions. Detection is
+       within 250 ns in every case. The grids also judge the undershoot cut
+       and are known issues (see R10)
    * - R10
      - With fast mode the peak undershoot is about 16 mV. Without it the
        peak depends on the linear loop's tuning, so the 35 % cut can be
@@ -139,8 +147,10 @@ architecture. A test in a unit that is not built yet is marked
        crossover of 60 to 100 kHz, a phase margin of at least 45 degrees
        and a gain margin of at least 6 dB at 0.6 and 1.2 V, 0 and 120 A.
        compensator/freq_response: the fixed-point response is within
-       0.1 dB and 1 degree of the design. top/undershoot_on_off
-       (planned)
+       0.1 dB and 1 degree of the design. The step grids measure the cut
+       with fast mode on and off at run time, with this compensator
+       unchanged. The cut reaches 35 % for 40 A at 8 phases but not at 4
+       phases or for 80 and 120 A steps (known issues)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -151,9 +161,10 @@ architecture. A test in a unit that is not built yet is marked
        reference motion (the delayed reference minus a first-order lag of
        it). The AVP code has hysteresis. There is no fixed threshold
        raise.
-     - top/slew_no_trigger (planned) at 1, 4 and 8 phases, and
-       top/step_during_slew (planned) with the step at the start, middle
-       and end of a slew
+     - top/slew_no_trigger_8ph, _4ph and _1ph and
+       top/step_during_slew_8ph, _4ph and _shed, with the step at the
+       start, middle and end of a slew, step_detector/predict_ramp. The 8
+       phase cases pass; the 4 and 1 phase cases are known issues
    * - R12
      - Dropping from 5 to 4 phases at 60 A and 1.2 V dumps the dropped
        phase's 12 A into its diode, and d reaches about 10 plus noise
@@ -163,7 +174,9 @@ architecture. A test in a unit that is not built yet is marked
      - Phases drop one per dwell. The leaving phase's current is steered
        to zero through its trim and it is tri-stated at the end of a
        pulse, or after a time-out.
-     - top/phase_drop_sweep (planned): no fast-mode entry
+     - top/load_sweep: 2 to 120 A and back, 13 count changes, no
+       fast-mode entry, no skipped or doubled pulse, no phase tri-stated
+       carrying current. top/release_at_drop
    * - R13
      - 40 A steps at 1 MHz and 0.6 V. All-on current rises at about
        600 A/us while the error path lags 100 ns or more, so each STEP
@@ -173,15 +186,18 @@ architecture. A test in a unit that is not built yet is marked
      - Each STEP is sized at entry from the deficit estimate, bounded by
        the minimum and maximum times, with the derivative's return as an
        earlier exit. A surplus gives a STEP of minimum length.
-     - top/repetitive_steps (planned): 40 A at 1 MHz, 0.6 and 1.2 V, at
-       least 50 us, no fault, fast mode entered on each step
+     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us. Both
+       are known issues. OV latches at 0.6 V, and at 1.2 V the surplus
+       current grows from step to step. The exit preload moves the
+       integrator by the exit's P, so repeated exits walk it away
    * - R14
      - AVP code changes of 1 LSB toggle the reference continuously, each
        a small reference move seen by the detector and the loop.
      - medium
      - AVP output hysteresis of at least one code, and AVP moves go
        through the slew limiter and the predicted-response removal.
-     - ref_gen/avp_hysteresis. load_line/steady_vref (planned)
+     - ref_gen/avp_hysteresis, top/avp_noise (vref_o steady for 2 ms at
+       constant load with sense noise)
    * - A
      - An OC or UV fault cannot be cleared, because once the phases
        are tri-stated no current samples arrive and the output decays, so
@@ -197,19 +213,20 @@ architecture. A test in a unit that is not built yet is marked
        120 A step, and re-entry while d is still high is undefined, so a
        40 A step could fire twice.
      - high
-     - Planned in the fast-response sequencer: the deficit is updated on
-       every sample during STEP, less the current already delivered, and
-       STEP is extended to match. After an exit, d must fall below the
-       step exit threshold before another STEP.
-     - fast_seq/step_slow_ramp and fast_seq/step_reentry (planned, not
-       built yet)
+     - The deficit is updated on every sample during STEP, less the current
+       already delivered, and STEP is extended to match. After an exit, d
+       must fall below the step exit threshold before another STEP. A
+       ramp that is still rising when the second sample's length lands is
+       served only in part.
+     - fast_seq/step_reentry. fast_seq/step_slow_ramp is a known issue (one
+       STEP delivers about 31 A of a 120 A ramp)
    * - C
      - A real load step during or just after RELEASE is locked out, which
        loses the fast response for repetitive steps at 1 MHz.
      - high
-     - Planned in the fast-response sequencer: during RELEASE and its
-       lockout a step is accepted above ``relock_step_level`` (default 24)
-       without confirmation and goes straight to STEP. The full lockout
-       stays only for a RELEASE after a STEP.
-     - fast_seq/relock_in_release (planned, not built yet) and
-       top/repetitive_steps (planned)
+     - During RELEASE and its lockout a step is accepted above
+       ``relock_step_level`` (default 24) without confirmation and goes
+       straight to STEP. The full lockout stays only for a RELEASE after a
+       STEP.
+     - fast_seq/relock_in_release, top/release_then_step,
+       top/repetitive_steps_0v6 and _1v2 (known issues, see R13)
