@@ -467,7 +467,7 @@ task automatic test_regs_write_read();
   expect_refused('h33, 'h0002, "command reserved bit");
   expect_refused('h1A, 'h0000, "command value 0");
   expect_refused('h1A, 'h8001, "command reserved bit");
-  expect_written('h1A, 'h0001);
+  reg_write(8'h1A, 16'h0001);
   check_read('h1A, 'h0000, "FAULT_CLEAR after a granted clear");
   end_register_test();
 endtask
