@@ -462,7 +462,7 @@ Current balance and load line
    * - 0x70
      - ``BAL_CONFIG``
      - RW
-     - 0x00C1
+     - 0x00A1
      - [0] ``balance.enable``, [7:4] ``balance.gain_shift``
    * - 0x71
      - ``BAL_TRIM_LIMIT``
