@@ -19,7 +19,8 @@ initial state.
 Tests are named area/test below, where the area is the folder of the
 ``tests.txt`` that lists it (``top`` is ``dv/top``, ``model`` is
 ``dv/model/tb_model``, the others are under ``dv/unit``). A test marked
-*planned* belongs to a unit that is not built yet and has not run.
+*planned* has no test in ``make test`` yet, and a test that is a known
+issue in the README runs but does not pass.
 
 Built units
 -----------
@@ -287,43 +288,24 @@ Built units
    * - Telemetry averaging and the latest-sample build
      - regfile/telemetry_average, regfile/telemetry_latest
 
-Units still to come
--------------------
+Planned
+-------
+
+These cases have no test in ``make test`` yet.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 60
 
    * - Feature or rule
-     - Tests (all planned)
-   * - Fewer than one false trigger per million samples (target 4)
-     - detector/false_trigger_rate, top/slew_no_trigger,
-       top/phase_drop_sweep
-   * - Fast mode within 250 ns of a 40 A step at 400 A/us, undershoot
-       cut of 35 % or more (target 3)
-     - top/step_detect_positions, top/undershoot_on_off
-   * - Active count set to every populated phase at STEP
-     - top/step_from_one_phase
-     - detector/false_trigger_rate, top/phase_drop_sweep
-   * - STEP sizing, update during STEP, re-entry rule, RELEASE,
-       lockouts, relock during RELEASE
-     - fast_seq/step_sizing, fast_seq/step_slow_ramp,
-       fast_seq/step_reentry, fast_seq/release, fast_seq/lockout,
-       fast_seq/relock_in_release
-   * - Balance trims zero-sum, mean removal, re-centring
-     - balance/long_run, balance/count_change
-   * - Load line and AVP offset
-     - load_line/avp_offset, load_line/steady_vref
-   * - Phase add, drop one per dwell, current steering, drop time-out,
-       deferral during fast mode
-     - phase_mgr/add_drop, phase_mgr/drop_timeout, phase_mgr/deferral
-   * - I2C target: addressing, repeated START, clock stretching, spike
-       filter, NACK of read-only, unmapped and out-of-range writes
-     - i2c/protocol, i2c/stretch, i2c/spike_filter, i2c/nack
-   * - Coefficient write during fast mode
+     - Tests (planned)
+   * - Coefficient write during STEP and during RELEASE at the top level
      - top/bank_write_in_fast_mode
-   * - Swap landing before, on and after the exit update
+   * - Swap landing before, on and after the exit update at the top level
      - top/swap_at_exit
+   * - Whole block under random load steps, VID changes and register
+       writes over I2C
+     - top/random_whole
 
 Fast response at the top level
 ------------------------------
@@ -459,7 +441,8 @@ Invariants and corner cases
      - top/adc_pinned_high, top/adc_pinned_low, top/adc_pinned_fast_high,
        top/adc_pinned_fast_low
    * - Coefficient-bank write during fast mode
-     - compensator/bank_write, top/bank_write_in_fast_mode (planned)
+     - compensator/bank_write (at the unit level only,
+       top/bank_write_in_fast_mode is planned)
    * - Reset alone, in mid-traffic, and a sample in the first clock after
        reset
      - front_end/reset_mid_traffic, compensator/reset, power_seq/reset_mid,
@@ -472,8 +455,10 @@ Invariants and corner cases
        top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
        top/soft_start_stripped, top/random_stripped, and ``make lint`` on
        every build. Without phase management the phase manager is not
-       built and the active count is the populated count. Until the
-       telemetry unit exists, ``TELEMETRY_AVG`` changes nothing in the RTL
+       built and the active count is the populated count. Without
+       telemetry averaging the averaging logic is not built and each
+       telemetry register holds its latest sample (regfile/telemetry_latest,
+       top/regs_telemetry_no_avg)
 
 Reference model
 ---------------
