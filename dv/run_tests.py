@@ -154,7 +154,9 @@ def do_build(root, build):
     log = build.directory / "build.log"
     tb_list = (build.folder / "tb.f").relative_to(root)
     command = ["verilator", *VERILATOR_FLAGS, "-f", tb_list, "--top-module", build.top]
-    command += [*build.params, "--Mdir", build.directory, "-o", "sim", "-j", "1"]
+    # Four compile jobs per build, since the top-level model is split into
+    # dozens of C++ files and its build would otherwise set the run time
+    command += [*build.params, "--Mdir", build.directory, "-o", "sim", "-j", "4"]
     try:
         code = run_logged(command, log, root, BUILD_TIMEOUT)
     except OSError as error:

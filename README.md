@@ -4,22 +4,24 @@ Bourges-VRC is the digital controller of an eight-phase buck converter for a
 laptop GPU core rail (0.6 to 1.2 V, up to 120 A, 750 kHz per phase). It is
 written in SystemVerilog for one 384 MHz clock. An external windowed ADC
 reports the error between the reference and the output, the block runs the
-loop, and eight tri-state PWM outputs drive smart power stages.
+loop, and eight tri-state PWM outputs drive smart power stages. Settings
+and telemetry go over an I2C target port.
 
 ```
-               +----------------------------------------------------------------+
- err_valid_i ->| front end --raw--+--> protection --fault, hold low--+          |
- err_data_i  ->|     |            |        ^                         |          |
-               |     |            +--> power sequencer --switching---+          |
-               |     | x (sum of 4)           |      |               v          |
-               |     v                        |  ref_gen ------------|--------->| vref_o
-               | compensator <-- coefficient banks                   |          |
-               |     | u                                             v          |
-               |     +--------------------------------------> DPWM, 8 channels->| pwm_o, pwm_oe_o
- isense_*_i  ->|---------------------------------> protection                   |
- en_i        ->| synchronizers                             pgood_o, fault_o  -->|
- rst_ni      ->|                                                                |
-               +----------------------------------------------------------------+
+              +------------------------------------------------------------------+
+err_valid_i ->| front end -raw-+-> load-step detector -> fast-response sequencer |
+err_data_i  ->|    |           |                           | mode, hold, set-all |
+              |    | x         +-> protection -fault-------+-------------+       |
+              |    v           +-> power sequencer -switching-----------+|       |
+              | compensator <- coefficient banks       |               ||       |
+              |    | u                            ref_gen <- load line  ||       |-> vref_o
+              |    +---------------------------------------> DPWM, 8 channels  |-> pwm_o, pwm_oe_o
+isense_*_i  ->| current balance -trims-> DPWM   phase manager -active count-^  |
+              |     | total -> load line, phase manager, protection, telemetry |
+scl_i,sda_i ->| I2C target <-> register file (settings, status, telemetry)    |-> scl_oe_o, sda_oe_o
+en_i        ->| synchronizers                              pgood_o, fault_o  |->
+rst_ni      ->|                                                              |
+              +------------------------------------------------------------------+
 ```
 
 ## Features
@@ -30,31 +32,50 @@ loop, and eight tri-state PWM outputs drive smart power stages.
   arithmetic throughout, an integrator clamp with conditional integration,
   output limits, and two coefficient banks swapped at a switching-cycle
   boundary. Preloads at start, fast-mode exit and bank swap hand the loop
-  over without a bump. The pipeline has at most one 16x16 multiply or one
-  wide add per stage.
+  over without a bump. u follows its sample by 9 clocks, and every stage
+  holds at most one 16x16 multiply or one wide add.
 - Default compensator designed from the reference plant, with a crossover
   of 81.7 to 89.1 kHz, a phase margin of 58.5 degrees or more and a gain
   margin of 16.4 dB or more over 0.6 to 1.2 V and 0 to 120 A (`make test`,
   compensator/default_design).
-- Reference generator with one slew limiter for soft start, VID slew and
-  soft stop, a VID range check and AVP hysteresis.
+- Load-step detector on every raw sample: the predicted error response to
+  reference motion is removed, and a moving-average difference d = S_M[n] -
+  S_M[n-D] with exact integer sums feeds separate step and release
+  thresholds, each with its own return level, a confirmation count and a
+  relock threshold. A write to M or D restarts the fill.
+- Fast-response sequencer with LINEAR, STEP and RELEASE, a run-time enable,
+  STEP sized at entry from the deficit estimate and resized on every
+  sample, minimum and maximum times, lockouts both ways, relock into STEP
+  during RELEASE, and step and release counters.
+- Current balance with exact zero-sum share errors N I_k - sum(I), mean
+  removal on every cycle, rounded trims and a trim limit, and a load line
+  that turns the filtered total current into the AVP offset (resistance in
+  mOhm with 6 fraction bits).
+- Phase management that sheds phases at light load (down to two) and adds
+  them back as the load rises, one drop per dwell, with the leaving phase's
+  current steered to zero through its balance share before it is
+  tri-stated. STEP sets every populated phase active at once. The
+  `PHASE_MGMT=0` build leaves the unit out.
+- Reference generator with one slew limiter for soft start, VID slew, soft
+  stop and AVP moves, a VID range check and AVP hysteresis.
 - Sequencer (OFF, SOFT_START, ON, SOFT_STOP, FAULT) that never discharges a
   pre-biased output and switches on only after a fresh sample.
 - Protection: per-phase and total overcurrent, over- and undervoltage and
   ADC lost, each with its debounce count, a fault latch, OV crowbar through
   the low sides, and clear rules that refuse a clear while the cause
   persists.
-- Current balance with exact zero-sum share errors N I_k - sum(I), mean
-  removal on every cycle, rounded trims and a trim limit, and a load line
-  that turns the filtered total current into the AVP offset (resistance in
-  mOhm with 6 fraction bits).
-- Phase management that sheds phases at light load (down to two) and adds
-  them back as the load rises, one drop per dwell, with the leaving phase's current
-  steered to zero through its balance share before it is tri-stated.
 - Eight-channel DPWM: 512-count carrier, interleave offsets for one to eight
   phases, 4-bit dither over 16 cycles for 13-bit duty, clamping after the
   dither, minimum on and off times on every pulse, offset changes without a
   skipped or doubled pulse, and fault and fast-mode overrides.
+- I2C target (7-bit address from a strap, 8-bit register pointer, 16-bit
+  registers, auto-increment, repeated START, clock stretching, 50 ns spike
+  filter, up to 1 MHz) and a register file that reaches every setting,
+  both coefficient banks, the fault status and clear, the status and
+  counters of every unit, and telemetry averaged over 2^k samples (the
+  `TELEMETRY_AVG=0` build keeps the latest sample). The C register header
+  `include/bvr_regs.h` is generated from the package by
+  `dv/scripts/gen_reg_header.py`, and a test fails on any difference.
 
 The specification is `doc/interface.rst` and the design description
 `doc/design.rst`. The design review is `doc/design_review.rst` and the
@@ -65,52 +86,26 @@ verification plan `doc/verification_plan.rst`.
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
 slang on every shipped build), `make test` (unit and top-level tests),
 `make elab` (Yosys elaboration checks) and `make mutants` (planted test
-bugs). `make synth` runs the OpenROAD flow on ASAP7 and is kept out of CI.
-`doc/build.rst` describes every target. In `make mutants`, 28 of the 30
-planted test bugs are caught by the tests and the other 2 are proved
-equivalent to the original design by eqy. A full `make ci` took about
-9 minutes on an 8-core machine, most of it in the mutant builds, and will
-take longer on fewer cores.
+bugs). `make synth` runs the OpenROAD flow on ASAP7 and `make
+false-triggers` runs the long false-trigger count. Both are kept out of
+CI. `doc/build.rst` describes every target.
+
+MUTANT_SUMMARY
+
+CI_TIME_SUMMARY
 
 ## Measured results
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, 0.8 V | within plus or minus 1 LSB (0.625 mV) | -0.019 LSB at 5 A, -0.012 LSB at 120 A | `make test` (top/steady_state_5a, top/steady_state_120a) |
-| Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | +1506 ps, 13,165 cells | `make synth` |
-
-Fast-mode entry time (target 3) and the false-trigger rate (target 4) are
-not measured yet, because the load-step detector and the fast-response
-sequencer are not built.
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | STEADY_FIGURES | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
+| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A | within plus or minus 1 LSB of setpoint minus load line | LOADLINE_FIGURES | `make test` (top/load_line_*) |
+| Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | DETECT_FIGURES | `make test` (top/step_positions_boot, top/step_grid_*) |
+| Peak undershoot cut against fast mode off at run time | at least 35 % | CUT_FIGURES | `make test` (top/step_grid_*, top/step_from_shed) |
+| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | FALSE_FIGURES | `make false-triggers`, `make test` (top/false_trigger_*) |
+| Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | SYNTH_FIGURES | `make synth` |
 
 ## Known issues
 
-- The load-step detector and the fast-response sequencer are not built. The
-  DPWM mode input is held at LINEAR and the compensator hold at 0, so
-  targets 3 and 4 are not measured.
-- The load line is off at reset and no top-level test enables it yet, so
-  target 2 is measured with a zero load line.
-- The phase manager never sheds below two phases, because the default
-  compensator oscillates with a single phase's 150 nH.
-- At light load the current sense reads a negative phase current as 0, so
-  while the balance settles after a drop the sensed total exceeds the load
-  and the AVP offset depends on the active count.
-- Noise in u reaches every phase as its own duty error, so phase currents
-  wander around their shares by about 1.4 A (one standard deviation),
-  which the balance cannot remove.
-- The I2C target, register file and telemetry are not built. Every setting
-  stays at its reset value, both I2C lines stay released, `TELEMETRY_AVG`
-  has no effect, no coefficient write, bank swap or I2C fault clear reaches
-  the core, and there is no register header yet. Coefficient writes and
-  swaps are tested in the compensator's own tests only.
-- Target 2 is measured only at the boot VID (0.8 V), because the VID cannot
-  be changed before the register file exists.
-- The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
-  13-bit output limits and conditional integration, so it is covered by its
-  assertion only.
-- With the present offset table no phase moves by more than 192 counts, so
-  the wrap of an offset change into -256 to 255 is never exercised.
-- The synthesis figure is from the netlist before placement, with an ideal
-  clock and no wire load. `make pnr`, coverage and formal targets do not
-  exist yet.
+KNOWN_ISSUES
