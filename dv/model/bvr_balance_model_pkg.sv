@@ -133,7 +133,7 @@ package bvr_balance_model_pkg;
         next_dropping = 0;
         restart = 1;
         drop_timed_out = !zero_seen;
-      end else if (in.cycle_start && !dropping && n > 1 &&
+      end else if (in.cycle_start && !dropping && n > int'(MinActivePhases) &&
                    ip < (n - 1) * int'(in.cfg.drop_level) &&
                    dwell + 1 >= int'(in.cfg.dwell_cycles)) begin
         rule = 7;

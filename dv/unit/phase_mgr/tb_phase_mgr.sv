@@ -172,7 +172,7 @@ module tb_phase_mgr;
   task automatic idle_inputs();
     cfg = CfgDefault.phase;
     cfg.dwell_cycles = 16'd4;
-    cfg.drop_timeout_cycles = 16'd8;
+    cfg.drop_timeout_cycles = 8'd8;
     populated = phase_count_t'(NumPhases);
     seq_state = SEQ_ON;
     cycle_start = 1'b0;
@@ -294,10 +294,20 @@ module tb_phase_mgr;
   endtask
 
   // Bring the count to n through quick adds or drops
+  // Below the floor of the drop rule the count is reached by lowering the
+  // populated count for a clock, which leaves it there until a cycle start.
   task automatic reach_count(int n);
     phase_cfg_t saved;
+    phase_count_t saved_populated;
     int guard;
     saved = cfg;
+    if (n < int'(MinActivePhases)) begin
+      saved_populated = populated;
+      populated = phase_count_t'(n);
+      step();
+      populated = saved_populated;
+      step();
+    end
     if (model.n < n) begin
       settle_filter(NumPhases * int'(cfg.add_level) + 1);
       cycles_on = 1'b1;
@@ -310,7 +320,7 @@ module tb_phase_mgr;
     end
     if (model.n > n) begin
       cfg.dwell_cycles = 16'd1;
-      cfg.drop_timeout_cycles = 16'd1;
+      cfg.drop_timeout_cycles = 8'd1;
       settle_filter(0);
       cycles_on = 1'b1;
       guard = 0;

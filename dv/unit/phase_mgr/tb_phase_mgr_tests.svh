@@ -21,7 +21,7 @@ task automatic test_add_drop_levels();
   restart();
   expect_state(NumPhases, 0, "after reset and ON");
 
-  // Adds from one phase up
+  // Adds from one phase up, the first one from a populated count of one
   reach_count(1);
   for (int n = 1; n < NumPhases; n++) begin
     level = n * int'(cfg.add_level);
@@ -36,8 +36,8 @@ task automatic test_add_drop_levels();
   wait_cycles_alone(3);
   expect_state(NumPhases, 0, "far above the add level at the populated count");
 
-  // Drops from eight down, each completed by a zero sample
-  for (int n = NumPhases; n > 1; n--) begin
+  // Drops from eight down to the floor, each completed by a zero sample
+  for (int n = NumPhases; n > int'(MinActivePhases); n--) begin
     level = (n - 1) * int'(cfg.drop_level);
     settle_filter(level);
     wait_cycles_alone(2);
@@ -53,7 +53,7 @@ task automatic test_add_drop_levels();
   end
   settle_filter(0);
   wait_cycles_alone(4);
-  expect_state(1, 0, "one phase never drops");
+  expect_state(MinActivePhases, 0, "no drop below the floor");
 endtask
 
 task automatic wait_cycles_alone(int count);
@@ -70,7 +70,7 @@ task automatic test_hysteresis();
   restart();
   for (int n = NumPhases; n >= 1; n--) begin
     reach_count(n);
-    low  = (n > 1) ? (n - 1) * int'(cfg.drop_level) : 0;
+    low  = (n > int'(MinActivePhases)) ? (n - 1) * int'(cfg.drop_level) : 0;
     high = (n < NumPhases) ? n * int'(cfg.add_level) : 2000;
     for (int trial = 0; trial < 6; trial++) begin
       case (trial)
@@ -92,7 +92,7 @@ task automatic test_dwell();
   int dwell_settings[] = '{0, 1, 2, 3, 7, 40};
   int seen;
   foreach (dwell_settings[i]) begin
-    cfg.dwell_cycles = 16'(dwell_settings[i]);
+    cfg.dwell_cycles = dwell_t'(dwell_settings[i]);
     restart();
 
     // Counted from ON
@@ -138,7 +138,7 @@ endtask
 task automatic test_one_drop_per_dwell();
   int starts[$];
   cfg.dwell_cycles = 16'd6;
-  cfg.drop_timeout_cycles = 16'd2;
+  cfg.drop_timeout_cycles = 8'd2;
   restart();
   settle_filter(0);
   cycles_on = 1'b1;
@@ -146,18 +146,19 @@ task automatic test_one_drop_per_dwell();
   repeat (NumPhases * 10 + 20) wait_cycle_start();
   cycles_on = 1'b0;
   wait_clocks(2);
-  expect_state(1, 0, "after the drops");
-  check(drops == NumPhases - 1, $sformatf("%0d drops, expected %0d", drops, NumPhases - 1));
+  expect_state(MinActivePhases, 0, "after the drops");
+  check(drops == NumPhases - MinActivePhases, $sformatf(
+        "%0d drops, expected %0d", drops, NumPhases - MinActivePhases));
   check(shortest_dwell >= 6, $sformatf("a drop started %0d cycle starts after a change",
                                        shortest_dwell));
-  check(timeouts == NumPhases - 1, "drops without a zero sample must all time out");
+  check(timeouts == drops, "drops without a zero sample must all time out");
 endtask
 
 // Only a sample of the leaving phase below zero_level, taken while the flag
 // is set and before the cycle start, ends a drop
 task automatic test_drop_zero_level();
   cfg.dwell_cycles = 16'd1;
-  cfg.drop_timeout_cycles = 16'd200;
+  cfg.drop_timeout_cycles = 8'd200;
   cfg.zero_level = 8'd8;
   restart();
   reach_count(5);
@@ -219,7 +220,7 @@ task automatic test_drop_timeout();
   samples_on = 1'b1;
   foreach (phase_code[k]) phase_code[k] = 40;
   foreach (timeout_settings[i]) begin
-    cfg.drop_timeout_cycles = 16'(timeout_settings[i]);
+    cfg.drop_timeout_cycles = timeout_t'(timeout_settings[i]);
     restart();
     settle_filter(7 * int'(cfg.drop_level) - 1);
     cycles_on = 1'b1;
@@ -240,15 +241,15 @@ endtask
 // STEP sets every populated phase at once and the phases stay after it
 task automatic test_set_all();
   cfg.dwell_cycles = 16'd5;
-  cfg.drop_timeout_cycles = 16'd50;
+  cfg.drop_timeout_cycles = 8'd50;
   restart();
-  reach_count(2);
+  reach_count(3);
 
   // In the middle of a drop, away from any cycle start
   settle_filter(0);
   single_cycle_start();
   wait_cycles_alone(5);
-  expect_state(2, 1, "drop in progress");
+  expect_state(3, 1, "drop in progress");
   wait_clocks(5);
   set_all = 1'b1;
   step();
@@ -286,7 +287,7 @@ endtask
 task automatic test_freeze();
   int pulses[] = '{1, 2, 24, 100};
   cfg.dwell_cycles = 16'd3;
-  cfg.drop_timeout_cycles = 16'd50;
+  cfg.drop_timeout_cycles = 8'd50;
   restart();
   reach_count(4);
 
@@ -391,7 +392,7 @@ endtask
 // Reset in the middle of a drop, and every input in the first clock after
 task automatic test_reset_mid_drop();
   cfg.dwell_cycles = 16'd1;
-  cfg.drop_timeout_cycles = 16'd100;
+  cfg.drop_timeout_cycles = 8'd100;
   for (int variant = 0; variant < 4; variant++) begin
     restart();
     reach_count(6);
@@ -475,9 +476,9 @@ task automatic test_random();
       level = 16 + int'(random_below(120));
       cfg.add_level = isense_sum_t'(level);
       cfg.drop_level = isense_sum_t'(random_below(level));
-      cfg.dwell_cycles = 16'(random_below(8));
+      cfg.dwell_cycles = dwell_t'(random_below(8));
       cfg.zero_level = isense_t'(random_below(20));
-      if (!model.dropping) cfg.drop_timeout_cycles = 16'(random_below(40));
+      cfg.drop_timeout_cycles = timeout_t'(random_below(40));
       wait_clocks(random_below(2 * cycle_clocks));
     end else if (pick < 74) begin
       seq_state = seq_state_e'(random_below(5));
