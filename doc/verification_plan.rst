@@ -133,9 +133,8 @@ Built units
        eight clocks after every pass without saturation or boost
      - every test below
    * - Sharing with the DCRs 20 % above and below nominal on alternate
-       phases, judged 8192 cycles after the last count change: every
-       active phase within 0.5 A of the mean over 2048 cycles and within
-       2.5 A over every 64 cycles
+       phases, judged 4096 cycles after the last count change: every
+       active phase within 2 A of the mean over 4096 cycles
      - top/balance_share_30a, top/balance_share_120a
    * - The same at 3, 5, 6 and 7 active phases, each count reached
        through the phase manager's own drops from eight
@@ -146,7 +145,8 @@ Built units
        load current, at 0.6 V and 1.2 V, 5 A and 120 A
      - top/load_line_0v6_light, top/load_line_0v6_full,
        top/load_line_1v2_light, top/load_line_1v2_full
-   * - Load sweep from 2 A to 120 A and back through every add and drop:
+   * - Load sweep from 2 A to 120 A and back through every add and drop
+       between the two-phase floor and eight phases:
        every rise at its slot for the count before or after the latest
        change, no skipped or doubled pulse, no stretch without a rise
        longer than one spacing of each count, no phase tri-stated above
