@@ -144,7 +144,10 @@ Built units
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
        load current, at 0.6 V and 1.2 V, 5 A and 120 A
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light, top/load_line_1v2_full
+       top/load_line_1v2_light, top/load_line_1v2_full. All four miss
+       the target and are known issues. At 120 A the AVP code floors to
+       191 and the hysteresis can hold it at 190, and at 5 A the code
+       follows a sensed total that moves with the active count
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between the two-phase floor and eight phases:
        every rise at its slot for the count before or after the latest
