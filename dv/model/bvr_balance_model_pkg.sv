@@ -46,6 +46,7 @@ package bvr_balance_model_pkg;
     int timeout;
     bit zero_seen;
     longint z;
+    int latest_total;
 
     // What the last clock decided, for the tests
     int rule;
@@ -64,6 +65,7 @@ package bvr_balance_model_pkg;
       timeout = 0;
       zero_seen = 0;
       z = 0;
+      latest_total = 0;
       rule = 0;
       drop_started = 0;
       drop_timed_out = 0;
@@ -117,7 +119,7 @@ package bvr_balance_model_pkg;
         rule = 4;
         next_dropping = 0;
         restart = 1;
-      end else if (in.cycle_start && ip > n * int'(in.cfg.add_level) &&
+      end else if (in.cycle_start && latest_total > n * int'(in.cfg.add_level) &&
                    (dropping || n < in.populated)) begin
         rule = 5;
         if (dropping) begin
@@ -143,9 +145,10 @@ package bvr_balance_model_pkg;
         rule = 8;
       end
 
-      // Zero sample of the leaving phase, taken while the flag is set
+      // Low sample of the leaving phase, taken while the flag is set
+      // A code of 0 is left out because it may hide a phase pushed below zero.
       zero_now = dropping && leaving >= 0 && leaving < NumPhases && in.isense_valid[leaving] &&
-          in.isense[leaving] < int'(in.cfg.zero_level);
+          in.isense[leaving] > 0 && in.isense[leaving] < int'(in.cfg.zero_level);
 
       if (drop_started) timeout = 0;
       else if (dropping && in.cycle_start && timeout < DwellMax) timeout++;
@@ -155,7 +158,10 @@ package bvr_balance_model_pkg;
       if (restart) dwell = 0;
       else if (in.cycle_start && dwell < DwellMax) dwell++;
 
-      if (in.total_valid) z = z + shift_floor((longint'(in.total) <<< 8) - z, 4);
+      if (in.total_valid) begin
+        z = z + shift_floor((longint'(in.total) <<< 8) - z, 4);
+        latest_total = in.total;
+      end
 
       n = next_n;
       dropping = next_dropping;
@@ -297,6 +303,11 @@ package bvr_balance_model_pkg;
           longint value;
           error = longint'((k == in.n - 1) ? w : LeaveWeightMax) * sum -
               longint'(big_w) * snapshot[k];
+
+          // An empty leaving phase counts as -1 A so its trim is steered back up
+          if (k == in.n - 1 && in.dropping && snapshot[k] == 0)
+            error = longint'(w) * sum + longint'(LeaveWeightMax) * big_w;
+
           shift = 15 - gain;
           if (k == in.n - 1 && in.dropping) shift = (19 - gain < 15) ? 19 - gain : 15;
           value = acc[k] + (error <<< shift) - mean;
@@ -368,7 +379,7 @@ package bvr_balance_model_pkg;
       current = filter_state >> 11;
       product = current * resistance;
       scaled = (product >> 7) * 52429;
-      value = scaled >> 21;
+      value = (scaled + (longint'(1) <<< 20)) >> 21;
       return (value > AvpMax) ? AvpMax : int'(value);
     endfunction
 

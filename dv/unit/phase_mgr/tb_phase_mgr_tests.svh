@@ -46,7 +46,7 @@ task automatic test_add_drop_levels();
     single_cycle_start();
     expect_state(n, 1, $sformatf("one code below the drop level of %0d phases", n));
     request_sample[n-1] = 1'b1;
-    request_code[n-1] = 0;
+    request_code[n-1] = 1;
     step();
     single_cycle_start();
     expect_state(n - 1, 0, $sformatf("zero sample of phase %0d", n - 1));
@@ -120,7 +120,7 @@ task automatic test_dwell();
 
     // Counted from a completed drop
     request_sample[NumPhases-1] = 1'b1;
-    request_code[NumPhases-1] = 0;
+    request_code[NumPhases-1] = 1;
     step();
     single_cycle_start();
     expect_state(NumPhases - 1, 0, "drop completed");
@@ -154,8 +154,8 @@ task automatic test_one_drop_per_dwell();
   check(timeouts == drops, "drops without a zero sample must all time out");
 endtask
 
-// Only a sample of the leaving phase below zero_level, taken while the flag
-// is set and before the cycle start, ends a drop
+// Only a sample of the leaving phase from 1 to zero_level - 1, taken while
+// the flag is set and before the cycle start, ends a drop
 task automatic test_drop_zero_level();
   cfg.dwell_cycles = 16'd1;
   cfg.drop_timeout_cycles = 8'd200;
@@ -167,7 +167,7 @@ task automatic test_drop_zero_level();
   settle_filter(4 * int'(cfg.drop_level) - 1);
   request_cycle_start = 1'b1;
   request_sample[4] = 1'b1;
-  request_code[4] = 0;
+  request_code[4] = 1;
   step();
   step();
   expect_state(5, 1, "drop started");
@@ -178,10 +178,17 @@ task automatic test_drop_zero_level();
   request_sample[4] = 1'b1;
   request_code[4] = 8;
   request_sample[3] = 1'b1;
-  request_code[3] = 0;
+  request_code[3] = 1;
   step();
   single_cycle_start();
   expect_state(5, 1, "sample at zero_level, and a low sample of phase 3");
+
+  // A code of 0 may hide a negative current and ends nothing
+  request_sample[4] = 1'b1;
+  request_code[4] = 0;
+  step();
+  single_cycle_start();
+  expect_state(5, 1, "code of 0 from the leaving phase");
 
   // Below it in the cycle-start clock counts from the next cycle start
   request_cycle_start = 1'b1;
@@ -203,7 +210,7 @@ task automatic test_drop_zero_level();
   expect_state(4, 0, "drop cancelled by the add level");
   check(cancels == 1, "cancel not seen");
   request_sample[3] = 1'b1;
-  request_code[3] = 0;
+  request_code[3] = 1;
   step();
   settle_filter(3 * int'(cfg.drop_level) - 1);
   single_cycle_start();
@@ -317,7 +324,7 @@ task automatic test_freeze();
 
   // Freeze over a cycle start that would end the drop
   request_sample[4] = 1'b1;
-  request_code[4] = 0;
+  request_code[4] = 1;
   step();
   freeze = 1'b1;
   single_cycle_start();
