@@ -113,13 +113,15 @@ Built units
    * - Balance trims in closed loop, checked in every PWM pulse
      - every top test with the balance at its reset values
    * - Phase manager rules against a clock model from the
-       specification: add and drop at each level and one code past it,
+       specification: add at each level of the latest total and drop at
+       each level of the filtered total, and one code past each,
        hysteresis band, dwell counted from ON, from a cancel and from a
-       completed drop, one drop per dwell, the zero-sample rule and the
-       time-out, set-all at any clock and the phases kept after it,
-       deferral and the dwell restarted by freeze, the populated bound,
-       states other than ON, reset in mid-drop and inputs in the first
-       clock after reset, random stimulus on three seeds
+       completed drop, one drop per dwell, the low-sample rule (a code
+       of 0 ends no drop) and the time-out, set-all at any clock and the
+       phases kept after it, deferral and the dwell restarted by freeze,
+       the populated bound, states other than ON, reset in mid-drop and
+       inputs in the first clock after reset, random stimulus on three
+       seeds
      - phase_mgr/add_drop_levels, phase_mgr/hysteresis, phase_mgr/dwell,
        phase_mgr/one_drop_per_dwell, phase_mgr/drop_zero_level,
        phase_mgr/drop_timeout, phase_mgr/set_all, phase_mgr/freeze,
@@ -145,9 +147,11 @@ Built units
        load current, at 0.6 V and 1.2 V, 5 A and 120 A
      - top/load_line_0v6_light, top/load_line_0v6_full,
        top/load_line_1v2_light, top/load_line_1v2_full. All four miss
-       the target and are known issues. At 120 A the AVP code floors to
-       191 and the hysteresis can hold it at 190, and at 5 A the code
-       follows a sensed total that moves with the active count
+       the target and are known issues. The averages land 1.02 LSB
+       (0.6 V) and 1.06 LSB (1.2 V) above the target at 120 A, where the
+       hysteresis can hold the applied offset one code behind, and 3.2
+       LSB and 3.9 LSB below it at 5 A, where the sensed total moves
+       with the active count
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between the two-phase floor and eight phases:
        every rise at its slot for the count before or after the latest
@@ -158,7 +162,8 @@ Built units
      - top/load_sweep
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
        constant 60 A: ``vref_o`` does not move over 2 ms
-     - top/avp_noise
+     - top/avp_noise, a known issue since the AVP code rounds to
+       nearest (vref_o moves twice at 60 A)
    * - Without phase management the active count stays at the populated
        count and every phase stays driven through the same sweep
      - top/load_sweep_no_phase_mgmt

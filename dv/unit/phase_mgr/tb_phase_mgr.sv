@@ -277,6 +277,15 @@ module tb_phase_mgr;
     end
     check(model.filtered() == target, $sformatf(
           "filter did not settle at %0d (at %0d)", target, model.filtered()));
+
+    // Last strobe at exactly the target, so adds see it as the latest total
+    // The filter stays put because it can only fall toward the target here.
+    request_total = 1'b1;
+    request_total_code = target;
+    step();
+    step();
+    check(model.filtered() == target && model.latest_total == target, $sformatf(
+          "latest total %0d and filter %0d, expected %0d", model.latest_total, model.filtered(), target));
     total_code = target;
     cycle_phase = cycle_clocks - 1;
     cycles_on = was_on;
