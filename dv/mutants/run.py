@@ -65,6 +65,8 @@ def copy_tree(target):
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc")
     shutil.copytree(ROOT / "rtl", target / "rtl", ignore=ignore)
     shutil.copytree(ROOT / "dv", target / "dv", ignore=ignore)
+    # The register header test compares against the committed header
+    shutil.copytree(ROOT / "include", target / "include", ignore=ignore)
 
 
 def run_tests(copy, test):
