@@ -99,13 +99,77 @@ CI_TIME_SUMMARY
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | STEADY_FIGURES | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
-| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A | within plus or minus 1 LSB of setpoint minus load line | LOADLINE_FIGURES | `make test` (top/load_line_*) |
-| Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | DETECT_FIGURES | `make test` (top/step_positions_boot, top/step_grid_*) |
-| Peak undershoot cut against fast mode off at run time | at least 35 % | CUT_FIGURES | `make test` (top/step_grid_*, top/step_from_shed) |
-| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | FALSE_FIGURES | `make false-triggers`, `make test` (top/false_trigger_*) |
-| Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | SYNTH_FIGURES | `make synth` |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.008 LSB at 5 A and -0.019 LSB at 120 A at 0.8 V, -0.001 LSB at 0.6 V and -0.004 LSB at 1.2 V | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
+| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A | within plus or minus 1 LSB of setpoint minus load line | missed: +1.02 LSB at 0.6 V and +1.06 LSB at 1.2 V at 120 A, -3.2 LSB at 0.6 V and -3.9 LSB at 1.2 V at 5 A | `make test` (top/load_line_*) |
+| Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | 208.3 ns worst at 8 phases and 0.8 V, 205.7 ns at 0.6 V, 203.1 ns at 1.2 V, 221.3 ns at 4 phases | `make test` (top/step_positions_boot, top/step_grid_*) |
+| Peak undershoot cut against fast mode off at run time | at least 35 % | 40 A at 8 phases: 51.6 % or more at 0.6 V, 53.4 % or more at 1.2 V, 81.5 % or more from two active phases. Missed: 33.3 % for 80 A, 10.3 % for 120 A, 3.5 % at 4 phases | `make test` (top/step_grid_*, top/step_from_shed) |
+| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 1,443,998 samples (below 2.07 per million at 95 %), 0 in 129,454 in CI. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
+| Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | +1038 ps, 60,485 cells | `make synth` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each item names the tests that show it. Those tests stay in `make test`
+marked `known_issue`, so they run and report but do not fail CI.
+
+- Target 3 is met for 40 A steps at 8 phases but not beyond. One STEP is
+  sized from the deficit seen so far, so a ramp that is still rising when
+  the second sample's length lands is served only in part (80 A cut 33 %,
+  120 A cut 10 % and a total overcurrent at one position). The sizing
+  gains assume eight populated phases, so at 4 phases STEP is too short
+  and a 40 A step can start two STEPs (cut 3.5 % at worst). Tests:
+  top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
+  top/step_grid_4ph_1v2, fast_seq/step_slow_ramp.
+- Repeated 40 A steps at 1 MHz latch OV at 0.6 V and give more than one
+  STEP or RELEASE in some periods at 1.2 V. Every exit preload sets
+  I = u_target - P, so short fast modes that end with e far from zero walk
+  the integrator. A bleed of that offset out of the integrator was tried
+  in simulation and did not clear the 0.6 V case, so it is not in the
+  design. Tests: top/repetitive_steps_0v6, top/repetitive_steps_1v2.
+- Target 4 is shown only at 8 phases, with 1.44 million samples where
+  about 3 million are needed for the figure. At 4 phases a slow load ramp
+  trips per-phase overcurrent, and one populated phase oscillates with the
+  default compensator (OV at 1.2 V), so the count stops at a fault. Tests:
+  top/false_trigger_1ph, top/false_trigger_4ph, top/slew_no_trigger_1ph,
+  `make false-triggers`.
+- At 4 phases a release that follows a step at the end of a down-slew
+  latches OV. Test: top/step_during_slew_4ph.
+- The phase manager never sheds below two phases, because the default
+  compensator oscillates with a single phase's 150 nH. A `dpwm.populated`
+  setting of 1 is still accepted and oscillates.
+- Target 2 with the load line on (1 mOhm) is missed by about 1 LSB at
+  120 A and by 3 to 4 LSB at 5 A. At light load the sensed total moves
+  with the active count while the balance settles after a drop, so the AVP
+  offset does too. Tests: top/load_line_0v6_full, top/load_line_1v2_full,
+  top/load_line_0v6_light, top/load_line_1v2_light.
+- With the AVP code rounded to nearest, sense noise at a constant 60 A moves
+  `vref_o` by two codes, which the one-code AVP hysteresis does not hide.
+  Test: top/avp_noise.
+- Noise in u reaches every phase as its own duty error, so phase currents
+  wander around their shares by about 1.4 A (one standard deviation), which
+  the balance cannot remove.
+- The per-phase current telemetry matches no 64-cycle average of the plant
+  current, and in the build without averaging the output-voltage register
+  showed a value that no sample gave. The cause is not settled between the
+  telemetry unit and the test. Tests: top/regs_telemetry,
+  top/regs_telemetry_no_avg.
+- A response strobe of the register file with no request outstanding
+  fails the I2C target's own testbench on its clock-release timing check.
+  The specification says the target ignores such a strobe, and the
+  testbench's timing check may take a stray strobe for the answer. The
+  cause is not settled. Test: i2c_target/spurious_response.
+- The whole-block checks are written but have not run: top-level invariant
+  assertions, a coefficient write during STEP and RELEASE, swaps at a
+  fast-mode exit and a random test over the whole block with I2C writes
+  (see the planned rows of the verification plan).
+- The mutants of the I2C target, its line filter and the phase manager are
+  drawn in the table but not yet run in CI.
+- The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
+  13-bit output limits and conditional integration, so it is covered by its
+  assertion only.
+- With the present offset table no phase moves by more than 192 counts, so
+  the wrap of an offset change into -256 to 255 is never exercised.
+- The block is about 60,500 cells after synthesis, twice the 20,000 to
+  30,000 of the plan. The synthesis figure is from the netlist before
+  placement, with an ideal clock and no wire load. `make pnr`, coverage and
+  formal targets do not exist yet.
+- CI_TIME_ISSUE
