@@ -209,7 +209,10 @@ compiles. Checker code under ```ifndef SYNTHESIS``, assertion lines,
 declarations, plain register loads and the reset values of data registers
 are never drawn. The draw is reproducible for a given RTL. Once the table
 exists the script only adds rows (``--add``), and a row is removed only when
-it no longer builds or its line is gone.
+it no longer builds or its line is gone. Units built after the first draw
+get their rows from ``--add --units MODULE --control C --data D``, which
+draws from the named files only. The first 30 rows were drawn across the
+first units, and the later rows give every new unit one to three rows.
 
 ``dv/mutants/run.py`` runs the rows whose unit is listed in
 ``dv/mutants/ci_units.txt``. A unit is added there in the landing where its
@@ -217,7 +220,7 @@ own tests first pass. The script refuses a table with changes that git has
 not committed, because every row must be in the table before it runs. Every
 test named in the table is first run on an unchanged copy, and a test that
 fails there makes its mutants errors. Each mutant is then applied to its own
-copy of ``rtl/`` and ``dv/`` under ``build/mutants/<id>/``, after checking
+copy of ``rtl/``, ``dv/`` and ``include/`` under ``build/mutants/<id>/``, after checking
 that the old text is exactly on its line, and the named test runs there with
 the test runner.
 
