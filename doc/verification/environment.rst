@@ -28,7 +28,17 @@ Files
    * - ``tb_top_checks.svh``
      - Helpers, watchdog, always-on checks, end-of-test report
    * - ``tb_top_tests.svh``
-     - One task per test and the ``run_test`` dispatch
+     - One task per test of the main path and the ``run_test`` dispatch
+   * - ``tb_top_regs.svh``
+     - Register access tasks, the transfer server and the register tests
+   * - ``tb_top_fast.svh``
+     - Load-step, slew, relock, repetitive-step and false-trigger tests
+   * - ``tb_top_balance.svh``
+     - Balance, load-line and phase-management tests with their models
+   * - ``../common/bvr_tb_i2c_ctrl.sv``
+     - I2C controller on a wired-AND bus with a modeled pull-up. It honours
+       clock stretching and checks the target's SDA set-up, hold and
+       data-valid times
    * - ``bvr_tb_plant.sv``
      - Power stage and output filter
    * - ``bvr_tb_adc.sv``

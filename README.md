@@ -90,7 +90,12 @@ bugs). `make synth` runs the OpenROAD flow on ASAP7 and `make
 false-triggers` runs the long false-trigger count. Both are kept out of
 CI. `doc/build.rst` describes every target.
 
-MUTANT_SUMMARY
+The mutant table `dv/mutants/mutants.tsv` holds 51 deliberate test bugs,
+drawn by `dv/mutants/draw.py` and committed before they ran. Of the 46 rows
+whose units run in CI, 44 are caught by the tests and 2 are proved
+equivalent to the original design by eqy (`make mutants`). The rows of the
+phase manager, the I2C target and its line filter are in the table but
+not in CI yet.
 
 CI_TIME_SUMMARY
 
