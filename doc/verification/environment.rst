@@ -211,7 +211,7 @@ count from ``CfgDefault``.
        simulator. Under Verilator the build randomizes initial values
        instead (``--x-initial unique`` with ``+verilator+rand+reset+2``)
    * - Other pins
-     - ``pgood_o`` and ``fault_o`` never high together, I2C lines released
+     - ``pgood_o`` and ``fault_o`` never high together
 
 ``tb_top`` adds its own watches:
 
