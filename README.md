@@ -91,11 +91,11 @@ false-triggers` runs the long false-trigger count. Both are kept out of
 CI. `doc/build.rst` describes every target.
 
 The mutant table `dv/mutants/mutants.tsv` holds 51 deliberate test bugs,
-drawn by `dv/mutants/draw.py` and committed before they ran. Of the 46 rows
-whose units run in CI, 44 are caught by the tests and 2 are proved
+drawn by `dv/mutants/draw.py` and committed before they ran. Of the 48 rows
+whose units run in CI, 46 are caught by the tests and 2 are proved
 equivalent to the original design by eqy (`make mutants`). The rows of the
-phase manager, the I2C target and its line filter are in the table but
-not in CI yet.
+I2C target and its line filter are in the table but not in CI yet,
+because one of the target's own tests is a known issue.
 
 CI_TIME_SUMMARY
 
@@ -166,8 +166,8 @@ marked `known_issue`, so they run and report but do not fail CI.
   assertions, a coefficient write during STEP and RELEASE, swaps at a
   fast-mode exit and a random test over the whole block with I2C writes
   (see the planned rows of the verification plan).
-- The mutants of the I2C target, its line filter and the phase manager are
-  drawn in the table but not yet run in CI.
+- The mutants of the I2C target and its line filter are drawn in the table
+  but not yet run in CI.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion only.
