@@ -108,7 +108,7 @@ CI_TIME_SUMMARY
 | Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A | within plus or minus 1 LSB of setpoint minus load line | missed: +1.02 LSB at 0.6 V and +1.06 LSB at 1.2 V at 120 A, -3.2 LSB at 0.6 V and -3.9 LSB at 1.2 V at 5 A | `make test` (top/load_line_*) |
 | Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | 208.3 ns worst at 8 phases and 0.8 V, 205.7 ns at 0.6 V, 203.1 ns at 1.2 V, 221.3 ns at 4 phases | `make test` (top/step_positions_boot, top/step_grid_*) |
 | Peak undershoot cut against fast mode off at run time | at least 35 % | 40 A at 8 phases: 51.6 % or more at 0.6 V, 53.4 % or more at 1.2 V, 81.5 % or more from two active phases. Missed: 33.3 % for 80 A, 10.3 % for 120 A, 3.5 % at 4 phases | `make test` (top/step_grid_*, top/step_from_shed) |
-| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 1,443,998 samples (below 2.07 per million at 95 %), 0 in 129,454 in CI. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
+| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 129,454 samples in CI; 0 in 1,443,998 samples (below 2.07 per million at 95 %) on the tree before the last detector and phase-manager changes. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
 | Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | +1038 ps, 60,485 cells | `make synth` |
 
 ## Known issues
