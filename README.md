@@ -97,7 +97,11 @@ equivalent to the original design by eqy (`make mutants`). The rows of the
 I2C target and its line filter are in the table but not in CI yet,
 because one of the target's own tests is a known issue.
 
-CI_TIME_SUMMARY
+A full `.ci/run` from a clean clone took 25 minutes on an 8-core machine
+(251 tests passed, 19 known-issue tests ran and failed, 46 mutants run).
+Most of it goes to the top-level testbench builds, the long top-level
+simulations and the mutant builds, and it will take longer on fewer
+cores.
 
 ## Measured results
 
@@ -177,4 +181,7 @@ marked `known_issue`, so they run and report but do not fail CI.
   30,000 of the plan. The synthesis figure is from the netlist before
   placement, with an ideal clock and no wire load. `make pnr`, coverage and
   formal targets do not exist yet.
-- CI_TIME_ISSUE
+- CI takes about 25 minutes on 8 cores against the aim of ten. The
+  top-level testbench is one large C++ model that takes minutes to
+  compile, and the I2C target's own testbench still expands the controller
+  at every call site.
