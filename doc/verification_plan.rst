@@ -377,6 +377,69 @@ count is the active count.
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
+Whole block at the top level
+----------------------------
+
+Every top-level test carries the checker ``tb_top_invariants``, whose
+concurrent assertions stand for the invariants of the requirements. A
+failed assertion fails the test it runs in. The checker reads only the
+pins and the compensator observation points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Rule
+   * - ``fault_no_rise``
+     - No PWM pin rises in a clock in which ``fault_o`` is high.
+   * - ``preload_bumpless``
+     - The checker sorts every update into the kinds of the compensator
+       section from ``run_i``, ``hold_i`` and ``active_bank_i`` at its
+       entry clock. At every exit update (the first after a hold) and every
+       swap update, ``duty_o`` differs by at most 1 LSB from the previous
+       ``duty_o``. An update whose previous u lies outside the limits that
+       the test has written is counted but not judged, because its preload
+       is clamped.
+
+The minimum on and off times outside fast mode are checked by the PWM
+monitor, not by the checker.
+
+A coefficient write or swap request over I2C takes tens of microseconds,
+while a STEP lasts some tens of clocks. The whole-block tests therefore
+place the load change so that the clock in which the register file judges
+the write falls inside the fast mode. That clock is a fixed time after the
+next-to-last SCL rise of the write, and the testbench fires the load
+change from that rise, using the detection time of the previous attempt.
+It retries, up to eight times, until the judged clock is in the wanted
+mode.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Tests
+   * - During STEP and then during RELEASE: a write to the inactive bank
+       is taken and reads back, a write to the active bank is refused and
+       leaves it unchanged, and a swap request is taken in the clock after
+       the first cycle start after it, with a bumpless hand-back
+     - top/bank_write_in_fast_mode
+   * - Swap requests scanned from 160 clocks before to 160 clocks after
+       the exit update, so that the bank changes before, on and after
+       that update's entry clock, each bumpless. Update entries are first
+       moved onto the swap clock of the cycle start by the ADC phase and
+       short ADC stalls
+     - top/swap_at_exit
+   * - Random load steps and releases (2 to 110 A, 1 to 400 A/us, 10 to
+       80 us apart), VID moves over 960 to 1920, detector, fast-response
+       and slew settings, and inactive-bank coefficient changes with
+       swaps, all through I2C, with the scoreboard and every invariant
+       running
+     - top/random_whole_seed11, top/random_whole_seed12,
+       top/random_whole_seed13, top/random_whole_no_phase_mgmt,
+       top/random_whole_no_telemetry_avg
+
 Invariants and corner cases
 ---------------------------
 
@@ -387,7 +450,8 @@ Invariants and corner cases
    * - Invariant or case
      - Checked by
    * - No PWM rises while a fault is latched
-     - The PWM monitor in every top test, dpwm/fault, top/prot_*
+     - ``fault_no_rise`` and the PWM monitor in every top test,
+       dpwm/fault, top/prot_*
    * - Integrators saturate and never wrap
      - compensator/integ_extreme, compensator/saturation, model/saturation
    * - Minimum on and off times outside fast mode
@@ -401,7 +465,8 @@ Invariants and corner cases
        compensator/deriv_pending. The testbench checks every exit and swap
        preload whose limits did not change and whose previous u lies
        inside them, and compensator/limit_change_exit checks the clamped
-       u where a limit did change
+       u where a limit did change. ``preload_bumpless`` asserts the same
+       rule, swap preloads included, in every top test
    * - Load step during a VID slew
      - top/step_during_slew_1ph, top/step_during_slew_4ph,
        top/step_during_slew_8ph
@@ -413,7 +478,7 @@ Invariants and corner cases
      - top/adc_pinned_high, top/adc_pinned_low, top/adc_pinned_fast_high,
        top/adc_pinned_fast_low
    * - Coefficient-bank write during fast mode
-     - compensator/bank_write, top/bank_write_in_fast_mode (planned)
+     - compensator/bank_write, top/bank_write_in_fast_mode, top/swap_at_exit
    * - Reset alone, in mid-traffic, and a sample in the first clock after
        reset
      - front_end/reset_mid_traffic, compensator/reset, power_seq/reset_mid,

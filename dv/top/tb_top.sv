@@ -174,6 +174,20 @@ module tb_top
       .release_count_i        (u_dut.u_fast_seq.status_o.release_count)
   );
 
+  tb_top_invariants u_invariants (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .pwm_i       (pwm),
+      .fault_i     (fault),
+      .x_valid_i   (u_dut.u_compensator.x_valid_i),
+      .run_i       (u_dut.u_compensator.run_i),
+      .hold_i      (u_dut.u_compensator.hold_i),
+      .bank_i      (u_dut.u_compensator.active_bank_i),
+      .duty_valid_i(u_dut.u_compensator.duty_valid_o),
+      .duty_i      (u_dut.u_compensator.duty_o),
+      .mode_i      (u_dut.u_fast_seq.mode_o)
+  );
+
   // Observation points
   seq_status_t seq_status;
   prot_status_t prot_status;
@@ -194,6 +208,7 @@ module tb_top
   `include "tb_top_regs.svh"
   `include "tb_top_balance.svh"
   `include "tb_top_fast.svh"
+  `include "tb_top_whole.svh"
 
   // Test selection
   initial begin

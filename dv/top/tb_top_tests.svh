@@ -1353,6 +1353,7 @@ task automatic run_test(input string name);
     default: begin
       run_regs_test(name, found);
       if (!found) run_fast_test(name, found);
+      if (!found) run_whole_test(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase
