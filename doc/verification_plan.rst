@@ -454,7 +454,7 @@ mode.
        running
      - top/random_whole_seed11, top/random_whole_seed12,
        top/random_whole_seed13, top/random_whole_no_phase_mgmt,
-       top/random_whole_no_telemetry_avg
+       top/random_whole_no_telemetry_avg, top/random_whole_stripped
 
 Invariants and corner cases
 ---------------------------
