@@ -6,6 +6,7 @@ package bvr_balance_model_pkg;
   localparam int TrimFracW = 22;
   localparam int AvpMax = 511;
   localparam int DwellMax = 65535;
+  localparam int DropCountMax = 255;
   localparam int TotalLatency = 4;
   localparam int PassLatency = 7;
   localparam int AvpLatency = 5;
@@ -151,7 +152,7 @@ package bvr_balance_model_pkg;
           in.isense[leaving] > 0 && in.isense[leaving] < int'(in.cfg.zero_level);
 
       if (drop_started) timeout = 0;
-      else if (dropping && in.cycle_start && timeout < DwellMax) timeout++;
+      else if (dropping && in.cycle_start && timeout < DropCountMax) timeout++;
       if (!dropping) zero_seen = 0;
       else if (zero_now) zero_seen = 1;
 
@@ -184,14 +185,17 @@ package bvr_balance_model_pkg;
   typedef struct {
     longint clock;
     int     n;
-    longint acc[NumPhases];
+    longint limit;
+    longint increment[NumPhases];
   } pass_t;
 
   // Current balance, one call of tick() per clock out of reset
   // After tick() the fields hold the registers of the next clock. A pass is
-  // computed in its cycle-start clock and written six clocks later, where
-  // the clears of the write clock still win, and the trims show the
-  // rounding one clock after that.
+  // computed in its cycle-start clock and its increments are added six clocks
+  // later to the accumulators of that clock, so a clear in between counts.
+  // The clears of the write clock still win, and the trims show the rounding
+  // one clock after that. pass_saturated is judged on the accumulators of
+  // the pass clock.
   class balance_model;
     int latest[NumPhases];
     longint acc[NumPhases];
@@ -296,7 +300,8 @@ package bvr_balance_model_pkg;
         limit = (in.cfg.trim_limit < 0) ? 0 : longint'(in.cfg.trim_limit) <<< TrimFracW;
         pass.clock = now;
         pass.n = in.n;
-        for (int k = 0; k < NumPhases; k++) pass.acc[k] = acc[k];
+        pass.limit = limit;
+        for (int k = 0; k < NumPhases; k++) pass.increment[k] = 0;
         pass_saturated = 0;
         for (int k = 0; k < in.n; k++) begin
           longint error;
@@ -310,9 +315,9 @@ package bvr_balance_model_pkg;
 
           shift = 15 - gain;
           if (k == in.n - 1 && in.dropping) shift = (19 - gain < 15) ? 19 - gain : 15;
-          value = acc[k] + (error <<< shift) - mean;
+          pass.increment[k] = (error <<< shift) - mean;
+          value = acc[k] + pass.increment[k];
           if (value > limit || value < -limit) pass_saturated = 1;
-          pass.acc[k] = sat(value, -limit, limit);
         end
         passes.push_back(pass);
         passes_done++;
@@ -327,7 +332,9 @@ package bvr_balance_model_pkg;
         pass = passes.pop_front();
         pass_written = 1;
         for (int k = 0; k < NumPhases; k++)
-        if (k < pass.n && k < in.n) next_acc[k] = pass.acc[k];
+        if (k < pass.n && k < in.n) begin
+          next_acc[k] = sat(acc[k] + pass.increment[k], -pass.limit, pass.limit);
+        end
       end
       for (int k = 0; k < NumPhases; k++) if (clear_all || k >= in.n) next_acc[k] = 0;
       foreach (acc[k]) acc[k] = next_acc[k];

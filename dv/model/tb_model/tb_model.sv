@@ -1013,6 +1013,76 @@ module tb_model;
     expect_equal("ended by its size", model.exit_reason, EXIT_SIZE);
   endtask
 
+  // Current balance
+  function automatic bvr_balance_model_pkg::balance_in_t balance_idle(int n);
+    bvr_balance_model_pkg::balance_in_t in;
+
+    in.cfg = CfgDefault.balance;
+    in.state = SEQ_ON;
+    in.cycle_start = 1'b0;
+    in.n = n;
+    in.dropping = 1'b0;
+    in.freeze = 1'b0;
+    in.isense_valid = '0;
+    foreach (in.isense[k]) in.isense[k] = 0;
+    in.driven = '1;
+    return in;
+  endfunction
+
+  function automatic void balance_until(bvr_balance_model_pkg::balance_model model, longint clock,
+                                        bvr_balance_model_pkg::balance_in_t in);
+    while (model.now < clock) model.tick(in);
+  endfunction
+
+  // Pass at N = 2, g = 10 with codes 10 and 20: S = 30, W = 16, e = 240 - 160 = 80
+  // and -80, m = 0, h = 5, so the increments are 2560 and -2560. A clear between
+  // the pass clock and the write clock counts, because the increments are added
+  // to the accumulators of the write clock.
+  task automatic test_balance_pass_clear();
+    bvr_balance_model_pkg::balance_model model;
+    bvr_balance_model_pkg::balance_in_t in;
+
+    model = new();
+    in = balance_idle(2);
+    in.isense_valid = 8'b0000_0011;
+    in.isense[0] = 10;
+    in.isense[1] = 20;
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    expect_equal("first pass taken", model.passes_done, 1);
+    in = balance_idle(2);
+    balance_until(model, 6, in);
+    expect_equal("not written before clock 6", model.acc[0], 0);
+    model.tick(in);
+    expect_equal("phase 0 after the first pass", model.acc[0], 2560);
+    expect_equal("phase 1 after the first pass", model.acc[1], -2560);
+    expect_equal("phase 2 untouched", model.acc[2], 0);
+
+    // Second pass in clock 20 on A = 0, enable low in clock 23 only
+    balance_until(model, 20, in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 23, in);
+    in.cfg.enable = 1'b0;
+    model.tick(in);
+    in.cfg.enable = 1'b1;
+    expect_equal("cleared in clock 23", model.acc[0], 0);
+    balance_until(model, 27, in);
+    expect_equal("phase 0 after a clear in mid-pass", model.acc[0], 2560);
+    expect_equal("phase 1 after a clear in mid-pass", model.acc[1], -2560);
+
+    // Third pass without a clear adds to what is there: 5120 and -5120
+    balance_until(model, 40, in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 47, in);
+    expect_equal("phase 0 after the third pass", model.acc[0], 5120);
+    expect_equal("phase 1 after the third pass", model.acc[1], -5120);
+    expect_equal("trim rounds to 0", model.trims[0], 0);
+  endtask
+
   // Scoreboard self-check with a behavioural stand-in for the design
   logic                    clk;
   logic                    rst_n;
@@ -1493,6 +1563,7 @@ module tb_model;
       "fast_seq_modes": test_fast_seq_modes();
       "fast_seq_limits": test_fast_seq_limits();
       "fast_seq_populated": test_fast_seq_populated();
+      "balance_pass_clear": test_balance_pass_clear();
       "scoreboard":   test_scoreboard();
       default:        fail({"unknown test ", test_name});
     endcase
