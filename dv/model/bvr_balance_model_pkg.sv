@@ -5,6 +5,8 @@ package bvr_balance_model_pkg;
 
   localparam int TrimFracW = 22;
   localparam int AvpMax = 511;
+  localparam int AvpFineMax = 16 * AvpMax;
+  localparam int LoadLineHysteresisReset = 4;
   localparam int DwellMax = 65535;
   localparam int DropCountMax = 255;
   localparam int TotalLatency = 4;
@@ -224,7 +226,7 @@ package bvr_balance_model_pkg;
       foreach (acc[k]) acc[k] = 0;
       foreach (trims[k]) trims[k] = 0;
       weight = LeaveWeightMax;
-      previous_n = 0;
+      previous_n = NumPhases;
       now = 0;
       total_due = -1;
       total_pending = 0;
@@ -253,6 +255,7 @@ package bvr_balance_model_pkg;
       int gain;
       int shift;
       bit clear_all;
+      bit count_change;
       bit pass_now;
       pass_t pass;
 
@@ -282,13 +285,15 @@ package bvr_balance_model_pkg;
       end
 
       // Leave weight
-      pass_now = in.cycle_start && in.state == SEQ_ON && in.cfg.enable && !in.freeze;
+      count_change = in.n != previous_n;
+      pass_now = in.cycle_start && in.state == SEQ_ON && in.cfg.enable && !in.freeze &&
+          !count_change;
       w = weight;
       if (pass_now) begin
         if (in.dropping) w = (w > 0) ? w - 1 : 0;
         else w = (w < LeaveWeightMax) ? w + 1 : LeaveWeightMax;
       end
-      if (in.n != previous_n || in.state != SEQ_ON) w = LeaveWeightMax;
+      if (count_change || in.state != SEQ_ON) w = LeaveWeightMax;
 
       // Pass
       if (pass_now && in.n > 0) begin
@@ -324,8 +329,10 @@ package bvr_balance_model_pkg;
       end
 
       // Accumulator registers
+      // A count change clears every trim and cancels a pass in flight.
       clear_all = in.state == SEQ_OFF || in.state == SEQ_SOFT_START || in.state == SEQ_FAULT ||
-          !in.cfg.enable;
+          !in.cfg.enable || count_change;
+      if (count_change) passes.delete();
       foreach (next_acc[k]) next_acc[k] = acc[k];
       pass_written = 0;
       if (passes.size() > 0 && passes[0].clock + PassLatency - 1 == now) begin
@@ -357,6 +364,7 @@ package bvr_balance_model_pkg;
   class load_line_model;
     longint y;
     int avp;
+    int last_fine;
     longint now;
     longint result_due[$];
     int result_value[$];
@@ -371,6 +379,7 @@ package bvr_balance_model_pkg;
     function void reset();
       y = 0;
       avp = 0;
+      last_fine = 0;
       now = 0;
       result_due.delete();
       result_value.delete();
@@ -378,7 +387,8 @@ package bvr_balance_model_pkg;
       y_clock.delete();
     endfunction
 
-    function int code_of(longint filter_state, int resistance);
+    // Offset v with 4 fraction bits
+    function int fine_of(longint filter_state, int resistance);
       longint current;
       longint product;
       longint scaled;
@@ -386,23 +396,33 @@ package bvr_balance_model_pkg;
       current = filter_state >> 11;
       product = current * resistance;
       scaled = (product >> 7) * 52429;
-      value = (scaled + (longint'(1) <<< 20)) >> 21;
-      return (value > AvpMax) ? AvpMax : int'(value);
+      value = scaled >> 17;
+      return (value > AvpFineMax) ? AvpFineMax : int'(value);
+    endfunction
+
+    // Output c after a result v, with c and h of the comparison clock
+    function int moved_code(int fine, int code, int hysteresis);
+      int distance;
+      distance = fine - 16 * code;
+      if (distance < 0) distance = -distance;
+      return (distance > 8 + hysteresis) ? (fine + 8) >> 4 : code;
     endfunction
 
     // The new y holds from s + 2 and is multiplied there with R of that
-    // clock, and the code reaches the output register at the end of s + 4.
-    function void tick(bit total_valid, int total, load_line_cfg_t cfg);
+    // clock. The offset is compared with c and h in s + 4 and shows from s + 5.
+    function void tick(bit total_valid, int total, load_line_cfg_t cfg,
+                       int hysteresis = LoadLineHysteresisReset);
       int next_avp;
       if (y_due.size() > 0 && y_clock[0] + 2 == now) begin
         result_due.push_back(now + 2);
-        result_value.push_back(code_of(y_due[0], int'(cfg.resistance)));
+        result_value.push_back(fine_of(y_due[0], int'(cfg.resistance)));
         void'(y_due.pop_front());
         void'(y_clock.pop_front());
       end
       next_avp = avp;
       if (result_due.size() > 0 && result_due[0] == now) begin
-        next_avp = result_value[0];
+        last_fine = result_value[0];
+        next_avp = moved_code(result_value[0], avp, hysteresis);
         void'(result_due.pop_front());
         void'(result_value.pop_front());
       end

@@ -1043,6 +1043,7 @@ module tb_model;
     bvr_balance_model_pkg::balance_in_t in;
 
     model = new();
+    model.previous_n = 2;
     in = balance_idle(2);
     in.isense_valid = 8'b0000_0011;
     in.isense[0] = 10;
@@ -1081,6 +1082,130 @@ module tb_model;
     expect_equal("phase 0 after the third pass", model.acc[0], 5120);
     expect_equal("phase 1 after the third pass", model.acc[1], -5120);
     expect_equal("trim rounds to 0", model.trims[0], 0);
+  endtask
+
+  // Every trim is cleared at a count change, and a pass in flight is dropped.
+  // At N = 3 with codes 10, 20 and 30: S = 60, W = 24, e = 240, 0 and -240,
+  // so the increments are 7680, 0 and -7680.
+  task automatic test_balance_count_change();
+    bvr_balance_model_pkg::balance_model model;
+    bvr_balance_model_pkg::balance_in_t in;
+
+    model = new();
+    expect_equal("previous count after reset", model.previous_n, 8);
+    in = balance_idle(2);
+    in.isense_valid = 8'b0000_0111;
+    in.isense[0] = 10;
+    in.isense[1] = 20;
+    in.isense[2] = 30;
+    model.tick(in);
+    in.isense_valid = '0;
+
+    // Pass at N = 2 in clock 1, written in clock 7
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 8, in);
+    expect_equal("phase 0 at N = 2", model.acc[0], 2560);
+
+    // N = 3 in clock 10 clears every accumulator
+    balance_until(model, 10, in);
+    in.n = 3;
+    model.tick(in);
+    expect_equal("phase 0 cleared by the count change", model.acc[0], 0);
+    expect_equal("phase 1 cleared by the count change", model.acc[1], 0);
+    expect_equal("leave weight back at 8", model.weight, 8);
+
+    // Pass at N = 3 in clock 20
+    balance_until(model, 20, in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 27, in);
+    expect_equal("phase 0 at N = 3", model.acc[0], 7680);
+    expect_equal("phase 1 at N = 3", model.acc[1], 0);
+    expect_equal("phase 2 at N = 3", model.acc[2], -7680);
+
+    // Pass in clock 30, count change in clock 33: nothing is written in clock 36
+    balance_until(model, 30, in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    expect_equal("pass in clock 30 taken", model.passes_done, 3);
+    balance_until(model, 33, in);
+    in.n = 2;
+    model.tick(in);
+    balance_until(model, 40, in);
+    expect_equal("cancelled pass, phase 0", model.acc[0], 0);
+    expect_equal("cancelled pass, phase 1", model.acc[1], 0);
+
+    // No pass starts in a count-change clock
+    in.n = 3;
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    expect_equal("no pass in a count-change clock", model.passes_done, 3);
+    balance_until(model, 50, in);
+    expect_equal("nothing written after it", model.acc[0], 0);
+  endtask
+
+  // Load line at f = 0 and R = 64, so v = floor(S x 419432 / 2^17) and the
+  // offset shows in clock s + 5
+  function automatic int line_after(bvr_balance_model_pkg::load_line_model model,
+                                    load_line_cfg_t cfg, int total, int hysteresis = 4);
+    model.tick(1'b1, total, cfg, hysteresis);
+    repeat (4) model.tick(1'b0, 0, cfg, hysteresis);
+    return model.avp;
+  endfunction
+
+  task automatic test_load_line_hysteresis();
+    bvr_balance_model_pkg::load_line_model model;
+    load_line_cfg_t cfg;
+
+    model = new();
+    cfg = CfgDefault.load_line;
+    cfg.enable = 1'b1;
+    cfg.filter_shift = '0;
+    cfg.resistance = 64;
+
+    // S = 800: q = 6400 x 52429 = 335545600, v = 2560, c = 2568 >> 4 = 160
+    model.tick(1'b1, 800, cfg);
+    repeat (3) model.tick(1'b0, 0, cfg);
+    expect_equal("offset not yet out in s + 4", model.avp, 0);
+    model.tick(1'b0, 0, cfg);
+    expect_equal("100 A at 1 mOhm", model.avp, 160);
+    expect_equal("v of 100 A", model.last_fine, 2560);
+
+    // 801 gives v 2563 and 804 gives 2572, within 8 + 4 of 2560
+    expect_equal("S = 801 held", line_after(model, cfg, 801), 160);
+    expect_equal("v of 801", model.last_fine, 2563);
+    expect_equal("S = 804 held", line_after(model, cfg, 804), 160);
+    expect_equal("v of 804", model.last_fine, 2572);
+
+    // 805 gives 2576, 16 away, so c = 2584 >> 4 = 161
+    expect_equal("S = 805 moves", line_after(model, cfg, 805), 161);
+
+    // Back to 800 is 16 below 2576, so c = 160 again
+    expect_equal("S = 800 moves back", line_after(model, cfg, 800), 160);
+
+    // 806 gives v 2579, 19 away: held at h = 15, moved to 161 at h = 4
+    expect_equal("S = 806 held at h = 15", line_after(model, cfg, 806, 15), 160);
+    expect_equal("v of 806", model.last_fine, 2579);
+    expect_equal("S = 806 moved at h = 4", line_after(model, cfg, 806), 161);
+
+    // Enable low loads 0, and small offsets then stay at 0: S = 4 is v 12, S = 5 is v 16
+    cfg.enable = 1'b0;
+    model.tick(1'b0, 0, cfg);
+    expect_equal("enable low", model.avp, 0);
+    cfg.enable = 1'b1;
+    expect_equal("S = 4 after enable", line_after(model, cfg, 4), 0);
+    expect_equal("v of 4", model.last_fine, 12);
+    expect_equal("S = 5 after enable", line_after(model, cfg, 5), 1);
+
+    // Largest: S = 2040 at R = 255 gives v above 8176, so c = 8184 >> 4 = 511
+    cfg.resistance = 255;
+    expect_equal("largest offset", line_after(model, cfg, 2040), 511);
+    expect_equal("v clamped", model.last_fine, 8176);
   endtask
 
   // Scoreboard self-check with a behavioural stand-in for the design
@@ -1565,6 +1690,8 @@ module tb_model;
       "fast_seq_limits": test_fast_seq_limits();
       "fast_seq_populated": test_fast_seq_populated();
       "balance_pass_clear": test_balance_pass_clear();
+      "balance_count_change": test_balance_count_change();
+      "load_line_hysteresis": test_load_line_hysteresis();
       "scoreboard":   test_scoreboard();
       default:        fail({"unknown test ", test_name});
     endcase
