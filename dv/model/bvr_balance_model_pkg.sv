@@ -216,6 +216,8 @@ package bvr_balance_model_pkg;
     bit pass_written;
     bit pass_saturated;
     int passes_done;
+    longint last_mean;
+    bit pass_boosted;
 
     function new();
       reset();
@@ -236,6 +238,8 @@ package bvr_balance_model_pkg;
       pass_written = 0;
       pass_saturated = 0;
       passes_done = 0;
+      last_mean = 0;
+      pass_boosted = 0;
     endfunction
 
     // Rounded to nearest, halves upward
@@ -326,6 +330,8 @@ package bvr_balance_model_pkg;
         end
         passes.push_back(pass);
         passes_done++;
+        last_mean = mean;
+        pass_boosted = in.dropping;
       end
 
       // Accumulator registers

@@ -7,10 +7,6 @@ module tb_current_balance;
   localparam bit StopAtFirstFailure = 1'b1;
   localparam int unsigned HalfPeriod = 1302;
   localparam longint unsigned ClockLimit = 2_000_000;
-  localparam int TrimShift = 22;
-  localparam int PassLatency = 6;
-  localparam int TotalLatency = 4;
-  localparam int AvpLatency = 5;
 
   logic clk = 1'b0;
   logic rst_pin_n = 1'b0;
@@ -81,162 +77,38 @@ module tb_current_balance;
 
   `include "bvr_tb_report.svh"
 
-  // Model of the balance, written from the specification
-  longint model_latest[NumPhases];
-  longint model_acc[NumPhases];
-  longint model_trim[NumPhases];
-  int model_weight = 8;
-  int model_count_prev = 0;
-  longint total_due = -1;
-  longint total_value = 0;
-
-  // Pass in flight
-  bit pass_pending = 1'b0;
-  longint pass_write_clock = 0;
-  int pass_count = 0;
-  longint pass_limit = 0;
-  longint pass_delta[NumPhases];
-
-  // Model of the load line
-  longint filter = 0;
-  longint filter_diff = 0;
-  int filter_shift = 0;
-  longint line_product = 0;
-  longint line_scaled = 0;
-  longint model_avp = 0;
-  bit [AvpLatency-1:0] line_stage = '0;
-
-  function automatic longint reciprocal(int count);
-    case (count)
-      1: return 32768;
-      2: return 16384;
-      3: return 10923;
-      4: return 8192;
-      5: return 6554;
-      6: return 5461;
-      7: return 4681;
-      8: return 4096;
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic longint floor_shift(longint value, int places);
-    return value >>> places;
-  endfunction
-
-  // Start of a pass, from the state of the cycle-start clock
-  task automatic model_pass(input longint snapshot[NumPhases], input longint sum, input int count,
-                            input int weight);
-    longint share_weight;
-    longint total_weight;
-    longint acc_sum;
-    longint mean;
-    longint share_error;
-    int gain;
-    int shift;
-    gain = int'(balance_cfg.gain_shift);
-    total_weight = (count == 0) ? 0 : 8 * (count - 1) + weight;
-    acc_sum = 0;
-    for (int k = 0; k < count; k++) acc_sum += model_acc[k];
-    mean = (floor_shift(acc_sum, 19) * reciprocal(count)) <<< 4;
-    if (mean != 0) mean_passes++;
-    for (int k = 0; k < NumPhases; k++) begin
-      share_weight = (k == count - 1) ? weight : 8;
-      share_error = share_weight * sum - total_weight * snapshot[k];
-      if (dropping && k == count - 1 && snapshot[k] == 0) share_error = weight * sum + total_weight * 8;
-      shift = 15 - gain;
-      if (dropping && k == count - 1) begin
-        shift = (19 - gain > 15) ? 15 : 19 - gain;
-        boosts_seen++;
-      end
-      pass_delta[k] = (share_error <<< shift) - mean;
-    end
-    pass_pending = 1'b1;
-    pass_write_clock = clock_count + PassLatency;
-    pass_count = count;
-    pass_limit = balance_cfg.trim_limit[TrimW-1] ? 0 : longint'(balance_cfg.trim_limit);
-    passes_seen++;
-  endtask
+  bvr_balance_model_pkg::balance_model balance_ref = new();
+  bvr_balance_model_pkg::load_line_model line_ref = new();
 
   // Model clock, on the same edge as the design
   always @(posedge clk) begin
-    if (dut_rst_n) begin
-      longint latest_next[NumPhases];
-      longint snapshot[NumPhases];
-      longint sum;
-      longint next_acc;
-      bit running;
-      bit clear_all;
-      bit pass_start;
-      int weight_next;
+    bvr_balance_model_pkg::balance_in_t in;
+    int passes_before;
 
-      running = seq_state == SEQ_ON;
-      clear_all = !balance_cfg.enable || !(seq_state inside {SEQ_ON, SEQ_SOFT_STOP});
-      pass_start = cycle_start && running && balance_cfg.enable && !freeze;
+    if (!dut_rst_n) begin
+      balance_ref.reset();
+      line_ref.reset();
+    end else begin
+      in.cfg = balance_cfg;
+      in.state = seq_state;
+      in.cycle_start = cycle_start;
+      in.n = int'(active_count);
+      in.dropping = dropping;
+      in.freeze = freeze;
+      in.isense_valid = isense_valid;
+      for (int k = 0; k < NumPhases; k++) in.isense[k] = int'(isense_data[k]);
+      in.driven = driven;
 
-      for (int k = 0; k < NumPhases; k++) begin
-        latest_next[k] = model_latest[k];
-        if (isense_valid[k]) latest_next[k] = isense_data[k];
-        if (!driven[k]) latest_next[k] = 0;
+      line_ref.tick(balance_ref.total_valid, balance_ref.total, load_line_cfg,
+                    int'(load_line_cfg.hysteresis));
+      passes_before = balance_ref.passes_done;
+      balance_ref.tick(in);
+      if (balance_ref.passes_done != passes_before) begin
+        passes_seen++;
+        if (balance_ref.pass_saturated) saturations_seen++;
+        if (balance_ref.pass_boosted && in.n > 0) boosts_seen++;
+        if (balance_ref.last_mean != 0) mean_passes++;
       end
-
-      weight_next = model_weight;
-      if (pass_start) begin
-        if (dropping) weight_next = (model_weight > 0) ? model_weight - 1 : 0;
-        else weight_next = (model_weight < 8) ? model_weight + 1 : 8;
-      end
-      if (int'(active_count) != model_count_prev || !running) weight_next = 8;
-
-      if (cycle_start) begin
-        sum = 0;
-        for (int k = 0; k < NumPhases; k++) begin
-          snapshot[k] = (k < int'(active_count)) ? latest_next[k] : 0;
-          sum += snapshot[k];
-        end
-        total_due   = clock_count + TotalLatency;
-        total_value = sum;
-        if (pass_start) model_pass(snapshot, sum, int'(active_count), weight_next);
-      end
-
-      // Trim from the accumulator of this clock, then the accumulator write and the clears
-      for (int k = 0; k < NumPhases; k++) begin
-        model_trim[k] = floor_shift(model_acc[k] + (longint'(1) <<< (TrimShift - 1)), TrimShift);
-      end
-      for (int k = 0; k < NumPhases; k++) begin
-        next_acc = model_acc[k];
-        if (pass_pending && clock_count == pass_write_clock && k < pass_count) begin
-          next_acc = model_acc[k] + pass_delta[k];
-          if (next_acc > (pass_limit <<< TrimShift)) begin
-            next_acc = pass_limit <<< TrimShift;
-            saturations_seen++;
-          end else if (next_acc < -(pass_limit <<< TrimShift)) begin
-            next_acc = -(pass_limit <<< TrimShift);
-            saturations_seen++;
-          end
-        end
-        if (clear_all || k >= int'(active_count)) next_acc = 0;
-        model_acc[k] = next_acc;
-      end
-      if (pass_pending && clock_count == pass_write_clock) pass_pending = 1'b0;
-
-      for (int k = 0; k < NumPhases; k++) model_latest[k] = latest_next[k];
-      model_weight = weight_next;
-      model_count_prev = int'(active_count);
-
-      // Load line stages
-      if (!load_line_cfg.enable) model_avp = 0;
-      else if (line_stage[3]) begin
-        model_avp = (line_scaled + (longint'(1) <<< 20)) >>> 21;
-        if (model_avp > 511) model_avp = 511;
-      end
-      if (line_stage[2]) line_scaled = (line_product >>> 7) * 52429;
-      if (line_stage[1]) line_product = (filter >>> 11) * longint'(load_line_cfg.resistance);
-      if (line_stage[0]) filter = filter + floor_shift(filter_diff, filter_shift);
-      if (total_valid) begin
-        filter_diff  = (longint'(total) <<< 15) - filter;
-        filter_shift = int'(load_line_cfg.filter_shift);
-      end
-      line_stage = {line_stage[AvpLatency-2:0], total_valid};
     end
     clock_count++;
   end
@@ -245,27 +117,26 @@ module tb_current_balance;
   always @(negedge clk) begin
     if (dut_rst_n) begin
       for (int k = 0; k < NumPhases; k++) begin
-        if (longint'(isense_latest[k]) != model_latest[k]) begin
+        if (int'(isense_latest[k]) != balance_ref.latest[k]) begin
           mismatch($sformatf("latest code of phase %0d", k), int'(isense_latest[k]),
-                   int'(model_latest[k]));
+                   balance_ref.latest[k]);
         end
         // The fraction bits are compared too, because most faults of the mean stay below 1 LSB
-        if (longint'(u_balance.acc_q[k]) != model_acc[k]) begin
+        if (longint'(u_balance.acc_q[k]) != balance_ref.acc[k]) begin
           fail($sformatf(
                "accumulator of phase %0d is %0d, expected %0d",
                k,
                longint'(u_balance.acc_q[k]),
-               model_acc[k]
+               balance_ref.acc[k]
                ));
         end
-        if (longint'(trims[k]) != model_trim[k]) begin
-          mismatch($sformatf("trim of phase %0d", k), int'(trims[k]), int'(model_trim[k]));
+        if (int'(trims[k]) != balance_ref.trims[k]) begin
+          mismatch($sformatf("trim of phase %0d", k), int'(trims[k]), balance_ref.trims[k]);
         end
       end
-      check(total_valid == (clock_count == total_due), "total strobe timing");
-      if (total_valid) check(longint'(total) == total_value, "total value");
-      if (longint'(avp_offset) != model_avp)
-        mismatch("AVP offset", int'(avp_offset), int'(model_avp));
+      check(total_valid == balance_ref.total_valid, "total strobe timing");
+      if (total_valid) check(int'(total) == balance_ref.total, "total value");
+      if (int'(avp_offset) != line_ref.avp) mismatch("AVP offset", int'(avp_offset), line_ref.avp);
       check(balance_status.trims == trims && balance_status.total == total, "balance status");
       check(load_line_status.avp_offset == avp_offset, "load-line status");
       checked_clocks++;
@@ -354,7 +225,7 @@ module tb_current_balance;
     run_cycles(12, 16, 0, 80);
     dropping = 1'b0;
     run_cycles(12, 16, 0, 80);
-    check(model_weight == 8, "leave weight back at 8");
+    check(balance_ref.weight == 8, "leave weight back at 8");
   endtask
 
   // Reset in the middle of a pass
@@ -367,23 +238,18 @@ module tb_current_balance;
     step(3);
     rst_pin_n = 1'b0;
     step(2);
-    for (int k = 0; k < NumPhases; k++) begin
-      model_latest[k] = 0;
-      model_acc[k] = 0;
-      model_trim[k] = 0;
-    end
-    model_weight = 8;
-    model_count_prev = 0;
-    total_due = -1;
-    pass_pending = 1'b0;
-    filter = 0;
-    line_stage = '0;
-    model_avp = 0;
-    line_product = 0;
-    line_scaled = 0;
     check(trims == '0 && total == '0 && avp_offset == '0, "outputs cleared in reset");
     rst_pin_n = 1'b1;
+
+    // Cycle start and samples in the first clock out of reset
     wait (dut_rst_n);
+    cycle_start = 1'b1;
+    isense_valid = '1;
+    for (int k = 0; k < NumPhases; k++) isense_data[k] = isense_t'(20 + 3 * k);
+    step();
+    cycle_start = 1'b0;
+    isense_valid = '0;
+    step(8);
     run_cycles(20, 16, 5, 30);
   endtask
 
@@ -394,6 +260,9 @@ module tb_current_balance;
     for (int round = 0; round < 200; round++) begin
       if (random_below(5) == 0) load_line_cfg.resistance = resistance_t'(random_below(256));
       if (random_below(5) == 0) load_line_cfg.filter_shift = shift_t'(random_below(16));
+      if (random_below(5) == 0) begin
+        load_line_cfg.hysteresis = $bits(load_line_cfg.hysteresis)'(random_below(16));
+      end
       if (random_below(10) == 0) load_line_cfg.enable = !load_line_cfg.enable;
       run_cycles(1 + random_below(8), 8 + random_below(20), random_below(30), random_below(200));
     end
@@ -417,16 +286,89 @@ module tb_current_balance;
     check(avp_offset == avp_t'(160), "100 A at 1 mOhm is code 160");
   endtask
 
+  // Every trim is cleared at a count change, and a pass in flight writes nothing
+  task automatic test_count_change();
+    balance_cfg.gain_shift = 4'd2;
+    active_count = 4'd4;
+    start_on();
+    run_cycles(30, 16, 6, 40);
+    check(trims != '0, "no trim moved before the count change");
+
+    // Change three clocks after a pass starts
+    cycle_start = 1'b1;
+    step();
+    cycle_start = 1'b0;
+    step(2);
+    active_count = 4'd3;
+    step();
+    check(trims == '0, "trims not cleared by the count change");
+    step(10);
+    check(trims == '0, "the pass in flight wrote after the count change");
+
+    // No pass starts in the clock of a change
+    run_cycles(8, 16, 6, 40);
+    check(trims != '0, "no trim moved at N = 3");
+    active_count = 4'd5;
+    cycle_start = 1'b1;
+    step();
+    cycle_start = 1'b0;
+    step(12);
+    check(trims == '0, "a pass started in the clock of a count change");
+    run_cycles(8, 16, 6, 40);
+  endtask
+
+  // Hysteresis of the load line on the unrounded offset, f = 0 and R = 64
+  task automatic line_total(input int total_code, input int expected, input string what);
+    for (int c = 0; c < 2; c++) begin
+      cycle_start  = 1'b1;
+      isense_valid = '1;
+      for (int k = 0; k < NumPhases; k++) begin
+        isense_data[k] = isense_t'(total_code / NumPhases + (k < total_code % NumPhases ? 1 : 0));
+      end
+      step();
+      cycle_start  = 1'b0;
+      isense_valid = '0;
+      step(15);
+    end
+    if (int'(avp_offset) != expected) mismatch(what, int'(avp_offset), expected);
+  endtask
+
+  task automatic test_load_line_hysteresis();
+    start_on();
+    load_line_cfg.enable = 1'b1;
+    load_line_cfg.filter_shift = 4'd0;
+    load_line_cfg.resistance = 8'd64;
+    load_line_cfg.hysteresis = 4'd4;
+
+    // v = floor(S x 419432 / 2^17) moves c only when more than 8 + h from 16 c
+    line_total(800, 160, "S = 800, v 2560");
+    line_total(801, 160, "S = 801, v 2563, held");
+    line_total(804, 160, "S = 804, v 2572, held");
+    line_total(805, 161, "S = 805, v 2576, moved");
+    line_total(800, 160, "S = 800 again, moved back");
+    load_line_cfg.hysteresis = 4'd15;
+    line_total(806, 160, "S = 806, v 2579, held at h = 15");
+    load_line_cfg.hysteresis = 4'd4;
+    line_total(806, 161, "S = 806, moved at h = 4");
+
+    // Enable low loads 0, and after it a small offset stays at 0
+    load_line_cfg.enable = 1'b0;
+    step(2);
+    check(avp_offset == '0, "offset not 0 with the enable low");
+    load_line_cfg.enable = 1'b1;
+    line_total(4, 0, "S = 4, v 12, held at 0");
+    line_total(5, 1, "S = 5, v 16, moved");
+
+    // Largest offset
+    load_line_cfg.resistance = 8'd255;
+    line_total(2040, 511, "S = 2040 at R = 255");
+  endtask
+
   initial begin
     watchdog_clocks = ClockLimit;
     read_test_args("trims_random", 1);
     balance_cfg   = CfgDefault.balance;
     load_line_cfg = CfgDefault.load_line;
-    for (int k = 0; k < NumPhases; k++) begin
-      model_latest[k] = 0;
-      model_acc[k] = 0;
-      model_trim[k] = 0;
-    end
 
     repeat (3) @(negedge clk);
     rst_pin_n = 1'b1;
@@ -440,6 +382,8 @@ module tb_current_balance;
       "reset_mid": test_reset_mid();
       "load_line_random": test_load_line_random();
       "load_line_example": test_load_line_example();
+      "count_change": test_count_change();
+      "load_line_hysteresis": test_load_line_hysteresis();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
