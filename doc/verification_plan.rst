@@ -103,15 +103,20 @@ Built units
      - dpwm/fault, dpwm/fast_modes, dpwm/switching
    * - Random duty, trims and counts against the DPWM testbench model
      - dpwm/random, dpwm/random_seed2, dpwm/random_seed3
-   * - Balance trims bit-exact against a cycle model from the
-       specification: snapshot, weighted share errors, mean removal,
-       saturation, drop weight and boost, clears, reset in mid-pass
+   * - Balance trims bit-exact in every clock against
+       ``bvr_balance_model_pkg``: snapshot, weighted share errors, mean
+       removal, saturation, drop weight and boost, clears, every trim
+       cleared at a count change and the pass in flight dropped, reset in
+       mid-pass and samples in the first clock after it
      - current_balance/trims_fixed, current_balance/trims_random,
        current_balance/trims_random_seed7, current_balance/drop_weight,
-       current_balance/reset_mid
-   * - Load-line filter and AVP code bit-exact against the same model
+       current_balance/count_change, current_balance/reset_mid,
+       model/balance_pass_clear, model/balance_count_change
+   * - Load-line filter and AVP code bit-exact against the same model,
+       hysteresis on the unrounded offset at both edges of the band
      - current_balance/load_line_random,
-       current_balance/load_line_example
+       current_balance/load_line_example,
+       current_balance/load_line_hysteresis, model/load_line_hysteresis
    * - Balance trims in closed loop, checked in every PWM pulse
      - every top test with the balance at its reset values
    * - Phase manager rules against a clock model from the
@@ -205,6 +210,10 @@ Built units
    * - STEP sizing at entry and its update during STEP, default gains,
        deficit at or below zero
      - fast_seq/step_sizing, model/fast_seq_modes, model/fast_seq_limits
+   * - Sizing gains scaled by the populated count, read in the decision
+       clock, every count from 0 to 15
+     - fast_seq/step_populated, model/fast_seq_populated, random
+       populated counts in fast_seq/random
    * - STEP minimum, maximum, 4-clock floor, RELEASE maximum
      - fast_seq/step_times
    * - STEP exits by return, sized time and maximum
@@ -501,7 +510,8 @@ Invariants and corner cases
        protection/reset_mid, ref_gen/reset_mid_ramp, dpwm/reset,
        top/reset_mid_pulse, top/reset_mid_soft_start,
        top/reset_first_clock, model/scoreboard, step_detector/reset,
-       fast_seq/reset
+       fast_seq/reset, current_balance/reset_mid,
+       phase_mgr/reset_mid_drop
    * - Stripped builds
      - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
        top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
@@ -519,7 +529,9 @@ The model itself is checked against hand-computed cases before it judges
 the design (model/front_end, model/update_kinds, model/saturation,
 model/rounding, model/coef_bank, model/detector_filter,
 model/detector_predict, model/detector_runs, model/detector_timing,
-model/fast_seq_modes, model/fast_seq_limits). The scoreboard is checked
+model/fast_seq_modes, model/fast_seq_limits, model/fast_seq_populated,
+model/balance_pass_clear, model/balance_count_change,
+model/load_line_hysteresis). The scoreboard is checked
 against a behavioural stand-in whose duty output comes from a second
 implementation of the update rules, and whose detector and sequencer
 outputs come from a second copy of their models, with one injected duty

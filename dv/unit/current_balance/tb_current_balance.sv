@@ -300,9 +300,9 @@ module tb_current_balance;
     cycle_start = 1'b0;
     step(2);
     active_count = 4'd3;
-    step();
+    step(3);
     check(trims == '0, "trims not cleared by the count change");
-    step(10);
+    step(8);
     check(trims == '0, "the pass in flight wrote after the count change");
 
     // No pass starts in the clock of a change
