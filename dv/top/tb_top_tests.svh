@@ -1319,10 +1319,9 @@ task automatic test_random();
         "not every injected strobe broke the spacing");
 endtask
 
-task automatic run_test(input string name);
-  bit found;
-  run_balance_test(name, found);
-  if (found) return;
+// Test groups of this file, each dispatched from its own branch
+task automatic run_start_test(input string name, output bit found);
+  found = 1'b1;
   case (name)
     "plant_open_loop": test_plant_open_loop();
     "soft_start": test_soft_start();
@@ -1337,6 +1336,13 @@ task automatic run_test(input string name);
     "restart_partial_stop": test_restart_partial_stop();
     "enable_through_reset": test_enable_through_reset();
     "late_adc_start": test_late_adc_start();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_prot_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
     "ov_start_beyond": test_ov_start_beyond();
     "ov_start_inside": test_ov_start_inside();
     "adc_pinned_high": test_adc_pinned(255);
@@ -1346,15 +1352,53 @@ task automatic run_test(input string name);
     "prot_ov": test_prot_ov();
     "prot_uv": test_prot_uv();
     "prot_adc_lost": test_prot_adc_lost();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_reset_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
     "reset_mid_pulse": test_reset_mid_pulse();
     "reset_mid_soft_start": test_reset_mid_soft_start();
     "reset_first_clock": test_reset_first_clock();
-    "random": test_random();
-    default: begin
-      run_regs_test(name, found);
-      if (!found) run_fast_test(name, found);
-      if (!found) run_whole_test(name, found);
-      if (!found) fail($sformatf("unknown test %s", name));
-    end
+    default: found = 1'b0;
   endcase
+endtask
+
+task automatic run_random_test(input string name, output bit found);
+  found = name == "random";
+  if (found) test_random();
+endtask
+
+// Every task is inlined into the process that calls it. Each group runs in
+// its own fork branch, so each lands in its own coroutine and C++ file and
+// the files compile in parallel. Only the branch that knows the
+// name takes time, the others return at once. The balance branch goes first
+// because it sets predict_on before its case and clears it again.
+task automatic run_test(input string name);
+  bit in_balance;
+  bit in_start;
+  bit in_prot;
+  bit in_reset;
+  bit in_random;
+  bit in_regs;
+  bit in_fast;
+  bit in_whole;
+  int unsigned claims;
+
+  fork
+    run_balance_test(name, in_balance);
+    run_start_test(name, in_start);
+    run_prot_test(name, in_prot);
+    run_reset_test(name, in_reset);
+    run_random_test(name, in_random);
+    run_regs_test(name, in_regs);
+    run_fast_test(name, in_fast);
+    run_whole_test(name, in_whole);
+  join
+
+  claims = in_balance + in_start + in_prot + in_reset + in_random + in_regs + in_fast + in_whole;
+  if (claims == 0) fail($sformatf("unknown test %s", name));
+  if (claims > 1) fail($sformatf("test %s is known to %0d groups", name, claims));
 endtask
