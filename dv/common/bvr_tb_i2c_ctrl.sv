@@ -122,9 +122,13 @@ module bvr_tb_i2c_ctrl
   always @(negedge rst_ni) reset_time = $realtime;
   always @(posedge rst_ni) reset_time = $realtime;
 
+  // An SDA change counts against the set-up time only when it came while the
+  // target was checked, since reset releases a data bit at any moment
+  bit sda_change_checked = 1'b1;
+
   always @(scl_line) begin
     if (scl_line === 1'b1) begin
-      if (since_ns(sda_change_time) < setup_ns && target_checked())
+      if (since_ns(sda_change_time) < setup_ns && sda_change_checked && target_checked())
         error($sformatf("SDA changed %.1f ns before SCL rose, set-up is %.0f ns",
                         since_ns(sda_change_time), setup_ns));
     end else begin
@@ -134,6 +138,7 @@ module bvr_tb_i2c_ctrl
 
   always @(sda_line) begin
     sda_change_time = $realtime;
+    sda_change_checked = target_checked();
     if (scl_line === 1'b1 && !condition_pending && target_checked())
       error("SDA changed while SCL was high, outside a controller START or STOP");
   end
@@ -240,11 +245,24 @@ module bvr_tb_i2c_ctrl
     if (scl_line !== 1'b1) error($sformatf("SCL held low for more than %.0f ns", stretch_limit_ns));
   endtask
 
+  // Spike of one line to the opposite level, for the target's filter
+  task automatic spike_scl(input real width_ns);
+    scl_spike = 1'b1;
+    wait_ns(width_ns);
+    scl_spike = 1'b0;
+  endtask
+
+  task automatic spike_sda(input real width_ns);
+    sda_spike = 1'b1;
+    wait_ns(width_ns);
+    sda_spike = 1'b0;
+  endtask
+
   // Bits, entered and left with SCL low and held by the controller
   bit bus_owned = 1'b0;
   realtime stop_time = 0;
 
-  task automatic write_bit(input bit value);
+  task automatic bus_write_bit(input bit value);
     bit stretched;
     wait_ns(hold_ns);
     controller_sda_low = !value;
@@ -256,7 +274,7 @@ module bvr_tb_i2c_ctrl
     controller_scl_low = 1'b1;
   endtask
 
-  task automatic read_bit(output bit value);
+  task automatic bus_read_bit(output bit value);
     bit stretched;
     realtime fall;
     wait_ns(hold_ns);
@@ -274,7 +292,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   // START, repeated START and STOP
-  task automatic start_condition();
+  task automatic bus_start();
     bit stretched;
     if (!bus_owned) begin
       if (since_ns(stop_time) < bus_free_ns) wait_ns(bus_free_ns - since_ns(stop_time));
@@ -295,7 +313,7 @@ module bvr_tb_i2c_ctrl
     bus_owned = 1'b1;
   endtask
 
-  task automatic stop_condition();
+  task automatic bus_stop();
     bit stretched;
     wait_ns(hold_ns);
     controller_sda_low = 1'b1;
@@ -312,40 +330,27 @@ module bvr_tb_i2c_ctrl
   endtask
 
   // Bytes, most significant bit first
-  task automatic write_byte(input logic [7:0] data, output bit ack);
+  task automatic bus_write_byte(input logic [7:0] data, output bit ack);
     bit level;
-    for (int i = 7; i >= 0; i--) write_bit(data[i]);
-    read_bit(level);
+    for (int i = 7; i >= 0; i--) bus_write_bit(data[i]);
+    bus_read_bit(level);
     ack = !level;
   endtask
 
-  task automatic read_byte(output logic [7:0] data, input bit ack);
+  task automatic bus_read_byte(output logic [7:0] data, input bit ack);
     bit level;
     for (int i = 7; i >= 0; i--) begin
-      read_bit(level);
+      bus_read_bit(level);
       data[i] = level;
     end
-    write_bit(!ack);
-  endtask
-
-  // Spike of one line to the opposite level, for the target's filter
-  task automatic spike_scl(input real width_ns);
-    scl_spike = 1'b1;
-    wait_ns(width_ns);
-    scl_spike = 1'b0;
-  endtask
-
-  task automatic spike_sda(input real width_ns);
-    sda_spike = 1'b1;
-    wait_ns(width_ns);
-    sda_spike = 1'b0;
+    bus_write_bit(!ack);
   endtask
 
   // Register transfers: 8-bit pointer, 16-bit registers, high byte first
   // A NACK ends the transfer with a STOP, and nack_byte is the index of the
   // refused byte (0 address, 1 pointer, then data bytes).
-  task automatic write_registers(input reg_addr_t pointer, input reg_data_t values[],
-                                 output bit ack);
+  task automatic bus_write_registers(input reg_addr_t pointer, input reg_data_t values[],
+                                     output bit ack);
     logic [7:0] bytes[$];
     bytes.push_back({target_address, 1'b0});
     bytes.push_back(pointer);
@@ -355,61 +360,205 @@ module bvr_tb_i2c_ctrl
     end
     transfers++;
     nack_byte = -1;
-    start_condition();
+    bus_start();
     ack = 1'b1;
     foreach (bytes[i]) begin
-      write_byte(bytes[i], ack);
+      bus_write_byte(bytes[i], ack);
       if (!ack) begin
         nack_byte = i;
         break;
       end
     end
-    stop_condition();
+    bus_stop();
   endtask
 
   // Reads after an acknowledged read address, the last byte not acknowledged
-  task automatic read_data(input int count, output reg_data_t values[]);
+  task automatic bus_read_data(input int count, output reg_data_t values[]);
     logic [7:0] high_byte;
     logic [7:0] low_byte;
     values = new[count];
     for (int i = 0; i < count; i++) begin
-      read_byte(high_byte, 1'b1);
-      read_byte(low_byte, i < count - 1);
+      bus_read_byte(high_byte, 1'b1);
+      bus_read_byte(low_byte, i < count - 1);
       values[i] = {high_byte, low_byte};
     end
   endtask
 
-  task automatic read_registers(input reg_addr_t pointer, input int count,
-                                output reg_data_t values[], output bit ack);
+  task automatic bus_read_registers(input reg_addr_t pointer, input int count,
+                                    output reg_data_t values[], output bit ack);
     values = new[count];
     transfers++;
     nack_byte = -1;
-    start_condition();
-    write_byte({target_address, 1'b0}, ack);
+    bus_start();
+    bus_write_byte({target_address, 1'b0}, ack);
     if (!ack) nack_byte = 0;
     if (ack) begin
-      write_byte(pointer, ack);
+      bus_write_byte(pointer, ack);
       if (!ack) nack_byte = 1;
     end
     if (ack) begin
-      start_condition();
-      write_byte({target_address, 1'b1}, ack);
+      bus_start();
+      bus_write_byte({target_address, 1'b1}, ack);
       if (!ack) nack_byte = 2;
     end
-    if (ack) read_data(count, values);
-    stop_condition();
+    if (ack) bus_read_data(count, values);
+    bus_stop();
   endtask
 
   // Read from wherever the target's pointer stands
-  task automatic read_current(input int count, output reg_data_t values[], output bit ack);
+  task automatic bus_read_current(input int count, output reg_data_t values[], output bit ack);
     values = new[count];
     transfers++;
     nack_byte = -1;
-    start_condition();
-    write_byte({target_address, 1'b1}, ack);
+    bus_start();
+    bus_write_byte({target_address, 1'b1}, ack);
     if (!ack) nack_byte = 0;
-    else read_data(count, values);
-    stop_condition();
+    else bus_read_data(count, values);
+    bus_stop();
+  endtask
+
+  // Operation server
+  // The tasks below only post an operation to this one process and wait for
+  // it. Verilator inlines every task at every call site, so a testbench that
+  // called the bus sequences directly grew by their whole tree per call.
+  typedef enum {
+    OP_START,
+    OP_STOP,
+    OP_WRITE_BIT,
+    OP_READ_BIT,
+    OP_WRITE_BYTE,
+    OP_READ_BYTE,
+    OP_READ_DATA,
+    OP_WRITE_REGISTERS,
+    OP_READ_REGISTERS,
+    OP_READ_CURRENT
+  } operation_e;
+
+  operation_e operation;
+  reg_addr_t operation_pointer;
+  int operation_count;
+  logic [7:0] operation_byte;
+  bit operation_flag;
+  reg_data_t operation_values[];
+  bit operation_busy = 1'b0;
+  bit operation_posted = 1'b0;
+  bit operation_done = 1'b0;
+
+  initial begin
+    forever begin
+      wait (operation_posted);
+      operation_posted = 1'b0;
+      case (operation)
+        OP_START: bus_start();
+        OP_STOP: bus_stop();
+        OP_WRITE_BIT: bus_write_bit(operation_flag);
+        OP_READ_BIT: bus_read_bit(operation_flag);
+        OP_WRITE_BYTE: bus_write_byte(operation_byte, operation_flag);
+        OP_READ_BYTE: bus_read_byte(operation_byte, operation_flag);
+        OP_READ_DATA: bus_read_data(operation_count, operation_values);
+        OP_WRITE_REGISTERS:
+        bus_write_registers(operation_pointer, operation_values, operation_flag);
+        OP_READ_REGISTERS:
+        bus_read_registers(operation_pointer, operation_count, operation_values, operation_flag);
+        OP_READ_CURRENT: bus_read_current(operation_count, operation_values, operation_flag);
+        default: error("unknown bus operation");
+      endcase
+      operation_done = 1'b1;
+    end
+  end
+
+  // Callers queue on operation_busy, so two processes never share the bus
+  task automatic run_operation(input operation_e kind);
+    operation = kind;
+    operation_done = 1'b0;
+    operation_posted = 1'b1;
+    wait (operation_done);
+  endtask
+
+  task automatic claim_bus();
+    wait (!operation_busy);
+    operation_busy = 1'b1;
+  endtask
+
+  // Public bus tasks
+  task automatic start_condition();
+    claim_bus();
+    run_operation(OP_START);
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic stop_condition();
+    claim_bus();
+    run_operation(OP_STOP);
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic write_bit(input bit value);
+    claim_bus();
+    operation_flag = value;
+    run_operation(OP_WRITE_BIT);
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic read_bit(output bit value);
+    claim_bus();
+    run_operation(OP_READ_BIT);
+    value = operation_flag;
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic write_byte(input logic [7:0] data, output bit ack);
+    claim_bus();
+    operation_byte = data;
+    run_operation(OP_WRITE_BYTE);
+    ack = operation_flag;
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic read_byte(output logic [7:0] data, input bit ack);
+    claim_bus();
+    operation_flag = ack;
+    run_operation(OP_READ_BYTE);
+    data = operation_byte;
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic read_data(input int count, output reg_data_t values[]);
+    claim_bus();
+    operation_count = count;
+    run_operation(OP_READ_DATA);
+    values = operation_values;
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic write_registers(input reg_addr_t pointer, input reg_data_t values[],
+                                 output bit ack);
+    claim_bus();
+    operation_pointer = pointer;
+    operation_values = values;
+    run_operation(OP_WRITE_REGISTERS);
+    ack = operation_flag;
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic read_registers(input reg_addr_t pointer, input int count,
+                                output reg_data_t values[], output bit ack);
+    claim_bus();
+    operation_pointer = pointer;
+    operation_count = count;
+    run_operation(OP_READ_REGISTERS);
+    values = operation_values;
+    ack = operation_flag;
+    operation_busy = 1'b0;
+  endtask
+
+  task automatic read_current(input int count, output reg_data_t values[], output bit ack);
+    claim_bus();
+    operation_count = count;
+    run_operation(OP_READ_CURRENT);
+    values = operation_values;
+    ack = operation_flag;
+    operation_busy = 1'b0;
   endtask
 
   task automatic write_register(input reg_addr_t pointer, input reg_data_t value, output bit ack);
