@@ -22,6 +22,7 @@ module tb_i2c_target;
   reg_req_t req;
   logic rsp_valid = 1'b0;
   reg_rsp_t rsp = '0;
+  logic rsp_answer = 1'b0;
 
   always #(HalfPeriodPs) clk = ~clk;
 
@@ -101,8 +102,35 @@ module tb_i2c_target;
     pending_due = clocks_run + delay_min + random_below(delay_max - delay_min + 1);
   endtask
 
+  // Stray strobes land at random, and near edge 23 of every SCL low phase
+  // so that some fall in the clock of the request strobe itself
+  int unsigned low_clocks = 0;
+  int unsigned strays = 0;
+  int unsigned strays_with_request = 0;
+  int unsigned strays_after_answer = 0;
+
   always @(posedge clk) begin
-    rsp_valid <= 1'b0;
+    if (u_i2c.scl_line === 1'b1) low_clocks = 0;
+    else low_clocks++;
+  end
+
+  function automatic bit stray_now();
+    if (!spurious_responses) return 1'b0;
+    if (low_clocks >= StretchEdge - 1 && low_clocks <= StretchEdge) return random_below(2) == 0;
+    return random_below(64) == 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1 && rsp_valid === 1'b1 && rsp_answer !== 1'b1) begin
+      strays++;
+      if (req_valid === 1'b1) strays_with_request++;
+      if (scl_oe === 1'b1 && req_valid !== 1'b1) strays_after_answer++;
+    end
+  end
+
+  always @(posedge clk) begin
+    rsp_valid  <= 1'b0;
+    rsp_answer <= 1'b0;
     if (rst_n !== 1'b1) begin
       pending = 1'b0;
       request_seen_since_reset = 1'b0;
@@ -116,7 +144,8 @@ module tb_i2c_target;
       last_request = req;
 
       if (pending && clocks_run >= pending_due) begin
-        rsp_valid <= 1'b1;
+        rsp_valid  <= 1'b1;
+        rsp_answer <= 1'b1;
         if (pending_request.write) begin
           rsp.error <= refused[pending_request.addr];
           rsp.rdata <= reg_data_t'(next_random());
@@ -126,7 +155,7 @@ module tb_i2c_target;
           rsp.rdata <= memory[pending_request.addr];
         end
         pending = 1'b0;
-      end else if (!pending && spurious_responses && random_below(64) == 0) begin
+      end else if (!pending && stray_now()) begin
         rsp_valid <= 1'b1;
         rsp <= reg_rsp_t'(next_random());
       end
@@ -141,6 +170,7 @@ module tb_i2c_target;
   bit fall_seen = 1'b0;
   logic scl_sampled = 1'b1;
   int response_edge = -1;
+  bit answer_edges_seen[128];
   logic scl_oe_q = 1'b0;
   logic sda_oe_q = 1'b0;
   int unsigned stretch_points = 0;
@@ -177,7 +207,12 @@ module tb_i2c_target;
         response_edge = -1;
       end
       scl_sampled = u_i2c.scl_line;
-      if (rsp_valid === 1'b1 && fall_seen) response_edge = int'(edge_count - 1 - fall_edge);
+      // Only the answer to the pending request times the release, a stray
+      // strobe is ignored by the target
+      if (rsp_answer === 1'b1 && fall_seen) begin
+        response_edge = int'(edge_count - 1 - fall_edge);
+        if (response_edge >= 0 && response_edge < 128) answer_edges_seen[response_edge] = 1'b1;
+      end
     end
     edge_time = $realtime;
   end
@@ -219,6 +254,15 @@ module tb_i2c_target;
     sda_oe_q = sda_oe;
   end
 
+  // Outputs at rest in reset
+  // The first edge is skipped because reset is already low at time zero, so
+  // the asynchronous reset sees no falling edge until the clock runs.
+  always @(posedge clk) begin
+    if (clocks_run > 1 && rst_n === 1'b0 &&
+        (scl_oe !== 1'b0 || sda_oe !== 1'b0 || req_valid !== 1'b0))
+      fail("target output active in reset");
+  end
+
   // Reset, with the stand-in keeping its memory
   task automatic reset_target(input int clocks);
     @(negedge clk);
@@ -252,7 +296,7 @@ module tb_i2c_target;
     return reg_addr_t'(addr);
   endfunction
 
-  task automatic write_transfer(input int pointer, input reg_data_t values[]);
+  task automatic do_write_transfer(input int pointer, input reg_data_t values[]);
     bit ack;
     int refused_at;
     reg_data_t previous[];
@@ -300,7 +344,7 @@ module tb_i2c_target;
             memory[wrap(first+i)]));
   endtask
 
-  task automatic read_transfer(input int pointer, input int count);
+  task automatic do_read_transfer(input int pointer, input int count);
     bit ack;
     reg_data_t values[];
     for (int i = 0; i < count; i++) expect_request(1'b0, pointer + i, '0);
@@ -310,7 +354,7 @@ module tb_i2c_target;
     pointer_model = (pointer + count) % 256;
   endtask
 
-  task automatic read_here(input int count);
+  task automatic do_read_here(input int count);
     bit ack;
     reg_data_t values[];
     int first;
@@ -322,7 +366,7 @@ module tb_i2c_target;
     pointer_model = (first + count) % 256;
   endtask
 
-  task automatic set_pointer(input int pointer);
+  task automatic do_set_pointer(input int pointer);
     bit ack;
     reg_data_t none[];
     none = new[0];
@@ -338,16 +382,99 @@ module tb_i2c_target;
   endfunction
 
   // Check that a write and a read still work
-  task automatic access_works(input string what);
+  task automatic do_access_works(input string what);
     reg_data_t values[];
     int pointer;
     int errors;
     errors = failures;
     pointer = 8 + random_below(200);
     random_values(values, 2);
-    write_transfer(pointer, values);
-    read_transfer(pointer, 2);
+    do_write_transfer(pointer, values);
+    do_read_transfer(pointer, 2);
     check(failures == errors, $sformatf("access failed after %s", what));
+  endtask
+
+  // Transfer server
+  // The tests post their transfers to this one process, and the controller
+  // posts its bus operations to its own. Verilator inlines a task at every
+  // call site, so calling these from the tests directly multiplied the
+  // model's size by the number of call sites.
+  typedef enum {
+    TRANSFER_WRITE,
+    TRANSFER_READ,
+    TRANSFER_READ_HERE,
+    TRANSFER_SET_POINTER,
+    TRANSFER_ACCESS_WORKS
+  } transfer_e;
+
+  transfer_e transfer_kind;
+  int transfer_pointer;
+  int transfer_count;
+  reg_data_t transfer_values[];
+  string transfer_what;
+  bit transfer_busy = 1'b0;
+  bit transfer_posted = 1'b0;
+  bit transfer_done = 1'b0;
+
+  initial begin
+    forever begin
+      wait (transfer_posted);
+      transfer_posted = 1'b0;
+      case (transfer_kind)
+        TRANSFER_WRITE: do_write_transfer(transfer_pointer, transfer_values);
+        TRANSFER_READ: do_read_transfer(transfer_pointer, transfer_count);
+        TRANSFER_READ_HERE: do_read_here(transfer_count);
+        TRANSFER_SET_POINTER: do_set_pointer(transfer_pointer);
+        TRANSFER_ACCESS_WORKS: do_access_works(transfer_what);
+        default: fail("unknown transfer");
+      endcase
+      transfer_done = 1'b1;
+    end
+  end
+
+  task automatic run_transfer(input transfer_e kind);
+    transfer_kind = kind;
+    transfer_done = 1'b0;
+    transfer_posted = 1'b1;
+    wait (transfer_done);
+    transfer_busy = 1'b0;
+  endtask
+
+  task automatic claim_transfer();
+    wait (!transfer_busy);
+    transfer_busy = 1'b1;
+  endtask
+
+  task automatic write_transfer(input int pointer, input reg_data_t values[]);
+    claim_transfer();
+    transfer_pointer = pointer;
+    transfer_values  = values;
+    run_transfer(TRANSFER_WRITE);
+  endtask
+
+  task automatic read_transfer(input int pointer, input int count);
+    claim_transfer();
+    transfer_pointer = pointer;
+    transfer_count   = count;
+    run_transfer(TRANSFER_READ);
+  endtask
+
+  task automatic read_here(input int count);
+    claim_transfer();
+    transfer_count = count;
+    run_transfer(TRANSFER_READ_HERE);
+  endtask
+
+  task automatic set_pointer(input int pointer);
+    claim_transfer();
+    transfer_pointer = pointer;
+    run_transfer(TRANSFER_SET_POINTER);
+  endtask
+
+  task automatic access_works(input string what);
+    claim_transfer();
+    transfer_what = what;
+    run_transfer(TRANSFER_ACCESS_WORKS);
   endtask
 
   // Tests
@@ -584,6 +711,10 @@ module tb_i2c_target;
       read_here(2);
     end
     spurious_responses = 1'b0;
+    $display("%0d stray strobes, %0d in a request clock, %0d while SCL was held after the answer",
+             strays, strays_with_request, strays_after_answer);
+    check(strays_with_request > 0, "no stray strobe fell in the clock of a request");
+    check(strays_after_answer > 0, "no stray strobe fell in a stretch after its answer");
   endtask
 
   // Register file slower than the controller's low time, so the controller
@@ -659,7 +790,8 @@ module tb_i2c_target;
   // Register write sent bit by bit, with a pulse on one line in the high
   // phase of bit `position` of the low data byte
   task automatic write_with_pulse(input int pointer, input reg_data_t value, input bit on_scl,
-                                  input real width, input int position, output bit ack);
+                                  input real width, input int position, input real offset,
+                                  output bit ack);
     u_i2c.start_condition();
     u_i2c.write_byte({TargetAddress, 1'b0}, ack);
     u_i2c.write_byte(wrap(pointer), ack);
@@ -669,7 +801,7 @@ module tb_i2c_target;
         fork
           begin
             @(posedge u_i2c.scl_line);
-            u_i2c.wait_ns(100.0);
+            u_i2c.wait_ns(100.0 + offset);
             if (on_scl) u_i2c.spike_scl(width);
             else u_i2c.spike_sda(width);
           end
@@ -692,52 +824,68 @@ module tb_i2c_target;
     return stream[8:1];
   endfunction
 
-  task automatic test_pulse_width();
+  // One pulse of each kind in bit `position` of the low data byte, the short
+  // one under the filter's limit and the long one over it
+  task automatic pulse_cases(input int position, input real short_width, input real long_width,
+                             input real offset);
     bit ack;
     reg_data_t value;
     reg_data_t taken;
     reg_data_t previous;
-    int position;
 
+    // SDA high in a 0 bit: ignored
+    value = {8'(next_random()), 8'h00};
+    expect_request(1'b1, 8'h80 + position, value);
+    write_with_pulse(8'h80 + position, value, 1'b0, short_width, position, offset, ack);
+    settle("short SDA pulse");
+    check(ack && memory[8'h80+position] == value, $sformatf(
+          "%.1f ns SDA pulse in bit %0d disturbed the write", short_width, position));
+
+    // SDA high for longer: a repeated START, so the register is not written
+    previous = memory[8'h90+position];
+    write_with_pulse(8'h90 + position, ~value & 16'hff00, 1'b0, long_width, position, offset, ack);
+    settle("long SDA pulse");
+    check(!ack && memory[8'h90+position] == previous, $sformatf(
+          "%.1f ns SDA pulse in bit %0d not taken for a START", long_width, position));
+
+    // SCL low: ignored
+    value = {8'(next_random()), 8'(next_random()) & 8'hfe};
+    expect_request(1'b1, 8'ha0 + position, value);
+    write_with_pulse(8'ha0 + position, value, 1'b1, short_width, position, offset, ack);
+    settle("short SCL pulse");
+    check(ack && memory[8'ha0+position] == value, $sformatf(
+          "%.1f ns SCL pulse in bit %0d disturbed the write", short_width, position));
+
+    // SCL low for longer: one more clock, so the bit is taken twice and the
+    // target acknowledges in place of the last data bit
+    taken = {value[15:8], twice(value[7:0], position)};
+    expect_request(1'b1, 8'hb0 + position, taken);
+    write_with_pulse(8'hb0 + position, value, 1'b1, long_width, position, offset, ack);
+    settle("long SCL pulse");
+    check(!ack && memory[8'hb0+position] == taken, $sformatf(
+          "%.1f ns SCL pulse in bit %0d: register holds 0x%04h, expected 0x%04h", long_width,
+          position, memory[8'hb0+position], taken));
+  endtask
+
+  task automatic test_pulse_width();
     timing_watch = 1'b0;
-    for (position = 1; position <= 5; position++) begin
-      // SDA high for 45 ns in a 0 bit: ignored
-      value = {8'(next_random()), 8'h00};
-      expect_request(1'b1, 8'h80 + position, value);
-      write_with_pulse(8'h80 + position, value, 1'b0, 45.0, position, ack);
-      settle("45 ns SDA pulse");
-      check(ack && memory[8'h80+position] == value, $sformatf(
-            "45 ns SDA pulse in bit %0d disturbed the write", position));
-
-      // SDA high for 65 ns: a repeated START, so the register is not written
-      previous = memory[8'h90+position];
-      write_with_pulse(8'h90 + position, ~value & 16'hff00, 1'b0, 65.0, position, ack);
-      settle("65 ns SDA pulse");
-      check(!ack && memory[8'h90+position] == previous, $sformatf(
-            "65 ns SDA pulse in bit %0d not taken for a START", position));
-
-      // SCL low for 45 ns: ignored
-      value = {8'(next_random()), 8'(next_random()) & 8'hfe};
-      expect_request(1'b1, 8'ha0 + position, value);
-      write_with_pulse(8'ha0 + position, value, 1'b1, 45.0, position, ack);
-      settle("45 ns SCL pulse");
-      check(ack && memory[8'ha0+position] == value, $sformatf(
-            "45 ns SCL pulse in bit %0d disturbed the write", position));
-
-      // SCL low for 65 ns: one more clock, so the bit is taken twice and the
-      // target acknowledges in place of the last data bit
-      taken = {value[15:8], twice(value[7:0], position)};
-      expect_request(1'b1, 8'hb0 + position, taken);
-      write_with_pulse(8'hb0 + position, value, 1'b1, 65.0, position, ack);
-      settle("65 ns SCL pulse");
-      check(!ack && memory[8'hb0+position] == taken, $sformatf(
-            "65 ns SCL pulse in bit %0d: register holds 0x%04h, expected 0x%04h", position,
-            memory[8'hb0+position], taken));
-    end
+    for (int position = 1; position <= 5; position++) pulse_cases(position, 45.0, 65.0, 0.0);
     pointer_model = 0;
     set_pointer(0);
     timing_watch = 1'b1;
     access_works("pulses");
+  endtask
+
+  // Pulses at the filter's stated limits, 51.9 ns always ignored and 60 ns
+  // always taken, started at nine phases across one clock period
+  task automatic test_filter_limits();
+    timing_watch = 1'b0;
+    for (int phase = 0; phase < 9; phase++)
+      pulse_cases(1 + phase % 5, 51.9, 60.0, real'(phase) * 0.29);
+    pointer_model = 0;
+    set_pointer(0);
+    timing_watch = 1'b1;
+    access_works("pulses at the filter limits");
   endtask
 
   // START or STOP after `bits` bits of byte `index` of a register write
@@ -916,6 +1064,157 @@ module tb_i2c_target;
     join
   endtask
 
+  // Reset with the bus idle, and transfers tried while reset is held
+  task automatic test_reset_idle();
+    bit ack;
+    reg_data_t values[];
+    int unsigned seen;
+
+    for (int n = 0; n < 4; n++) begin
+      set_pointer(8'h20 + 8 * n);
+      reset_target(n == 0 ? 1 : 7 * n);
+      read_here(1);
+    end
+
+    @(negedge clk);
+    rst_n = 1'b0;
+    seen = requests_seen;
+    random_values(values, 2);
+    u_i2c.write_registers(8'h24, values, ack);
+    check(!ack && u_i2c.nack_byte == 0, "write address acknowledged in reset");
+    u_i2c.read_current(1, values, ack);
+    check(!ack && u_i2c.nack_byte == 0, "read address acknowledged in reset");
+    u_i2c.read_registers(8'h24, 1, values, ack);
+    check(!ack && u_i2c.nack_byte == 0, "address acknowledged in reset");
+    check(requests_seen == seen, "request sent in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    pointer_model = 0;
+    read_here(1);
+    access_works("transfers refused in reset");
+  endtask
+
+  // Reset at random points of the data phase of a burst read, some of them
+  // in a stretch with the read request outstanding
+  task automatic test_reset_mid_read();
+    reg_data_t values[];
+    bit ack;
+    int pointer;
+    real data_ns;
+    real reset_at_ns;
+    int clocks;
+    longint unsigned reset_edge;
+    bit ambiguous;
+
+    data_ns = 10.0 * 9.0 * (u_i2c.low_ns + u_i2c.high_ns + u_i2c.rise_ns);
+    for (int n = 0; n < 12; n++) begin
+      pointer = 8'h10 * (n % 8) + 4;
+      delay_min = n % 3 == 0 ? 200 : 0;
+      delay_max = n % 3 == 0 ? 3000 : 3;
+      record_only = 1'b1;
+      recorded_requests.delete();
+      recorded_edges.delete();
+      reset_at_ns = real'(random_below(int'(data_ns * 0.9)));
+      clocks = 1 + random_below(40);
+      fork
+        u_i2c.read_registers(wrap(pointer), 5, values, ack);
+        begin
+          wait (req_valid === 1'b1);
+          u_i2c.wait_ns(reset_at_ns);
+          reset_edge = edge_count;
+          reset_target(clocks);
+          ambiguous = u_i2c.sda_line === 1'b0 && u_i2c.scl_line === 1'b1;
+        end
+      join
+      repeat (8) @(posedge clk);
+      while (pending) @(posedge clk);
+      record_only = 1'b0;
+      delay_min = 0;
+      delay_max = 3;
+
+      if (ambiguous) begin
+        $display("reset ended with SDA low and SCL high, the read is not judged");
+        set_pointer(0);
+        pointer_model = 0;
+        continue;
+      end
+
+      check(recorded_requests.size() >= 1, "no read request before the reset");
+      foreach (recorded_requests[i]) begin
+        check(recorded_edges[i] <= reset_edge + 1, "request after the reset");
+        check(!recorded_requests[i].write && recorded_requests[i].addr == wrap(pointer + i),
+              $sformatf("request %s in a read cut by reset", request_text(recorded_requests[i])));
+      end
+      $display("reset %0d ns into the data of a read for %0d clocks, %0d registers requested",
+               int'(reset_at_ns), clocks, recorded_requests.size());
+
+      read_here(1);
+      access_works("a reset in mid-read");
+    end
+  endtask
+
+  // Reset while the target holds SCL with a request outstanding, then an
+  // access from the first clock after reset
+  task automatic test_reset_in_stretch();
+    reg_data_t values[];
+    bit ack;
+    int pointer;
+    int unsigned seen;
+
+    for (int n = 0; n < 8; n++) begin
+      pointer = 8'h40 + 4 * n;
+      delay_min = 2000;
+      delay_max = 2000;
+      random_values(values, 2);
+      seen = requests_seen;
+      record_only = 1'b1;
+      fork
+        begin
+          if (n % 2 == 0) u_i2c.write_registers(wrap(pointer), values, ack);
+          else u_i2c.read_registers(wrap(pointer), 2, values, ack);
+        end
+        begin
+          wait (req_valid === 1'b1);
+          repeat (1 + random_below(1500)) @(posedge clk);
+          check(scl_oe === 1'b1 && pending, "no stretch with a request outstanding");
+          reset_target(1 + random_below(8));
+        end
+      join
+      record_only = 1'b0;
+      delay_min = 0;
+      delay_max = 3;
+      check(requests_seen == seen + 1, $sformatf("%0d requests for a transfer cut in its first stretch",
+                                                 requests_seen - seen));
+      check(!pending, "request still outstanding after reset");
+      read_here(1);
+      access_works("a reset in a stretch");
+    end
+  endtask
+
+  // STOP or repeated START in the controller's acknowledge slot of a read
+  task automatic test_start_stop_ack_slot();
+    for (int restart = 0; restart < 2; restart++)
+    for (int index = 0; index < 2; index++) cut_read(index, 8, restart[0]);
+    access_works("cuts in the acknowledge slot");
+  endtask
+
+  // Every answer delay from the earliest (edge 24) to past edge 70
+
+  task automatic test_answer_timing();
+    reg_data_t values[];
+    for (int delay = 0; delay <= 52; delay++) begin
+      delay_min = delay;
+      delay_max = delay;
+      random_values(values, 1);
+      write_transfer(8'h30 + delay, values);
+      read_transfer(8'h30 + delay, 1);
+    end
+    delay_min = 0;
+    delay_max = 3;
+    for (int edge_number = StretchEdge + 1; edge_number <= DataEdge + 6; edge_number++)
+      check(answer_edges_seen[edge_number], $sformatf("no answer timed on edge %0d", edge_number));
+  endtask
+
   // Random transfers, answer delays and refusals
   task automatic test_random();
     reg_data_t values[];
@@ -943,6 +1242,48 @@ module tb_i2c_target;
     foreach (refused[i]) refused[i] = 1'b0;
   endtask
 
+  // Test processes
+  // Each test runs in a process of its own, so that Verilator builds one
+  // C++ function per test rather than one that holds every test.
+  bit test_started = 1'b0;
+  bit test_found = 1'b0;
+  bit test_ended = 1'b0;
+
+`define BVR_I2C_TEST(NAME) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == `"NAME`") begin \
+      test_found = 1'b1; \
+      test_``NAME(); \
+      test_ended = 1'b1; \
+    end \
+  end
+
+  `BVR_I2C_TEST(address)
+  `BVR_I2C_TEST(write_single)
+  `BVR_I2C_TEST(write_burst)
+  `BVR_I2C_TEST(read_single)
+  `BVR_I2C_TEST(read_burst)
+  `BVR_I2C_TEST(repeated_start)
+  `BVR_I2C_TEST(nack)
+  `BVR_I2C_TEST(read_ack_last)
+  `BVR_I2C_TEST(spurious_response)
+  `BVR_I2C_TEST(stretch)
+  `BVR_I2C_TEST(spikes)
+  `BVR_I2C_TEST(pulse_width)
+  `BVR_I2C_TEST(start_stop_positions)
+  `BVR_I2C_TEST(reset_mid_transfer)
+  `BVR_I2C_TEST(reset_first_clock)
+  `BVR_I2C_TEST(filter_limits)
+  `BVR_I2C_TEST(reset_idle)
+  `BVR_I2C_TEST(reset_mid_read)
+  `BVR_I2C_TEST(reset_in_stretch)
+  `BVR_I2C_TEST(start_stop_ack_slot)
+  `BVR_I2C_TEST(answer_timing)
+  `BVR_I2C_TEST(random)
+
+`undef BVR_I2C_TEST
+
   // Test selection
   initial begin
     int unsigned rate;
@@ -964,25 +1305,10 @@ module tb_i2c_target;
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
-    case (test_name)
-      "address": test_address();
-      "write_single": test_write_single();
-      "write_burst": test_write_burst();
-      "read_single": test_read_single();
-      "read_burst": test_read_burst();
-      "repeated_start": test_repeated_start();
-      "nack": test_nack();
-      "read_ack_last": test_read_ack_last();
-      "spurious_response": test_spurious_response();
-      "stretch": test_stretch();
-      "spikes": test_spikes();
-      "pulse_width": test_pulse_width();
-      "start_stop_positions": test_start_stop_positions();
-      "reset_mid_transfer": test_reset_mid_transfer();
-      "reset_first_clock": test_reset_first_clock();
-      "random": test_random();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    test_started = 1'b1;
+    @(negedge clk);
+    if (!test_found) fail($sformatf("unknown test %s", test_name));
+    else wait (test_ended);
 
     settle("end of test");
     check(u_i2c.error_count == 0, $sformatf("I2C controller: %0d errors, first: %s",
