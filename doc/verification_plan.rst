@@ -229,7 +229,8 @@ Built units
    * - I2C target at 1 MHz: address match and mismatch (no acknowledge,
        lines left alone), single and burst writes and reads, pointer wrap,
        repeated START in all four direction pairs, an acknowledged last
-       read byte, responses without a request
+       read byte, response strobes without a request (at random, in the
+       clock of a request and while SCL is still held after the answer)
      - i2c_target/address, i2c_target/write_single,
        i2c_target/write_burst, i2c_target/read_single,
        i2c_target/read_burst, i2c_target/repeated_start,
@@ -242,20 +243,32 @@ Built units
      - i2c_target/nack, i2c_target/nack_100k
    * - Clock stretching at both stretch points with slow answers, and the
        edge table of the target (stretch on edge 23, SDA on edge 70 or
-       max(70, R + 1), SCL released 480 clocks later)
-     - i2c_target/stretch and its rate variants. The edge checker runs in
-       every i2c_target test except pulse_width
+       max(70, R + 1), SCL released 480 clocks later), with every answer
+       edge R from 24 to 76
+     - i2c_target/stretch and its rate variants, i2c_target/answer_timing.
+       The edge checker runs in every i2c_target test except pulse_width
+       and filter_limits
    * - Spike filter: spikes of 2 to 50 ns on both lines ignored, a 45 ns
        pulse ignored and a 65 ns pulse taken (an extra SCL clock, an SDA
-       pulse as a repeated START)
-     - i2c_target/spikes, i2c_target/pulse_width and their rate variants
+       pulse as a repeated START), and at the stated limits a 51.9 ns pulse
+       ignored and a 60 ns pulse taken, each started at nine phases of the
+       clock
+     - i2c_target/spikes, i2c_target/pulse_width, i2c_target/filter_limits
+       and their rate variants
    * - START and STOP after every bit of every byte of a write and of a
-       read, with no half register written
-     - i2c_target/start_stop_positions and its rate variants
-   * - Reset in mid-transfer, a START in the first clock after reset and
-       one that began before reset ended
-     - i2c_target/reset_mid_transfer, i2c_target/reset_first_clock and
-       their rate variants
+       read, with no half register written, and in place of the
+       controller's acknowledge of a read byte
+     - i2c_target/start_stop_positions, i2c_target/start_stop_ack_slot
+       and their rate variants
+   * - Reset with the bus idle and transfers tried while reset is held
+       (no acknowledge, no request, both lines released), reset in
+       mid-write and in mid-read, reset in a stretch with the request
+       outstanding, a START in the first clock after reset and one that
+       began before reset ended. Both outputs and the request strobe are
+       checked to be 0 in every clock of reset
+     - i2c_target/reset_idle, i2c_target/reset_mid_transfer,
+       i2c_target/reset_mid_read, i2c_target/reset_in_stretch,
+       i2c_target/reset_first_clock and their rate variants
    * - Reset value of every register read through the pins, unmapped
        addresses reading 0, the header's addresses and reset values
      - top/regs_reset, top/regs_reset_no_phase_mgmt

@@ -94,8 +94,7 @@ The mutant table `dv/mutants/mutants.tsv` holds 51 deliberate test bugs,
 drawn by `dv/mutants/draw.py` and committed before they ran. Of the 48 rows
 whose units run in CI, 46 are caught by the tests and 2 are proved
 equivalent to the original design by eqy (`make mutants`). The rows of the
-I2C target and its line filter are in the table but not in CI yet,
-because one of the target's own tests is a known issue.
+I2C target and its line filter are in the table but not in CI yet.
 
 A full `.ci/run` from a clean clone took 25 minutes on an 8-core machine
 (251 tests passed, 19 known-issue tests ran and failed, 46 mutants run).
@@ -161,11 +160,6 @@ marked `known_issue`, so they run and report but do not fail CI.
   showed a value that no sample gave. The cause is not settled between the
   telemetry unit and the test. Tests: top/regs_telemetry,
   top/regs_telemetry_no_avg.
-- A response strobe of the register file with no request outstanding
-  fails the I2C target's own testbench on its clock-release timing check.
-  The specification says the target ignores such a strobe, and the
-  testbench's timing check may take a stray strobe for the answer. The
-  cause is not settled. Test: i2c_target/spurious_response.
 - The whole-block checks are written but have not run: top-level invariant
   assertions, a coefficient write during STEP and RELEASE, swaps at a
   fast-mode exit and a random test over the whole block with I2C writes
@@ -183,5 +177,4 @@ marked `known_issue`, so they run and report but do not fail CI.
   formal targets do not exist yet.
 - CI takes about 25 minutes on 8 cores against the aim of ten. The
   top-level testbench is one large C++ model that takes minutes to
-  compile, and the I2C target's own testbench still expands the controller
-  at every call site.
+  compile.
