@@ -254,6 +254,16 @@ module tb_i2c_target;
     sda_oe_q = sda_oe;
   end
 
+  // Stop early once failures pile up, because a target that holds SCL makes
+  // every bit wait for the controller's stretch limit
+  always @(posedge clk) begin
+    if (failures >= 20 || u_i2c.error_count >= 20) begin
+      check(u_i2c.error_count == 0, $sformatf("I2C controller: %0d errors, first: %s",
+                                             u_i2c.error_count, u_i2c.first_error));
+      finish_test();
+    end
+  end
+
   // Outputs at rest in reset
   // The first edge is skipped because reset is already low at time zero, so
   // the asynchronous reset sees no falling edge until the clock runs.
