@@ -294,6 +294,12 @@ Built units
      - regfile/header
    * - Telemetry averaging and the latest-sample build
      - regfile/telemetry_average, regfile/telemetry_latest
+   * - Telemetry update timing: the register takes a block's mean in the
+       third clock after the strobe that completes it (the sample in the
+       second clock in the latest-sample build), keeps its value in
+       mid-block, and a shift change drops the blocks in progress on every
+       channel
+     - regfile/telemetry_timing, regfile/telemetry_timing_latest
 
 Fast response at the top level
 ------------------------------

@@ -395,6 +395,146 @@ task automatic test_telemetry();
   expect_read(8'hA3, 16'd8191, "full-scale duty");
 endtask
 
+// Telemetry register timing against the strobe that completes a block
+// A read request in clock t takes its data in clock t + 1, so a request one
+// clock before the update must return the old value and one in the update
+// clock's predecessor the new one.
+localparam int TelemTimingShift = 2;
+
+task automatic strobe_channel(int channel, int value, bit on);
+  isense_array_t latest;
+  for (int phase = 0; phase < NumPhases; phase++) latest[phase] = isense_t'(value);
+  case (channel)
+    0: begin
+      raw_valid = on;
+      raw_data = on ? err_t'(-value) : err_t'(next_random());
+      vref = on ? vref_t'(1000) : vref_t'(next_random());
+    end
+    1, 3: begin
+      total_valid = on;
+      total = on ? isense_sum_t'(NumPhases * value) : isense_sum_t'(next_random());
+      isense_latest = on ? latest : isense_array_t'({next_random(), next_random()});
+      active_count = on ? phase_count_t'(NumPhases) : phase_count_t'(next_random());
+    end
+    default: begin
+      duty_valid = on;
+      duty = on ? duty_t'(value) : duty_t'(next_random());
+    end
+  endcase
+endtask
+
+task automatic model_sample(int channel, int value);
+  case (channel)
+    0: vout_samples.push_back(1000 + value);
+    1, 3: begin
+      current_samples[NumPhases].push_back(NumPhases * value);
+      for (int phase = 0; phase < NumPhases; phase++) current_samples[phase].push_back(value);
+    end
+    default: duty_samples.push_back(value);
+  endcase
+endtask
+
+task automatic feed_channel(int channel, int value);
+  isense_array_t latest;
+  case (channel)
+    0: raw_sample(-value, 1000);
+    1, 3: begin
+      for (int phase = 0; phase < NumPhases; phase++) latest[phase] = isense_t'(value);
+      current_sample(NumPhases, latest, NumPhases * value);
+    end
+    default: duty_sample(value);
+  endcase
+endtask
+
+function automatic int channel_expected(int channel, int shift);
+  case (channel)
+    0: return expected_telemetry(vout_samples, shift, 0);
+    1: return expected_telemetry(current_samples[NumPhases], shift, 0);
+    2: return expected_telemetry(duty_samples, shift, 0);
+    default: return expected_telemetry(current_samples[3], shift, 0);
+  endcase
+endfunction
+
+task automatic timed_read(int channel, int value, int delay, int expected, string what);
+  reg_addr_t addr;
+  int waited;
+  addr = channel == 3 ? 8'hAB : 8'(8'hA1 + channel);
+  for (int i = 0; i <= delay; i++) begin
+    @(negedge clk);
+    if (i == 0) strobe_channel(channel, value, 1'b1);
+    if (i == 1) strobe_channel(channel, value, 1'b0);
+    if (i == delay) begin
+      req_valid = 1'b1;
+      req = '{write: 1'b0, addr: addr, wdata: 16'h0};
+      outstanding = 1;
+      since_request = 0;
+    end
+  end
+  @(negedge clk);
+  if (delay == 0) strobe_channel(channel, value, 1'b0);
+  req_valid = 1'b0;
+  waited = 1;
+  while (!rsp_valid && waited <= MaxLatency) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!rsp_valid) fail($sformatf("%s: no answer to the read of 0x%02x", what, addr));
+  else if (rsp.rdata != 16'(expected))
+    fail($sformatf("%s: read of 0x%02x requested %0d clocks after the strobe gave %0d, expected %0d",
+                   what, addr, delay, rsp.rdata, expected));
+  tick(16);
+endtask
+
+task automatic test_telemetry_timing();
+  bit error;
+  int shift;
+  int update_delay;
+  int partial;
+  int old_value;
+  int new_value;
+  int value;
+  string name;
+  isense_array_t latest;
+
+  shift = TELEMETRY_AVG ? TelemTimingShift : 0;
+  update_delay = TELEMETRY_AVG ? 2 : 1;
+  partial = (1 << shift) - 1;
+  write_reg(8'hA0, 16'(TelemTimingShift), error);
+  clear_telemetry_model();
+  feed_blocks(shift, 1, -40, 40, 2047);
+  check_telemetry(shift, "aligned blocks");
+
+  for (int channel = 0; channel < 4; channel++) begin
+    name = channel == 0 ? "vout" : channel == 1 ? "iout" : channel == 2 ? "duty" : "iphase 3";
+    for (int delay = update_delay - 1; delay <= update_delay; delay++) begin
+      old_value = channel_expected(channel, shift);
+      value = 20 + int'(random_below(80));
+      if (value == old_value) value++;
+      for (int n = 0; n < partial; n++) feed_channel(channel, value);
+      if (partial > 0)
+        expect_read(channel == 3 ? 8'hAB : 8'(8'hA1 + channel), 16'(old_value),
+                    $sformatf("%s held in mid-block", name));
+      model_sample(channel, value);
+      new_value = channel_expected(channel, shift);
+      timed_read(channel, value, delay, delay < update_delay ? old_value : new_value,
+                 $sformatf("%s timing", name));
+    end
+  end
+
+  // A shift change drops the blocks in progress on every channel
+  for (int n = 0; n < 3; n++) begin
+    raw_sample(int'(random_below(80)) - 40, 1200);
+    for (int phase = 0; phase < NumPhases; phase++) latest[phase] = isense_t'(next_random());
+    current_sample(5, latest, 1000);
+    duty_sample(random_below(2048));
+  end
+  write_reg(8'hA0, 16'(TelemTimingShift + 1), error);
+  clear_telemetry_model();
+  shift = TELEMETRY_AVG ? TelemTimingShift + 1 : 0;
+  feed_blocks(shift, 1, -40, 40, 2047);
+  check_telemetry(shift, "after a shift change with every channel in mid-block");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "map_reset": test_map_reset();
@@ -406,6 +546,7 @@ task automatic run_test(string name);
     "reset_mid": test_reset_mid();
     "random": test_random();
     "telemetry": test_telemetry();
+    "telemetry_timing": test_telemetry_timing();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
