@@ -275,8 +275,15 @@ Built units
    * - Coefficient write to the inactive bank and a swap while the loop
        runs, u moving by at most 1 LSB at the swap preload
      - top/regs_bank_swap
-   * - Telemetry against the plant and against the sample streams, in
-       the default and the ``TELEMETRY_AVG`` = 0 build
+   * - Telemetry registers read over I2C against a replay of the samples
+       each channel takes, recorded at the pins and observation points
+       (error sample with the reference of its clock, every compensator
+       update, the total and the phases' latest codes at each balance
+       total strobe with the active count of that clock), blocks counted
+       from reset and restarted at each shift change, at k = 6, 0 and 3
+       and during a reference ramp, with the output voltage and total
+       also against the plant, in the default and the ``TELEMETRY_AVG`` =
+       0 build
      - top/regs_telemetry, top/regs_telemetry_no_avg
    * - Pin reset in the middle of an I2C transfer, no transfer taken in
        reset, a START in each of the first clocks after reset

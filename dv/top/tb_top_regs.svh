@@ -826,24 +826,47 @@ task automatic test_regs_bank_swap();
   track_output(20 * ClocksPerUs, 10e-3, "after the swaps");
 endtask
 
-// Telemetry registers as the specification computes them, from the observation points
-// Each channel keeps the clock from which each value is in the register.
-localparam int TelemetryShift = 6;
+// Telemetry registers, replayed from the samples each channel takes
+// Every sample is kept with its strobe clock, and a read is judged against
+// the value that the averaging rules leave in force in the clock the read
+// takes its data.
+localparam int TelemVout = 0;
+localparam int TelemIout = 1;
+localparam int TelemDuty = 2;
+localparam int TelemIphase = 3;
+localparam int TelemChannels = TelemIphase + NumPhases;
+localparam int TelemDefaultShift = CfgDefault.telemetry.average_shift;
+localparam int TelemHistory = 8;
 
-longint unsigned vout_clock[$];
-int vout_value[$];
-longint unsigned duty_clock_telem[$];
-int duty_value_telem[$];
-int vout_sum = 0;
-int vout_count = 0;
-int duty_sum = 0;
-int duty_count = 0;
+typedef struct {
+  longint unsigned clock;
+  int value;
+  int other;
+} telem_sample_t;
+
+typedef struct {
+  longint unsigned clock;
+  int shift;
+} telem_shift_t;
+
+telem_sample_t telem_samples[TelemChannels][$];
+telem_shift_t telem_shifts[$];
+int telem_reads = 0;
+int telem_total_errors = 0;
+int telem_snapshot_differs = 0;
+
+// Latest code per phase as the balance must hold it, from the pins
+int latest_model[NumPhases];
+int latest_ring[TelemHistory][NumPhases];
+int active_ring[TelemHistory];
+int vref_previous = 0;
+
 longint unsigned scl_stretch_clock = 0;
 longint unsigned stretch_clocks[$];
 logic scl_oe_q_telem = 1'b0;
 
-// Plant phase currents averaged over each switching cycle, to judge the
-// current registers against whichever block of cycles they were taken from
+// Plant currents averaged over each switching cycle, for the sanity check of
+// the total against the rail
 localparam int CycleHistory = 160;
 
 real cycle_current[NumPhases][$];
@@ -868,20 +891,18 @@ end
 
 initial for (int k = 0; k < NumPhases; k++) cycle_sum[k] = 0.0;
 
-// A current register (phase, or -1 for the total) against every run of
-// `span` plant cycles that ends in the span before the read
-function automatic bit current_matches(input int phase, input int code, input longint unsigned read,
-                                       input int span, input real tolerance);
+// Total current register against every run of `span` plant cycles that ends
+// in the span before the read
+function automatic bit current_matches(input int code, input longint unsigned read, input int span,
+                                       input real tolerance);
   int last;
   real sum;
   last = -1;
   foreach (cycle_end[i]) if (cycle_end[i] <= read) last = i;
   for (int finish = last; finish >= span - 1 && finish >= last - span; finish--) begin
     sum = 0.0;
-    for (int i = finish - span + 1; i <= finish; i++) begin
-      if (phase >= 0) sum += cycle_current[phase][i];
-      else for (int k = 0; k < NumPhases; k++) sum += cycle_current[k][i];
-    end
+    for (int i = finish - span + 1; i <= finish; i++)
+      for (int k = 0; k < NumPhases; k++) sum += cycle_current[k][i];
     sum = sum / span;
     if (real'(code) * 0.125 >= sum - tolerance * 0.125 &&
         real'(code) * 0.125 <= sum + tolerance * 0.125)
@@ -890,64 +911,81 @@ function automatic bit current_matches(input int phase, input int code, input lo
   return 1'b0;
 endfunction
 
-function automatic int telemetry_mean(input int sum);
-  return (sum + (1 << (TelemetryShift - 1))) >> TelemetryShift;
+function automatic int clamp_code(input int value, input int high);
+  if (value < 0) return 0;
+  if (value > high) return high;
+  return value;
 endfunction
 
+// Sample recorder
+// `other` holds the sample under a second reading, used only to say what a
+// wrong register value matches: the reference of the clock before for the
+// output voltage, the balance total for the total, and the cycle-start
+// snapshot for the phase currents.
 always @(negedge clk) begin
-  int sample;
+  int next_code[NumPhases];
+  int start_slot;
+  int active_now;
+  int active_start;
+  int total;
+  telem_sample_t sample;
+
   if (!rst_n || clock_count < logic_start_clock) begin
-    vout_clock.delete();
-    vout_value.delete();
-    duty_clock_telem.delete();
-    duty_value_telem.delete();
-    vout_sum = 0;
-    vout_count = 0;
-    duty_sum = 0;
-    duty_count = 0;
+    foreach (telem_samples[i]) telem_samples[i].delete();
+    telem_shifts.delete();
+    for (int k = 0; k < NumPhases; k++) latest_model[k] = 0;
+    foreach (active_ring[i]) active_ring[i] = NumPhases;
+    foreach (latest_ring[i, k]) latest_ring[i][k] = 0;
+    vref_previous = 0;
+    telem_total_errors = 0;
+    telem_snapshot_differs = 0;
   end else begin
+    active_now = int'(u_dut.u_dpwm.active_count_i);
+    for (int k = 0; k < NumPhases; k++) begin
+      if (pwm_oe[k] !== 1'b1) next_code[k] = 0;
+      else if (isense_valid[k] === 1'b1) next_code[k] = int'(isense_data[k]);
+      else next_code[k] = latest_model[k];
+      latest_ring[clock_count%TelemHistory][k] = next_code[k];
+    end
+    active_ring[clock_count%TelemHistory] = active_now;
+
     if (raw_valid === 1'b1) begin
-      sample = int'(vref) - int'(raw_data);
-      if (sample < 0) sample = 0;
-      if (sample > 2047) sample = 2047;
-      if (TELEMETRY_AVG) begin
-        vout_sum += sample;
-        vout_count++;
-        if (vout_count == 1 << TelemetryShift) begin
-          vout_clock.push_back(clock_count + 3);
-          vout_value.push_back(telemetry_mean(vout_sum));
-          vout_sum = 0;
-          vout_count = 0;
-        end
-      end else begin
-        vout_clock.push_back(clock_count + 2);
-        vout_value.push_back(sample);
-      end
+      sample.clock = clock_count;
+      sample.value = clamp_code(int'(vref) - int'(raw_data), 2047);
+      sample.other = clamp_code(vref_previous - int'(raw_data), 2047);
+      telem_samples[TelemVout].push_back(sample);
     end
+
     if (duty_valid === 1'b1) begin
-      if (TELEMETRY_AVG) begin
-        duty_sum += int'(duty);
-        duty_count++;
-        if (duty_count == 1 << TelemetryShift) begin
-          duty_clock_telem.push_back(clock_count + 3);
-          duty_value_telem.push_back(telemetry_mean(duty_sum));
-          duty_sum = 0;
-          duty_count = 0;
-        end
-      end else begin
-        duty_clock_telem.push_back(clock_count + 2);
-        duty_value_telem.push_back(int'(duty));
+      sample.clock = clock_count;
+      sample.value = int'(duty);
+      sample.other = int'(duty);
+      telem_samples[TelemDuty].push_back(sample);
+    end
+
+    // The total strobe comes 4 clocks after the cycle start of its snapshot
+    if (u_dut.u_current_balance.total_valid_o === 1'b1) begin
+      start_slot = int'((clock_count - 4) % TelemHistory);
+      active_start = active_ring[start_slot];
+      total = 0;
+      for (int k = 0; k < active_start; k++) total += latest_ring[start_slot][k];
+      sample.clock = clock_count;
+      sample.value = total;
+      sample.other = int'(u_dut.u_current_balance.total_o);
+      telem_samples[TelemIout].push_back(sample);
+      if (sample.other != total) telem_total_errors++;
+      for (int k = 0; k < NumPhases; k++) begin
+        sample.value = k < active_now ? latest_model[k] : 0;
+        sample.other = k < active_start ? latest_ring[start_slot][k] : 0;
+        if (sample.other != sample.value) telem_snapshot_differs++;
+        telem_samples[TelemIphase+k].push_back(sample);
       end
     end
-    if (vout_clock.size() > 64) begin
-      void'(vout_clock.pop_front());
-      void'(vout_value.pop_front());
-    end
-    if (duty_clock_telem.size() > 64) begin
-      void'(duty_clock_telem.pop_front());
-      void'(duty_value_telem.pop_front());
-    end
+
+    for (int k = 0; k < NumPhases; k++) latest_model[k] = next_code[k];
+    vref_previous = int'(vref);
   end
+
   if (scl_oe === 1'b1 && scl_oe_q_telem !== 1'b1) begin
     scl_stretch_clock = clock_count;
     stretch_clocks.push_back(clock_count);
@@ -955,78 +993,187 @@ always @(negedge clk) begin
   scl_oe_q_telem = scl_oe;
 end
 
-// A read takes its data a few clocks after the target starts stretching SCL
-// for it, so any value in force around that clock is accepted.
-function automatic bit telemetry_matches(input int value, input longint unsigned clocks[$],
-                                         input int values[$], input longint unsigned around);
-  int in_force;
-  for (longint unsigned c = around - 2; c <= around + 4; c++) begin
-    in_force = 0;
-    foreach (clocks[i]) if (clocks[i] <= c) in_force = values[i];
-    if (in_force == value) return 1'b1;
+// Register value in force in clock `at`
+// Blocks are counted from reset and restart at every shift change. The
+// change reaches the unit in the second clock after the write request, and
+// `cutover` 1 lets a sample in exactly that clock still belong to the old
+// block, which the specification leaves open.
+function automatic int telemetry_expected(input int channel, input longint unsigned at,
+                                          input int cutover, input bit other);
+  int value;
+  longint sum;
+  int count;
+  int shift;
+  int next_shift;
+  int sample_value;
+
+  value = 0;
+  sum = 0;
+  count = 0;
+  shift = TelemDefaultShift;
+  next_shift = 0;
+  foreach (telem_samples[channel][i]) begin
+    if (telem_samples[channel][i].clock > at) break;
+    while (next_shift < telem_shifts.size() &&
+           telem_shifts[next_shift].clock + longint'(cutover) <= telem_samples[channel][i].clock) begin
+      shift = telem_shifts[next_shift].shift;
+      sum = 0;
+      count = 0;
+      next_shift++;
+    end
+    sample_value = other ? telem_samples[channel][i].other : telem_samples[channel][i].value;
+    if (!TELEMETRY_AVG) begin
+      if (telem_samples[channel][i].clock + 2 <= at) value = sample_value;
+    end else begin
+      sum += sample_value;
+      count++;
+      if (count == 1 << shift) begin
+        if (telem_samples[channel][i].clock + 3 <= at)
+          value = int'((sum + ((longint'(1) << shift) >> 1)) >> shift);
+        sum = 0;
+        count = 0;
+      end
+    end
   end
-  return 1'b0;
+  return value;
 endfunction
+
+function automatic string telemetry_name(input int channel);
+  case (channel)
+    TelemVout: return "TELEM_VOUT";
+    TelemIout: return "TELEM_IOUT";
+    TelemDuty: return "TELEM_DUTY";
+    default: return $sformatf("TELEM_IPHASE%0d", channel - TelemIphase);
+  endcase
+endfunction
+
+// A read request in clock t takes its data in clock t + 1, and the request
+// leaves the target in the clock in which it starts to stretch SCL
+task automatic check_telemetry_read(input int channel, input int value, input longint unsigned request,
+                                    input string what);
+  int expected;
+  int late;
+  telem_reads++;
+  expected = telemetry_expected(channel, request + 1, 0, 1'b0);
+  late = telemetry_expected(channel, request + 1, 1, 1'b0);
+  if (value == expected || value == late) return;
+  fail($sformatf(
+       "%s: %s reads %0d, expected %0d (in force a clock earlier %0d, a clock later %0d, %0d from the second reading of its samples)",
+       what,
+       telemetry_name(channel),
+       value,
+       expected,
+       telemetry_expected(channel, request, 0, 1'b0),
+       telemetry_expected(channel, request + 2, 0, 1'b0),
+       telemetry_expected(channel, request + 1, 0, 1'b1)
+       ));
+endtask
+
+task automatic set_telemetry_shift(input int shift);
+  telem_shift_t change;
+  stretch_clocks.delete();
+  reg_write(8'hA0, 16'(shift));
+  check(stretch_clocks.size() == 1, "TELEM_CONFIG write without its one clock stretch");
+  if (stretch_clocks.size() == 0) return;
+  change.clock = stretch_clocks[0] + 2;
+  change.shift = shift;
+  telem_shifts.push_back(change);
+endtask
+
+task automatic read_telemetry_channel(input int channel, input string what, output int value);
+  logic [15:0] word;
+  stretch_clocks.delete();
+  reg_read(8'(8'hA1 + channel), word);
+  value = int'(word);
+  check(stretch_clocks.size() == 1, $sformatf("%s read without its one clock stretch",
+                                              telemetry_name(channel)));
+  if (stretch_clocks.size() > 0) check_telemetry_read(channel, value, stretch_clocks[0], what);
+endtask
+
+// One read of every telemetry register, the phases in one burst
+task automatic read_telemetry_round(input string what, input bit against_rail);
+  logic [15:0] phases[];
+  bit ack;
+  int value;
+  real vout_sum;
+  longint unsigned samples;
+  real vout_codes;
+  real tolerance;
+
+  vout_sum = 0.0;
+  samples = 0;
+  if (against_rail) begin
+    repeat ((1 << TelemDefaultShift) * SampleSpacing) begin
+      @(negedge clk);
+      vout_sum += u_plant.vout;
+      samples++;
+    end
+  end
+  read_telemetry_channel(TelemVout, what, value);
+  if (against_rail) begin
+    tolerance = TELEMETRY_AVG ? 2.0 : 3.5;
+    vout_codes = vout_sum / samples / AdcLsb;
+    note($sformatf("%s: TELEM_VOUT %0d, plant %.2f codes", what, value, vout_codes));
+    check(real'(value) > vout_codes - tolerance && real'(value) < vout_codes + tolerance,
+          $sformatf("%s: TELEM_VOUT %0d against %.2f codes at the plant", what, value, vout_codes));
+  end
+
+  read_telemetry_channel(TelemDuty, what, value);
+  read_telemetry_channel(TelemIout, what, value);
+  note($sformatf("%s: TELEM_IOUT %0d (%.2f A), %0d phases active", what, value, value * 0.125,
+                 int'(u_dut.u_dpwm.active_count_i)));
+  if (against_rail)
+    check(current_matches(value, scl_stretch_clock, TELEMETRY_AVG ? 1 << TelemDefaultShift : 1, 12.0),
+          $sformatf("%s: TELEM_IOUT %0d (%.2f A) matches no plant average", what, value,
+                    value * 0.125));
+
+  stretch_clocks.delete();
+  reg_read_burst(8'hA8, NumPhases, phases, ack);
+  check(ack && stretch_clocks.size() == NumPhases, "phase current burst refused");
+  for (int k = 0; k < NumPhases && ack && k < stretch_clocks.size(); k++)
+    check_telemetry_read(TelemIphase + k, int'(phases[k]), stretch_clocks[k], what);
+endtask
 
 task automatic test_regs_telemetry();
   bit ok;
-  bit ack;
   real load;
-  real vout_sum_plant;
-  longint unsigned samples;
-  logic [15:0] value;
-  logic [15:0] phases[];
-  real tolerance_vout;
-  real vout_codes;
-  int span;
+  int value;
 
   wait (register_map_defined);
   if (!$value$plusargs("LOAD=%f", load)) load = 40.0;
-  begin_test(2_500_000);
+  begin_test(3_500_000);
   u_plant.set_load(5.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
   u_plant.set_load(load, 2.0);
   wait_us(load / 2.0 + 100.0);
-  tolerance_vout = TELEMETRY_AVG ? 2.0 : 3.5;
-  span = TELEMETRY_AVG ? 1 << TelemetryShift : 1;
 
-  repeat (3) begin
-    // Output voltage, exact and against the plant
-    vout_sum_plant = 0.0;
-    samples = 0;
-    repeat ((1 << TelemetryShift) * SampleSpacing) begin
-      @(negedge clk);
-      vout_sum_plant += u_plant.vout;
-      samples++;
-    end
-    reg_read(8'hA1, value);
-    check(telemetry_matches(int'(value), vout_clock, vout_value, scl_stretch_clock), $sformatf(
-          "TELEM_VOUT 0x%04h is no value the samples gave", value));
-    vout_codes = vout_sum_plant / samples / AdcLsb;
-    note($sformatf("TELEM_VOUT %0d, plant %.2f codes", value, vout_codes));
-    check(real'(value) > vout_codes - tolerance_vout && real'(value) < vout_codes + tolerance_vout,
-          $sformatf("TELEM_VOUT %0d against %.2f codes at the plant", value, vout_codes));
+  // Default blocks of 64, steady load
+  repeat (2) read_telemetry_round($sformatf("%.0f A, k = %0d", load, TelemDefaultShift), 1'b1);
 
-    // Duty, exact
-    reg_read(8'hA3, value);
-    check(telemetry_matches(int'(value), duty_clock_telem, duty_value_telem, scl_stretch_clock),
-          $sformatf("TELEM_DUTY %0d is no value the updates gave", value));
+  // Every sample its own block, then blocks of 8
+  set_telemetry_shift(0);
+  read_telemetry_round("k = 0", 1'b0);
+  set_telemetry_shift(3);
+  read_telemetry_round("k = 3", 1'b0);
 
-    // Currents against the plant, one code and its rounding per phase
-    stretch_clocks.delete();
-    reg_read_burst(8'hA8, NumPhases, phases, ack);
-    check(ack && stretch_clocks.size() == NumPhases, "phase current burst refused");
-    for (int k = 0; k < NumPhases && ack; k++)
-      check(current_matches(k, int'(phases[k]), stretch_clocks[k], span, 1.5), $sformatf(
-            "TELEM_IPHASE%0d %0d (%.3f A) matches no plant average of %0d cycles", k,
-            phases[k], phases[k] * 0.125, span));
-    reg_read(8'hA2, value);
-    note($sformatf("TELEM_IOUT %0d (%.2f A)", value, value * 0.125));
-    check(current_matches(-1, int'(value), scl_stretch_clock, span, 12.0), $sformatf(
-          "TELEM_IOUT %0d (%.2f A) matches no plant average of %0d cycles", value,
-          value * 0.125, span));
-  end
+  // Reference ramp at 1 mV/us, where each error sample must be paired with
+  // the reference of its own clock
+  set_telemetry_shift(0);
+  reg_write(8'h22, 16'd273);
+  reg_write(8'h20, 16'd1600);
+  repeat (2) read_telemetry_channel(TelemVout, "VID ramp, k = 0", value);
+  set_telemetry_shift(TelemDefaultShift);
+  repeat (2) read_telemetry_channel(TelemVout, "VID ramp, k = 6", value);
+  read_telemetry_round("after the ramp", 1'b0);
+
+  note($sformatf(
+       "%0d telemetry reads judged, %0d totals off the latest codes at the pins, %0d phase samples differ from the cycle-start snapshot",
+       telem_reads,
+       telem_total_errors,
+       telem_snapshot_differs
+       ));
+  check(telem_total_errors == 0, "balance total differs from the latest codes at its cycle start");
 endtask
 
 // Pin reset in the middle of an I2C transfer, and transfers in the first

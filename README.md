@@ -156,11 +156,6 @@ marked `known_issue`, so they run and report but do not fail CI.
 - Noise in u reaches every phase as its own duty error, so phase currents
   wander around their shares by about 1.4 A (one standard deviation), which
   the balance cannot remove.
-- The per-phase current telemetry matches no 64-cycle average of the plant
-  current, and in the build without averaging the output-voltage register
-  showed a value that no sample gave. The cause is not settled between the
-  telemetry unit and the test. Tests: top/regs_telemetry,
-  top/regs_telemetry_no_avg.
 - A response strobe of the register file with no request outstanding
   fails the I2C target's own testbench on its clock-release timing check.
   The specification says the target ignores such a strobe, and the
