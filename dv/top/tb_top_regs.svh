@@ -854,12 +854,15 @@ telem_shift_t telem_shifts[$];
 int telem_reads = 0;
 int telem_total_errors = 0;
 int telem_snapshot_differs = 0;
+int telem_pairing_differs = 0;
 
 // Latest code per phase as the balance must hold it, from the pins
 int latest_model[NumPhases];
 int latest_ring[TelemHistory][NumPhases];
 int active_ring[TelemHistory];
-int vref_previous = 0;
+bit vout_pending = 1'b0;
+telem_sample_t vout_waiting;
+int vout_error = 0;
 
 longint unsigned scl_stretch_clock = 0;
 longint unsigned stretch_clocks[$];
@@ -918,9 +921,11 @@ function automatic int clamp_code(input int value, input int high);
 endfunction
 
 // Sample recorder
-// `other` holds the sample under a second reading, used only to say what a
-// wrong register value matches: the reference of the clock before for the
-// output voltage, the balance total for the total, and the cycle-start
+// The reference paired with an error sample is the code that vref_o shows in
+// the clock after the raw_valid_o strobe, so that sample is completed one
+// clock late. `other` holds the sample under a second reading, used only to
+// say what a wrong register value matches: vref_o of the strobe clock for
+// the output voltage, the balance total for the total, and the cycle-start
 // snapshot for the phase currents.
 always @(negedge clk) begin
   int next_code[NumPhases];
@@ -936,9 +941,10 @@ always @(negedge clk) begin
     for (int k = 0; k < NumPhases; k++) latest_model[k] = 0;
     foreach (active_ring[i]) active_ring[i] = NumPhases;
     foreach (latest_ring[i, k]) latest_ring[i][k] = 0;
-    vref_previous = 0;
+    vout_pending = 1'b0;
     telem_total_errors = 0;
     telem_snapshot_differs = 0;
+    telem_pairing_differs = 0;
   end else begin
     active_now = int'(u_dut.u_dpwm.active_count_i);
     for (int k = 0; k < NumPhases; k++) begin
@@ -949,11 +955,17 @@ always @(negedge clk) begin
     end
     active_ring[clock_count%TelemHistory] = active_now;
 
+    if (vout_pending) begin
+      vout_waiting.value = clamp_code(int'(vref) - vout_error, 2047);
+      if (vout_waiting.value != vout_waiting.other) telem_pairing_differs++;
+      telem_samples[TelemVout].push_back(vout_waiting);
+      vout_pending = 1'b0;
+    end
     if (raw_valid === 1'b1) begin
-      sample.clock = clock_count;
-      sample.value = clamp_code(int'(vref) - int'(raw_data), 2047);
-      sample.other = clamp_code(vref_previous - int'(raw_data), 2047);
-      telem_samples[TelemVout].push_back(sample);
+      vout_waiting.clock = clock_count;
+      vout_waiting.other = clamp_code(int'(vref) - int'(raw_data), 2047);
+      vout_error = int'(raw_data);
+      vout_pending = 1'b1;
     end
 
     if (duty_valid === 1'b1) begin
@@ -983,7 +995,6 @@ always @(negedge clk) begin
     end
 
     for (int k = 0; k < NumPhases; k++) latest_model[k] = next_code[k];
-    vref_previous = int'(vref);
   end
 
   if (scl_oe === 1'b1 && scl_oe_q_telem !== 1'b1) begin
@@ -1168,10 +1179,11 @@ task automatic test_regs_telemetry();
   read_telemetry_round("after the ramp", 1'b0);
 
   note($sformatf(
-       "%0d telemetry reads judged, %0d totals off the latest codes at the pins, %0d phase samples differ from the cycle-start snapshot",
+       "%0d reads judged, %0d totals off the pins' latest codes, %0d phase samples off the cycle-start snapshot, %0d error samples off vref_o of their strobe clock",
        telem_reads,
        telem_total_errors,
-       telem_snapshot_differs
+       telem_snapshot_differs,
+       telem_pairing_differs
        ));
   check(telem_total_errors == 0, "balance total differs from the latest codes at its cycle start");
 endtask
