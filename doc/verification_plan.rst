@@ -288,8 +288,15 @@ Built units
    * - Coefficient write to the inactive bank and a swap while the loop
        runs, u moving by at most 1 LSB at the swap preload
      - top/regs_bank_swap
-   * - Telemetry against the plant and against the sample streams, in
-       the default and the ``TELEMETRY_AVG`` = 0 build
+   * - Telemetry registers read over I2C against a replay of the samples
+       each channel takes, recorded at the pins and observation points
+       (error sample with the reference of its clock, every compensator
+       update, the total and the phases' latest codes at each balance
+       total strobe with the active count of that clock), blocks counted
+       from reset and restarted at each shift change, at k = 6, 0 and 3
+       and during a reference ramp, with the output voltage and total
+       also against the plant, in the default and the ``TELEMETRY_AVG`` =
+       0 build
      - top/regs_telemetry, top/regs_telemetry_no_avg
    * - Pin reset in the middle of an I2C transfer, no transfer taken in
        reset, a START in each of the first clocks after reset
@@ -307,6 +314,12 @@ Built units
      - regfile/header
    * - Telemetry averaging and the latest-sample build
      - regfile/telemetry_average, regfile/telemetry_latest
+   * - Telemetry update timing: the register takes a block's mean in the
+       third clock after the strobe that completes it (the sample in the
+       second clock in the latest-sample build), keeps its value in
+       mid-block, and a shift change drops the blocks in progress on every
+       channel
+     - regfile/telemetry_timing, regfile/telemetry_timing_latest
 
 Fast response at the top level
 ------------------------------
