@@ -232,6 +232,9 @@ The testbench may read these signals of the instance hierarchy below
    * - ``u_step_detector.cfg_i``, ``u_fast_seq.cfg_i``
      - Detector and sequencer settings as the units read them, so that the
        scoreboard follows a register write in the clock it takes effect
+   * - ``u_fast_seq.populated_i``
+     - Populated count as the sequencer reads it for STEP sizing, for the
+       same reason
 
 .. include:: interface/front_end.rst
 .. include:: interface/compensator.rst

@@ -72,6 +72,10 @@ Ports
      - in
      - 1
      - Fast response armed
+   * - ``populated_i``
+     - in
+     - ``phase_count_t``
+     - Populated count N (``dpwm.populated``) for STEP sizing
    * - ``sample_valid_i``, ``sample_i``
      - in
      - 1, ``detect_sample_t``
@@ -349,21 +353,35 @@ The length of a STEP is estimated from the current deficit, in clocks of
 all-on slew. The estimate is made at entry and again for every later
 sample whose decision clock keeps the STEP going. At entry the sequencer
 captures S_ref = ``past`` and g_ref = ``slope`` of the entering sample.
-For the entering or later sample m:
+For the entering or later sample m, with N the value of ``populated_i``:
 
 .. code-block:: text
 
+   F    = 256, 256, 128, 85, 64, 51, 43, 37, 32      for N = 0, 1, ..., 8
+        = 32                                         for N = 9 to 15
+   Gs   = (step_gain * F) >> 5
+   Gg   = (slope_gain * F) >> 5
    jump = sum[m] - S_ref                                     (signed 16)
-   size = (step_gain * jump + slope_gain * g_ref + 32) >>> 6
+   size = (Gs * jump + Gg * g_ref + 32) >>> 6
    L    = min(max(size, step_min_clocks), step_max_clocks)
 
 so at entry jump equals d before saturation. The gains are unsigned 8-bit
-with 6 fraction bits. The products and the sum are exact, and a size at or
-below ``step_min_clocks`` (including any deficit at or below zero) gives
-``step_min_clocks``. With the decision clock of sample m in T_m + 6, its L
-is computed from ``step_gain``, ``slope_gain``, ``step_min_clocks`` and
-``step_max_clocks`` of that same clock and takes part in the exit test from
-clock T_m + 10 on. It replaces the earlier L of the same STEP.
+with 6 fraction bits, set for eight populated phases. F is 8 / N rounded to
+5 fraction bits, and Gs and Gg are the gains scaled by it (truncated, at
+most 2040), so at N = 8 they equal the gains. The products and the sum are
+exact, and a size at or below ``step_min_clocks`` (including any deficit at
+or below zero) gives ``step_min_clocks``. With the decision clock of sample
+m in T_m + 6, its L is computed from ``populated_i``, ``step_gain``,
+``slope_gain``, ``step_min_clocks`` and ``step_max_clocks`` of that same
+clock and takes part in the exit test from clock T_m + 10 on. It replaces
+the earlier L of the same STEP.
+
+The scale uses the populated count, not the active count. STEP drives every
+populated phase high whatever the phase manager's active count (which STEP
+also sets to the populated count), so the all-on slew, and with it the
+number of clocks a deficit needs, follows the populated count. The same
+deficit therefore needs 8 / N times as many clocks at N phases. In
+``bvr_top``, ``populated_i`` is ``dpwm.populated``.
 
 The entering sample only sees the start of a load ramp, so its L ends the
 STEP only when its size is at most ``step_min_clocks``. A larger size from
