@@ -12,6 +12,7 @@ module bvr_fast_seq
     /* verilator lint_on SYNCASYNCNET */
     input  fast_cfg_t      cfg_i,
     input  logic           armed_i,
+    input  phase_count_t   populated_i,
     input  logic           sample_valid_i,
     input  detect_sample_t sample_i,
     output fast_mode_e     mode_o,
@@ -27,8 +28,10 @@ module bvr_fast_seq
   localparam int unsigned ElapsedW = LongClocksW;
   localparam int unsigned JumpW = DetectSumW + 1;
   localparam int unsigned GainFracW = 6;
-  localparam int unsigned JumpProductW = JumpW + GainW;
-  localparam int unsigned SlopeProductW = DetectSlopeW + GainW;
+  localparam int unsigned ScaledGainW = GainW + SlewScaleW - SlewScaleFracW;
+  localparam int unsigned GainProductW = GainW + SlewScaleW;
+  localparam int unsigned JumpProductW = JumpW + ScaledGainW + 1;
+  localparam int unsigned SlopeProductW = DetectSlopeW + ScaledGainW + 1;
   localparam int unsigned SizeSumW = JumpProductW + 1;
   localparam int unsigned SizeW = SizeSumW - GainFracW;
 
@@ -39,6 +42,8 @@ module bvr_fast_seq
   typedef logic signed [SlopeProductW-1:0] slope_product_t;
   typedef logic signed [SizeSumW-1:0] size_sum_t;
   typedef logic signed [SizeW-1:0] size_t;
+  typedef logic [ScaledGainW-1:0] scaled_gain_t;
+  typedef logic [GainProductW-1:0] gain_product_t;
 
   typedef enum logic {
     LOCK_STEP    = 1'b0,
@@ -75,8 +80,11 @@ module bvr_fast_seq
   logic s1_entry_q;
   jump_t s1_jump_q;
   slope_t s1_slope_q;
-  gain_t s1_step_gain_q;
-  gain_t s1_slope_gain_q;
+  slew_scale_t scale;
+  gain_product_t step_gain_product;
+  gain_product_t slope_gain_product;
+  scaled_gain_t s1_step_gain_q;
+  scaled_gain_t s1_slope_gain_q;
   short_clocks_t s1_min_q;
   short_clocks_t s1_max_q;
   logic s2_valid_q;
@@ -177,7 +185,12 @@ module bvr_fast_seq
     end
   end
 
-  // Sizing. A sample sizes the STEP that it enters or keeps going.
+  // Sizing. A sample sizes the STEP that it enters or keeps going. The gains are scaled by
+  // 8 / N in the decision clock, which is the only multiply of that stage.
+  assign scale = slew_scale(populated_i);
+  assign step_gain_product = gain_product_t'(cfg_i.step_gain) * gain_product_t'(scale);
+  assign slope_gain_product = gain_product_t'(cfg_i.slope_gain) * gain_product_t'(scale);
+
   assign resize = active && (enter_step || (mode_q == MODE_STEP && sample_valid_i && !exit_step));
   assign jump = enter_step ? jump_t'(sample_i.sum) - jump_t'(sample_i.past)
                            : jump_t'(sample_i.sum) - jump_t'(ref_sum_q);
@@ -227,8 +240,8 @@ module bvr_fast_seq
         s1_entry_q      <= enter_step;
         s1_jump_q       <= jump;
         s1_slope_q      <= enter_step ? sample_i.slope : ref_slope_q;
-        s1_step_gain_q  <= cfg_i.step_gain;
-        s1_slope_gain_q <= cfg_i.slope_gain;
+        s1_step_gain_q  <= scaled_gain_t'(step_gain_product >> SlewScaleFracW);
+        s1_slope_gain_q <= scaled_gain_t'(slope_gain_product >> SlewScaleFracW);
         s1_min_q        <= cfg_i.step_min_clocks;
         s1_max_q        <= cfg_i.step_max_clocks;
       end

@@ -27,6 +27,8 @@ package bvr_pkg;
   localparam int unsigned DetectW = 13;
   localparam int unsigned DetectSumW = 15;
   localparam int unsigned DetectSlopeW = 16;
+  localparam int unsigned SlewScaleW = 9;
+  localparam int unsigned SlewScaleFracW = 5;
   localparam int unsigned ThreshW = 12;
   localparam int unsigned AvpW = 9;
   localparam int unsigned I2cAddrW = 7;
@@ -77,6 +79,7 @@ package bvr_pkg;
   typedef logic signed [DetectW-1:0] detect_t;
   typedef logic signed [DetectSumW-1:0] sum_t;
   typedef logic signed [DetectSlopeW-1:0] slope_t;
+  typedef logic [SlewScaleW-1:0] slew_scale_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -859,5 +862,20 @@ package bvr_pkg;
     duty_t         duty;
     isense_array_t iphase;
   } telemetry_t;
+
+  // STEP length factor 8 / N for N populated phases, 5 fraction bits. The sizing gains are set
+  // for eight phases, and N phases need 8 / N times as many clocks of all-on slew.
+  function automatic slew_scale_t slew_scale(phase_count_t populated);
+    unique case (populated)
+      4'd0, 4'd1: return 9'd256;
+      4'd2: return 9'd128;
+      4'd3: return 9'd85;
+      4'd4: return 9'd64;
+      4'd5: return 9'd51;
+      4'd6: return 9'd43;
+      4'd7: return 9'd37;
+      default: return 9'd32;
+    endcase
+  endfunction
 
 endpackage

@@ -276,6 +276,7 @@ module bvr_top
       .rst_ni        (rst_sync_n),
       .cfg_i         (cfg.fast),
       .armed_i       (fast_armed),
+      .populated_i   (cfg.dpwm.populated),
       .sample_valid_i(detect_sample_valid),
       .sample_i      (detect_sample),
       .mode_o        (fast_mode),

@@ -126,9 +126,11 @@ At entry we capture the ``past`` sum of the entering sample (S_M[n - D],
 the level of e before the step) and its slope estimate g. From then on the
 jump is the present sum minus that captured level, so it keeps growing
 while e rises through a slow load ramp, and the STEP grows with it. A
-sample that keeps the STEP going is sized again. Sizing takes three stages
-(one 16 x 8 multiply, one three-input add with the rounding constant, and
-the clamp), so the new length lands four clocks after the sample acts.
+sample that keeps the STEP going is sized again. The decision clock scales
+both gains by the populated count (an 8 x 9 multiply by a table entry,
+beside the mode logic), and sizing then takes three stages (one 16 x 12
+multiply, one three-input add with the rounding constant, and the clamp),
+so the new length lands four clocks after the sample acts.
 The first length of a STEP lands in its fourth clock, which is why a STEP
 lasts at least four clocks whatever the settings.
 
@@ -160,9 +162,13 @@ samples counts it four times, so one unit of jump is 0.52 A or 0.335
 all-on clocks. A slope of one LSB per sample is 22.5 A into 1.5 mF. It
 makes d = M x D = 8 and g about 64, so one unit of g is 0.35 A or 0.226
 clocks. With 6 fraction bits those ratios give gains of 21 and 14. The
-all-on slew scales with the populated count and with 12 V - Vout, so the
-gains assume 8 populated phases, and a board with N populated phases
-should scale both by 8/N.
+all-on slew scales with the populated count and with 12 V - Vout. The
+gains are set for 8 populated phases, and the sequencer scales them by
+8 / N from a table in ``bvr_pkg`` (``slew_scale``, 5 fraction bits). We
+take the populated count rather than the active count at entry, because
+STEP drives every populated phase, and a rail shed to two active phases
+still slews with all eight. The 12 V - Vout dependence is left out, since
+it moves the slew by less than 4 % over 0.6 to 1.2 V.
 
 The slope estimate g is a first-order low-pass of d with a gain of 8 that
 stops on step samples, so at entry it still holds the slope from before

@@ -35,6 +35,7 @@ module tb_fast_seq;
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .armed_i       (armed),
+      .populated_i   (phase_count_t'(NumPhases)),
       .sample_valid_i(sample_valid),
       .sample_i      (sample),
       .mode_o        (mode),
