@@ -732,6 +732,10 @@ module bvr_compensator
   assign sum_new_exact = WideW'(s6_pi_new_q) + WideW'(derivative_aligned);
   assign sum_old_exact = WideW'(s6_pi_old_q) + WideW'(derivative_aligned);
   assign sum_preload_exact = WideW'(s6_proportional_q) + WideW'(s6_integral_preload_q);
+
+  logic signed [DerivativeSumW+1:0] derivative_sum_exact;
+  assign derivative_sum_exact = (DerivativeSumW + 2)'(s3_filter_term_q)
+      + (DerivativeSumW + 2)'(s3_difference_term_q);
 `endif
 
   `BVR_ASSERT_INIT(a_latency_fits, CompLatency == PipelineStages + 1 && CompLatency < SampleSpacing)
@@ -740,6 +744,15 @@ module bvr_compensator
   `BVR_ASSERT(a_x_known, x_valid_i |-> !$isunknown({x_data_i, run_i, hold_i, active_bank_i}))
   `BVR_ASSERT(a_duty_known, duty_valid_o |-> !$isunknown(duty_o))
   `BVR_ASSERT(a_integral_range, integral_q >= IntegralMin && integral_q <= IntegralMax)
+  `BVR_ASSERT(a_integral_saturates,
+              s4_valid_q |-> (integral_new < 0) == (s4_integral_sum_q < WideW'(0)))
+  `BVR_ASSERT(a_derivative_sum_fits, s3_valid_q |->
+              derivative_sum_exact == (DerivativeSumW + 2)'(derivative_sum))
+  `BVR_ASSERT(a_derivative_saturates,
+              s4_valid_q |-> (derivative < 0) == (s4_derivative_sum_q < DerivativeSumW'(0)))
+  `BVR_ASSERT(a_duty_in_limits,
+              s8_valid_q && s8_kind_q == UPDATE_NORMAL && s8_limits_q.u_min <= s8_limits_q.u_max
+              |-> u >= s8_limits_q.u_min && u <= s8_limits_q.u_max)
   `BVR_ASSERT(a_integral_sum_fits, s3_valid_q |-> integral_sum == WideW'(acc_t'(integral_sum)))
   `BVR_ASSERT(a_preload_no_clamp,
               s5_valid_q |-> integral_preload == acc_t'(s5_preload_difference_q))

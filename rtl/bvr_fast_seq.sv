@@ -315,6 +315,13 @@ module bvr_fast_seq
           release_count: release_count_q
       };
 
+  // Exact sizing sum, to show that it never wraps
+`ifndef SYNTHESIS
+  longint size_sum_exact;
+  assign size_sum_exact = longint'(s2_jump_product_q) + longint'(s2_slope_product_q)
+      + longint'(SizeRound);
+`endif
+
   // Checks
   `BVR_ASSERT(a_disarmed_linear, !(armed_i && cfg_i.enable) |=> mode_o == MODE_LINEAR)
   `BVR_ASSERT(a_lockout_in_linear, lock_count_q != '0 |-> mode_o == MODE_LINEAR)
@@ -322,6 +329,11 @@ module bvr_fast_seq
   `BVR_ASSERT(a_hold_with_mode, hold_o == (mode_o != MODE_LINEAR))
   `BVR_ASSERT(a_mode_legal, mode_o inside {MODE_LINEAR, MODE_STEP, MODE_RELEASE})
   `BVR_ASSERT(a_one_change, !(enter_step && enter_release))
+  `BVR_ASSERT(a_elapsed_no_wrap, elapsed_d != '0 |-> elapsed_d >= elapsed_q)
+  `BVR_ASSERT(a_lockout_no_wrap, lock_count_d > lock_count_q |-> exit_step || exit_release)
+  `BVR_ASSERT(a_counts_saturate,
+              step_count_d >= step_count_q && release_count_d >= release_count_q)
+  `BVR_ASSERT(a_size_sum_exact, s2_valid_q |-> longint'(size_sum) == size_sum_exact)
   `BVR_ASSERT_KNOWN(a_outputs_known, {mode_o, hold_o, set_all_o, freeze_o, status_o})
 
 endmodule

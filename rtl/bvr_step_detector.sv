@@ -382,6 +382,13 @@ module bvr_step_detector
   `BVR_ASSERT(a_sum_no_wrap, s3_valid_q |-> sum_next == sum_calc_t'(sum_t'(sum_next)))
   `BVR_ASSERT(a_slope_no_wrap,
               d_valid_q && !s5_fill_q && !step_hit |-> slope_sum == slope_calc_t'(slope_d))
+  `BVR_ASSERT(a_difference_saturates,
+              s4_valid_q && !s4_fill_q |-> (d_next < 0) == (d_raw < sum_calc_t'(0)))
+  `BVR_ASSERT(a_step_run_saturates,
+              armed_i && d_valid_q && step_hit && step_run_q == RunMax |-> step_run_d == RunMax)
+  `BVR_ASSERT(a_release_run_saturates,
+              armed_i && d_valid_q && release_hit && release_run_q == RunMax
+              |-> release_run_d == RunMax)
   `BVR_ASSERT(a_fill_quiet, d_valid_o && !status_o.filled |-> d_o == '0)
   `BVR_ASSERT(a_one_event, sample_valid_o |-> !(sample_o.step_event && sample_o.release_event))
   `BVR_ASSERT(a_sample_after_d, sample_valid_o |-> $past(d_valid_o))
