@@ -662,6 +662,8 @@ package bvr_ref_model_pkg;
   localparam int ElapsedMax = 1023;
   localparam int CountMax = 65535;
   localparam int SizeLandClocks = 3;
+  localparam int SizeScaleFracW = 5;
+  localparam int SizeScaleTable[16] = '{256, 256, 128, 85, 64, 51, 43, 37, 32, 32, 32, 32, 32, 32, 32, 32};
 
   typedef enum int {
     EXIT_NONE,
@@ -674,6 +676,7 @@ package bvr_ref_model_pkg;
   // One clock per tick(); afterwards the members show the outputs of the next clock
   class fast_seq_model;
     fast_cfg_t    cfg;
+    int           populated;
 
     fast_mode_e   mode;
     int           elapsed;
@@ -700,6 +703,7 @@ package bvr_ref_model_pkg;
 
     function new();
       cfg = CfgDefault.fast;
+      populated = NumPhases;
       reset();
     endfunction
 
@@ -742,17 +746,23 @@ package bvr_ref_model_pkg;
       return mode != MODE_LINEAR || lockout_left > 0;
     endfunction
 
+    // Gains are set for eight phases and scaled by 8/N of the populated count
+    function longint scaled_gain(int gain);
+      return (longint'(gain) * longint'(SizeScaleTable[populated & 15])) >> SizeScaleFracW;
+    endfunction
+
     function longint size_of(int sum);
       longint jump;
 
       jump = longint'(sum) - longint'(sum_ref);
-      return (longint'(cfg.step_gain) * jump + longint'(cfg.slope_gain) * longint'(slope_ref) + 32)
-          >>> 6;
+      return (scaled_gain(int'(cfg.step_gain)) * jump +
+              scaled_gain(int'(cfg.slope_gain)) * longint'(slope_ref) + 32) >>> 6;
     endfunction
 
-    // Every sizing setting is read in the decision clock, the length lands three
-    // clocks later. The entering sample's length can end the STEP only when its
-    // size is at most the minimum, because it sees just the start of a ramp.
+    // Every sizing setting and the populated count are read in the decision
+    // clock, and the length lands three clocks later. The entering sample's
+    // length can end the STEP only when its size is at most the minimum,
+    // because it sees just the start of a ramp.
     function void start_size(int sum, bit entering);
       last_size = size_of(sum);
       size_value = sat(last_size, longint'(cfg.step_min_clocks), longint'(cfg.step_max_clocks));

@@ -956,6 +956,63 @@ module tb_model;
     expect_equal("count saturates", model.step_count, 65535);
   endtask
 
+  // Sizing gains scaled by 8/N of the populated count
+  task automatic test_fast_seq_populated();
+    fast_seq_model model;
+    longint        entry;
+    int            sizes[16];
+
+    model = new();
+    expect_equal("populated count after new", model.populated, 8);
+
+    // jump 20 and g_ref 20 at the reset gains 21 and 14, for every N
+    // N = 4: F 64, Gs 42, Gg 28, (840 + 560 + 32) >>> 6 = 22
+    // N = 3: F 85, Gs 55, Gg 37, (1100 + 740 + 32) >>> 6 = 29
+    // N = 8 and above: 21 and 14, (420 + 280 + 32) >>> 6 = 11
+    // N = 0 and 1: F 256, Gs 168, Gg 112, (3360 + 2240 + 32) >>> 6 = 88
+    sizes = '{88, 88, 44, 29, 22, 17, 14, 13, 11, 11, 11, 11, 11, 11, 11, 11};
+    for (int n = 0; n < 16; n++) begin
+      model.reset();
+      model.cfg = plain_fast_cfg();
+      model.cfg.step_gain = 8'd21;
+      model.cfg.slope_gain = 8'd14;
+      model.populated = n;
+      seq_sample_at(model, 5, flags_of(.step(1), .sum(30), .past(10), .slope(20)));
+      expect_equal($sformatf("entry size at N = %0d", n), model.last_size, sizes[n]);
+    end
+
+    // Largest scaled gain, 255 x 256 >> 5 = 2040: (20400 + 32) >>> 6 = 319, clamped to 96
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    model.cfg.step_gain = 8'd255;
+    model.populated = 1;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(10), .past(0)));
+    expect_equal("largest scaled gain", model.last_size, 319);
+    seq_idle_until(model, 9);
+    expect_equal("largest size clamped", model.length, 96);
+
+    // N is read in the decision clock of each sample. Entry at N = 4 sizes 22,
+    // a change to 8 before the length lands does not resize it, and the second
+    // sample at N = 2 (Gs 84, Gg 56) sizes (840 + 1120 + 32) >>> 6 = 31.
+    model.reset();
+    model.cfg = plain_fast_cfg();
+    model.cfg.step_gain = 8'd21;
+    model.cfg.slope_gain = 8'd14;
+    model.populated = 4;
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(30), .past(10), .slope(20)));
+    entry = model.clock;
+    model.populated = 8;
+    seq_idle_until(model, 9);
+    expect_equal("entry length at N = 4", model.length, 22);
+    model.populated = 2;
+    seq_sample_at(model, 21, flags_of(.sum(20), .past(999), .slope(999)));
+    expect_equal("second size at N = 2", model.last_size, 31);
+    model.populated = 8;
+    while (model.mode == MODE_STEP) model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("STEP clocks at N = 2", model.clock - entry, 31);
+    expect_equal("ended by its size", model.exit_reason, EXIT_SIZE);
+  endtask
+
   // Scoreboard self-check with a behavioural stand-in for the design
   logic                    clk;
   logic                    rst_n;
@@ -1435,6 +1492,7 @@ module tb_model;
       "detector_timing": test_detector_timing();
       "fast_seq_modes": test_fast_seq_modes();
       "fast_seq_limits": test_fast_seq_limits();
+      "fast_seq_populated": test_fast_seq_populated();
       "scoreboard":   test_scoreboard();
       default:        fail({"unknown test ", test_name});
     endcase
