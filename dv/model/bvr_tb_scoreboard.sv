@@ -26,6 +26,7 @@ module bvr_tb_scoreboard
     // Load-step detector and fast-response sequencer
     input detect_cfg_t                    detect_cfg_i,
     input fast_cfg_t                      fast_cfg_i,
+    input phase_count_t                   populated_i,
     input logic                           armed_i,
     input logic                           d_valid_i,
     input logic signed [     DetectW-1:0] d_i,
@@ -472,6 +473,7 @@ module bvr_tb_scoreboard
     check_detector();
     detector.cfg = detect_cfg_i;
     fast_seq.cfg = fast_cfg_i;
+    fast_seq.populated = int'(populated_i);
     dump_detector();
     if (sample_valid_i && sample_step_i) step_events++;
     if (sample_valid_i && sample_release_i) release_events++;

@@ -153,6 +153,7 @@ module tb_top
 
       .detect_cfg_i           (u_dut.u_step_detector.cfg_i),
       .fast_cfg_i             (u_dut.u_fast_seq.cfg_i),
+      .populated_i            (u_dut.u_fast_seq.populated_i),
       .armed_i                (u_dut.u_fast_seq.armed_i),
       .d_valid_i              (u_dut.u_step_detector.d_valid_o),
       .d_i                    (u_dut.u_step_detector.d_o),

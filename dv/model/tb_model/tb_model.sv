@@ -1074,6 +1074,7 @@ module tb_model;
 
       .detect_cfg_i           (CfgDefault.detect),
       .fast_cfg_i             (CfgDefault.fast),
+      .populated_i            (phase_count_t'(NumPhases)),
       .armed_i                (fast_armed),
       .d_valid_i              (fast_d_valid),
       .d_i                    (fast_d),

@@ -20,6 +20,7 @@ module tb_fast_seq;
   logic rst_n = 1'b0;
   fast_cfg_t cfg;
   logic armed = 1'b1;
+  phase_count_t populated = phase_count_t'(NumPhases);
   logic sample_valid = 1'b0;
   detect_sample_t sample = '0;
   fast_mode_e mode;
@@ -35,7 +36,7 @@ module tb_fast_seq;
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .armed_i       (armed),
-      .populated_i   (phase_count_t'(NumPhases)),
+      .populated_i   (populated),
       .sample_valid_i(sample_valid),
       .sample_i      (sample),
       .mode_o        (mode),
@@ -85,6 +86,7 @@ module tb_fast_seq;
       model.reset();
     end else begin
       model.cfg = cfg;
+      model.populated = int'(populated);
       model.tick(armed, sample_valid, flags_of(sample));
       if (model.entered) entries[model.mode]++;
       if (model.relock_entry) relock_entries++;
@@ -254,6 +256,48 @@ module tb_fast_seq;
     send_quiet(3);
     check(last_step() == int'(cfg.step_min_clocks), $sformatf(
           "surplus gave %0d clocks, expected the minimum", last_step()));
+  endtask
+
+  // Gains scaled by 8/N of the populated count, read in the decision clock
+  task automatic test_step_populated();
+    cfg = CfgDefault.fast;
+
+    // N = 4: Gs 42, Gg 28, (42 x 24 + 28 x 40 + 32) >>> 6 = 33 from both samples
+    populated = phase_count_t'(4);
+    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
+    check(model.last_size == 33, $sformatf("N = 4 sized %0d, expected 33", model.last_size));
+    populated = phase_count_t'(8);
+    tick(Spacing - 1);
+    populated = phase_count_t'(4);
+    send_quiet(3, 30);
+    check(last_step() == 33, $sformatf("N = 4 gave %0d clocks, expected 33", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // N = 2 at entry, 8 at the second sample: (21 x 24 + 14 x 40 + 32) >>> 6 = 17, so
+    // the STEP ends when the second length lands at t = 19
+    populated = phase_count_t'(2);
+    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
+    check(model.last_size == 67, $sformatf("N = 2 sized %0d, expected 67", model.last_size));
+    tick(Spacing - 1);
+    populated = phase_count_t'(8);
+    send_quiet(3, 30);
+    check(last_step() == 20, $sformatf("N = 8 at the second sample gave %0d clocks", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // N = 0 acts as 1 and N = 11 as 8: 5632 >>> 6 = 88 for jump 20 and g_ref 20,
+    // then 11 at N = 11, which ends the STEP as soon as it lands
+    populated = phase_count_t'(0);
+    send(make_sample(.step(1), .sum(30), .past(10), .slope(20)), 1);
+    check(model.last_size == 88, $sformatf("N = 0 sized %0d, expected 88", model.last_size));
+    tick(Spacing - 1);
+    populated = phase_count_t'(11);
+    send_quiet(3, 30);
+    check(last_step() == 20, $sformatf("N = 11 at the second sample gave %0d clocks", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+    populated = phase_count_t'(NumPhases);
   endtask
 
   task automatic test_step_times();
@@ -653,6 +697,7 @@ module tb_fast_seq;
       end
       if (random_below(30) == 0) armed = !armed;
       if (random_below(60) == 0) cfg.enable = !cfg.enable;
+      if (random_below(40) == 0) populated = phase_count_t'(random_below(16));
       if (random_below(20) == 0) begin
         cfg.step_min_clocks = short_clocks_t'(random_below(40));
         cfg.step_max_clocks = short_clocks_t'(random_below(256));
@@ -693,6 +738,7 @@ module tb_fast_seq;
     case (test_name)
       "step_sizing":  test_step_sizing();
       "step_times":   test_step_times();
+      "step_populated": test_step_populated();
       "step_exits":   test_step_exits();
       "step_reentry": test_step_reentry();
       "release":      test_release();
