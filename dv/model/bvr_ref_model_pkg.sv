@@ -40,6 +40,7 @@ package bvr_ref_model_pkg;
     longint       u;
     longint       p;
     longint       i;
+    longint       o;
     longint       d;
     longint       s;
     bit           sat_high;
@@ -169,6 +170,7 @@ package bvr_ref_model_pkg;
     pid_coef_t bank_coef     [2];
 
     longint    integ;
+    longint    offset;
     longint    deriv_prev;
     longint    x_prev;
     longint    u_hold;
@@ -190,6 +192,7 @@ package bvr_ref_model_pkg;
     // in for the register file and puts back the reset values itself.
     function void reset();
       integ = 0;
+      offset = 0;
       deriv_prev = 0;
       x_prev = 0;
       u_hold = 0;
@@ -234,8 +237,11 @@ package bvr_ref_model_pkg;
       longint dx;
       longint deriv;
       longint integ_new;
+      longint integ_bled;
+      longint bleed;
       longint s_new;
       longint u_target;
+      longint integ_preload;
 
       kp = longint'(bank_coef[in.bank].kp);
       ki = longint'(bank_coef[in.bank].ki);
@@ -259,6 +265,7 @@ package bvr_ref_model_pkg;
       case (out.kind)
         UPDATE_STOPPED: begin
           integ = 0;
+          offset = 0;
           deriv_prev = 0;
           x_prev = x;
           u_hold = 0;
@@ -284,14 +291,18 @@ package bvr_ref_model_pkg;
               DerivMin,
               DerivMax
           );
-          integ_new = sat(integ + d_int, AccMin, AccMax);
+          // The hand-back offset of the last exit or swap bleeds out a quarter at a time
+          bleed = offset >>> 2;
+          integ_bled = integ - bleed;
+          integ_new = sat(integ_bled + d_int, AccMin, AccMax);
           s_new = p + integ_new + (deriv <<< 12);
 
           // Conditional integration
           if (((s_new >>> AccFracW) > u_max() && d_int > 0) ||
               ((s_new >>> AccFracW) < u_min() && d_int < 0)) begin
-            integ_new = integ;
+            integ_new = sat(integ_bled, AccMin, AccMax);
           end
+          offset = offset - bleed;
 
           out.s = p + integ_new + (deriv <<< 12);
           out.u = sat(out.s >>> AccFracW, u_min(), u_max());
@@ -311,7 +322,11 @@ package bvr_ref_model_pkg;
             u_target = u_prev;
           end
 
-          integ = sat((u_target <<< AccFracW) - p, AccMin, AccMax);
+          // The offset counts from the integrator the loop had before the fast mode
+          integ_preload = sat((u_target <<< AccFracW) - p, AccMin, AccMax);
+          if (out.kind == UPDATE_START) offset = 0;
+          else offset = sat(integ_preload - (integ - offset), AccMin, AccMax);
+          integ = integ_preload;
           deriv_prev = 0;
           x_prev = x;
           prev_held = 1'b0;
@@ -332,6 +347,7 @@ package bvr_ref_model_pkg;
       out.sat_high = sat_high;
       out.sat_low = sat_low;
       out.i = integ;
+      out.o = offset;
       out.d = deriv_prev;
 
       u_prev = out.u;

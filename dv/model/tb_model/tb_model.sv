@@ -215,22 +215,37 @@ module tb_model;
     step(model, "held 2", 100, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
     check_deriv(model, "held 2", -1320);
 
+    // Exit at P = 3 LSB: O = 35586048 - 35782656 = -196608
     step(model, "exit after held", 8, 1, 0, 1, 0, 0, UPDATE_EXIT, 546, 35586048);
     check_deriv(model, "exit after held", 0);
-    step(model, "normal 4", 8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 546, 35589324);
+    expect_equal("exit after held O", model.offset, -196608);
 
-    // A hold that fell between two entries hands back at the previous u
+    // B = -49152, so I = 35586048 + 49152 + 3276 and O = -147456
+    step(model, "normal 4", 8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 546, 35638476);
+    expect_equal("normal 4 O", model.offset, -147456);
+
+    // A hold that fell between two entries hands back at the previous u. The
+    // offset counts from I - O = 35785932, the integrator without the hand-back.
     step(model, "exit on hold_seen", 8, 1, 0, 1, 0, 0, UPDATE_EXIT, 546, 35586048);
+    expect_equal("exit on hold_seen O", model.offset, -199884);
 
-    // Swap preload with the new bank's P
+    // Swap preload with the new bank's P: O = 35389440 - 35785932
     step(model, "swap", 8, 1, 0, 0, 1, 0, UPDATE_SWAP, 546, 35389440);
-    step(model, "bank 1 normal 1", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 564, 35399268);
+    expect_equal("swap O", model.offset, -396492);
+
+    // B = -99123: I = 35389440 + 99123 + 9828, S = 37071255 gives 565
+    step(model, "bank 1 normal 1", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 565, 35498391);
     check_deriv(model, "bank 1 normal 1", 240);
-    step(model, "bank 1 normal 2", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 560, 35409096);
+    expect_equal("bank 1 normal 1 O", model.offset, -297369);
+
+    // B = -297369 >>> 2 = -74343: I = 35498391 + 74343 + 9828, S = 36909666 gives 563
+    step(model, "bank 1 normal 2", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 563, 35582562);
     check_deriv(model, "bank 1 normal 2", 180);
+    expect_equal("bank 1 normal 2 O", model.offset, -223026);
 
     // Stopped wins over hold
     step(model, "stopped", 20, 0, 0, 0, 1, 0, UPDATE_STOPPED, 0, 0);
+    expect_equal("stopped O", model.offset, 0);
     step(model, "stopped with hold", 20, 0, 1, 1, 1, 0, UPDATE_STOPPED, 0, 0);
     check_deriv(model, "stopped", 0);
 
@@ -254,7 +269,31 @@ module tb_model;
     step(model, "start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
     step(model, "stop", 0, 0, 0, 0, 0, 1280, UPDATE_STOPPED, 0, 0);
     step(model, "exit before start", 4, 1, 0, 1, 0, 1600, UPDATE_EXIT, 0, -98304);
-    step(model, "normal after exit", 4, 1, 0, 0, 0, 1600, UPDATE_NORMAL, 0, -96666);
+    expect_equal("exit before start O", model.offset, -98304);
+    step(model, "normal after exit", 4, 1, 0, 0, 0, 1600, UPDATE_NORMAL, 0, -72090);
+    expect_equal("normal after exit O", model.offset, -73728);
+
+    // Conditional integration still bleeds, and a held update keeps O. At
+    // u_max 548 an exit at x = 40 (P = 15 LSB) gives O = -983040, and the next
+    // update would reach 549 with dI = 16380, so I = 34799616 + 245760 only.
+    model = hand_model();
+    model.cfg.u_max = 13'd548;
+    step(model, "start below u_max", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "held before the bleed", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "exit at x = 40", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34799616);
+    expect_equal("exit at x = 40 O", model.offset, -983040);
+    step(model, "bleed at u_max", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 548, 35045376);
+    expect_equal("bleed at u_max O", model.offset, -737280);
+    expect_equal("bleed at u_max flag", model.sat_high, 1);
+    step(model, "held keeps O", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 534, 35045376);
+    expect_equal("held keeps O", model.offset, -737280);
+
+    // A second exit before the first offset has faded: O = 34013184 - 35782656
+    step(model, "second exit", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 534, 34013184);
+    expect_equal("second exit O", model.offset, -1769472);
+    step(model, "stop before the start", 0, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
+    step(model, "start clears O", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    expect_equal("start clears O", model.offset, 0);
 
     // Hold-value clamps
     model = hand_model();
@@ -1303,6 +1342,7 @@ module tb_model;
     pid_coef_t coef       [2];
     comp_cfg_t cfg;
     longint    integral;
+    longint    handback;
     longint    derivative;
     longint    x_last;
     longint    u_last;
@@ -1320,6 +1360,7 @@ module tb_model;
 
     function void clear();
       integral = 0;
+      handback = 0;
       derivative = 0;
       x_last = 0;
       u_last = 0;
@@ -1345,12 +1386,15 @@ module tb_model;
       longint increment;
       longint next_derivative;
       longint next_integral;
+      longint drained;
       longint total;
       longint target;
+      longint preload;
       longint u;
 
       if (!in.run) begin
         integral = 0;
+        handback = 0;
         derivative = 0;
         x_last = x;
         u = 0;
@@ -1364,10 +1408,14 @@ module tb_model;
       end else if (held_last || in.hold_seen || start_due || in.bank != bank_last) begin
         if (!held_last && !in.hold_seen && start_due) begin
           target = limit((longint'(in.vref) * longint'(cfg.kff)) / 65536, low, high);
+          preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
+          handback = 0;
         end else begin
           target = u_last;
+          preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
+          handback = limit(preload - integral + handback, -1073741824, 1073741823);
         end
-        integral = limit(target * 65536 - proportional, -1073741824, 1073741823);
+        integral = preload;
         derivative = 0;
         x_last = x;
         u = limit(floor_div(proportional + integral, 65536), low, high);
@@ -1378,11 +1426,13 @@ module tb_model;
         next_derivative = floor_div(kf * derivative + 32768, 65536) +
             floor_div(kd * (x - x_last) + 32, 64);
         next_derivative = limit(next_derivative, -32768, 32767);
-        next_integral = limit(integral + increment, -1073741824, 1073741823);
+        drained = floor_div(handback, 4);
+        next_integral = limit(integral - drained + increment, -1073741824, 1073741823);
         total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
         if ((total > high && increment > 0) || (total < low && increment < 0)) begin
-          next_integral = integral;
+          next_integral = limit(integral - drained, -1073741824, 1073741823);
         end
+        handback -= drained;
         total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
         u = limit(total, low, high);
         integral = next_integral;

@@ -524,6 +524,45 @@ module tb_compensator;
     end
   endtask
 
+  // Repeated short holds that end with a large error. Each exit moves I by its
+  // hand-back offset, and at x = 0 no update integrates, so I - O must stay at
+  // the integrator of the last update before the first hold, and I returns
+  // there once the offset has bled out.
+  task automatic test_handback_bleed();
+    longint loop_integ;
+
+    tb_coef[0] = PidCoefDefault;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    run = 1'b1;
+    for (int trial = 0; trial < 6; trial++) begin
+      settle_random(20, 300);
+      send(0);
+      drain();
+      loop_integ = model.integ - model.offset;
+      for (int event_count = 0; event_count < 30; event_count++) begin
+        hold = 1'b1;
+        send(0);
+        hold = 1'b0;
+        send(trial % 2 ? rand_range(300, 1023) : rand_range(-1024, -300));
+        drain();
+        check_kind(UPDATE_EXIT, "exit with a large error");
+        for (int k = 0; k < 3; k++) send(0);
+        if (model.integ - model.offset != loop_integ) begin
+          fail($sformatf("I - O moved from %0d to %0d after exit %0d", loop_integ,
+                         model.integ - model.offset, event_count));
+        end
+      end
+      if (model.offset == 0) fail("no hand-back offset left to bleed");
+      repeat (80) send(0);
+      drain();
+      if (model.offset < -3 || model.offset > 3 || model.integ - model.offset != loop_integ) begin
+        fail($sformatf("integrator %0d with offset %0d after the bleed, expected %0d",
+                       model.integ, model.offset, loop_integ));
+      end
+    end
+  endtask
+
   // Hold with the integrator below zero, so u_hold comes from a negative I
   task automatic test_hold_negative();
     tb_coef[0] = PidCoefDefault;
@@ -1128,6 +1167,7 @@ module tb_compensator;
       "bank_write": test_bank_write();
       "bank_link": test_bank_link();
       "reset": test_reset();
+      "handback_bleed": test_handback_bleed();
       "freq_response": test_freq_response();
       "default_design": test_default_design();
       default: fail({"unknown test ", test_name});
