@@ -37,7 +37,7 @@ Formats
    * - Kf
      - unsigned 16, 16 fraction bits
      - Derivative filter pole, 0 to 0.99998
-   * - P, I, S
+   * - P, I, O, S
      - signed 32, 16 fraction bits
      - Duty LSB
    * - D
@@ -66,17 +66,23 @@ update carries:
    dx    = x - x_prev
    D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
-   I_new = sat(I + dI, -2^30, 2^30 - 1)
+   B     = O >>> 2
+   I_new = sat(I - B + dI, -2^30, 2^30 - 1)
    S_new = P + I_new + (D <<< 12)
    if (S_new >>> 16 > u_max and dI > 0) or (S_new >>> 16 < u_min and dI < 0):
-       I_new = I                                   (conditional integration)
+       I_new = sat(I - B, -2^30, 2^30 - 1)          (conditional integration)
    S     = P + I_new + (D <<< 12)
    u     = sat(S >>> 16, u_min, u_max)
-   I <- I_new, D_prev <- D, x_prev <- x
+   I <- I_new, O <- O - B, D_prev <- D, x_prev <- x
 
-The integrator range of plus or minus 16384 duty LSB is wider than any
-preload needs (u_target - P with u_target at most 8191 and P at most 4096
-in magnitude), so a preload never clamps.
+O is the hand-back offset, the part of I that the last exit or swap
+preload put there (below). Every normal update bleeds a quarter of it out
+of the integrator again (B), so it fades with a time constant of about
+four updates (0.7 us), held updates leave it alone, and I - O is the
+integrator the loop would have without the hand-back. The integrator range
+of plus or minus 16384 duty LSB is wider than any preload needs (u_target -
+P with u_target at most 8191 and P at most 4096 in magnitude), so a preload
+never clamps.
 
 Update kinds
 ~~~~~~~~~~~~
@@ -90,12 +96,12 @@ clock (after reset, for the first update), up to and including this entry
 clock. The kind of update is decided
 in this order:
 
-1. ``run_i`` is 0 (stopped): I = 0, D_prev = 0, x_prev = x, u = 0, and the
-   next update with ``run_i`` 1 is the start update. The update does not
-   count as held for rule 3.
+1. ``run_i`` is 0 (stopped): I = 0, O = 0, D_prev = 0, x_prev = x, u = 0,
+   and the next update with ``run_i`` 1 is the start update. The update
+   does not count as held for rule 3.
 2. ``hold_i`` is 1 (held): on the first held update u_hold =
-   sat(I >>> 16, u_min, u_max) is captured. u = u_hold, and I, D_prev and
-   x_prev are unchanged.
+   sat(I >>> 16, u_min, u_max) is captured. u = u_hold, and I, O, D_prev
+   and x_prev are unchanged.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
    with u_target = the previous update's u. That is u_hold when the
    previous update was held. When the hold fell between two entries, no
@@ -111,7 +117,13 @@ in this order:
 
 A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
->>> 16, u_min, u_max), which equals u_target. An exit or swap preload
+>>> 16, u_min, u_max), which equals u_target. A start preload sets O = 0.
+An exit or swap preload sets O = sat(I_preload - (I - O), -2^30, 2^30 - 1)
+with I and O from before the update, so the offset counts from the
+integrator the loop had before the fast mode, also when an earlier offset
+has not faded yet. Without the bleed every exit would shift the integrator
+by -P for good, and with e far from zero at each exit, as under repeated
+load steps, the integrator would walk away. An exit or swap preload
 therefore moves u by at most 1 LSB from the previous output (exactly 0 with
 these formats, as long as the previous u lies between u_min and u_max of
 this update, which a limit written during a hold can break), and the derivative restarts from the preload sample. The
@@ -137,7 +149,7 @@ the next strobe. The status changes with the same strobe:
    * - ``bank``
      - Bank of the last update
 
-Reset clears I, D_prev, x_prev and u_hold, sets u and the status to 0 and
+Reset clears I, O, D_prev, x_prev and u_hold, sets u and the status to 0 and
 makes the first update with ``run_i`` 1 a start update.
 
 Coefficient banks
