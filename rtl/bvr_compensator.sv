@@ -6,6 +6,9 @@
 // fixed in the entry clock, then the arithmetic walks down a pipeline with at
 // most one multiply or one wide add per stage. The integrator, derivative and
 // output state is written back once at the end, long before the next sample.
+// An exit or swap preload records how far it moved the integrator, and normal
+// updates bleed a quarter of that hand-back offset out again, so repeated
+// fast modes cannot walk the integrator away.
 module bvr_compensator
   import bvr_pkg::*;
 (
@@ -98,6 +101,7 @@ module bvr_compensator
 
   // Loop state
   acc_t integral_q, integral_d;
+  acc_t offset_q, offset_d;
   logic signed [DerivW-1:0] derivative_prev_q, derivative_prev_d;
   dec_t x_prev_q, x_prev_d;
   duty_t u_prev_q, u_prev_d;
@@ -267,6 +271,17 @@ module bvr_compensator
   assign feedforward_duty = duty_t'(s2_feedforward_product_q >> KffFracW);
   assign hold_now = sat_duty(int_t'(integral_q >>> AccFracW), s2_limits_q.u_min, s2_limits_q.u_max);
 
+  // Hand-back offset, read from the state like the integrator
+  acc_t bleed;
+  logic signed [WideW-1:0] integral_base;
+  logic signed [WideW-1:0] integral_true;
+  acc_t offset_bled;
+
+  assign bleed = offset_q >>> HandbackShift;
+  assign integral_base = WideW'(integral_q) - WideW'(bleed);
+  assign integral_true = WideW'(integral_q) - WideW'(offset_q);
+  assign offset_bled = offset_q - bleed;
+
   logic s3_valid_q;
   update_kind_e s3_kind_q;
   logic s3_hold_stored_q;
@@ -278,6 +293,9 @@ module bvr_compensator
   logic signed [DerivativeSumW-1:0] s3_difference_term_q;
   duty_t s3_feedforward_duty_q;
   duty_t s3_hold_now_q;
+  logic signed [WideW-1:0] s3_integral_base_q;
+  logic signed [WideW-1:0] s3_integral_true_q;
+  acc_t s3_offset_bled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -292,6 +310,9 @@ module bvr_compensator
       s3_difference_term_q <= '0;
       s3_feedforward_duty_q <= '0;
       s3_hold_now_q <= '0;
+      s3_integral_base_q <= '0;
+      s3_integral_true_q <= '0;
+      s3_offset_bled_q <= '0;
     end else begin
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
@@ -305,6 +326,9 @@ module bvr_compensator
         s3_difference_term_q <= difference_term;
         s3_feedforward_duty_q <= feedforward_duty;
         s3_hold_now_q <= hold_now;
+        s3_integral_base_q <= integral_base;
+        s3_integral_true_q <= integral_true;
+        s3_offset_bled_q <= offset_bled;
       end
     end
   end
@@ -315,7 +339,7 @@ module bvr_compensator
   duty_t target;
   duty_t held_duty;
 
-  assign integral_sum = WideW'(integral_q) + WideW'(s3_integral_step_q);
+  assign integral_sum = s3_integral_base_q + WideW'(s3_integral_step_q);
   assign derivative_sum = s3_filter_term_q + s3_difference_term_q;
   assign held_duty = s3_hold_stored_q ? u_hold_q : s3_hold_now_q;
 
@@ -338,6 +362,9 @@ module bvr_compensator
   logic signed [DerivativeSumW-1:0] s4_derivative_sum_q;
   duty_t s4_target_q;
   duty_t s4_held_duty_q;
+  logic signed [WideW-1:0] s4_integral_base_q;
+  logic signed [WideW-1:0] s4_integral_true_q;
+  acc_t s4_offset_bled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -351,6 +378,9 @@ module bvr_compensator
       s4_derivative_sum_q <= '0;
       s4_target_q <= '0;
       s4_held_duty_q <= '0;
+      s4_integral_base_q <= '0;
+      s4_integral_true_q <= '0;
+      s4_offset_bled_q <= '0;
     end else begin
       s4_valid_q <= s3_valid_q;
       if (s3_valid_q) begin
@@ -363,6 +393,9 @@ module bvr_compensator
         s4_derivative_sum_q <= derivative_sum;
         s4_target_q <= target;
         s4_held_duty_q <= held_duty;
+        s4_integral_base_q <= s3_integral_base_q;
+        s4_integral_true_q <= s3_integral_true_q;
+        s4_offset_bled_q <= s3_offset_bled_q;
       end
     end
   end
@@ -373,7 +406,10 @@ module bvr_compensator
   logic signed [WideW-1:0] target_scaled;
   logic signed [WideW-1:0] preload_difference;
 
+  acc_t integral_kept;
+
   assign integral_new = sat_integral(s4_integral_sum_q);
+  assign integral_kept = sat_integral(s4_integral_base_q);
   assign target_scaled = WideW'($signed({1'b0, s4_target_q})) <<< AccFracW;
   assign preload_difference = target_scaled - WideW'(s4_proportional_q);
 
@@ -397,6 +433,9 @@ module bvr_compensator
   logic signed [DerivW-1:0] s5_derivative_q;
   logic signed [WideW-1:0] s5_preload_difference_q;
   duty_t s5_held_duty_q;
+  acc_t s5_integral_kept_q;
+  logic signed [WideW-1:0] s5_integral_true_q;
+  acc_t s5_offset_bled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,6 +449,9 @@ module bvr_compensator
       s5_derivative_q <= '0;
       s5_preload_difference_q <= '0;
       s5_held_duty_q <= '0;
+      s5_integral_kept_q <= '0;
+      s5_integral_true_q <= '0;
+      s5_offset_bled_q <= '0;
     end else begin
       s5_valid_q <= s4_valid_q;
       if (s4_valid_q) begin
@@ -422,6 +464,9 @@ module bvr_compensator
         s5_derivative_q <= derivative;
         s5_preload_difference_q <= preload_difference;
         s5_held_duty_q <= s4_held_duty_q;
+        s5_integral_kept_q <= integral_kept;
+        s5_integral_true_q <= s4_integral_true_q;
+        s5_offset_bled_q <= s4_offset_bled_q;
       end
     end
   end
@@ -432,7 +477,7 @@ module bvr_compensator
   acc_t integral_preload;
 
   assign pi_new = s5_proportional_q + s5_integral_new_q;
-  assign pi_old = s5_proportional_q + integral_q;
+  assign pi_old = s5_proportional_q + s5_integral_kept_q;
   assign integral_preload = sat_integral(s5_preload_difference_q);
 
   logic s6_valid_q;
@@ -447,6 +492,9 @@ module bvr_compensator
   acc_t s6_pi_old_q;
   acc_t s6_integral_preload_q;
   duty_t s6_held_duty_q;
+  acc_t s6_integral_kept_q;
+  logic signed [WideW-1:0] s6_integral_true_q;
+  acc_t s6_offset_bled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -462,6 +510,9 @@ module bvr_compensator
       s6_pi_old_q <= '0;
       s6_integral_preload_q <= '0;
       s6_held_duty_q <= '0;
+      s6_integral_kept_q <= '0;
+      s6_integral_true_q <= '0;
+      s6_offset_bled_q <= '0;
     end else begin
       s6_valid_q <= s5_valid_q;
       if (s5_valid_q) begin
@@ -476,6 +527,9 @@ module bvr_compensator
         s6_pi_old_q <= pi_old;
         s6_integral_preload_q <= integral_preload;
         s6_held_duty_q <= s5_held_duty_q;
+        s6_integral_kept_q <= s5_integral_kept_q;
+        s6_integral_true_q <= s5_integral_true_q;
+        s6_offset_bled_q <= s5_offset_bled_q;
       end
     end
   end
@@ -491,6 +545,11 @@ module bvr_compensator
   assign sum_old = s6_pi_old_q + derivative_aligned;
   assign sum_preload = s6_proportional_q + s6_integral_preload_q;
 
+  // Offset that an exit or swap preload leaves in the integrator
+  logic signed [WideW-1:0] offset_difference;
+
+  assign offset_difference = WideW'(s6_integral_preload_q) - s6_integral_true_q;
+
   logic s7_valid_q;
   update_kind_e s7_kind_q;
   logic s7_bank_q;
@@ -503,6 +562,9 @@ module bvr_compensator
   acc_t s7_sum_preload_q;
   acc_t s7_integral_preload_q;
   duty_t s7_held_duty_q;
+  acc_t s7_integral_kept_q;
+  acc_t s7_offset_bled_q;
+  logic signed [WideW-1:0] s7_offset_difference_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -518,6 +580,9 @@ module bvr_compensator
       s7_sum_preload_q <= '0;
       s7_integral_preload_q <= '0;
       s7_held_duty_q <= '0;
+      s7_integral_kept_q <= '0;
+      s7_offset_bled_q <= '0;
+      s7_offset_difference_q <= '0;
     end else begin
       s7_valid_q <= s6_valid_q;
       if (s6_valid_q) begin
@@ -532,6 +597,9 @@ module bvr_compensator
         s7_sum_preload_q <= sum_preload;
         s7_integral_preload_q <= s6_integral_preload_q;
         s7_held_duty_q <= s6_held_duty_q;
+        s7_integral_kept_q <= s6_integral_kept_q;
+        s7_offset_bled_q <= s6_offset_bled_q;
+        s7_offset_difference_q <= offset_difference;
       end
     end
   end
@@ -542,6 +610,7 @@ module bvr_compensator
   logic preload;
   acc_t sum_final;
   acc_t integral_final;
+  acc_t offset_final;
 
   assign sum_new_int = int_t'(s7_sum_new_q >>> AccFracW);
   assign integral_frozen =
@@ -555,11 +624,17 @@ module bvr_compensator
       integral_final = s7_integral_preload_q;
     end else if (integral_frozen) begin
       sum_final = s7_sum_old_q;
-      integral_final = integral_q;
+      integral_final = s7_integral_kept_q;
     end else begin
       sum_final = s7_sum_new_q;
       integral_final = s7_integral_new_q;
     end
+
+    unique case (s7_kind_q)
+      UPDATE_EXIT, UPDATE_SWAP: offset_final = sat_integral(s7_offset_difference_q);
+      UPDATE_START: offset_final = '0;
+      default: offset_final = s7_offset_bled_q;
+    endcase
   end
 
   logic s8_valid_q;
@@ -568,6 +643,7 @@ module bvr_compensator
   limits_t s8_limits_q;
   acc_t s8_sum_q;
   acc_t s8_integral_q;
+  acc_t s8_offset_q;
   logic signed [DerivW-1:0] s8_derivative_q;
   duty_t s8_held_duty_q;
 
@@ -579,6 +655,7 @@ module bvr_compensator
       s8_limits_q <= '0;
       s8_sum_q <= '0;
       s8_integral_q <= '0;
+      s8_offset_q <= '0;
       s8_derivative_q <= '0;
       s8_held_duty_q <= '0;
     end else begin
@@ -589,6 +666,7 @@ module bvr_compensator
         s8_limits_q <= s7_limits_q;
         s8_sum_q <= sum_final;
         s8_integral_q <= integral_final;
+        s8_offset_q <= offset_final;
         s8_derivative_q <= s7_derivative_q;
         s8_held_duty_q <= s7_held_duty_q;
       end
@@ -620,6 +698,7 @@ module bvr_compensator
 
   always_comb begin
     integral_d = integral_q;
+    offset_d = offset_q;
     derivative_prev_d = derivative_prev_q;
     u_prev_d = u_prev_q;
     u_hold_d = u_hold_q;
@@ -628,6 +707,7 @@ module bvr_compensator
       unique case (s8_kind_q)
         UPDATE_STOPPED: begin
           integral_d = '0;
+          offset_d = '0;
           derivative_prev_d = '0;
         end
         UPDATE_HELD: begin
@@ -635,10 +715,12 @@ module bvr_compensator
         end
         UPDATE_EXIT, UPDATE_START, UPDATE_SWAP: begin
           integral_d = s8_integral_q;
+          offset_d = s8_offset_q;
           derivative_prev_d = '0;
         end
         default: begin
           integral_d = s8_integral_q;
+          offset_d = s8_offset_q;
           derivative_prev_d = s8_derivative_q;
         end
       endcase
@@ -648,6 +730,7 @@ module bvr_compensator
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integral_q <= '0;
+      offset_q <= '0;
       derivative_prev_q <= '0;
       x_prev_q <= '0;
       u_prev_q <= '0;
@@ -658,6 +741,7 @@ module bvr_compensator
       hold_seen_q <= 1'b0;
     end else begin
       integral_q <= integral_d;
+      offset_q <= offset_d;
       derivative_prev_q <= derivative_prev_d;
       x_prev_q <= x_prev_d;
       u_prev_q <= u_prev_d;
@@ -728,7 +812,7 @@ module bvr_compensator
   logic signed [WideW-1:0] sum_preload_exact;
 
   assign pi_new_exact = WideW'(s5_proportional_q) + WideW'(s5_integral_new_q);
-  assign pi_old_exact = WideW'(s5_proportional_q) + WideW'(integral_q);
+  assign pi_old_exact = WideW'(s5_proportional_q) + WideW'(s5_integral_kept_q);
   assign sum_new_exact = WideW'(s6_pi_new_q) + WideW'(derivative_aligned);
   assign sum_old_exact = WideW'(s6_pi_old_q) + WideW'(derivative_aligned);
   assign sum_preload_exact = WideW'(s6_proportional_q) + WideW'(s6_integral_preload_q);
@@ -753,6 +837,11 @@ module bvr_compensator
   `BVR_ASSERT(a_duty_in_limits,
               s8_valid_q && s8_kind_q == UPDATE_NORMAL && s8_limits_q.u_min <= s8_limits_q.u_max
               |-> u >= s8_limits_q.u_min && u <= s8_limits_q.u_max)
+  `BVR_ASSERT(a_offset_range, offset_q >= IntegralMin && offset_q <= IntegralMax)
+  `BVR_ASSERT(a_integral_kept_saturates,
+              s4_valid_q |-> (integral_kept < 0) == (s4_integral_base_q < WideW'(0)))
+  `BVR_ASSERT(a_offset_saturates, s7_valid_q && s7_kind_q inside {UPDATE_EXIT, UPDATE_SWAP}
+              |-> (offset_final < 0) == (s7_offset_difference_q < WideW'(0)))
   `BVR_ASSERT(a_integral_sum_fits, s3_valid_q |-> integral_sum == WideW'(acc_t'(integral_sum)))
   `BVR_ASSERT(a_preload_no_clamp,
               s5_valid_q |-> integral_preload == acc_t'(s5_preload_difference_q))

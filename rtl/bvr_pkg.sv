@@ -62,6 +62,7 @@ package bvr_pkg;
   localparam int unsigned DerivW = 16;
   localparam int unsigned DerivFracW = 4;
   localparam int unsigned CompLatency = 9;
+  localparam int unsigned HandbackShift = 2;
 
   typedef logic signed [ErrW-1:0] err_t;
   typedef logic signed [DecW-1:0] dec_t;
