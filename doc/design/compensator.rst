@@ -63,7 +63,8 @@ compute both candidates side by side and pick one later.
      - Products Kp x, Ki x, Kd dx, Kf D_prev and vref kff
    * - 2
      - P alignment, rounding of dI and the two derivative terms, the
-       feedforward duty, and sat(I >>> 16, u_min, u_max) for a hold
+       feedforward duty, sat(I >>> 16, u_min, u_max) for a hold, and
+       I - B and I - O for the hand-back offset
    * - 3
      - I + dI, the derivative sum, the preload target
    * - 4
@@ -71,7 +72,8 @@ compute both candidates side by side and pick one later.
    * - 5
      - P + I_new and P + I_old, preload integrator clamp
    * - 6
-     - S_new and S_old (each plus D << 12), P + I for a preload
+     - S_new and S_old (each plus D << 12), P + I for a preload, the new
+       hand-back offset
    * - 7
      - Conditional integration picks S and I
    * - 8
@@ -102,6 +104,9 @@ flags are updated at entry too, and the arithmetic state at stage 8.
    * - ``integral_q``
      - 0
      - Integrator I, 32 bits with 16 fraction bits
+   * - ``offset_q``
+     - 0
+     - Hand-back offset O, same format as I
    * - ``derivative_prev_q``
      - 0
      - Derivative D_prev, 16 bits with 4 fraction bits
@@ -132,6 +137,23 @@ sets x_prev to this sample, so the derivative restarts from it. For
 example, after a STEP in which x moved from 40 to -900, the first linear
 update would otherwise see dx = -940, and with the default Kd of 13 the
 derivative would sit at its -2048 duty LSB limit.
+
+The preload alone would leave the loop with I = u_target - P for good, so
+every exit with e far from zero would shift the integrator by -P. Under
+repeated load steps the exits mostly come with the output above the
+setpoint (P < 0), and the integrator climbed by a few hundred duty LSB per
+step until OV latched at 0.6 V. We therefore keep the hand-back offset O,
+the part of I that the last exit or swap preload put there, and bleed a
+quarter of it back out on every normal update (``HandbackShift`` = 2 in
+``bvr_pkg``). The exit itself stays bumpless, and about four updates
+(0.7 us) later the integrator is back where the loop would have had it.
+Stage 2 forms I - B and I - O from the state, beside the rounding, so
+stage 3 still has one add for I - B + dI, and stage 6 forms the new offset
+of a preload. A bleed of an eighth per update was not enough at 0.6 V, and
+a half also passed the repeated-step runs (in scratch runs of
+top/repetitive_steps_0v6 and _1v2 with the scoreboard comparison off, the
+error stayed within -66.3 to +18.0 mV at 0.6 V and -35.0 to +34.9 mV at
+1.2 V with a quarter).
 
 Conditional integration keeps I well inside its clamp. Growth is refused
 whenever S_new >>> 16 would pass u_max with dI > 0, and P >= 0 whenever
