@@ -185,11 +185,13 @@ architecture. A covering test listed as a known issue in the README runs in
      - high
      - Each STEP is sized at entry from the deficit estimate, bounded by
        the minimum and maximum times, with the derivative's return as an
-       earlier exit. A surplus gives a STEP of minimum length.
-     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us. Both
-       are known issues. OV latches at 0.6 V, and at 1.2 V the surplus
-       current grows from step to step. The exit preload moves the
-       integrator by the exit's P, so repeated exits walk it away
+       earlier exit. A surplus gives a STEP of minimum length. The exit
+       preload moved the integrator by the exit's P, so repeated exits
+       walked it away. The offset of each exit preload is now bled back
+       out of the integrator, a quarter per update.
+     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us, known
+       issues until the reference model has the bleed. With it they
+       passed in runs with the scoreboard comparison off
    * - R14
      - AVP code changes of 1 LSB toggle the reference continuously, each
        a small reference move seen by the detector and the loop.
@@ -217,9 +219,13 @@ architecture. A covering test listed as a known issue in the README runs in
        already delivered, and STEP is extended to match. After an exit, d
        must fall below the step exit threshold before another STEP. A
        ramp that is still rising when the second sample's length lands is
-       served only in part.
-     - fast_seq/step_reentry. fast_seq/step_slow_ramp is a known issue (one
-       STEP delivers about 31 A of a 120 A ramp)
+       served only in part. The sizing gains are scaled by 8 / N for N
+       populated phases, so a 40 A step at 4 phases gets one STEP of the
+       right length.
+     - fast_seq/step_reentry, the 40 A cases of top/step_grid_4ph_0v6 and
+       _1v2. fast_seq/step_slow_ramp and top/step_grid_8ph_* are known
+       issues (one STEP delivers about 31 A of a 120 A ramp), and so is
+       top/step_grid_4ph_* for its 80 A cases
    * - C
      - A real load step during or just after RELEASE is locked out, which
        loses the fast response for repetitive steps at 1 MHz.
