@@ -155,6 +155,16 @@ until d comes back down. In a scratch run a 5 to 105 A step at 400 A/us
 got one STEP of 28 clocks (about 44 A), and the undershoot was 60 mV
 against 90 mV with fast mode off.
 
+We tried two ways to serve such a ramp, in top-level runs with the
+scoreboard comparison off, and took neither. Adding half the clocks
+elapsed at a later sample's decision to its size lifted the 80 A cut from
+about 34 % to 60 %, but left 120 A at 18 to 20 % at one position and grew
+some 40 A STEPs to 47 clocks. Letting a STEP that ended by its length
+restart on a relock sample (ignoring the first sample after the exit, which
+still has the ramp in its window) met 35 % on every 80 A and 120 A case
+and kept 40 A at one STEP, but under 40 A steps at 1 MHz it started a
+second STEP in most periods at 1.2 V and latched OV at 0.6 V.
+
 The physics behind the gains is the following. One all-on clock adds about
 8 x (12 V - Vout) / 150 nH x 2.604 ns, which is 1.56 A at 0.8 V. A jump of
 e by one LSB through the 0.3 mOhm ESR is 2.08 A, and the sum over M = 4
