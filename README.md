@@ -119,20 +119,26 @@ cores.
 Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
-- Target 3 is met for 40 A steps at 8 phases but not beyond. One STEP is
-  sized from the deficit seen so far, so a ramp that is still rising when
-  the second sample's length lands is served only in part (80 A cut 33 %,
-  120 A cut 10 % and a total overcurrent at one position). The sizing
-  gains assume eight populated phases, so at 4 phases STEP is too short
-  and a 40 A step can start two STEPs (cut 3.5 % at worst). Tests:
-  top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
-  top/step_grid_4ph_1v2, fast_seq/step_slow_ramp.
-- Repeated 40 A steps at 1 MHz latch OV at 0.6 V and give more than one
-  STEP or RELEASE in some periods at 1.2 V. Every exit preload sets
-  I = u_target - P, so short fast modes that end with e far from zero walk
-  the integrator. A bleed of that offset out of the integrator was tried
-  in simulation and did not clear the 0.6 V case, so it is not in the
-  design. Tests: top/repetitive_steps_0v6, top/repetitive_steps_1v2.
+- Target 3 is met for 40 A steps but not beyond. One STEP is sized from
+  the deficit seen so far, so a ramp that is still rising when the second
+  sample's length lands is served only in part (80 A cut 33 %, 120 A cut
+  10 % and a total overcurrent at one position). The 120 A release at
+  0.6 V outlasts `fast.release_max_clocks` and latches OV, and the runs
+  without fast mode trip the total overcurrent at 120 A. At 4 phases the
+  STEP gains are now scaled by the populated count (one STEP and a cut of
+  67 % or more for every 40 A case in runs with the scoreboard comparison
+  off), but 80 A is 20 A per phase and trips the per-phase overcurrent
+  with or without fast mode. Tests: top/step_grid_8ph_0v6,
+  top/step_grid_8ph_1v2, top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
+  fast_seq/step_slow_ramp.
+- Repeated 40 A steps at 1 MHz latched OV at 0.6 V and gave more than one
+  STEP or RELEASE in some periods at 1.2 V, because every exit preload set
+  I = u_target - P and short fast modes that end with e far from zero
+  walked the integrator. The compensator now bleeds that offset back out,
+  a quarter per update. Both tests and top/step_during_slew_4ph passed in
+  runs with the scoreboard comparison off, and they stay known issues until
+  the reference model has the bleed. Tests: top/repetitive_steps_0v6,
+  top/repetitive_steps_1v2.
 - Target 4 is shown only at 8 phases, with 1.44 million samples where
   about 3 million are needed for the figure. At 4 phases a slow load ramp
   trips per-phase overcurrent, and one populated phase oscillates with the
@@ -140,7 +146,8 @@ marked `known_issue`, so they run and report but do not fail CI.
   top/false_trigger_1ph, top/false_trigger_4ph, top/slew_no_trigger_1ph,
   `make false-triggers`.
 - At 4 phases a release that follows a step at the end of a down-slew
-  latches OV. Test: top/step_during_slew_4ph.
+  latched OV, from the same integrator walk as the repeated steps. Test:
+  top/step_during_slew_4ph.
 - The phase manager never sheds below two phases, because the default
   compensator oscillates with a single phase's 150 nH. A `dpwm.populated`
   setting of 1 is still accepted and oscillates.
