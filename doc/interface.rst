@@ -155,7 +155,7 @@ default compensator.
      - 683
      - Same format (2.5 mV/us)
    * - ``ref_gen.avp_hysteresis``
-     - 1
+     - 0
      - AVP codes of change ignored
    * - ``seq.operation``
      - 1

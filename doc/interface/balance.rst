@@ -115,17 +115,23 @@ clock:
 
 * every accumulator is cleared in each clock in which the sequencer state
   is OFF, SOFT_START or FAULT, or ``balance.enable`` is 0,
+* every accumulator is cleared in each clock in which N differs from N of
+  the previous clock,
 * the accumulator of phase k is cleared in each clock in which k >= N.
 
 So in SOFT_STOP the trims hold, and in ON between passes (and while
-``freeze_i`` is high) they hold too. A pass writes only phases below both
-its own N and the N of its write clock, so a phase that joins during a
-pass starts at 0.
+``freeze_i`` is high) they hold too. A pass does not start in a clock in
+which N differs from N of the previous clock, and a pass that has started
+writes nothing if such a clock comes before its write clock t + 6.
 
-When the active count changes, the leaving phase's accumulator is cleared
-and a joining phase starts at 0, so the active trims no longer sum to
-zero. The next pass re-centres them, because it removes the mean over the
-new set before anything else. No extra pass is taken for this.
+Every trim restarts from 0 at a count change because what the trims
+cancel belongs to the old interleave. Part of every static offset is the
+ripple in u that each phase samples at its own point of the carrier, and
+those points move when N changes. At eight, four and two phases every
+phase samples u at the same point of its ripple, so the right trims there
+are near 0. Trims kept from three phases can leave one of the two
+remaining phases sinking current for hundreds of cycles after a drop, and
+the sense shows that phase as 0 A, so the total reads high.
 
 Drop steering
 ~~~~~~~~~~~~~
@@ -201,10 +207,11 @@ LSB after every pass that did not saturate.
 Load line
 ~~~~~~~~~
 
-The load line filters the total and multiplies it by the load-line
-resistance. The filter state y is 26 bits unsigned with 15 fraction bits
-in current codes (reset 0). A total strobe in clock s updates it, and the
-result passes a pipeline of one multiply or one add per stage:
+The load line filters the total, multiplies it by the load-line
+resistance and applies the result with hysteresis. The filter state y is
+26 bits unsigned with 15 fraction bits in current codes (reset 0). A total
+strobe in clock s updates it, and the result passes a pipeline of one
+multiply or one add per stage:
 
 .. code-block:: text
 
@@ -212,14 +219,20 @@ result passes a pipeline of one multiply or one add per stage:
    i_f = y >> 11                           current, 4 fraction bits
    p   = i_f * R                           R = load_line.resistance
    q   = (p >> 7) * 52429
-   avp = min((q + 2^20) >> 21, 511)
+   v   = min(q >> 17, 8176)                offset, 4 fraction bits
+   c   = (v + 8) >> 4                      only if |v - 16 c| > 8 + h
+
+Here h is ``load_line.hysteresis`` in sixteenths of a code, and c is the
+output register ``avp_offset_o`` (reset 0). When v lies within half a code
+plus h/16 of c, c is held. Otherwise it takes v rounded to nearest.
 
 The new y holds from clock s + 2, p is formed in clock s + 2 with R of that
-clock, and ``avp_offset_o`` shows the result from clock s + 5. The filter
-runs in every state and whatever the enable. In every clock in which
-``load_line.enable`` is 0 the output register is loaded with 0 instead, so
-the offset is 0 from the clock after the enable is seen low, and after it
-rises the output stays 0 until the next result.
+clock, the comparison uses c and h of clock s + 4, and ``avp_offset_o``
+shows the result from clock s + 5. The filter runs in every state and
+whatever the enable. In every clock in which ``load_line.enable`` is 0 the
+output register is loaded with 0 instead, so the offset is 0 from the
+clock after the enable is seen low, and after it rises the output stays 0
+until the next result moves it.
 
 R is in mOhm with 6 fraction bits, so 64 is 1 mOhm and the range is 0 to
 3.98 mOhm in steps of 15.6 uOhm. The output is in reference LSB (0.625 mV).
@@ -229,8 +242,24 @@ result is rounded to nearest, because a floor would cost up to one
 reference LSB of static error against the load line. For example, 100 A steady (S = 800) at R = 64 gives
 y = 800 x 2^15, i_f = 12800, p = 819200, q = 6400 x 52429 and an offset
 of 160 (100 mV). The filter time constant is 2^f cycles (64 cycles, 85 us,
-at the reset value 6). The reference generator adds hysteresis and slews
+at the reset value 6), so after a load change of D codes of offset v is
+within a quarter code of its final value after 2^f ln(4 D) cycles (381
+cycles, 508 us, for 96 codes at f = 6). The reference generator slews
 every change of the offset (see Reference generator).
+
+The hysteresis sets two figures. In steady state c lies within 1/2 + h/16
+codes of v, so the load line adds at most 0.75 code of static error at the
+reset value h = 4. And c stays put while v keeps inside a band of
+1 + h/8 codes, 1.5 codes at reset. For example, with 60 A on eight phases
+and sense noise of plus or minus 4 codes on every sample, v has a standard
+deviation near 0.21 code at f = 6 and spans about 1.3 codes over 1,500
+cycles, so c settled at 96 does not move. A one-code hysteresis on the
+rounded code, as an alternative, lets c lag v by up to 1.5 codes.
+
+The offset is only as good as the sensed total. A sense error of 0.05 A
+on each of eight phases is 0.64 code at 1 mOhm. While a phase sinks
+current the sense reads 0 for it, so the total reads high by that
+current.
 
 Phase manager
 ~~~~~~~~~~~~~
@@ -398,6 +427,10 @@ Settings
    * - ``load_line.filter_shift``
      - 6
      - Filter time constant 2^f switching cycles
+   * - ``load_line.hysteresis``
+     - 4
+     - h, the offset moves once the filtered value is more than
+       1/2 + h/16 codes from it
    * - ``phase.enable``
      - 1
      - Phase management runs. At 0 N is ``dpwm.populated``.

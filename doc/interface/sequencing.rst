@@ -155,8 +155,11 @@ is ``ref_gen.vid`` when it lies in 960 to 1920, and otherwise the last
 in-range value (the boot VID after reset), with the range error flag set
 in the status while the setting is out of range. The applied AVP offset
 follows the AVP input only when the input differs from it by more than
-``ref_gen.avp_hysteresis`` codes, so at the reset value of 1 a change of
-one code is ignored and a change of two is applied. The target is
+``ref_gen.avp_hysteresis`` codes. The load line already holds its output
+against noise with a hysteresis on the unrounded offset (see Load line), so
+the reset value is 0 and every change of the input is applied. At 1, a
+change of one code would be ignored and a change of two applied. The
+target is
 registered behind the VID and AVP stage: a setting or AVP input of clock t
 is taken in clock t + 1, the target changes in clock t + 2, and r takes
 its first step toward it in clock t + 3. The reference is *at target* when
