@@ -59,6 +59,7 @@ module bvr_phase_mgr
   logic leaving_zero;
   logic ready;
   logic running;
+  logic dwell_restart;
   phase_idx_t leaving;
 
   // Total current filter
@@ -95,22 +96,23 @@ module bvr_phase_mgr
     dwell_d = (cycle_start_i && dwell_q != '1) ? dwell_q + 1'b1 : dwell_q;
     timeout_d = timeout_q;
     zero_seen_d = zero_seen_q || leaving_zero;
+    dwell_restart = 1'b0;
 
     if (set_all_i || !running || count_q > populated_i) begin
       count_d = populated_i;
       dropping_d = 1'b0;
-      dwell_d = '0;
+      dwell_restart = 1'b1;
     end else if (freeze_i) begin
       dropping_d = 1'b0;
-      dwell_d = '0;
+      dwell_restart = 1'b1;
     end else if (cycle_start_i && add_wanted && (dropping_q || count_q < populated_i)) begin
       if (!dropping_q) count_d = count_q + 1'b1;
       dropping_d = 1'b0;
-      dwell_d = '0;
+      dwell_restart = 1'b1;
     end else if (cycle_start_i && dropping_q && ready) begin
       count_d = count_q - 1'b1;
       dropping_d = 1'b0;
-      dwell_d = '0;
+      dwell_restart = 1'b1;
     end else if (cycle_start_i && !dropping_q && drop_wanted && dwell_passed) begin
       dropping_d  = 1'b1;
       timeout_d   = '0;
@@ -119,6 +121,7 @@ module bvr_phase_mgr
       timeout_d = timeout_q + 1'b1;
     end
 
+    if (dwell_restart) dwell_d = '0;
     if (!dropping_d) zero_seen_d = 1'b0;
   end
 
@@ -155,6 +158,10 @@ module bvr_phase_mgr
   `BVR_ASSERT(
       a_changes_at_cycle_start,
       (count_d != count_q) |-> cycle_start_i || set_all_i || !running || (count_q > populated_i))
+  // Filter and counters saturate, never wrap
+  `BVR_ASSERT(a_filter_in_range, filter_q <= filter_t'({{IsenseSumW{1'b1}}, {FilterFracW{1'b0}}}))
+  `BVR_ASSERT(a_dwell_saturates, !dwell_restart |-> dwell_d >= dwell_q)
+  `BVR_ASSERT(a_timeout_saturates, dropping_q && dropping_d |-> timeout_d >= timeout_q)
   `BVR_ASSERT(a_set_all, set_all_i |=> count_q == $past(populated_i))
   `BVR_ASSERT_KNOWN(a_count_known, {active_count_o, dropping_o})
   `BVR_ASSERT_KNOWN(a_controls_known, {set_all_i, freeze_i, cycle_start_i, total_valid_i})
