@@ -194,6 +194,8 @@ module bvr_current_balance
       pass_limit_d = cfg_i.trim_limit[TrimW-1] ? '0 : cfg_i.trim_limit[TrimLimitW-1:0];
       pass_boost_d = dropping_i;
     end
+    // A count change moves every sampling point, so a pass that saw the old count is dropped
+    if (count_changed) pass_d = 1'b0;
   end
 
   // Total, three-stage adder tree
@@ -303,7 +305,7 @@ module bvr_current_balance
         else if (sum < trim_sum_t'(limit_low)) acc_d[k] = limit_low;
         else acc_d[k] = trim_acc_t'(sum);
       end
-      if (clear_all || !active_mask[k]) acc_d[k] = '0;
+      if (clear_all || count_changed || !active_mask[k]) acc_d[k] = '0;
     end
   end
 
@@ -386,10 +388,15 @@ module bvr_current_balance
 
   for (genvar k = 0; k < NumPhases; k++) begin : g_inactive
     `BVR_ASSERT(a_inactive_cleared, !active_mask[k] |=> acc_q[k] == '0)
+    // Saturation at the trim limit of the pass, never a wrap
+    `BVR_ASSERT(
+        a_pass_saturates,
+        stage_q[5] && pass_q && pass_mask[k] |=> acc_q[k] <= limit_high && acc_q[k] >= limit_low)
   end
 
   // Cycle starts are 512 clocks apart, so two passes never share the pipeline
   `BVR_ASSERT(a_pass_alone, cycle_start_i |-> stage_q == '0)
+  `BVR_ASSERT(a_count_change_clears, count_changed |=> acc_q == '0 && !pass_q)
   `BVR_ASSERT(a_count_in_range, active_count_i <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_total_in_range, total_valid_o |-> total_o <= isense_sum_t'(NumPhases * 255))
   `BVR_ASSERT(a_weight_in_range, weight_q <= weight_t'(FullWeight))

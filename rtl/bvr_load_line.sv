@@ -1,8 +1,9 @@
 // Load line. Each total strobe updates a first-order filter of the total
 // current, and the filtered current times the load-line resistance becomes
-// the AVP offset code. Dividing by 320 (0.625 mV over 0.125 A times
-// 1/64 mOhm) is a multiply by 52429 / 2^21 after a shift of 7, rounded to
-// nearest.
+// the AVP offset with four fraction bits. Dividing by 320 (0.625 mV over
+// 0.125 A times 1/64 mOhm) is a multiply by 52429 / 2^21 after a shift of 7.
+// The output code takes the rounded offset only once the offset has moved
+// more than half a code plus the hysteresis away from it.
 module bvr_load_line
   import bvr_pkg::*;
 (
@@ -34,19 +35,25 @@ module bvr_load_line
   localparam int unsigned ScaledInW = ProductW - ProductDropW;
   localparam int unsigned ScaleW = 16;
   localparam int unsigned ScaledW = ScaledInW + ScaleW;
-  localparam int unsigned ScaleShift = 21;
-  localparam int unsigned CodeW = ScaledW - ScaleShift;
+  localparam int unsigned FineFracW = 4;
+  localparam int unsigned FineShift = 21 - FineFracW;
+  localparam int unsigned FineRawW = ScaledW - FineShift;
+
+  localparam int unsigned MarginW = FineRawW + 2;
 
   localparam logic [ScaleW-1:0] Scale = 16'd52429;
-  localparam logic [CodeW-1:0] AvpMax = CodeW'((1 << AvpW) - 1);
+  localparam logic [AvpW-1:0] AvpMax = '1;
+
+  localparam logic [FineRawW-1:0] FineMax = FineRawW'(((1 << AvpW) - 1) << FineFracW);
+  localparam int unsigned HalfCode = 1 << (FineFracW - 1);
 
   typedef logic [FilterW-1:0] filter_t;
   typedef logic signed [FilterDiffW-1:0] filter_diff_t;
   typedef logic [CurrentW-1:0] current_t;
   typedef logic [ProductW-1:0] product_t;
   typedef logic [ScaledW-1:0] scaled_t;
-  typedef logic [CodeW-1:0] code_t;
-  typedef logic [CodeW:0] half_code_t;
+  typedef logic [FineRawW-1:0] fine_raw_t;
+  typedef logic signed [MarginW-1:0] margin_t;
 
   logic [Stages-1:0] stage_q;
   filter_diff_t diff_q, diff_d;
@@ -57,8 +64,17 @@ module bvr_load_line
   avp_t avp_q, avp_d;
 
   current_t current;
-  half_code_t half_code;
-  code_t code;
+  fine_raw_t fine_raw;
+  fine_raw_t rounded;
+  margin_t fine;
+  margin_t held;
+  margin_t threshold;
+  margin_t above;
+  margin_t below;
+  margin_t headroom;
+  logic saturated;
+  logic move_up;
+  logic move_down;
 
   // Filter
   always_comb begin
@@ -74,9 +90,21 @@ module bvr_load_line
 
   // Resistance and scale
   assign current = current_t'(filter_q >> (FilterFracW - CurrentFracW));
-  // Round to nearest, a floor here alone would cost up to one reference LSB
-  assign half_code = scaled_q[ScaledW-1:ScaleShift-1] + half_code_t'(1);
-  assign code = code_t'(half_code >> 1);
+
+  // Hysteresis on the unrounded offset
+  // The clamp at 511 codes is folded into the up test as its own compare on c, so the clamp
+  // and the two band tests run side by side instead of in series.
+  assign fine_raw = fine_raw_t'(scaled_q >> FineShift);
+  assign fine = margin_t'({2'b00, fine_raw});
+  assign held = margin_t'({avp_q, FineFracW'(0)});
+  assign threshold = margin_t'(HalfCode + 1) + margin_t'(cfg_i.hysteresis);
+  assign above = fine - held - threshold;
+  assign below = held - fine - threshold;
+  assign headroom = margin_t'({2'b00, FineMax}) - held - threshold;
+  assign move_up = !above[MarginW-1] && !headroom[MarginW-1];
+  assign move_down = !below[MarginW-1];
+  assign saturated = fine_raw >= FineMax;
+  assign rounded = fine_raw + fine_raw_t'(HalfCode);
 
   always_comb begin
     product_d = product_q;
@@ -84,7 +112,9 @@ module bvr_load_line
     avp_d = avp_q;
     if (stage_q[1]) product_d = product_t'(current) * product_t'(cfg_i.resistance);
     if (stage_q[2]) scaled_d = scaled_t'(product_q[ProductW-1:ProductDropW]) * scaled_t'(Scale);
-    if (stage_q[3]) avp_d = (code > AvpMax) ? avp_t'(AvpMax) : avp_t'(code);
+    if (stage_q[3] && (move_up || move_down)) begin
+      avp_d = saturated ? avp_t'(AvpMax) : avp_t'(rounded >> FineFracW);
+    end
     if (!cfg_i.enable) avp_d = '0;
   end
 
@@ -113,6 +143,8 @@ module bvr_load_line
 
   `BVR_ASSERT(a_strobes_apart, total_valid_i |-> stage_q == '0)
   `BVR_ASSERT(a_filter_in_range, filter_q <= filter_t'({{IsenseSumW{1'b1}}, {FilterFracW{1'b0}}}))
+  `BVR_ASSERT(a_held_in_band, $past(stage_q[3] && !move_up && !move_down && cfg_i.enable)
+                              |-> $stable(avp_q))
   `BVR_ASSERT(a_off_is_zero, !$past(cfg_i.enable) |-> avp_offset_o == '0)
   `BVR_ASSERT_KNOWN(a_avp_known, avp_offset_o)
 
