@@ -67,6 +67,9 @@ Fixed-point formats
    * - Load-line filter
      - unsigned 26, 15 fraction bits
      - Current codes, times R (mOhm with 6 fraction bits) gives AVP
+   * - AVP offset before rounding
+     - unsigned 13, 4 fraction bits
+     - Reference LSB, compared with the held code plus the hysteresis
 
 Units
 -----

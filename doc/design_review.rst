@@ -65,8 +65,9 @@ architecture. A covering test listed as a known issue in the README runs in
        mode, so all the trims walk to their clamp and sharing fails.
      - high
      - Trims are driven by N I_k - sum(I) over the active phases, which is
-       exact and sums to zero. The mean trim is removed on each update
-       and the trims are re-centred when the count changes.
+       exact and sums to zero. The mean trim is removed on each update,
+       and every trim restarts from 0 when the count changes, because
+       what the trims cancel moves with the interleave.
      - top/balance_long_run_n3, _n5, _n6 and _n7 with unequal DCRs (mean
        trim within 1 duty LSB of 0 after every pass, currents converge),
        top/balance_share_30a and _120a with a DCR mismatch of plus and
@@ -194,10 +195,15 @@ architecture. A covering test listed as a known issue in the README runs in
      - AVP code changes of 1 LSB toggle the reference continuously, each
        a small reference move seen by the detector and the loop.
      - medium
-     - AVP output hysteresis of at least one code, and AVP moves go
-       through the slew limiter and the predicted-response removal.
-     - ref_gen/avp_hysteresis, top/avp_noise (vref_o steady for 2 ms at
-       constant load with sense noise)
+     - AVP output hysteresis, and AVP moves go through the slew limiter
+       and the predicted-response removal. The hysteresis works on the
+       offset before rounding, with a band of 1/2 + h/16 code each side
+       (0.75 at reset), so it holds under noise that spans less than 1.5
+       codes and leaves at most 0.75 code of static error toward target
+       2. A one-code hysteresis on the rounded code left up to 1.5 codes.
+     - current_balance/load_line_random, top/avp_noise (vref_o steady for
+       2 ms at constant load with sense noise), top/load_line_* (target 2
+       with the load line on)
    * - A
      - An OC or UV fault cannot be cleared, because once the phases
        are tri-stated no current samples arrive and the output decays, so

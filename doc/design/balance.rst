@@ -130,6 +130,15 @@ shift they stood for thousands of cycles in closed-loop runs at 5 A. So
 we took 10, which gives about 0.33 at N = 8 by calculation and clears
 those offsets within a dwell.
 
+Every accumulator is cleared when the active count changes, and a pass
+in flight then writes nothing. What the trims learn is partly the ripple
+in u that each phase samples at its own carrier position, and those
+positions move with N. Before this rule the remaining trims were
+re-centred instead, and after a drop from three to two phases they kept
+3 and -3 duty LSB from the three-phase interleave, where two phases need
+about 0. One of the two phases then sank current for hundreds of cycles,
+the sense read it as 0 A and the total read 2 A high at a 5 A load.
+
 The trim is the accumulator rounded to nearest, not its integer part. With
 a floor, two large samples on one phase push its accumulator a few
 hundredths of an LSB negative, the trim becomes -1, and at 20 A the phase
@@ -155,17 +164,27 @@ Load line
 
 The load line is a four-stage pipeline behind each total strobe: the
 filter difference, the filter add, the multiply by the resistance and the
-multiply by the constant 52429, followed by the saturating output
-register. The filter state keeps 15 fraction bits so that shifts up to 15
+multiply by the constant 52429, followed by the output register with its
+hysteresis. The filter state keeps 15 fraction bits so that shifts up to 15
 still move it. The conversion from current code times resistance to
 reference codes is a division by 320, which we do as a shift by 7 and a
 multiply by 52429 / 2^21 (1/40 to within 4 ppm). The slice after the shift
 is at most 65248, so the second multiply stays 16 x 16.
 
+The hysteresis works on the offset before rounding (four fraction bits)
+rather than on the rounded code. With a one-code hysteresis on the
+rounded code, the code can stop 1.5 codes short of the offset after a
+ramp, which alone uses up the 1 LSB of target 2. On the unrounded offset
+the held code is never more than 1/2 + h/16 from it, 0.75 code at the
+reset value, while noise must still span 1.5 codes to move it. The last
+stage tests the offset against the held code plus the band, the held
+code minus the band and the 511-code ceiling as three sums side by side,
+each a carry chain of 17 bits, and picks the rounded offset or 511.
+
 The output register is cleared whenever the enable is low, and the filter
 keeps running, so enabling the load line gives a settled offset at the
-next total strobe. Hysteresis and slewing of the offset belong to the
-reference generator.
+next total strobe. Slewing of the offset belongs to the reference
+generator, whose own integer hysteresis now resets to 0.
 
 Phase manager
 ^^^^^^^^^^^^^
@@ -237,6 +256,17 @@ offset on every clock.
      - Random totals, resistances, filter shifts and enables
    * - ``load_line_example``
      - 100 A at 1 mOhm gives code 160
+
+Saturation is asserted on every accumulator of the three units, next to
+the logic. The trim accumulators stay inside the limit of their pass
+(``a_pass_saturates``) and the 511 duty LSB bound (``a_acc_in_range``) and
+are zero after a count change (``a_count_change_clears``). Both filters of
+the total stay below 2040 codes (``a_filter_in_range`` in the load line
+and the phase manager), the held AVP code does not move inside its band
+(``a_held_in_band``), and the dwell and drop time-out counts only rise
+between restarts (``a_dwell_saturates``, ``a_timeout_saturates``). The
+balance's mean sum and share errors are exact by their widths and need no
+check.
 
 The phase manager has its own testbench on the verification side, written
 from the specification. The top-level tests run with the balance and the
