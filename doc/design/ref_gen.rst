@@ -86,9 +86,11 @@ Target stage
 The VID setting is range checked every clock. An in-range value is taken
 into ``vid_q``, and an out-of-range value is ignored and raises the range
 flag for as long as it stays. The AVP input is compared with the applied
-offset. Only a difference of more than ``avp_hysteresis`` codes loads it,
-so with the reset hysteresis of 1 the applied offset ignores the one-code
-dither of the current measurement but follows a two-code move. The target
+offset. Only a difference of more than ``avp_hysteresis`` codes loads it.
+The reset value is 0, because the load line already holds its code
+against sense noise with a finer hysteresis on the unrounded offset, and
+a second dead band of whole codes here would let the applied offset stop
+up to 1.5 codes short of the load line. The target
 is then registered one stage later from ``vid_q`` and ``avp_q``, so that
 neither compare sits in front of the limiter's carry chain. A VID change
 in clock t reaches ``target_q`` in clock t + 2, and r takes its first step
