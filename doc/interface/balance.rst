@@ -249,12 +249,14 @@ every change of the offset (see Reference generator).
 
 The hysteresis sets two figures. In steady state c lies within 1/2 + h/16
 codes of v, so the load line adds at most 0.75 code of static error at the
-reset value h = 4. And c stays put while v keeps inside a band of
-1 + h/8 codes, 1.5 codes at reset. For example, with 60 A on eight phases
-and sense noise of plus or minus 4 codes on every sample, v has a standard
-deviation near 0.21 code at f = 6 and spans about 1.3 codes over 1,500
-cycles, so c settled at 96 does not move. A one-code hysteresis on the
-rounded code, as an alternative, lets c lag v by up to 1.5 codes.
+reset value h = 4. And c stays put while v keeps inside the band of
+1 + h/8 codes centred on c, 1.5 codes at reset. For example, sense noise
+spread evenly over plus or minus 4 codes on every sample of eight phases
+gives the total a standard deviation of 7.3 codes, 1.46 AVP codes at
+1 mOhm, and the filter at f = 6 brings that down to 0.13 code, so a c
+settled on the mean of v is 5.8 standard deviations from either edge. A
+one-code hysteresis on the rounded code, as an alternative, lets c lag v
+by up to 1.5 codes.
 
 The offset is only as good as the sensed total. A sense error of 0.05 A
 on each of eight phases is 0.64 code at 1 mOhm. While a phase sinks
