@@ -253,8 +253,9 @@ reset value h = 4. And c stays put while v keeps inside the band of
 1 + h/8 codes centred on c, 1.5 codes at reset. For example, sense noise
 spread evenly over plus or minus 4 codes on every sample of eight phases
 gives the total a standard deviation of 7.3 codes, 1.46 AVP codes at
-1 mOhm, and the filter at f = 6 brings that down to 0.13 code, so a c
-settled on the mean of v is 5.8 standard deviations from either edge. A
+1 mOhm, and the filter at f = 6 brings that down to 0.13 code. A c that
+sits on the mean of v is then 5.8 standard deviations from either edge,
+but a mean half a code from c leaves only 1.9 on one side. A
 one-code hysteresis on the rounded code, as an alternative, lets c lag v
 by up to 1.5 codes.
 
