@@ -198,9 +198,9 @@ architecture. A covering test listed as a known issue in the README runs in
      - AVP output hysteresis, and AVP moves go through the slew limiter
        and the predicted-response removal. The hysteresis works on the
        offset before rounding, with a band of 1/2 + h/16 code each side
-       (0.75 at reset), so it holds under noise that spans less than 1.5
-       codes and leaves at most 0.75 code of static error toward target
-       2. A one-code hysteresis on the rounded code left up to 1.5 codes.
+       (0.75 at reset). It leaves at most 0.75 code of static error
+       toward target 2, where a one-code hysteresis on the rounded code
+       left up to 1.5 codes.
      - current_balance/load_line_random, top/avp_noise (vref_o steady for
        2 ms at constant load with sense noise), top/load_line_* (target 2
        with the load line on)
