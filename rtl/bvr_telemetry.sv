@@ -3,7 +3,8 @@
 // Each source strobe loads a sample register, and one channel per value
 // averages those samples in blocks. The phase currents and the total share
 // the balance unit's total strobe, so they always come from the same
-// moments. With Average = 0 every channel keeps its latest sample instead.
+// moments, and one block counter per source serves all of its channels.
+// With Average = 0 every channel keeps its latest sample instead.
 module bvr_telemetry
   import bvr_pkg::*;
 #(
@@ -30,6 +31,15 @@ module bvr_telemetry
 
   localparam int unsigned VoutW = VrefW + 2;
   localparam vref_t VoutMax = '1;
+  localparam int unsigned MaxShift = (1 << ShiftW) - 1;
+
+  // Sources, each with its own strobe and block count
+  localparam int unsigned SourceVout = 0;
+  localparam int unsigned SourceCurrent = 1;
+  localparam int unsigned SourceDuty = 2;
+  localparam int unsigned NumSources = 3;
+
+  typedef logic [MaxShift-1:0] block_count_t;
 
   typedef logic signed [VoutW-1:0] vout_diff_t;
 
@@ -90,6 +100,66 @@ module bvr_telemetry
     end
   end
 
+  // Block control
+  logic [NumSources-1:0] strobe;
+  logic [NumSources-1:0] first;
+  logic [NumSources-1:0] done_q;
+  block_count_t round_half;
+
+  assign strobe = {duty_valid_q, current_valid_q, vout_valid_q};
+
+  if (Average) begin : g_block
+    block_count_t count_q[NumSources];
+    block_count_t count_d[NumSources];
+    logic [NumSources-1:0] done_d;
+    block_count_t block_last;
+
+    assign block_last = block_count_t'((1 << shift_q) - 1);
+    assign round_half = (shift_q == '0) ? '0 : block_count_t'(1) << (shift_q - 1'b1);
+
+    always_comb begin
+      for (int source = 0; source < NumSources; source++) begin
+        first[source] = count_q[source] == '0;
+        count_d[source] = count_q[source];
+        done_d[source] = 1'b0;
+        if (restart) begin
+          count_d[source] = '0;
+        end else if (strobe[source]) begin
+          if (count_q[source] == block_last) begin
+            count_d[source] = '0;
+            done_d[source]  = 1'b1;
+          end else begin
+            count_d[source] = count_q[source] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int source = 0; source < NumSources; source++) count_q[source] <= '0;
+        done_q <= '0;
+      end else begin
+        for (int source = 0; source < NumSources; source++) count_q[source] <= count_d[source];
+        done_q <= done_d;
+      end
+    end
+
+    for (genvar source = 0; source < NumSources; source++) begin : g_check
+      `BVR_ASSERT(a_count_in_block, count_q[source] <= block_last)
+    end
+
+  end else begin : g_no_block
+
+    assign first = '0;
+    assign done_q = '0;
+    assign round_half = '0;
+
+    logic unused_strobe;
+    assign unused_strobe = ^strobe;
+
+  end
+
   // Channels
   bvr_telemetry_channel #(
       .Width  (VrefW),
@@ -98,9 +168,12 @@ module bvr_telemetry
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .shift_i       (shift_q),
+      .round_half_i  (round_half),
       .restart_i     (restart),
       .sample_valid_i(vout_valid_q),
+      .first_i       (first[SourceVout]),
       .sample_i      (vout_q),
+      .done_i        (done_q[SourceVout]),
       .value_o       (telemetry_o.vout)
   );
 
@@ -111,9 +184,12 @@ module bvr_telemetry
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .shift_i       (shift_q),
+      .round_half_i  (round_half),
       .restart_i     (restart),
       .sample_valid_i(current_valid_q),
+      .first_i       (first[SourceCurrent]),
       .sample_i      (total_q),
+      .done_i        (done_q[SourceCurrent]),
       .value_o       (telemetry_o.iout)
   );
 
@@ -124,9 +200,12 @@ module bvr_telemetry
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .shift_i       (shift_q),
+      .round_half_i  (round_half),
       .restart_i     (restart),
       .sample_valid_i(duty_valid_q),
+      .first_i       (first[SourceDuty]),
       .sample_i      (duty_q),
+      .done_i        (done_q[SourceDuty]),
       .value_o       (telemetry_o.duty)
   );
 
@@ -138,9 +217,12 @@ module bvr_telemetry
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .shift_i       (shift_q),
+        .round_half_i  (round_half),
         .restart_i     (restart),
         .sample_valid_i(current_valid_q),
+        .first_i       (first[SourceCurrent]),
         .sample_i      (iphase_q[phase]),
+        .done_i        (done_q[SourceCurrent]),
         .value_o       (telemetry_o.iphase[phase])
     );
   end

@@ -118,22 +118,31 @@ this is where vref - e is formed and limited to 0 to 2047, so the channel
 only ever adds. The phase currents and the total share the balance unit's
 strobe, and a phase outside the active count is sampled as 0.
 
-A channel counts samples up to 2^k - 1 and adds each into a
-(width + 15)-bit accumulator. The first sample of a block is added to half
-an output LSB instead of the old sum, which makes the final shift round to
-nearest with no extra adder. With k = 0 that half is 0. The finished sum
-is registered, and the next clock shifts it by k into the output register.
-The largest block (k = 15) of full-scale duty codes sums to 8191 x 32768
-plus the half, which fits the 28-bit accumulator, and its mean is 8191. The
-mean of samples in range is always in range, so no clamp is needed after
-the shift, and an assertion checks that.
+Samples are counted per source, not per channel. ``bvr_telemetry`` keeps
+one block counter for each of the three strobes (output voltage, currents
+and duty), and the nine current channels share one. The counter tells its
+channels which sample opens a block and, one clock after the last sample,
+that the block is finished.
 
-The channels work on the shift that was in force one clock earlier. When
-``average_shift`` changes, every channel clears its count and drops any
-finished sum that has not reached the output yet, so no block ever mixes
-two shifts. With ``TELEMETRY_AVG`` = 0 the generate branch leaves out the
-accumulator, count and shifter, and the output register loads every
-sample.
+A channel adds each sample into a (width + 15)-bit accumulator. The first
+sample of a block is added to half an output LSB instead of the old sum,
+which makes the final shift round to nearest with no extra adder. With
+k = 0 that half is 0. The finished sum stays in the accumulator for one
+clock, and in that clock it is shifted by k into the output register. It
+is safe to leave it there because the next block starts from the half
+rather than from the accumulator, even if its first sample came in that
+same clock. The largest block (k = 15) of full-scale duty codes sums to
+8191 x 32768 plus the half, which fits the 28-bit accumulator, and its mean
+is 8191. The mean of samples in range is always in range, so no clamp is
+needed after the shift. Assertions check that the sum never carries out of
+the accumulator and that the mean fits the register.
+
+The counters and channels work on the shift that was in force one clock
+earlier. When ``average_shift`` changes, every counter restarts and any
+finished sum that has not reached the output yet is dropped, so no block
+ever mixes two shifts. With ``TELEMETRY_AVG`` = 0 the generate branches
+leave out the counters, accumulators and shifters, and the output register
+loads every sample.
 
 Verification
 ^^^^^^^^^^^^
