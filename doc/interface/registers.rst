@@ -599,8 +599,9 @@ Each telemetry channel takes one sample per strobe of its source:
      - Sample value
    * - ``TELEM_VOUT``
      - accepted raw error sample (24 MS/s)
-     - vref - e, the reference code of the strobe clock minus the error
-       code, limited to 0 to 2047
+     - vref - e, limited to 0 to 2047. vref is the reference code of the
+       strobe clock inside the block, which ``vref_o`` shows one clock
+       later, in the clock after the strobe of ``raw_valid_o``
    * - ``TELEM_IOUT``
      - balance total strobe
      - total current of the active phases
