@@ -44,7 +44,6 @@ module bvr_telemetry
   typedef logic signed [VoutW-1:0] vout_diff_t;
 
   shift_t shift_q;
-  logic restart;
 
   logic vout_valid_q;
   vref_t vout_q;
@@ -57,9 +56,6 @@ module bvr_telemetry
   vout_diff_t vout_diff;
   vref_t vout_sample;
   isense_array_t iphase_sample;
-
-  // Settings change
-  assign restart   = cfg_i.average_shift != shift_q;
 
   // Samples
   assign vout_diff = vout_diff_t'({1'b0, vref_i}) - vout_diff_t'(raw_data_i);
@@ -113,7 +109,10 @@ module bvr_telemetry
     block_count_t count_d[NumSources];
     logic [NumSources-1:0] done_d;
     block_count_t block_last;
+    logic restart;
 
+    // A shift change drops the blocks in progress
+    assign restart = cfg_i.average_shift != shift_q;
     assign block_last = block_count_t'((1 << shift_q) - 1);
     assign round_half = (shift_q == '0) ? '0 : block_count_t'(1) << (shift_q - 1'b1);
 
@@ -169,7 +168,6 @@ module bvr_telemetry
       .rst_ni        (rst_ni),
       .shift_i       (shift_q),
       .round_half_i  (round_half),
-      .restart_i     (restart),
       .sample_valid_i(vout_valid_q),
       .first_i       (first[SourceVout]),
       .sample_i      (vout_q),
@@ -185,7 +183,6 @@ module bvr_telemetry
       .rst_ni        (rst_ni),
       .shift_i       (shift_q),
       .round_half_i  (round_half),
-      .restart_i     (restart),
       .sample_valid_i(current_valid_q),
       .first_i       (first[SourceCurrent]),
       .sample_i      (total_q),
@@ -201,7 +198,6 @@ module bvr_telemetry
       .rst_ni        (rst_ni),
       .shift_i       (shift_q),
       .round_half_i  (round_half),
-      .restart_i     (restart),
       .sample_valid_i(duty_valid_q),
       .first_i       (first[SourceDuty]),
       .sample_i      (duty_q),
@@ -218,7 +214,6 @@ module bvr_telemetry
         .rst_ni        (rst_ni),
         .shift_i       (shift_q),
         .round_half_i  (round_half),
-        .restart_i     (restart),
         .sample_valid_i(current_valid_q),
         .first_i       (first[SourceCurrent]),
         .sample_i      (iphase_q[phase]),

@@ -1,11 +1,12 @@
 // One telemetry channel: a 2^k-sample block average, or the latest sample
 //
 // The block control in bvr_telemetry says which sample starts a block and
-// when a block has finished. The first sample of a block is added to half an
-// output LSB, so the shift at the end of the block rounds to nearest without
-// a second add. The finished sum stays in the accumulator for the clock in
-// which it is shifted into the register, because the next block starts from
-// the rounding constant and not from the accumulator.
+// when a block has finished, and it handles a shift change on its own. The
+// first sample of a block is added to half an output LSB, so the shift at
+// the end of the block rounds to nearest without a second add. The finished
+// sum stays in the accumulator for the clock in which it is shifted into the
+// register, because the next block starts from the rounding constant and not
+// from the accumulator.
 module bvr_telemetry_channel
   import bvr_pkg::*;
 #(
@@ -19,7 +20,6 @@ module bvr_telemetry_channel
     /* verilator lint_on SYNCASYNCNET */
     input  shift_t                shift_i,
     input  logic   [MaxShift-1:0] round_half_i,
-    input  logic                  restart_i,
     input  logic                  sample_valid_i,
     input  logic                  first_i,
     input  logic   [   Width-1:0] sample_i,
@@ -46,10 +46,10 @@ module bvr_telemetry_channel
     // Block sum
     assign base  = first_i ? acc_t'(round_half_i) : acc_q;
     assign sum   = {1'b0, base} + (SumW + 1)'(sample_i);
-    assign acc_d = (sample_valid_i && !restart_i) ? acc_t'(sum) : acc_q;
+    assign acc_d = sample_valid_i ? acc_t'(sum) : acc_q;
 
     // Mean of the finished block
-    assign value_d = (done_i && !restart_i) ? value_t'(acc_q >> shift_i) : value_q;
+    assign value_d = done_i ? value_t'(acc_q >> shift_i) : value_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -63,7 +63,7 @@ module bvr_telemetry_channel
 
     // A block of 2^15 full-scale samples plus the rounding constant fits
     // SumW bits exactly, so the carry out of the sum must stay clear.
-    `BVR_ASSERT(a_sum_no_wrap, sample_valid_i && !restart_i |-> !sum[SumW])
+    `BVR_ASSERT(a_sum_no_wrap, sample_valid_i |-> !sum[SumW])
     `BVR_ASSERT(a_mean_in_range, done_i |-> (acc_q >> shift_i) <= acc_t'(value_t'('1)))
 
   end else begin : g_latest
@@ -77,7 +77,7 @@ module bvr_telemetry_channel
     end
 
     logic unused_block;
-    assign unused_block = ^{shift_i, round_half_i, restart_i, first_i, done_i};
+    assign unused_block = ^{shift_i, round_half_i, first_i, done_i};
 
   end
 

@@ -138,9 +138,10 @@ needed after the shift. Assertions check that the sum never carries out of
 the accumulator and that the mean fits the register.
 
 The counters and channels work on the shift that was in force one clock
-earlier. When ``average_shift`` changes, every counter restarts and any
-finished sum that has not reached the output yet is dropped, so no block
-ever mixes two shifts. With ``TELEMETRY_AVG`` = 0 the generate branches
+earlier. When ``average_shift`` changes, every counter restarts and drops
+the sample of that clock, so no block ever mixes two shifts. A sum that
+finished in the clock before is still shifted into its register, because
+the shift it sees in the restart clock is still the old one. With ``TELEMETRY_AVG`` = 0 the generate branches
 leave out the counters, accumulators and shifters, and the output register
 loads every sample.
 

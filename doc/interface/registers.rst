@@ -608,7 +608,8 @@ Each telemetry channel takes one sample per strobe of its source:
    * - ``TELEM_IPHASE0`` to 7
      - balance total strobe
      - latest current sample of the phase, or 0 when the phase is outside
-       the active phase count
+       the active phase count, both as they stand in the clock of the total
+       strobe
    * - ``TELEM_DUTY``
      - compensator output strobe (6 MS/s)
      - u
@@ -619,11 +620,23 @@ block's mean rounded to the nearest code (halves round up) in the third
 clock after the strobe of the block's last sample, and the next block
 starts with the next sample. The register
 keeps its value between blocks and is 0 until the first block of a channel
-completes. A change of ``average_shift`` discards the blocks in progress
-on every channel, and the next blocks start with the next samples. The
-mean of samples that all lie in the register's range is in that range, so
-an average never wraps, and it saturates at the range limits if it ever
-had to.
+completes. The mean of samples that all lie in the register's range is in
+that range, so an average never wraps, and it saturates at the range
+limits if it ever had to.
+
+A write that changes ``average_shift`` discards the blocks in progress on
+every channel. With the write's request strobe in clock t, a sample whose
+strobe comes in clock t or earlier is handled under the old k, and a block
+that it completes still reaches the register. A sample strobed in clock
+t + 1 is lost with its block, and the new blocks start with the first
+sample strobed in clock t + 2 or later. A write that leaves k unchanged
+restarts nothing.
+
+The phase currents are read from the balance's latest codes in the clock
+of the total strobe, while the total is the sum of the cycle-start
+snapshot (see the current balance section). A phase strobe between the
+cycle start and the total strobe therefore reaches ``TELEM_IPHASE`` one
+cycle before ``TELEM_IOUT``, and the registers need not add up.
 
 With ``TELEMETRY_AVG`` = 0 the averaging logic is left out. Each register
 then takes its channel's latest sample in the second clock after its strobe,
