@@ -118,9 +118,9 @@ module bvr_telemetry
 
     always_comb begin
       for (int source = 0; source < NumSources; source++) begin
-        first[source] = count_q[source] == '0;
+        first[source]   = count_q[source] == '0;
         count_d[source] = count_q[source];
-        done_d[source] = 1'b0;
+        done_d[source]  = 1'b0;
         if (restart) begin
           count_d[source] = '0;
         end else if (strobe[source]) begin

@@ -44,8 +44,8 @@ module bvr_telemetry_channel
     logic [SumW:0] sum;
 
     // Block sum
-    assign base  = first_i ? acc_t'(round_half_i) : acc_q;
-    assign sum   = {1'b0, base} + (SumW + 1)'(sample_i);
+    assign base = first_i ? acc_t'(round_half_i) : acc_q;
+    assign sum = {1'b0, base} + (SumW + 1)'(sample_i);
     assign acc_d = sample_valid_i ? acc_t'(sum) : acc_q;
 
     // Mean of the finished block
