@@ -244,6 +244,7 @@ package bvr_pkg;
     logic        enable;
     resistance_t resistance;
     shift_t      filter_shift;
+    hysteresis_t hysteresis;
   } load_line_cfg_t;
 
   typedef struct packed {
@@ -379,7 +380,7 @@ package bvr_pkg;
           soft_start_rate: 16'd683,
           slew_rate: 16'd5461,
           soft_stop_rate: 16'd683,
-          avp_hysteresis: 4'd1
+          avp_hysteresis: 4'd0
       },
       seq: '{operation: 1'b1, fresh_skip: 3'd3},
       prot: '{
@@ -417,7 +418,7 @@ package bvr_pkg;
           slope_gain: 8'd14
       },
       balance: '{enable: 1'b1, gain_shift: 4'd10, trim_limit: 10'sd64},
-      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6},
+      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6, hysteresis: 4'd4},
       phase: '{
           enable: 1'b1,
           add_level: 11'd96,
@@ -720,6 +721,8 @@ package bvr_pkg;
   localparam int unsigned FieldLlConfigEnableW = 1;
   localparam int unsigned FieldLlConfigFilterShiftLsb = 4;
   localparam int unsigned FieldLlConfigFilterShiftW = ShiftW;
+  localparam int unsigned FieldLlConfigHysteresisLsb = 8;
+  localparam int unsigned FieldLlConfigHysteresisW = HysteresisW;
   localparam int unsigned FieldLlResistanceLsb = 0;
   localparam int unsigned FieldLlResistanceW = ResistanceW;
   localparam int unsigned FieldLlAvpLsb = 0;
@@ -842,7 +845,10 @@ package bvr_pkg;
   });
   localparam reg_data_t ResetBalTrimLimit = reg_data_t'(CfgDefault.balance.trim_limit);
   localparam reg_data_t ResetLlConfig = reg_data_t'({
-    CfgDefault.load_line.filter_shift, 3'b000, CfgDefault.load_line.enable
+    CfgDefault.load_line.hysteresis,
+    CfgDefault.load_line.filter_shift,
+    3'b000,
+    CfgDefault.load_line.enable
   });
   localparam reg_data_t ResetLlResistance = reg_data_t'(CfgDefault.load_line.resistance);
   localparam reg_data_t ResetPhEnable = reg_data_t'(CfgDefault.phase.enable);

@@ -301,10 +301,12 @@ module bvr_regfile
       end
       AddrLlConfig: begin
         writable = mask(FieldLlConfigEnableLsb, FieldLlConfigEnableW) |
-            mask(FieldLlConfigFilterShiftLsb, FieldLlConfigFilterShiftW);
+            mask(FieldLlConfigFilterShiftLsb, FieldLlConfigFilterShiftW) |
+            mask(FieldLlConfigHysteresisLsb, FieldLlConfigHysteresisW);
         cfg_next.load_line.enable = wdata[FieldLlConfigEnableLsb+:FieldLlConfigEnableW];
         cfg_next.load_line.filter_shift =
             wdata[FieldLlConfigFilterShiftLsb+:FieldLlConfigFilterShiftW];
+        cfg_next.load_line.hysteresis = wdata[FieldLlConfigHysteresisLsb+:FieldLlConfigHysteresisW];
       end
       AddrLlResistance: begin
         writable = mask(FieldLlResistanceLsb, FieldLlResistanceW);
@@ -564,6 +566,8 @@ module bvr_regfile
         read_data[FieldLlConfigEnableLsb+:FieldLlConfigEnableW] = cfg_q.load_line.enable;
         read_data[FieldLlConfigFilterShiftLsb+:FieldLlConfigFilterShiftW] =
             cfg_q.load_line.filter_shift;
+        read_data[FieldLlConfigHysteresisLsb+:FieldLlConfigHysteresisW] =
+            cfg_q.load_line.hysteresis;
       end
       AddrLlResistance:
       read_data[FieldLlResistanceLsb+:FieldLlResistanceW] = cfg_q.load_line.resistance;

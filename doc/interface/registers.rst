@@ -196,7 +196,7 @@ Reference generator
    * - 0x24
      - ``AVP_HYSTERESIS``
      - RW
-     - 0x0001
+     - 0x0000
      - [3:0] ``ref_gen.avp_hysteresis``
    * - 0x28
      - ``REF_VREF``
@@ -483,8 +483,9 @@ Current balance and load line
    * - 0x80
      - ``LL_CONFIG``
      - RW
-     - 0x0060
-     - [0] ``load_line.enable``, [7:4] ``load_line.filter_shift``
+     - 0x0460
+     - [0] ``load_line.enable``, [7:4] ``load_line.filter_shift``,
+       [11:8] ``load_line.hysteresis``
    * - 0x81
      - ``LL_RESISTANCE``
      - RW
