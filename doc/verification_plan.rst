@@ -146,14 +146,15 @@ Built units
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
-       load current, at 0.6 V and 1.2 V, 5 A and 120 A
+       true load current, at 0.6 V and 1.2 V, 5 A and 120 A. The window
+       starts once the balance settle time (4096 cycles after the last
+       count change) and eight load-line filter time constants have
+       passed. The test splits the error into the loop (output against
+       ``vref_o``), the applied offset against the AVP code, the AVP code
+       against 1 mOhm times the sensed total and the sensed total against
+       the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light, top/load_line_1v2_full. All four miss
-       the target and are known issues. The averages land 1.02 LSB
-       (0.6 V) and 1.06 LSB (1.2 V) above the target at 120 A, where the
-       hysteresis can hold the applied offset one code behind, and 3.2
-       LSB and 3.9 LSB below it at 5 A, where the sensed total moves
-       with the active count
+       top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between the two-phase floor and eight phases:
        every rise at its slot for the count before or after the latest
@@ -163,9 +164,9 @@ Built units
        step or release event counted by the sequencer
      - top/load_sweep
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
-       constant 60 A: ``vref_o`` does not move over 2 ms
-     - top/avp_noise, a known issue since the AVP code rounds to
-       nearest (vref_o moves twice at 60 A)
+       constant 60 A: ``vref_o`` does not move over 2 ms, counted from
+       eight load-line filter time constants after the load arrived
+     - top/avp_noise
    * - Without phase management the active count stays at the populated
        count and every phase stays driven through the same sweep
      - top/load_sweep_no_phase_mgmt

@@ -159,12 +159,20 @@ current pins over with ``direct_err`` and ``direct_isense``.
 Current sense
 -------------
 
-While a phase is high (and driven) the model records its inductor current
-at every mid-clock. It keeps only the second half of the record, so a pulse
-of any length is handled, which matters for the long pulses of STEP. For a
-pulse of n clocks the sample is the current of clock n / 2 (rounded down,
-counting from 0 at the first high clock), converted at 0.125 A per LSB,
-rounded and clamped to 0..255.
+The model returns the inductor current at the middle of each pulse, which
+for a ramp is the phase's average current over the switching cycle. The
+plant steps each phase at the rising edge with the pin level of the clock
+before, so the current seen at mid-clock j of a pulse (counting from 0 at
+the first high clock) is the current after j on-clocks, and the one seen in
+the first clock after the pulse is the current after all n. For an even n
+the sample is the current after n / 2 on-clocks, and for an odd n it is the
+mean of the currents after (n - 1) / 2 and (n + 1) / 2. Taking the lower of
+the two for an odd n would read half a clock early, about 0.1 A low per
+phase at full duty slope, and that bias alone moves the AVP code at 1 mOhm
+by more than half a code at eight phases. The model keeps only the second
+half of the record, so a pulse of any length is handled, which matters for
+the long pulses of STEP. The current is converted at 0.125 A per LSB,
+rounded to nearest and clamped to 0..255.
 
 The sample is reported 4 clocks after the pulse ends. If f is the first
 clock in which the pin is low or tri-stated again, ``isense_valid_i[k]`` is

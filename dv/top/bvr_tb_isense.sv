@@ -19,9 +19,14 @@ module bvr_tb_isense
   int offset_count[NumPhases];
 
   // Pulse in progress
-  // Only the second half of the pulse is kept: one old entry leaves the front
-  // at every even length, so the front is always the middle sample and a pulse
-  // of any length (a long STEP) needs no fixed record.
+  // The plant steps each phase at the rising edge with the level of the clock
+  // before, so the current seen in the j-th on-clock of a pulse is the current
+  // after j - 1 on-clocks and the one seen in the first off clock is the
+  // current after all n. The mid on-time current is the one after n / 2
+  // on-clocks, which for an odd n is the mean of the two middle values. Only
+  // the second half of the pulse is kept: one old entry leaves the front at
+  // every even length, so the front is always the value after floor(n / 2)
+  // on-clocks and a pulse of any length (a long STEP) needs no fixed record.
   int on_clocks[NumPhases];
   real on_half[NumPhases][$];
 
@@ -61,7 +66,9 @@ module bvr_tb_isense
         on_clocks[k]++;
         if (on_clocks[k] % 2 == 0) void'(on_half[k].pop_front());
       end else if (on_clocks[k] > 0) begin
-        mid  = on_half[k][0];
+        if (on_clocks[k] % 2 == 0) mid = on_half[k][0];
+        else if (on_half[k].size() > 1) mid = 0.5 * (on_half[k][0] + on_half[k][1]);
+        else mid = 0.5 * (on_half[k][0] + il_i[k]);
         code = int'($floor(mid / Lsb + 0.5));
         if (offset_count[k] > 0) begin
           code += offset[k];

@@ -570,7 +570,11 @@ logic [VrefW-1:0] vref_q = '0;
 bit vref_watch = 1'b0;
 
 always @(posedge clk) begin
-  if (vref_watch && vref !== vref_q) vref_moves++;
+  if (vref_watch && vref !== vref_q) begin
+    vref_moves++;
+    note($sformatf("vref_o %0d to %0d, AVP code %0d, sensed total %0d", vref_q, vref, avp_code(),
+                   total_seen));
+  end
   vref_q <= vref;
 end
 
@@ -740,6 +744,11 @@ endtask
 // The setpoint minus the load line is the VID voltage less 1 mOhm times the
 // load current, averaged over the same 1,000 cycles as the output.
 localparam int LoadLineCode = 64;
+
+// Filter time constants to wait before a steady-state figure. The filter
+// output is within a quarter code of a move of D codes after ln(4 D) time
+// constants, and 8 covers D up to the 511-code limit.
+localparam int LineSettleConstants = 8;
 localparam real LoadLineOhms = 1e-3;
 
 task automatic test_load_line();
@@ -753,6 +762,11 @@ task automatic test_load_line();
   real error_lsb;
   real dac_lsb;
   real vref_sum;
+  real avp_sum;
+  real sensed_sum;
+  longint unsigned sensed_count;
+  real sensed_codes;
+  real true_codes;
   int vref_low;
   int vref_high;
   int avp_low;
@@ -770,9 +784,16 @@ task automatic test_load_line();
   phases = settled_count(load, NumPhases);
   wait_count(phases, drop_clocks(NumPhases - phases), ok);
   check(ok, $sformatf("%0d phases active at %.0f A, expected %0d", observed_active(), load, phases));
-  wait_us(400);
+
+  // Steady state: the balance settle time after the last count change, and
+  // the load-line filter settled after the load arrived
+  while (clock_count < last_change_clock + longint'(SettleCycles) * ClocksPerCycle) @(negedge clk);
+  wait_clocks(longint'(LineSettleConstants << cfg_shadow.load_line.filter_shift) * ClocksPerCycle);
 
   v_sum = 0.0;
+  sensed_sum = 0.0;
+  sensed_count = 0;
+  avp_sum = 0.0;
   i_sum = 0.0;
   dac_sum = 0.0;
   vref_sum = 0.0;
@@ -787,6 +808,11 @@ task automatic test_load_line();
     i_sum += u_plant.i_load;
     dac_sum += u_plant.vout - setpoint();
     vref_sum += real'(vref);
+    avp_sum += real'(avp_code());
+    if (total_valid_seen === 1'b1) begin
+      sensed_sum += real'(total_seen) * PhaseLsb;
+      sensed_count++;
+    end
     if (int'(vref) < vref_low) vref_low = int'(vref);
     if (int'(vref) > vref_high) vref_high = int'(vref);
     if (avp_code() < avp_low) avp_low = avp_code();
@@ -819,6 +845,22 @@ task automatic test_load_line();
        error_lsb,
        dac_lsb
        ));
+
+  // Where the error comes from, in LSB: the loop (output against the DAC),
+  // the applied offset against the AVP code (hysteresis), the AVP code
+  // against the sensed total times R, and the sensed total against the load
+  true_codes = line / AdcLsb;
+  sensed_codes = LoadLineOhms * sensed_sum / sensed_count / AdcLsb;
+  note($sformatf(
+       "error %.3f = loop %.3f + code minus applied %.3f + R x sensed minus code %.3f + R x (load - sensed) %.3f",
+       error_lsb,
+       dac_lsb,
+       avp_sum / count - (real'(vid) - vref_sum / count),
+       sensed_codes - avp_sum / count,
+       true_codes - sensed_codes
+       ));
+  note($sformatf("sensed total %.3f A against the load %.3f A", sensed_sum / sensed_count,
+                 i_sum / count));
   write_result("load_line", error_lsb, dac_lsb);
   report_prediction("load line");
   check(avp_errors == 0 && predict_errors == 0, "AVP code or trims off the model");
@@ -848,7 +890,7 @@ task automatic test_avp_noise();
   write_setting("load_line.enable", 1);
   rail_up(load);
   sense_noise_lsb = SenseNoiseLsb;
-  wait_us(400);
+  wait_clocks(longint'(LineSettleConstants << cfg_shadow.load_line.filter_shift) * ClocksPerCycle);
   start_vref = int'(vref);
   vref_moves = 0;
   vref_watch = 1'b1;

@@ -109,7 +109,7 @@ cores.
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
 | Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.008 LSB at 5 A and -0.019 LSB at 120 A at 0.8 V, -0.001 LSB at 0.6 V and -0.004 LSB at 1.2 V | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
-| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A | within plus or minus 1 LSB of setpoint minus load line | missed: +1.02 LSB at 0.6 V and +1.06 LSB at 1.2 V at 120 A, -3.2 LSB at 0.6 V and -3.9 LSB at 1.2 V at 5 A | `make test` (top/load_line_*) |
+| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A, after the balance and load-line settle times | within plus or minus 1 LSB of setpoint minus load line | -0.037 LSB at 0.6 V and 0.000 LSB at 1.2 V at 120 A, -0.027 LSB at 0.6 V and -0.007 LSB at 1.2 V at 5 A (two phases) | `make test` (top/load_line_*) |
 | Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | 208.3 ns worst at 8 phases and 0.8 V, 205.7 ns at 0.6 V, 203.1 ns at 1.2 V, 221.3 ns at 4 phases | `make test` (top/step_positions_boot, top/step_grid_*) |
 | Peak undershoot cut against fast mode off at run time | at least 35 % | 40 A at 8 phases: 51.6 % or more at 0.6 V, 53.4 % or more at 1.2 V, 81.5 % or more from two active phases. Missed: 33.3 % for 80 A, 10.3 % for 120 A, 3.5 % at 4 phases | `make test` (top/step_grid_*, top/step_from_shed) |
 | False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 129,454 samples in CI; 0 in 1,443,998 samples (below 2.07 per million at 95 %) on the tree before the last detector and phase-manager changes. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
@@ -145,14 +145,6 @@ marked `known_issue`, so they run and report but do not fail CI.
 - The phase manager never sheds below two phases, because the default
   compensator oscillates with a single phase's 150 nH. A `dpwm.populated`
   setting of 1 is still accepted and oscillates.
-- Target 2 with the load line on (1 mOhm) is missed by about 1 LSB at
-  120 A and by 3 to 4 LSB at 5 A. At light load the sensed total moves
-  with the active count while the balance settles after a drop, so the AVP
-  offset does too. Tests: top/load_line_0v6_full, top/load_line_1v2_full,
-  top/load_line_0v6_light, top/load_line_1v2_light.
-- With the AVP code rounded to nearest, sense noise at a constant 60 A moves
-  `vref_o` by two codes, which the one-code AVP hysteresis does not hide.
-  Test: top/avp_noise.
 - Noise in u reaches every phase as its own duty error, so phase currents
   wander around their shares by about 1.4 A (one standard deviation), which
   the balance cannot remove.
