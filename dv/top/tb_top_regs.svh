@@ -1005,18 +1005,19 @@ always @(negedge clk) begin
 end
 
 // Register value in force in clock `at`
-// Blocks are counted from reset and restart at every shift change. The
-// change reaches the unit in the second clock after the write request, and
-// `cutover` 1 lets a sample in exactly that clock still belong to the old
-// block, which the specification leaves open.
+// Blocks are counted from reset. For a shift change requested in clock t, a
+// sample strobed in t or earlier still counts under the old shift and a block
+// it completes is shown, a sample strobed in t + 1 is lost with its block,
+// and the new blocks start with the first sample strobed in t + 2 or later.
 function automatic int telemetry_expected(input int channel, input longint unsigned at,
-                                          input int cutover, input bit other);
+                                          input bit other);
   int value;
   longint sum;
   int count;
   int shift;
   int next_shift;
-  int sample_value;
+  longint unsigned clock;
+  bit lost;
 
   value = 0;
   sum = 0;
@@ -1024,23 +1025,24 @@ function automatic int telemetry_expected(input int channel, input longint unsig
   shift = TelemDefaultShift;
   next_shift = 0;
   foreach (telem_samples[channel][i]) begin
-    if (telem_samples[channel][i].clock > at) break;
-    while (next_shift < telem_shifts.size() &&
-           telem_shifts[next_shift].clock + longint'(cutover) <= telem_samples[channel][i].clock) begin
+    clock = telem_samples[channel][i].clock;
+    if (clock > at) break;
+    lost = 1'b0;
+    while (next_shift < telem_shifts.size() && telem_shifts[next_shift].clock < clock) begin
       shift = telem_shifts[next_shift].shift;
       sum = 0;
       count = 0;
+      lost = clock == telem_shifts[next_shift].clock + 1;
       next_shift++;
     end
-    sample_value = other ? telem_samples[channel][i].other : telem_samples[channel][i].value;
     if (!TELEMETRY_AVG) begin
-      if (telem_samples[channel][i].clock + 2 <= at) value = sample_value;
-    end else begin
-      sum += sample_value;
+      if (clock + 2 <= at)
+        value = other ? telem_samples[channel][i].other : telem_samples[channel][i].value;
+    end else if (!lost) begin
+      sum += other ? telem_samples[channel][i].other : telem_samples[channel][i].value;
       count++;
       if (count == 1 << shift) begin
-        if (telem_samples[channel][i].clock + 3 <= at)
-          value = int'((sum + ((longint'(1) << shift) >> 1)) >> shift);
+        if (clock + 3 <= at) value = int'((sum + ((longint'(1) << shift) >> 1)) >> shift);
         sum = 0;
         count = 0;
       end
@@ -1063,20 +1065,18 @@ endfunction
 task automatic check_telemetry_read(input int channel, input int value, input longint unsigned request,
                                     input string what);
   int expected;
-  int late;
   telem_reads++;
-  expected = telemetry_expected(channel, request + 1, 0, 1'b0);
-  late = telemetry_expected(channel, request + 1, 1, 1'b0);
-  if (value == expected || value == late) return;
+  expected = telemetry_expected(channel, request + 1, 1'b0);
+  if (value == expected) return;
   fail($sformatf(
        "%s: %s reads %0d, expected %0d (in force a clock earlier %0d, a clock later %0d, %0d from the second reading of its samples)",
        what,
        telemetry_name(channel),
        value,
        expected,
-       telemetry_expected(channel, request, 0, 1'b0),
-       telemetry_expected(channel, request + 2, 0, 1'b0),
-       telemetry_expected(channel, request + 1, 0, 1'b1)
+       telemetry_expected(channel, request, 1'b0),
+       telemetry_expected(channel, request + 2, 1'b0),
+       telemetry_expected(channel, request + 1, 1'b1)
        ));
 endtask
 
@@ -1086,7 +1086,7 @@ task automatic set_telemetry_shift(input int shift);
   reg_write(8'hA0, 16'(shift));
   check(stretch_clocks.size() == 1, "TELEM_CONFIG write without its one clock stretch");
   if (stretch_clocks.size() == 0) return;
-  change.clock = stretch_clocks[0] + 2;
+  change.clock = stretch_clocks[0];
   change.shift = shift;
   telem_shifts.push_back(change);
 endtask
