@@ -273,8 +273,10 @@ task automatic update_phase(output int phase);
 endtask
 
 // Put update entries on the swap clock of every cycle start, so that a swap
-// can land exactly on the exit update. The ADC phase moves the entries
+// can land exactly on the exit update. A later ADC phase delays the entries
 // within a sample, and short stalls move the group of four by whole samples.
+// The phase moves without a reset, because a reset would move the carrier
+// against the ADC by the length of the reset.
 task automatic align_updates_to_swaps();
   int phase;
   int shift;
@@ -285,7 +287,6 @@ task automatic align_updates_to_swaps();
   shift = (UpdateClocks + SwapCarrier - phase) % SampleSpacing;
   if (shift != 0) begin
     u_adc.strobe_phase = (u_adc.strobe_phase + shift) % SampleSpacing;
-    begin_test(cycle_limit);
     wait_clocks(8 * UpdateClocks);
     update_phase(phase);
   end
