@@ -419,7 +419,27 @@ pins and the compensator observation points.
        is clamped.
 
 The minimum on and off times outside fast mode are checked by the PWM
-monitor, not by the checker.
+monitor, not by the checker. The sums of the integrators and
+accumulators are not observation points, so the rule that they saturate
+and never wrap is asserted inside the units that hold them (the
+compensator recomputes its sums two bits wider, and the detector checks
+its running sum and slope estimate, as the design description says).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Where it is checked
+   * - No PWM rises while a fault is latched
+     - ``fault_no_rise`` in the checker
+   * - u steps by at most 1 LSB when fast mode exits
+     - ``preload_bumpless`` in the checker
+   * - Minimum on and off times outside fast mode
+     - The PWM monitor
+   * - Integrators and accumulators saturate and never wrap
+     - Assertions inside the RTL units, which every top-level test runs
+       with assertions on
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore
@@ -447,11 +467,23 @@ mode.
        moved onto the swap clock of the cycle start by the ADC phase and
        short ADC stalls
      - top/swap_at_exit
-   * - Random load steps and releases (2 to 110 A, 1 to 400 A/us, 10 to
-       80 us apart), VID moves over 960 to 1920, detector, fast-response
-       and slew settings, and inactive-bank coefficient changes with
-       swaps, all through I2C, with the scoreboard and every invariant
-       running
+   * - Random traffic from a random plant state (output 0 to 0.7 V,
+       inductor currents of plus or minus 8 A, DCRs of 0.4 to 0.6 mOhm
+       and ADC phase): load steps and releases (2 A up to 13 A per
+       populated phase and at most 110 A, 1 to 400 A/us, 10 to 80 us
+       apart), VID moves over 960 to 1920, detector, fast-response, slew,
+       balance, load-line and telemetry settings, phase-management
+       settings, ``dpwm.populated`` from 2 to 8 (one phase oscillates
+       with the default compensator), inactive-bank coefficient
+       changes with swaps, short ADC stalls and strobes that break the
+       spacing, all settings through I2C. Every run also gets, in a
+       random order, an overload beyond the overcurrent levels cleared
+       over I2C once the phases are off, an ADC stall whose I2C clear is
+       refused while the ADC stays silent and granted after its next
+       strobe, a reset pin pulse with ``en_i`` high and an ``en_i`` low
+       period. Any other fault must be explained by the plant (the
+       checks of top/random) and is cleared over I2C. The scoreboard and
+       every invariant run throughout
      - top/random_whole_seed11, top/random_whole_seed12,
        top/random_whole_seed13, top/random_whole_no_phase_mgmt,
        top/random_whole_no_telemetry_avg, top/random_whole_stripped

@@ -25,6 +25,7 @@ module tb_top_invariants
   longint unsigned swaps_checked = 0;
   longint unsigned exits_exempt = 0;
   longint unsigned fault_clocks = 0;
+  int largest_step = 0;
 
   function automatic void flag(input string text);
     error_count++;
@@ -134,6 +135,7 @@ module tb_top_invariants
               exits_exempt++;
             end else begin
               judge_q <= 1'b1;
+              if (step > largest_step) largest_step = step;
               if (entry.kind == KIND_EXIT) exits_checked++;
               else swaps_checked++;
             end

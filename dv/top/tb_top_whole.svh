@@ -364,20 +364,69 @@ task automatic test_swap_at_exit();
   wait_us(40);
 endtask
 
-// Random load, VID and register traffic with every check running
-// Settings are drawn from the parts of their legal ranges that keep the
-// rail inside its OV, UV and OC levels, because a fault would end the
-// traffic long before the run is over.
-localparam int RandomEvents = 40;
+// Random traffic over the whole block
+// Load steps, VID moves, settings, bank swaps and phase-count changes come at
+// random, and every run also gets an overload, a long ADC stall, a reset pin
+// pulse and an enable toggle at random points. Every fault is judged against
+// the plant and cleared over I2C once its cause has gone.
+localparam longint unsigned WholeRunClocks = 3_000_000;
+localparam real PhaseBudget = 13.0;
+localparam real LoadCeiling = 110.0;
+localparam real LoadFloor = 2.0;
+localparam int ClearTries = 8;
+localparam real ClearRetryUs = 20.0;
+localparam longint unsigned RailLimit =
+    (longint'(MaxSlewVid) << 16) / CfgDefault.ref_gen.soft_start_rate + 20_000;
+
+typedef enum int {
+  PLAN_OVERLOAD,
+  PLAN_STALL,
+  PLAN_RESET,
+  PLAN_ENABLE
+} whole_plan_e;
+
+localparam int PlanCount = 4;
+
+real whole_load = 0.0;
+int whole_populated = NumPhases;
+int unsigned whole_clears_granted = 0;
+int unsigned whole_clears_refused = 0;
+int unsigned whole_unplanned = 0;
+int unsigned whole_fallbacks = 0;
 
 function automatic int random_between(input int low, input int high);
   return low + int'(random_range(high - low));
 endfunction
 
+// Steady load that the populated phases carry well inside their OC level
+function automatic real load_limit();
+  real limit;
+  limit = PhaseBudget * real'(whole_populated);
+  return limit < LoadCeiling ? limit : LoadCeiling;
+endfunction
+
+function automatic real random_load();
+  return LoadFloor + real'(random_range(int'((load_limit() - LoadFloor) * 10.0))) * 0.1;
+endfunction
+
+// A reset returns every register, so the testbench forgets what it wrote
+task automatic forget_settings();
+  reset_shadow();
+  whole_populated = NumPhases;
+  u_monitor.populated = NumPhases;
+  for (int bank = 0; bank < 2; bank++) begin
+    u_scoreboard.comp.set_coef(1'(bank), COEF_KP, PidCoefDefault.kp);
+    u_scoreboard.comp.set_coef(1'(bank), COEF_KI, PidCoefDefault.ki);
+    u_scoreboard.comp.set_coef(1'(bank), COEF_KD, PidCoefDefault.kd);
+    u_scoreboard.comp.set_coef(1'(bank), COEF_KF, PidCoefDefault.kf);
+  end
+endtask
+
 task automatic random_setting();
   logic [7:0] addr;
   int value;
-  case (random_range(7))
+  int window;
+  case (random_range(11))
     0: begin
       addr  = AddrDetStepLevel;
       value = random_between(14, 24);
@@ -387,8 +436,14 @@ task automatic random_setting();
       value = random_between(18, 30);
     end
     2: begin
-      addr  = AddrDetWindow;
-      value = 'h024 | (random_between(0, 2) << 8);
+      // Mostly the default M and D, sometimes a change that restarts the fill
+      addr = AddrDetWindow;
+      case (random_range(3))
+        0: window = 'h023;
+        1: window = 'h034;
+        default: window = 'h024;
+      endcase
+      value = window | (random_between(0, 2) << 8);
     end
     3: begin
       addr  = AddrDetStepExit;
@@ -406,26 +461,89 @@ task automatic random_setting();
       addr  = AddrSlewRate;
       value = random_between(2731, 5461);
     end
-    default: begin
+    7: begin
       addr  = AddrAvpHysteresis;
       value = random_between(1, 3);
+    end
+    8: begin
+      addr  = AddrFastEnable;
+      value = random_range(3) != 0;
+    end
+    9: begin
+      addr  = AddrBalConfig;
+      value = int'(random_range(3) != 0) | (random_between(8, 12) << 4);
+    end
+    10: begin
+      addr  = AddrLlConfig;
+      value = int'(random_range(1)) | (random_between(5, 7) << 4);
+    end
+    default: begin
+      addr  = AddrTelemConfig;
+      value = random_between(0, 8);
     end
   endcase
   expect_written(int'(addr), value);
 endtask
 
-// New Kp and Kd in the inactive bank, then a swap
+// Phase-management settings, with the drop level kept below the add level
+// after every single write
+task automatic random_phase_setting();
+  int add_level;
+  int drop_level;
+  case (random_range(3))
+    0: expect_written(int'(AddrPhEnable), int'(random_range(3) != 0));
+    1: begin
+      add_level  = random_between(80, 128);
+      drop_level = random_between(40, add_level - 24);
+      if (add_level > reg_shadow[AddrPhAddLevel]) begin
+        expect_written(int'(AddrPhAddLevel), add_level);
+        expect_written(int'(AddrPhDropLevel), drop_level);
+      end else begin
+        expect_written(int'(AddrPhDropLevel), drop_level);
+        expect_written(int'(AddrPhAddLevel), add_level);
+      end
+    end
+    2: expect_written(int'(AddrPhDwell), random_between(16, 750));
+    default: begin
+      expect_written(int'(AddrPhDropTimeout), random_between(16, 255));
+      expect_written(int'(AddrPhZeroLevel), random_between(4, 16));
+    end
+  endcase
+endtask
+
+// New populated count. One populated phase is left out, because the default
+// compensator oscillates with a single phase.
+task automatic random_populated();
+  int phases;
+  real limit;
+  phases = random_between(MinActivePhases, NumPhases);
+  limit  = PhaseBudget * real'(phases);
+  if (whole_load > limit) begin
+    whole_load = limit * 0.75;
+    u_plant.set_load(whole_load, 20.0);
+    wait_us(20);
+  end
+  expect_written(int'(AddrDpwmPopulated), phases);
+  whole_populated = phases;
+  u_monitor.populated = phases;
+endtask
+
+// New Kp, Ki and Kd in the inactive bank, then a swap
 task automatic random_bank_change();
   bit bank;
   int kp;
+  int ki;
   int kd;
   int unsigned changes;
   bank = active_bank;
   kp = int'(PidCoefDefault.kp) + random_between(-512, 512);
+  ki = int'(PidCoefDefault.ki) + random_between(-256, 256);
   kd = int'(PidCoefDefault.kd) + random_between(-384, 384);
   expect_written(int'(coef_addr(!bank, COEF_KP)), kp);
+  expect_written(int'(coef_addr(!bank, COEF_KI)), ki);
   expect_written(int'(coef_addr(!bank, COEF_KD)), kd);
   u_scoreboard.comp.set_coef(!bank, COEF_KP, 16'(kp));
+  u_scoreboard.comp.set_coef(!bank, COEF_KI, 16'(ki));
   u_scoreboard.comp.set_coef(!bank, COEF_KD, 16'(kd));
   changes = bank_changes;
   reg_write(AddrBankSwap, 16'h0001);
@@ -433,64 +551,281 @@ task automatic random_bank_change();
   check(bank_changes == changes + 1, "random swap not taken within a switching cycle");
 endtask
 
+// FAULT_CLEAR over I2C, acknowledged exactly when the clear is granted
+task automatic clear_over_i2c(input bit expect_grant, input string what);
+  bit ack;
+  logic [15:0] status;
+  reg_write_ack(AddrFaultClear, 16'h0001, ack);
+  if (ack) whole_clears_granted++;
+  else whole_clears_refused++;
+  check(ack == expect_grant, $sformatf("%s: fault clear %s", what, ack ? "granted" : "refused"));
+  reg_read(AddrFaultStatus, status);
+  if (ack)
+    check(fault === 1'b0 && status == '0, $sformatf(
+          "%s: fault_o %b and FAULT_STATUS 0x%04h after a granted clear", what, fault, status));
+  else
+    check(fault === 1'b1 && status[15] && status[4:0] != '0, $sformatf(
+          "%s: fault_o %b and FAULT_STATUS 0x%04h after a refused clear", what, fault, status));
+endtask
+
+// Overload beyond the overcurrent levels, then a clear once the phases are off
+task automatic whole_overload();
+  bit ok;
+  int unsigned rises;
+  real target;
+
+  rises  = fault_rises;
+  target = 155.0 + real'(random_range(20));
+  note($sformatf("overload to %.0f A from %.1f A at %0d populated phases", target, whole_load,
+                 whole_populated));
+  u_plant.set_load(target, OverloadSlew);
+  wait_fault(400 * ClocksPerUs, ok);
+  @(negedge clk);
+  check(ok, "no fault with the load beyond the overcurrent levels");
+  if (ok) begin
+    // With few populated phases the output can collapse before the current
+    // samples have counted out their debounce, so UV may come first
+    check(fault_rise_first.oc_total || fault_rise_first.oc_phase || fault_rise_first.uv,
+          $sformatf("overload gave first cause %b", fault_rise_first));
+    check(fault_rises == rises + 1, "the overload fault did not rise exactly once");
+    wait_all_tristate(TonMin + 8, ok);
+    check(ok, "phases still driven after an overcurrent fault");
+  end
+
+  // The overload stays until the inductors are empty, because dropping it
+  // earlier would pump their current into the output and latch OV as well
+  wait_us(20);
+  whole_load = random_load();
+  u_plant.set_load(whole_load);
+  if (fault === 1'b1) clear_over_i2c(1'b1, "overcurrent with the phases off");
+endtask
+
+// ADC silent beyond the lost time: a clear is refused while it stays silent
+// and granted after its next strobe
+task automatic whole_adc_stall();
+  bit ok;
+  int unsigned rises;
+  longint unsigned last_strobe;
+
+  rises = fault_rises;
+  note("ADC stall until a fault clear has been refused");
+  wait_accepted_strobe(last_strobe);
+  u_adc.strobes_stopped = 1'b1;
+  wait_fault(AdcLostClocks + 16, ok);
+  @(negedge clk);
+  check(ok && fault_rise_first.adc_lost, $sformatf(
+        "ADC stall gave fault %b, first cause %b", ok, fault_rise_first));
+  check(fault_rises == rises + 1, "the ADC-lost fault did not rise exactly once");
+  if (ok) clear_over_i2c(1'b0, "ADC still silent");
+  u_adc.strobes_stopped = 1'b0;
+  wait_accepted_strobe(last_strobe);
+  wait_clocks(4);
+  if (ok) clear_over_i2c(1'b1, "ADC back");
+endtask
+
+// Reset pin at a random point of the switching cycle, with en still high
+task automatic whole_reset_pin();
+  bit ok;
+  wait_clocks(random_range(ClocksPerCycle - 1));
+  random_resets++;
+  note($sformatf("reset in %s at vout %.3f V, load %.1f A", seq_status.state.name(),
+                 u_plant.vout, u_plant.load_source));
+  send_stale_codes();
+  assert_reset();
+  forget_settings();
+  wait_clocks(1 + random_range(40));
+  release_reset();
+  wait_rail_or_fault(RailLimit, ok);
+  check(ok, "rail did not come back after a reset");
+endtask
+
+task automatic whole_enable_toggle();
+  bit ok;
+  longint unsigned low_clocks;
+  low_clocks = 5 * ClocksPerUs + random_range(100 * ClocksPerUs);
+  note($sformatf("en low for %0d clocks at vout %.3f V", low_clocks, u_plant.vout));
+  set_enable(1'b0);
+  wait_clocks(low_clocks);
+  if (fault !== 1'b1) send_stale_codes();
+  set_enable(1'b1);
+  wait_rail_or_fault(RailLimit, ok);
+  check(ok, "rail did not come back after en rose");
+endtask
+
+// A fault the plan did not ask for. It has already been judged against the
+// plant, so we lighten the load and clear it over I2C, with the enable pin as
+// the last resort.
+task automatic whole_recover();
+  bit ack;
+  bit ok;
+  longint unsigned start;
+
+  whole_unplanned++;
+  if (whole_load > 0.5 * load_limit()) begin
+    whole_load = LoadFloor + 0.5 * (random_load() - LoadFloor);
+    u_plant.set_load(whole_load);
+  end
+  wait_clocks(TonMin + 8);
+  ack = 1'b0;
+  for (int attempt = 0; attempt < ClearTries && !ack; attempt++) begin
+    reg_write_ack(AddrFaultClear, 16'h0001, ack);
+    if (ack) whole_clears_granted++;
+    else begin
+      whole_clears_refused++;
+      wait_us(ClearRetryUs);
+    end
+  end
+  if (!ack) begin
+    whole_fallbacks++;
+    set_enable(1'b0);
+    start = clock_count;
+    while (fault === 1'b1 && clock_count - start < 300 * ClocksPerUs) @(negedge clk);
+    check(fault === 1'b0, "fault not cleared 300 us after en fell");
+    set_enable(1'b1);
+  end
+  wait_rail_or_fault(RailLimit, ok);
+endtask
+
 task automatic test_random_whole();
   bit ok;
-  int events;
   int kind;
-  real load;
-  real target;
-  real slew;
+  int plan_next;
+  longint unsigned run_clocks;
+  longint unsigned hold;
+  longint unsigned plan_clock[PlanCount];
+  whole_plan_e plan_kind[PlanCount];
+  whole_plan_e swap_kind;
+  int pick;
   int steps;
   int vids;
   int settings;
   int swaps;
-  longint unsigned fast_before;
+  int counts;
+  int stalls;
+  int spacing;
+  real slew;
 
-  if (!$value$plusargs("EVENTS=%d", events)) events = RandomEvents;
-  define_register_map();
-  reset_shadow();
-  begin_test(SoftStartClocks + longint'(events) * 120 * ClocksPerUs);
-  load = 5.0;
-  u_plant.set_load(load);
-  start_rail(ok);
-  check(ok, "rail did not reach ON");
-  wait_us(20);
+  if (!$value$plusargs("CLOCKS=%d", run_clocks)) run_clocks = WholeRunClocks;
+  begin_test(run_clocks + 3 * RailLimit + 600 * ClocksPerUs);
+  fault_judged = 1'b1;
+
+  // Random plant state before the rail starts
+  u_plant.set_output(real'(random_range(700)) * 1e-3);
+  for (int k = 0; k < NumPhases; k++)
+    u_plant.set_phase_current(k, real'(int'(random_range(160)) - 80) * 0.1);
+  for (int k = 0; k < NumPhases; k++) u_plant.dcr[k] = (0.4 + 0.01 * random_range(20)) * 1e-3;
+  u_adc.strobe_phase = random_range(SampleSpacing - 1);
+  whole_load = LoadFloor + real'(random_range(380)) * 0.1;
+  u_plant.set_load(whole_load);
+
+  // Planned events in a random order, spread over the run
+  for (int i = 0; i < PlanCount; i++) plan_kind[i] = whole_plan_e'(i);
+  for (int i = PlanCount - 1; i > 0; i--) begin
+    pick = int'(random_range(i));
+    swap_kind = plan_kind[i];
+    plan_kind[i] = plan_kind[pick];
+    plan_kind[pick] = swap_kind;
+  end
+  for (int i = 0; i < PlanCount; i++)
+    plan_clock[i] = run_clocks * longint'(i + 1) / longint'(PlanCount + 1);
+  note($sformatf("start: vout %.3f V, load %.1f A, ADC strobe phase %0d, plan %s %s %s %s",
+                 u_plant.vc, whole_load, u_adc.strobe_phase, plan_kind[0].name(),
+                 plan_kind[1].name(), plan_kind[2].name(), plan_kind[3].name()));
+
+  set_enable(1'b1);
+  wait_rail_or_fault(RailLimit, ok);
+  check(ok, "rail did not start");
 
   steps = 0;
   vids = 0;
   settings = 0;
   swaps = 0;
-  fast_before = step_entries + release_entries;
-  for (int index = 0; index < events; index++) begin
-    kind = int'(random_range(9));
-    if (kind < 5) begin
-      target = 2.0 + real'(random_range(1080)) * 0.1;
-      slew = kind < 3 ? 400.0 : 1.0 + real'(random_range(399));
-      u_plant.step_load(target, slew);
-      load = target;
+  counts = 0;
+  stalls = 0;
+  spacing = 0;
+  plan_next = 0;
+  while (clock_count < run_clocks) begin
+    if (fault === 1'b1) begin
+      whole_recover();
+      continue;
+    end
+    if (pgood !== 1'b1) begin
+      wait_rail_or_fault(RailLimit, ok);
+      check(ok, $sformatf("rail neither in ON nor faulted, state %s", seq_status.state.name()));
+      if (!ok) break;
+      continue;
+    end
+
+    if (plan_next < PlanCount && clock_count >= plan_clock[plan_next]) begin
+      case (plan_kind[plan_next])
+        PLAN_OVERLOAD: whole_overload();
+        PLAN_STALL: whole_adc_stall();
+        PLAN_RESET: whole_reset_pin();
+        default: whole_enable_toggle();
+      endcase
+      plan_next++;
+      continue;
+    end
+
+    kind = int'(random_range(19));
+    if (kind < 8) begin
+      // Step or release, mostly at the full test slew
+      slew = random_range(2) == 0 ? 1.0 + real'(random_range(399)) : StepSlew;
+      whole_load = random_load();
+      u_plant.step_load(whole_load, slew);
       steps++;
-    end else if (kind < 7) begin
+    end else if (kind < 10) begin
       move_vid(random_between(MinSlewVid, MaxSlewVid), 1'b0);
       vids++;
-    end else if (kind < 9) begin
+    end else if (kind < 13) begin
       random_setting();
       settings++;
-    end else begin
+    end else if (kind < 14) begin
+      random_phase_setting();
+      settings++;
+    end else if (kind < 15) begin
       random_bank_change();
       swaps++;
+    end else if (kind < 17) begin
+      random_populated();
+      counts++;
+    end else if (kind < 18) begin
+      random_stall();
+      stalls++;
+    end else begin
+      random_spacing_errors();
+      spacing++;
     end
-    wait_us(10.0 + real'(random_range(70)));
+
+    hold = 10 * ClocksPerUs + random_range(70 * ClocksPerUs);
+    repeat (hold) begin
+      @(negedge clk);
+      if (fault === 1'b1) break;
+    end
   end
 
-  note($sformatf("%0d load changes, %0d VID moves, %0d settings, %0d swaps, %0d fast-mode entries",
-                 steps, vids, settings, swaps, step_entries + release_entries - fast_before));
-  note($sformatf("%0d exit and %0d swap preloads judged, %0d clocks with fault_o high",
-                 u_invariants.exits_checked, u_invariants.swaps_checked,
-                 u_invariants.fault_clocks));
-  check(step_entries + release_entries > fast_before, "no fast mode in the whole run");
-  check(u_invariants.exits_checked > 0, "no exit preload judged");
+  // Quiet end
+  if (fault === 1'b1) whole_recover();
   u_plant.set_load(StepBase, 2.0);
   wait_us(60);
+
+  note($sformatf(
+       "%0d load changes, %0d VID moves, %0d settings, %0d swaps, %0d populated counts, %0d short stalls, %0d spacing bursts",
+       steps, vids, settings, swaps, counts, stalls, spacing));
+  note($sformatf("%0d planned events, %0d resets, %0d faults judged, %0d unplanned, %0d en fallbacks",
+                 plan_next, random_resets, faults_judged, whole_unplanned, whole_fallbacks));
+  note($sformatf("fault clears over I2C: %0d granted, %0d refused; %0d clocks with fault_o high",
+                 whole_clears_granted, whole_clears_refused, u_invariants.fault_clocks));
+  note($sformatf("%0d STEP and %0d RELEASE entries, %0d fast-mode exits", step_entries,
+                 release_entries, u_invariants.mode_exits));
+  note($sformatf("%0d exit and %0d swap preloads judged, %0d exempt, worst hand-back step %0d LSB",
+                 u_invariants.exits_checked, u_invariants.swaps_checked,
+                 u_invariants.exits_exempt, u_invariants.largest_step));
+  check(plan_next == PlanCount, "the run ended before its planned events");
+  check(step_entries + release_entries > 0, "no fast mode in the whole run");
+  check(u_invariants.exits_checked > 0, "no exit preload judged");
+  check(strobes_dropped == random_injected && u_scoreboard.dropped_total == random_injected,
+        "not every injected strobe broke the spacing");
 endtask
 
 task automatic run_whole_test(input string name, output bit found);
