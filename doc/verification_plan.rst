@@ -260,6 +260,11 @@ Built units
        controller's acknowledge of a read byte
      - i2c_target/start_stop_positions, i2c_target/start_stop_ack_slot
        and their rate variants
+   * - START and STOP qualification: an SDA fall or rise in the high
+       phase of a data bit 120 ns before SCL falls is data, and 140 ns
+       before (the START hold limit) it is a START or STOP that ends the
+       transfer with the register unwritten
+     - i2c_target/condition_window and its rate variants
    * - Reset with the bus idle and transfers tried while reset is held
        (no acknowledge, no request, both lines released), reset in
        mid-write and in mid-read, reset in a stretch with the request

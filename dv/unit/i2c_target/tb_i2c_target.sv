@@ -975,6 +975,77 @@ module tb_i2c_target;
     access_works("cut transfers");
   endtask
 
+  // Register write in which SDA moves `early` ns before SCL falls, in the
+  // high phase of data bit `bit_index` of the low byte, toward the next bit
+  task automatic write_with_early_change(input int pointer, input reg_data_t value,
+                                         input int bit_index, input real early, output bit ack);
+    u_i2c.start_condition();
+    u_i2c.write_byte({TargetAddress, 1'b0}, ack);
+    u_i2c.write_byte(wrap(pointer), ack);
+    u_i2c.write_byte(value[15:8], ack);
+    for (int i = 7; i >= 0; i--) begin
+      if (i == bit_index)
+        fork
+          begin
+            // A released line rises only after the pull-up rise time
+            @(posedge u_i2c.scl_line);
+            if (value[bit_index-1]) u_i2c.wait_ns(u_i2c.high_ns - early - u_i2c.rise_ns);
+            else u_i2c.wait_ns(u_i2c.high_ns - early);
+            u_i2c.condition_pending = 1'b1;
+            u_i2c.controller_sda_low = !value[bit_index-1];
+            @(negedge u_i2c.scl_line);
+            u_i2c.condition_pending = 1'b0;
+          end
+        join_none
+      u_i2c.write_bit(value[i]);
+    end
+    u_i2c.read_bit(ack);
+    ack = !ack;
+    u_i2c.stop_condition();
+  endtask
+
+  // START and STOP qualification at the pins: an SDA change 120 ns before
+  // SCL falls is data, one 140 ns before (the START hold limit) is a
+  // condition
+  task automatic test_condition_window();
+    bit ack;
+    reg_data_t value;
+    reg_data_t previous;
+    int pointer;
+    int bit_index;
+    string change;
+    string condition;
+
+    for (int n = 0; n < 12; n++) begin
+      bit_index = 1 + 3 * (n % 3);
+      pointer = 8'hd0 + n;
+      value = reg_data_t'(next_random());
+      value[bit_index] = n % 6 < 3;
+      value[bit_index-1] = !value[bit_index];
+      change = "rise";
+      condition = "STOP";
+      if (value[bit_index]) begin
+        change = "fall";
+        condition = "START";
+      end
+
+      expect_request(1'b1, pointer, value);
+      write_with_early_change(pointer, value, bit_index, 120.0, ack);
+      settle("early data change");
+      check(ack && memory[pointer] == value, $sformatf(
+            "SDA %s 120 ns before SCL fell in bit %0d not taken as data", change, bit_index));
+
+      previous = memory[pointer+16];
+      write_with_early_change(pointer + 16, value, bit_index, 140.0, ack);
+      settle("condition");
+      check(!ack && memory[pointer+16] == previous, $sformatf(
+            "SDA %s 140 ns before SCL fell in bit %0d not taken for a %s", change, bit_index,
+            condition));
+      pointer_model = pointer + 16;
+    end
+    access_works("conditions in mid-byte");
+  endtask
+
   // Reset at random points of a burst write
   task automatic test_reset_mid_transfer();
     reg_data_t values[];
@@ -1282,6 +1353,7 @@ module tb_i2c_target;
   `BVR_I2C_TEST(spikes)
   `BVR_I2C_TEST(pulse_width)
   `BVR_I2C_TEST(start_stop_positions)
+  `BVR_I2C_TEST(condition_window)
   `BVR_I2C_TEST(reset_mid_transfer)
   `BVR_I2C_TEST(reset_first_clock)
   `BVR_I2C_TEST(filter_limits)
