@@ -155,11 +155,6 @@ marked `known_issue`, so they run and report but do not fail CI.
 - Noise in u reaches every phase as its own duty error, so phase currents
   wander around their shares by about 1.4 A (one standard deviation), which
   the balance cannot remove.
-- The per-phase current telemetry matches no 64-cycle average of the plant
-  current, and in the build without averaging the output-voltage register
-  showed a value that no sample gave. The cause is not settled between the
-  telemetry unit and the test. Tests: top/regs_telemetry,
-  top/regs_telemetry_no_avg.
 - The whole-block checks are written but have not run: top-level invariant
   assertions, a coefficient write during STEP and RELEASE, swaps at a
   fast-mode exit and a random test over the whole block with I2C writes
