@@ -65,8 +65,9 @@ architecture. A covering test listed as a known issue in the README runs in
        mode, so all the trims walk to their clamp and sharing fails.
      - high
      - Trims are driven by N I_k - sum(I) over the active phases, which is
-       exact and sums to zero. The mean trim is removed on each update
-       and the trims are re-centred when the count changes.
+       exact and sums to zero. The mean trim is removed on each update,
+       and every trim restarts from 0 when the count changes, because
+       what the trims cancel moves with the interleave.
      - top/balance_long_run_n3, _n5, _n6 and _n7 with unequal DCRs (mean
        trim within 1 duty LSB of 0 after every pass, currents converge),
        top/balance_share_30a and _120a with a DCR mismatch of plus and
@@ -185,19 +186,26 @@ architecture. A covering test listed as a known issue in the README runs in
      - high
      - Each STEP is sized at entry from the deficit estimate, bounded by
        the minimum and maximum times, with the derivative's return as an
-       earlier exit. A surplus gives a STEP of minimum length.
-     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us. Both
-       are known issues. OV latches at 0.6 V, and at 1.2 V the surplus
-       current grows from step to step. The exit preload moves the
-       integrator by the exit's P, so repeated exits walk it away
+       earlier exit. A surplus gives a STEP of minimum length. The exit
+       preload moved the integrator by the exit's P, so repeated exits
+       walked it away. The offset of each exit preload is now bled back
+       out of the integrator, a quarter per update.
+     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us, known
+       issues until the reference model has the bleed. With it they
+       passed in runs with the scoreboard comparison off
    * - R14
      - AVP code changes of 1 LSB toggle the reference continuously, each
        a small reference move seen by the detector and the loop.
      - medium
-     - AVP output hysteresis of at least one code, and AVP moves go
-       through the slew limiter and the predicted-response removal.
-     - ref_gen/avp_hysteresis, top/avp_noise (vref_o steady for 2 ms at
-       constant load with sense noise)
+     - AVP output hysteresis, and AVP moves go through the slew limiter
+       and the predicted-response removal. The hysteresis works on the
+       offset before rounding, with a band of 1/2 + h/16 code each side
+       (0.75 at reset). It leaves at most 0.75 code of static error
+       toward target 2, where a one-code hysteresis on the rounded code
+       left up to 1.5 codes.
+     - current_balance/load_line_random, top/avp_noise (vref_o steady for
+       2 ms at constant load with sense noise), top/load_line_* (target 2
+       with the load line on)
    * - A
      - An OC or UV fault cannot be cleared, because once the phases
        are tri-stated no current samples arrive and the output decays, so
@@ -217,9 +225,13 @@ architecture. A covering test listed as a known issue in the README runs in
        already delivered, and STEP is extended to match. After an exit, d
        must fall below the step exit threshold before another STEP. A
        ramp that is still rising when the second sample's length lands is
-       served only in part.
-     - fast_seq/step_reentry. fast_seq/step_slow_ramp is a known issue (one
-       STEP delivers about 31 A of a 120 A ramp)
+       served only in part. The sizing gains are scaled by 8 / N for N
+       populated phases, so a 40 A step at 4 phases gets one STEP of the
+       right length.
+     - fast_seq/step_reentry, the 40 A cases of top/step_grid_4ph_0v6 and
+       _1v2. fast_seq/step_slow_ramp and top/step_grid_8ph_* are known
+       issues (one STEP delivers about 31 A of a 120 A ramp), and so is
+       top/step_grid_4ph_* for its 80 A cases
    * - C
      - A real load step during or just after RELEASE is locked out, which
        loses the fast response for repetitive steps at 1 MHz.

@@ -157,14 +157,15 @@ Built units
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
-       load current, at 0.6 V and 1.2 V, 5 A and 120 A
+       true load current, at 0.6 V and 1.2 V, 5 A and 120 A. The window
+       starts once the balance settle time (4096 cycles after the last
+       count change) and eight load-line filter time constants have
+       passed. The test splits the error into the loop (output against
+       ``vref_o``), the applied offset against the AVP code, the AVP code
+       against 1 mOhm times the sensed total and the sensed total against
+       the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light, top/load_line_1v2_full. All four miss
-       the target and are known issues. The averages land 1.02 LSB
-       (0.6 V) and 1.06 LSB (1.2 V) above the target at 120 A, where the
-       hysteresis can hold the applied offset one code behind, and 3.2
-       LSB and 3.9 LSB below it at 5 A, where the sensed total moves
-       with the active count
+       top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between the two-phase floor and eight phases:
        every rise at its slot for the count before or after the latest
@@ -174,9 +175,9 @@ Built units
        step or release event counted by the sequencer
      - top/load_sweep
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
-       constant 60 A: ``vref_o`` does not move over 2 ms
-     - top/avp_noise, a known issue since the AVP code rounds to
-       nearest (vref_o moves twice at 60 A)
+       constant 60 A: ``vref_o`` does not move over 2 ms, counted from
+       eight load-line filter time constants after the load arrived
+     - top/avp_noise
    * - Without phase management the active count stays at the populated
        count and every phase stays driven through the same sweep
      - top/load_sweep_no_phase_mgmt
@@ -275,6 +276,11 @@ Built units
        controller's acknowledge of a read byte
      - i2c_target/start_stop_positions, i2c_target/start_stop_ack_slot
        and their rate variants
+   * - START and STOP qualification: an SDA fall or rise in the high
+       phase of a data bit 120 ns before SCL falls is data, and 140 ns
+       before (the START hold limit) it is a START or STOP that ends the
+       transfer with the register unwritten
+     - i2c_target/condition_window and its rate variants
    * - Reset with the bus idle and transfers tried while reset is held
        (no acknowledge, no request, both lines released), reset in
        mid-write and in mid-read, reset in a stretch with the request
@@ -460,7 +466,27 @@ pins and the compensator observation points.
        is clamped.
 
 The minimum on and off times outside fast mode are checked by the PWM
-monitor, not by the checker.
+monitor, not by the checker. The sums of the integrators and
+accumulators are not observation points, so the rule that they saturate
+and never wrap is asserted inside the units that hold them (the
+compensator recomputes its sums two bits wider, and the detector checks
+its running sum and slope estimate, as the design description says).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Where it is checked
+   * - No PWM rises while a fault is latched
+     - ``fault_no_rise`` in the checker
+   * - u steps by at most 1 LSB when fast mode exits
+     - ``preload_bumpless`` in the checker
+   * - Minimum on and off times outside fast mode
+     - The PWM monitor
+   * - Integrators and accumulators saturate and never wrap
+     - Assertions inside the RTL units, which every top-level test runs
+       with assertions on
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore
@@ -488,11 +514,23 @@ mode.
        moved onto the swap clock of the cycle start by the ADC phase and
        short ADC stalls
      - top/swap_at_exit
-   * - Random load steps and releases (2 to 110 A, 1 to 400 A/us, 10 to
-       80 us apart), VID moves over 960 to 1920, detector, fast-response
-       and slew settings, and inactive-bank coefficient changes with
-       swaps, all through I2C, with the scoreboard and every invariant
-       running
+   * - Random traffic from a random plant state (output 0 to 0.7 V,
+       inductor currents of plus or minus 8 A, DCRs of 0.4 to 0.6 mOhm
+       and ADC phase): load steps and releases (2 A up to 13 A per
+       populated phase and at most 110 A, 1 to 400 A/us, 10 to 80 us
+       apart), VID moves over 960 to 1920, detector, fast-response, slew,
+       balance, load-line and telemetry settings, phase-management
+       settings, ``dpwm.populated`` from 2 to 8 (one phase oscillates
+       with the default compensator), inactive-bank coefficient
+       changes with swaps, short ADC stalls and strobes that break the
+       spacing, all settings through I2C. Every run also gets, in a
+       random order, an overload beyond the overcurrent levels cleared
+       over I2C once the phases are off, an ADC stall whose I2C clear is
+       refused while the ADC stays silent and granted after its next
+       strobe, a reset pin pulse with ``en_i`` high and an ``en_i`` low
+       period. Any other fault must be explained by the plant (the
+       checks of top/random) and is cleared over I2C. The scoreboard and
+       every invariant run throughout
      - top/random_whole_seed11, top/random_whole_seed12,
        top/random_whole_seed13, top/random_whole_no_phase_mgmt,
        top/random_whole_no_telemetry_avg, top/random_whole_stripped

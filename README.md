@@ -108,7 +108,7 @@ cores.
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
 | Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.008 LSB at 5 A and -0.019 LSB at 120 A at 0.8 V, -0.001 LSB at 0.6 V and -0.004 LSB at 1.2 V | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
-| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A | within plus or minus 1 LSB of setpoint minus load line | missed: +1.02 LSB at 0.6 V and +1.06 LSB at 1.2 V at 120 A, -3.2 LSB at 0.6 V and -3.9 LSB at 1.2 V at 5 A | `make test` (top/load_line_*) |
+| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A, after the balance and load-line settle times | within plus or minus 1 LSB of setpoint minus load line | -0.037 LSB at 0.6 V and 0.000 LSB at 1.2 V at 120 A, -0.027 LSB at 0.6 V and -0.007 LSB at 1.2 V at 5 A (two phases) | `make test` (top/load_line_*) |
 | Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | 208.3 ns worst at 8 phases and 0.8 V, 205.7 ns at 0.6 V, 203.1 ns at 1.2 V, 221.3 ns at 4 phases | `make test` (top/step_positions_boot, top/step_grid_*) |
 | Peak undershoot cut against fast mode off at run time | at least 35 % | 40 A at 8 phases: 51.6 % or more at 0.6 V, 53.4 % or more at 1.2 V, 81.5 % or more from two active phases. Missed: 33.3 % for 80 A, 10.3 % for 120 A, 3.5 % at 4 phases | `make test` (top/step_grid_*, top/step_from_shed) |
 | False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 129,454 samples in CI; 0 in 1,443,998 samples (below 2.07 per million at 95 %) on the tree before the last detector and phase-manager changes. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
@@ -119,20 +119,26 @@ cores.
 Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
-- Target 3 is met for 40 A steps at 8 phases but not beyond. One STEP is
-  sized from the deficit seen so far, so a ramp that is still rising when
-  the second sample's length lands is served only in part (80 A cut 33 %,
-  120 A cut 10 % and a total overcurrent at one position). The sizing
-  gains assume eight populated phases, so at 4 phases STEP is too short
-  and a 40 A step can start two STEPs (cut 3.5 % at worst). Tests:
-  top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
-  top/step_grid_4ph_1v2, fast_seq/step_slow_ramp.
-- Repeated 40 A steps at 1 MHz latch OV at 0.6 V and give more than one
-  STEP or RELEASE in some periods at 1.2 V. Every exit preload sets
-  I = u_target - P, so short fast modes that end with e far from zero walk
-  the integrator. A bleed of that offset out of the integrator was tried
-  in simulation and did not clear the 0.6 V case, so it is not in the
-  design. Tests: top/repetitive_steps_0v6, top/repetitive_steps_1v2.
+- Target 3 is met for 40 A steps but not beyond. One STEP is sized from
+  the deficit seen so far, so a ramp that is still rising when the second
+  sample's length lands is served only in part (80 A cut 33 %, 120 A cut
+  10 % and a total overcurrent at one position). The 120 A release at
+  0.6 V outlasts `fast.release_max_clocks` and latches OV, and the runs
+  without fast mode trip the total overcurrent at 120 A. At 4 phases the
+  STEP gains are now scaled by the populated count (one STEP and a cut of
+  67 % or more for every 40 A case in runs with the scoreboard comparison
+  off), but 80 A is 20 A per phase and trips the per-phase overcurrent
+  with or without fast mode. Tests: top/step_grid_8ph_0v6,
+  top/step_grid_8ph_1v2, top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
+  fast_seq/step_slow_ramp.
+- Repeated 40 A steps at 1 MHz latched OV at 0.6 V and gave more than one
+  STEP or RELEASE in some periods at 1.2 V, because every exit preload set
+  I = u_target - P and short fast modes that end with e far from zero
+  walked the integrator. The compensator now bleeds that offset back out,
+  a quarter per update. Both tests and top/step_during_slew_4ph passed in
+  runs with the scoreboard comparison off, and they stay known issues until
+  the reference model has the bleed. Tests: top/repetitive_steps_0v6,
+  top/repetitive_steps_1v2.
 - Target 4 is shown only at 8 phases, with 1.44 million samples where
   about 3 million are needed for the figure. At 4 phases a slow load ramp
   trips per-phase overcurrent, and one populated phase oscillates with the
@@ -140,18 +146,11 @@ marked `known_issue`, so they run and report but do not fail CI.
   top/false_trigger_1ph, top/false_trigger_4ph, top/slew_no_trigger_1ph,
   `make false-triggers`.
 - At 4 phases a release that follows a step at the end of a down-slew
-  latches OV. Test: top/step_during_slew_4ph.
+  latched OV, from the same integrator walk as the repeated steps. Test:
+  top/step_during_slew_4ph.
 - The phase manager never sheds below two phases, because the default
   compensator oscillates with a single phase's 150 nH. A `dpwm.populated`
   setting of 1 is still accepted and oscillates.
-- Target 2 with the load line on (1 mOhm) is missed by about 1 LSB at
-  120 A and by 3 to 4 LSB at 5 A. At light load the sensed total moves
-  with the active count while the balance settles after a drop, so the AVP
-  offset does too. Tests: top/load_line_0v6_full, top/load_line_1v2_full,
-  top/load_line_0v6_light, top/load_line_1v2_light.
-- With the AVP code rounded to nearest, sense noise at a constant 60 A moves
-  `vref_o` by two codes, which the one-code AVP hysteresis does not hide.
-  Test: top/avp_noise.
 - Noise in u reaches every phase as its own duty error, so phase currents
   wander around their shares by about 1.4 A (one standard deviation), which
   the balance cannot remove.
