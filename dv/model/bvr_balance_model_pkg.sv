@@ -6,7 +6,6 @@ package bvr_balance_model_pkg;
   localparam int TrimFracW = 22;
   localparam int AvpMax = 511;
   localparam int AvpFineMax = 16 * AvpMax;
-  localparam int LoadLineHysteresisReset = 4;
   localparam int DwellMax = 65535;
   localparam int DropCountMax = 255;
   localparam int TotalLatency = 4;
@@ -416,8 +415,7 @@ package bvr_balance_model_pkg;
 
     // The new y holds from s + 2 and is multiplied there with R of that
     // clock. The offset is compared with c and h in s + 4 and shows from s + 5.
-    function void tick(bit total_valid, int total, load_line_cfg_t cfg,
-                       int hysteresis = LoadLineHysteresisReset);
+    function void tick(bit total_valid, int total, load_line_cfg_t cfg);
       int next_avp;
       if (y_due.size() > 0 && y_clock[0] + 2 == now) begin
         result_due.push_back(now + 2);
@@ -428,7 +426,7 @@ package bvr_balance_model_pkg;
       next_avp = avp;
       if (result_due.size() > 0 && result_due[0] == now) begin
         last_fine = result_value[0];
-        next_avp = moved_code(result_value[0], avp, hysteresis);
+        next_avp = moved_code(result_value[0], avp, int'(cfg.hysteresis));
         void'(result_due.pop_front());
         void'(result_value.pop_front());
       end

@@ -1192,8 +1192,9 @@ module tb_model;
   // offset shows in clock s + 5
   function automatic int line_after(bvr_balance_model_pkg::load_line_model model,
                                     load_line_cfg_t cfg, int total, int hysteresis = 4);
-    model.tick(1'b1, total, cfg, hysteresis);
-    repeat (4) model.tick(1'b0, 0, cfg, hysteresis);
+    cfg.hysteresis = $bits(cfg.hysteresis)'(hysteresis);
+    model.tick(1'b1, total, cfg);
+    repeat (4) model.tick(1'b0, 0, cfg);
     return model.avp;
   endfunction
 
@@ -1206,6 +1207,7 @@ module tb_model;
     cfg.enable = 1'b1;
     cfg.filter_shift = '0;
     cfg.resistance = 64;
+    cfg.hysteresis = 4'd4;
 
     // S = 800: q = 6400 x 52429 = 335545600, v = 2560, c = 2568 >> 4 = 160
     model.tick(1'b1, 800, cfg);

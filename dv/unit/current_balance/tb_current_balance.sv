@@ -99,8 +99,7 @@ module tb_current_balance;
       for (int k = 0; k < NumPhases; k++) in.isense[k] = int'(isense_data[k]);
       in.driven = driven;
 
-      line_ref.tick(balance_ref.total_valid, balance_ref.total, load_line_cfg,
-                    int'(load_line_cfg.hysteresis));
+      line_ref.tick(balance_ref.total_valid, balance_ref.total, load_line_cfg);
       passes_before = balance_ref.passes_done;
       balance_ref.tick(in);
       if (balance_ref.passes_done != passes_before) begin
