@@ -384,6 +384,7 @@ module bvr_step_detector
               d_valid_q && !s5_fill_q && !step_hit |-> slope_sum == slope_calc_t'(slope_d))
   `BVR_ASSERT(a_difference_saturates,
               s4_valid_q && !s4_fill_q |-> (d_next < 0) == (d_raw < sum_calc_t'(0)))
+  `BVR_ASSERT(a_fill_saturates, s3_valid_q && !s3_restart_q |-> fill_next >= fill_q)
   `BVR_ASSERT(a_step_run_saturates,
               armed_i && d_valid_q && step_hit && step_run_q == RunMax |-> step_run_d == RunMax)
   `BVR_ASSERT(a_release_run_saturates,
