@@ -265,8 +265,10 @@ Assertions
 ^^^^^^^^^^
 
 The detector checks that the lag stays in range, that the running sum and
-the slope estimate never wrap, that d is 0 during the fill and that a
-sample never carries both events. The sequencer checks that the mode is
-LINEAR in the clock after arming or the enable drops, that a lockout only
-exists in LINEAR, that STEP never goes straight to RELEASE, and that the
-hold follows the mode.
+the slope estimate never wrap, that d, the fill count and both runs
+saturate, that d is 0 during the fill and that a sample never carries both
+events. The sequencer checks that the mode is LINEAR in the clock after
+arming or the enable drops, that a lockout only exists in LINEAR, that
+STEP never goes straight to RELEASE, and that the hold follows the mode.
+It also checks that the elapsed count, the lockout count and both event
+counts never wrap, and that the sizing sum is exact.
