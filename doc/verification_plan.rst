@@ -103,15 +103,20 @@ Built units
      - dpwm/fault, dpwm/fast_modes, dpwm/switching
    * - Random duty, trims and counts against the DPWM testbench model
      - dpwm/random, dpwm/random_seed2, dpwm/random_seed3
-   * - Balance trims bit-exact against a cycle model from the
-       specification: snapshot, weighted share errors, mean removal,
-       saturation, drop weight and boost, clears, reset in mid-pass
+   * - Balance trims bit-exact in every clock against
+       ``bvr_balance_model_pkg``: snapshot, weighted share errors, mean
+       removal, saturation, drop weight and boost, clears, every trim
+       cleared at a count change and the pass in flight dropped, reset in
+       mid-pass and samples in the first clock after it
      - current_balance/trims_fixed, current_balance/trims_random,
        current_balance/trims_random_seed7, current_balance/drop_weight,
-       current_balance/reset_mid
-   * - Load-line filter and AVP code bit-exact against the same model
+       current_balance/count_change, current_balance/reset_mid,
+       model/balance_pass_clear, model/balance_count_change
+   * - Load-line filter and AVP code bit-exact against the same model,
+       hysteresis on the unrounded offset at both edges of the band
      - current_balance/load_line_random,
-       current_balance/load_line_example
+       current_balance/load_line_example,
+       current_balance/load_line_hysteresis, model/load_line_hysteresis
    * - Balance trims in closed loop, checked in every PWM pulse
      - every top test with the balance at its reset values
    * - Phase manager rules against a clock model from the
@@ -146,14 +151,15 @@ Built units
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
-       load current, at 0.6 V and 1.2 V, 5 A and 120 A
+       true load current, at 0.6 V and 1.2 V, 5 A and 120 A. The window
+       starts once the balance settle time (4096 cycles after the last
+       count change) and eight load-line filter time constants have
+       passed. The test splits the error into the loop (output against
+       ``vref_o``), the applied offset against the AVP code, the AVP code
+       against 1 mOhm times the sensed total and the sensed total against
+       the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light, top/load_line_1v2_full. All four miss
-       the target and are known issues. The averages land 1.02 LSB
-       (0.6 V) and 1.06 LSB (1.2 V) above the target at 120 A, where the
-       hysteresis can hold the applied offset one code behind, and 3.2
-       LSB and 3.9 LSB below it at 5 A, where the sensed total moves
-       with the active count
+       top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between the two-phase floor and eight phases:
        every rise at its slot for the count before or after the latest
@@ -163,9 +169,9 @@ Built units
        step or release event counted by the sequencer
      - top/load_sweep
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
-       constant 60 A: ``vref_o`` does not move over 2 ms
-     - top/avp_noise, a known issue since the AVP code rounds to
-       nearest (vref_o moves twice at 60 A)
+       constant 60 A: ``vref_o`` does not move over 2 ms, counted from
+       eight load-line filter time constants after the load arrived
+     - top/avp_noise
    * - Without phase management the active count stays at the populated
        count and every phase stays driven through the same sweep
      - top/load_sweep_no_phase_mgmt
@@ -205,6 +211,10 @@ Built units
    * - STEP sizing at entry and its update during STEP, default gains,
        deficit at or below zero
      - fast_seq/step_sizing, model/fast_seq_modes, model/fast_seq_limits
+   * - Sizing gains scaled by the populated count, read in the decision
+       clock, every count from 0 to 15
+     - fast_seq/step_populated, model/fast_seq_populated, random
+       populated counts in fast_seq/random
    * - STEP minimum, maximum, 4-clock floor, RELEASE maximum
      - fast_seq/step_times
    * - STEP exits by return, sized time and maximum
@@ -260,6 +270,11 @@ Built units
        controller's acknowledge of a read byte
      - i2c_target/start_stop_positions, i2c_target/start_stop_ack_slot
        and their rate variants
+   * - START and STOP qualification: an SDA fall or rise in the high
+       phase of a data bit 120 ns before SCL falls is data, and 140 ns
+       before (the START hold limit) it is a START or STOP that ends the
+       transfer with the register unwritten
+     - i2c_target/condition_window and its rate variants
    * - Reset with the bus idle and transfers tried while reset is held
        (no acknowledge, no request, both lines released), reset in
        mid-write and in mid-read, reset in a stretch with the request
@@ -445,7 +460,27 @@ pins and the compensator observation points.
        is clamped.
 
 The minimum on and off times outside fast mode are checked by the PWM
-monitor, not by the checker.
+monitor, not by the checker. The sums of the integrators and
+accumulators are not observation points, so the rule that they saturate
+and never wrap is asserted inside the units that hold them (the
+compensator recomputes its sums two bits wider, and the detector checks
+its running sum and slope estimate, as the design description says).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Where it is checked
+   * - No PWM rises while a fault is latched
+     - ``fault_no_rise`` in the checker
+   * - u steps by at most 1 LSB when fast mode exits
+     - ``preload_bumpless`` in the checker
+   * - Minimum on and off times outside fast mode
+     - The PWM monitor
+   * - Integrators and accumulators saturate and never wrap
+     - Assertions inside the RTL units, which every top-level test runs
+       with assertions on
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore
@@ -473,11 +508,23 @@ mode.
        moved onto the swap clock of the cycle start by the ADC phase and
        short ADC stalls
      - top/swap_at_exit
-   * - Random load steps and releases (2 to 110 A, 1 to 400 A/us, 10 to
-       80 us apart), VID moves over 960 to 1920, detector, fast-response
-       and slew settings, and inactive-bank coefficient changes with
-       swaps, all through I2C, with the scoreboard and every invariant
-       running
+   * - Random traffic from a random plant state (output 0 to 0.7 V,
+       inductor currents of plus or minus 8 A, DCRs of 0.4 to 0.6 mOhm
+       and ADC phase): load steps and releases (2 A up to 13 A per
+       populated phase and at most 110 A, 1 to 400 A/us, 10 to 80 us
+       apart), VID moves over 960 to 1920, detector, fast-response, slew,
+       balance, load-line and telemetry settings, phase-management
+       settings, ``dpwm.populated`` from 2 to 8 (one phase oscillates
+       with the default compensator), inactive-bank coefficient
+       changes with swaps, short ADC stalls and strobes that break the
+       spacing, all settings through I2C. Every run also gets, in a
+       random order, an overload beyond the overcurrent levels cleared
+       over I2C once the phases are off, an ADC stall whose I2C clear is
+       refused while the ADC stays silent and granted after its next
+       strobe, a reset pin pulse with ``en_i`` high and an ``en_i`` low
+       period. Any other fault must be explained by the plant (the
+       checks of top/random) and is cleared over I2C. The scoreboard and
+       every invariant run throughout
      - top/random_whole_seed11, top/random_whole_seed12,
        top/random_whole_seed13, top/random_whole_no_phase_mgmt,
        top/random_whole_no_telemetry_avg, top/random_whole_stripped
@@ -527,7 +574,8 @@ Invariants and corner cases
        protection/reset_mid, ref_gen/reset_mid_ramp, dpwm/reset,
        top/reset_mid_pulse, top/reset_mid_soft_start,
        top/reset_first_clock, model/scoreboard, step_detector/reset,
-       fast_seq/reset
+       fast_seq/reset, current_balance/reset_mid,
+       phase_mgr/reset_mid_drop
    * - Stripped builds
      - top/soft_start_no_phase_mgmt, top/random_no_phase_mgmt,
        top/soft_start_no_telemetry_avg, top/random_no_telemetry_avg,
@@ -545,7 +593,9 @@ The model itself is checked against hand-computed cases before it judges
 the design (model/front_end, model/update_kinds, model/saturation,
 model/rounding, model/coef_bank, model/detector_filter,
 model/detector_predict, model/detector_runs, model/detector_timing,
-model/fast_seq_modes, model/fast_seq_limits). The scoreboard is checked
+model/fast_seq_modes, model/fast_seq_limits, model/fast_seq_populated,
+model/balance_pass_clear, model/balance_count_change,
+model/load_line_hysteresis). The scoreboard is checked
 against a behavioural stand-in whose duty output comes from a second
 implementation of the update rules, and whose detector and sequencer
 outputs come from a second copy of their models, with one injected duty

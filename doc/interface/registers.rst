@@ -196,7 +196,7 @@ Reference generator
    * - 0x24
      - ``AVP_HYSTERESIS``
      - RW
-     - 0x0001
+     - 0x0000
      - [3:0] ``ref_gen.avp_hysteresis``
    * - 0x28
      - ``REF_VREF``
@@ -483,8 +483,9 @@ Current balance and load line
    * - 0x80
      - ``LL_CONFIG``
      - RW
-     - 0x0060
-     - [0] ``load_line.enable``, [7:4] ``load_line.filter_shift``
+     - 0x0460
+     - [0] ``load_line.enable``, [7:4] ``load_line.filter_shift``,
+       [11:8] ``load_line.hysteresis``
    * - 0x81
      - ``LL_RESISTANCE``
      - RW
@@ -599,15 +600,17 @@ Each telemetry channel takes one sample per strobe of its source:
      - Sample value
    * - ``TELEM_VOUT``
      - accepted raw error sample (24 MS/s)
-     - vref - e, the reference code of the strobe clock minus the error
-       code, limited to 0 to 2047
+     - vref - e, limited to 0 to 2047. vref is the reference code of the
+       strobe clock inside the block, which ``vref_o`` shows one clock
+       later, in the clock after the strobe of ``raw_valid_o``
    * - ``TELEM_IOUT``
      - balance total strobe
      - total current of the active phases
    * - ``TELEM_IPHASE0`` to 7
      - balance total strobe
      - latest current sample of the phase, or 0 when the phase is outside
-       the active phase count
+       the active phase count, both as they stand in the clock of the total
+       strobe
    * - ``TELEM_DUTY``
      - compensator output strobe (6 MS/s)
      - u
@@ -618,11 +621,23 @@ block's mean rounded to the nearest code (halves round up) in the third
 clock after the strobe of the block's last sample, and the next block
 starts with the next sample. The register
 keeps its value between blocks and is 0 until the first block of a channel
-completes. A change of ``average_shift`` discards the blocks in progress
-on every channel, and the next blocks start with the next samples. The
-mean of samples that all lie in the register's range is in that range, so
-an average never wraps, and it saturates at the range limits if it ever
-had to.
+completes. The mean of samples that all lie in the register's range is in
+that range, so an average never wraps, and it saturates at the range
+limits if it ever had to.
+
+A write that changes ``average_shift`` discards the blocks in progress on
+every channel. With the write's request strobe in clock t, a sample whose
+strobe comes in clock t or earlier is handled under the old k, and a block
+that it completes still reaches the register. A sample strobed in clock
+t + 1 is lost with its block, and the new blocks start with the first
+sample strobed in clock t + 2 or later. A write that leaves k unchanged
+restarts nothing.
+
+The phase currents are read from the balance's latest codes in the clock
+of the total strobe, while the total is the sum of the cycle-start
+snapshot (see the current balance section). A phase strobe between the
+cycle start and the total strobe therefore reaches ``TELEM_IPHASE`` one
+cycle before ``TELEM_IOUT``, and the registers need not add up.
 
 With ``TELEMETRY_AVG`` = 0 the averaging logic is left out. Each register
 then takes its channel's latest sample in the second clock after its strobe,
