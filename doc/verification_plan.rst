@@ -514,6 +514,58 @@ mode.
        top/random_whole_seed13, top/random_whole_no_phase_mgmt,
        top/random_whole_no_telemetry_avg, top/random_whole_stripped
 
+The figures below come from ``make test`` on this tree. Each random run
+simulates about 8 ms (3 million clocks after the first soft start).
+In the random runs every exit and swap preload that the checker judged
+moved u by 0 LSB, the scoreboard found no mismatch, and the only faults
+were the two planned ones. The I2C clear of the ADC stall was refused
+once while the ADC stayed silent, and every other clear was granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Test
+     - STEP and RELEASE entries
+     - Exit preloads judged
+     - Swap preloads judged
+     - Largest step (LSB)
+   * - top/bank_write_in_fast_mode
+     - 4, 3
+     - 7
+     - 1
+     - at most 1
+   * - top/random_whole_seed11
+     - 9, 7
+     - 16
+     - 2
+     - 0
+   * - top/random_whole_seed12
+     - 7, 6
+     - 13
+     - 3
+     - 0
+   * - top/random_whole_seed13
+     - 9, 6
+     - 15
+     - 6
+     - 0
+   * - top/random_whole_no_phase_mgmt
+     - 8, 5
+     - 13
+     - 4
+     - 0
+   * - top/random_whole_no_telemetry_avg
+     - 2, 2
+     - 4
+     - 4
+     - 0
+   * - top/random_whole_stripped
+     - 8, 3
+     - 11
+     - 2
+     - 0
+
 Invariants and corner cases
 ---------------------------
 
