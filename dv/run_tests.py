@@ -2,19 +2,24 @@
 """Build and run every test listed in a tests.txt under dv/."""
 
 import argparse
-import concurrent.futures
+import fcntl
+import heapq
+import itertools
 import json
 import os
 import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
 
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "-Wno-fatal",
@@ -30,6 +35,17 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED)")
 
+# A C++ file this large is one long test process that runs once, and the
+# optimizer takes minutes on it for no gain at run time. It is compiled with
+# LARGE_SOURCE_OPT and without the precompiled header, whose flags must match.
+LARGE_SOURCE_BYTES = 4_000_000
+LARGE_SOURCE_OPT = "-O0"
+
+# Rough cost figures that only set the order of the work
+COMPILE_SECONDS_PER_MB = 30.0
+TOP_TEST_SECONDS = 60.0
+UNIT_TEST_SECONDS = 5.0
+
 
 @dataclass
 class Build:
@@ -38,8 +54,14 @@ class Build:
     top: str
     params: tuple
     directory: Path
+    root: Path
     ok: bool = False
     reason: str = ""
+    objects: list = field(default_factory=list)
+    fast_objects: set = field(default_factory=set)
+    waiting: int = 0
+    tail: float = 0.0
+    tests_left: int = 0
 
 
 @dataclass
@@ -119,7 +141,7 @@ def parse_tests(root, errors):
             key = (area, tuple(sorted(params)))
             if key not in builds:
                 directory = root / "build" / "tests" / area / build_label(key[1])
-                builds[key] = Build(area, folder, f"tb_{area}", key[1], directory)
+                builds[key] = Build(area, folder, f"tb_{area}", key[1], directory, root)
             test = Test(area, name, plusargs, builds[key], known_issue, timeout, post)
             if any(t.full_name == test.full_name for t in tests):
                 errors.append(f"{listing}:{number}: test {name} listed twice")
@@ -128,7 +150,22 @@ def parse_tests(root, errors):
     return list(builds.values()), tests
 
 
-def run_logged(command, log, cwd, timeout, mode="w"):
+class Usage:
+    """CPU seconds of finished child processes, by kind of work."""
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.seconds = {}
+
+    def add(self, kind, rusage):
+        with self.lock:
+            self.seconds[kind] = self.seconds.get(kind, 0.0) + rusage.ru_utime + rusage.ru_stime
+
+
+USAGE = Usage()
+
+
+def run_logged(command, log, cwd, timeout, mode="a", kind="build"):
     """Run a command in its own process group, return (exit code or None on time-out)."""
     with open(log, mode) as out:
         out.write("$ " + " ".join(str(c) for c in command) + "\n")
@@ -140,35 +177,297 @@ def run_logged(command, log, cwd, timeout, mode="w"):
             stderr=subprocess.STDOUT,
             start_new_session=True,
         )
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, rusage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        USAGE.add(kind, rusage)
+        if expired.is_set():
             out.write(f"\nkilled after {timeout} s wall-clock time-out\n")
             return None
+        return process.returncode
 
 
-def do_build(root, build):
-    build.directory.mkdir(parents=True, exist_ok=True)
-    log = build.directory / "build.log"
-    tb_list = (build.folder / "tb.f").relative_to(root)
-    command = ["verilator", *VERILATOR_FLAGS, "-f", tb_list, "--top-module", build.top]
-    # Four compile jobs per build, since the top-level model is split into
-    # dozens of C++ files and its build would otherwise set the run time
-    command += [*build.params, "--Mdir", build.directory, "-o", "sim", "-j", "4"]
-    try:
-        code = run_logged(command, log, root, BUILD_TIMEOUT)
-    except OSError as error:
-        build.reason = f"cannot run verilator: {error}"
-        return build
-    if code is None:
-        build.reason = f"build timed out, see {log.relative_to(root)}"
-    elif code != 0:
-        build.reason = f"build failed, see {log.relative_to(root)}"
-    else:
+class Scheduler:
+    """A fixed set of workers that always take the queued job of highest priority."""
+
+    def __init__(self, workers):
+        self.workers = max(1, workers)
+        self.queue = []
+        self.order = itertools.count()
+        self.running = 0
+        self.condition = threading.Condition()
+        self.errors = []
+
+    def submit(self, priority, function, *args):
+        with self.condition:
+            heapq.heappush(self.queue, (-priority, next(self.order), function, args))
+            self.condition.notify()
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+    def work(self):
+        while True:
+            with self.condition:
+                while not self.queue and self.running:
+                    self.condition.wait()
+                if not self.queue:
+                    self.condition.notify_all()
+                    return
+                _, _, function, args = heapq.heappop(self.queue)
+                self.running += 1
+            try:
+                function(*args)
+            except Exception as error:  # a job must never stop the workers
+                self.errors.append(f"{function.__name__}: {error!r}")
+            finally:
+                with self.condition:
+                    self.running -= 1
+                    self.condition.notify_all()
+
+
+def make_variables(directory, top, names):
+    """Values of variables of a generated Verilator makefile."""
+    rule = "bvr-print: ; @echo " + " ".join(f"'$({name})|'" for name in names)
+    output = subprocess.run(
+        ["make", "-s", "--no-print-directory", "-f", f"V{top}.mk", "--eval", rule, "bvr-print"],
+        cwd=directory,
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    values = [value.strip() for value in output.strip().split("|")[: len(names)]]
+    return dict(zip(names, values))
+
+
+class Runtime:
+    """Verilator's run-time library, compiled once and linked into every testbench.
+
+    The objects are compiled from a stub model with the same flags as every
+    testbench, since the library takes about 17 CPU seconds a build. A lock
+    lets several runners share one directory (the mutant copies do).
+    """
+
+    STUB = "bvr_runtime_stub"
+
+    def __init__(self, directory):
+        self.directory = directory
+        self.objects = []
+        self.reason = ""
+        self.ready = threading.Event()
+
+    def stamp(self):
+        versions = [
+            subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
+            for tool in ("verilator", "c++")
+        ]
+        return json.dumps({"flags": VERILATOR_FLAGS, "versions": versions})
+
+    def build(self, root):
+        try:
+            self.reason = self.compile(root)
+        except (OSError, subprocess.CalledProcessError) as error:
+            self.reason = f"cannot build the Verilator run-time library: {error}"
+        self.ready.set()
+
+    def compile(self, root):
+        self.directory.mkdir(parents=True, exist_ok=True)
+        with open(self.directory / "lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            stamp = self.stamp()
+            listing = self.directory / "objects.txt"
+            if (self.directory / "stamp.json").is_file() and listing.is_file():
+                if (self.directory / "stamp.json").read_text() == stamp:
+                    self.objects = listing.read_text().split()
+                    return ""
+
+            log = self.directory / "build.log"
+            log.write_text("")
+            source = self.directory / f"{self.STUB}.sv"
+            source.write_text(f"module {self.STUB};\n  initial #1 $finish;\nendmodule\n")
+            command = ["verilator", *VERILATOR_FLAGS, source, "--top-module", self.STUB]
+            command += ["--Mdir", self.directory / "obj", "-o", "sim"]
+            if run_logged(command, log, root, BUILD_TIMEOUT) != 0:
+                return f"run-time library: verilator failed, see {log}"
+            names = make_variables(self.directory / "obj", self.STUB, ["VK_GLOBAL_OBJS"])
+            names = names["VK_GLOBAL_OBJS"].split()
+            command = ["make", "-C", self.directory / "obj", "-f", f"V{self.STUB}.mk", *names]
+            if run_logged(command, log, root, BUILD_TIMEOUT) != 0:
+                return f"run-time library: compile failed, see {log}"
+            self.objects = [str((self.directory / "obj" / name).resolve()) for name in names]
+            listing.write_text("\n".join(self.objects) + "\n")
+            (self.directory / "stamp.json").write_text(stamp)
+            return ""
+
+
+class Runner:
+    """Builds in steps (Verilator, precompiled headers, one job per object file,
+    link) and tests, all from one queue, so that no more than the given number
+    of compilers and simulators run at once and the largest files go first."""
+
+    def __init__(self, tests, builds, jobs, runtime, quiet=None, finished=None):
+        self.tests = tests
+        self.builds = builds
+        self.runtime = runtime
+        self.scheduler = Scheduler(jobs)
+        self.print_lock = threading.Lock()
+        self.quiet = quiet or (lambda test: False)
+        self.finished = finished
+
+    def run(self):
+        self.scheduler.submit(1e9, self.runtime.build, self.builds[0].root)
+        for build in self.builds:
+            members = self.members(build)
+            build.tests_left = len(members)
+            build.tail = max(test_estimate(test) for test in members)
+            self.scheduler.submit(1e8 + build.tail, self.verilate, build)
+        self.scheduler.run()
+        return self.scheduler.errors
+
+    def members(self, build):
+        return [test for test in self.tests if test.build is build]
+
+    def show(self, test):
+        if not self.quiet(test):
+            with self.print_lock:
+                report(test)
+
+    def fail_build(self, build, reason):
+        build.reason = reason
+        if not all(self.quiet(test) for test in self.members(build)):
+            print(f"BUILD FAILED {build.area} {build_label(build.params)}: {reason}", flush=True)
+        for test in self.members(build):
+            test.status, test.reason = "fail", reason
+            self.show(test)
+        if self.finished:
+            self.finished(build)
+
+    def step(self, build, command, what):
+        log = build.directory / "build.log"
+        try:
+            code = run_logged(command, log, build.root, BUILD_TIMEOUT)
+        except OSError as error:
+            self.fail_build(build, f"cannot run {what}: {error}")
+            return False
+        if code is None:
+            self.fail_build(build, f"{what} timed out, see {log.relative_to(build.root)}")
+            return False
+        if code != 0:
+            self.fail_build(build, f"{what} failed, see {log.relative_to(build.root)}")
+            return False
+        return True
+
+    def make(self, build, *targets, variables=()):
+        return [
+            "make", "--no-print-directory", "-C", build.directory,
+            "-f", f"V{build.top}.mk", "VK_GLOBAL_OBJS=", *variables, *targets,
+        ]
+
+    def verilate(self, build):
+        build.directory.mkdir(parents=True, exist_ok=True)
+        (build.directory / "build.log").write_text("")
+        tb_list = (build.folder / "tb.f").relative_to(build.root)
+        command = ["verilator", *VERILATOR_FLAGS, "-f", tb_list, "--top-module", build.top]
+        command += [*build.params, "--Mdir", build.directory, "-o", "sim"]
+        if not self.step(build, command, "verilator"):
+            return
+
+        names = ["VK_OBJS", "VK_OBJS_FAST", "VK_OBJS_SLOW", "VK_PCH_H"]
+        try:
+            variables = make_variables(build.directory, build.top, names)
+        except (OSError, subprocess.CalledProcessError) as error:
+            self.fail_build(build, f"cannot read the generated makefile: {error}")
+            return
+        build.objects = variables["VK_OBJS"].split()
+        build.fast_objects = set(variables["VK_OBJS_FAST"].split())
+        headers = []
+        for kind in ("FAST", "SLOW"):
+            if set(build.objects) & set(variables[f"VK_OBJS_{kind}"].split()):
+                headers.append(f"{variables['VK_PCH_H']}.{kind.lower()}.gch")
+
+        # Headers first, then the objects, largest first
+        build.waiting = len(headers)
+        if not headers:
+            self.queue_objects(build)
+        for header in headers:
+            self.scheduler.submit(1e7 + build.tail, self.compile_header, build, header)
+
+    def compile_header(self, build, header):
+        if build.reason:
+            return
+        if not self.step(build, self.make(build, header), f"compile of {header}"):
+            return
+        with self.scheduler.condition:
+            build.waiting -= 1
+            last = build.waiting == 0
+        if last:
+            self.queue_objects(build)
+
+    def queue_objects(self, build):
+        sources = {path.name: path.stat().st_size for path in build.directory.glob("*.cpp")}
+        build.waiting = len(build.objects)
+        for target in build.objects:
+            size = sources.get(target[:-2] + ".cpp", sum(sources.values()))
+            variables = []
+            if size > LARGE_SOURCE_BYTES and target in build.fast_objects:
+                variables = [f"OPT_FAST={LARGE_SOURCE_OPT}", "VK_PCH_I_FAST="]
+                size /= 4
+            priority = size / 1e6 * COMPILE_SECONDS_PER_MB + build.tail
+            self.scheduler.submit(priority, self.compile_object, build, target, variables)
+
+    def compile_object(self, build, target, variables):
+        if build.reason:
+            return
+        command = self.make(build, target, variables=variables)
+        if not self.step(build, command, f"compile of {target}"):
+            return
+        with self.scheduler.condition:
+            build.waiting -= 1
+            last = build.waiting == 0
+        if last:
+            self.scheduler.submit(1e7 + build.tail, self.link, build)
+
+    def link(self, build):
+        self.runtime.ready.wait()
+        if self.runtime.reason:
+            self.fail_build(build, self.runtime.reason)
+            return
+        library = "LOADLIBES=" + " ".join(self.runtime.objects)
+        if not self.step(build, self.make(build, variables=[library]), "link"):
+            return
         build.ok = True
-    return build
+        for test in self.members(build):
+            self.scheduler.submit(test_estimate(test), self.test, test)
+
+    def test(self, test):
+        do_test(test.build.root, test)
+        self.show(test)
+        with self.scheduler.condition:
+            test.build.tests_left -= 1
+            last = test.build.tests_left == 0
+        if last and self.finished:
+            self.finished(test.build)
+
+
+def test_estimate(test):
+    """Seconds a test is expected to take, used only to start long ones first."""
+    base = TOP_TEST_SECONDS if test.area == "top" else UNIT_TEST_SECONDS
+    return base * test.timeout / DEFAULT_TIMEOUT
 
 
 def last_result(log):
@@ -194,7 +493,7 @@ def run_test(root, test):
     start = time.monotonic()
     command = [test.build.directory / "sim", "+verilator+rand+reset+2", *test.plusargs]
     command.append(f"+OUTDIR={test.outdir.relative_to(root)}")
-    code = run_logged(command, log, root, test.timeout)
+    code = run_logged(command, log, root, test.timeout, "w", "test")
     verdict = last_result(log)
 
     if code is None:
@@ -211,7 +510,7 @@ def run_test(root, test):
     if test.status == "pass" and test.post:
         remaining = max(1, int(test.timeout - (time.monotonic() - start)))
         code = run_logged(
-            ["python3", test.post, test.outdir.relative_to(root)], log, root, remaining, "a"
+            ["python3", test.post, test.outdir.relative_to(root)], log, root, remaining, "a", "test"
         )
         if code is None:
             test.status, test.reason = "fail", f"{test.post} timed out"
@@ -220,6 +519,19 @@ def run_test(root, test):
 
     test.seconds = time.monotonic() - start
     return test
+
+
+def results_of(tests):
+    return {
+        t.full_name: {
+            "status": t.status,
+            "reason": t.reason,
+            "known_issue": t.known_issue,
+            "build_ok": t.build.ok,
+            "timed_out": "time-out" in t.reason or "timed out" in t.reason,
+        }
+        for t in tests
+    }
 
 
 def report(test):
@@ -240,6 +552,7 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--root", default=Path(__file__).resolve().parent.parent, type=Path)
     parser.add_argument("--results", type=Path, help="write per-test results as JSON")
+    parser.add_argument("--runtime", type=Path, help="directory of a shared Verilator run-time library")
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -268,49 +581,36 @@ def main():
     for test in tests:
         test.outdir = out_root / test.area / test.name
 
-    # Builds first, each test queued as soon as its own build is done
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        pending = {pool.submit(do_build, root, b) for b in builds}
-        while pending:
-            done, pending = concurrent.futures.wait(
-                pending, return_when=concurrent.futures.FIRST_COMPLETED
-            )
-            for future in done:
-                result = future.result()
-                if isinstance(result, Build):
-                    members = [t for t in tests if t.build is result]
-                    if not result.ok:
-                        print(f"BUILD FAILED {result.area} {build_label(result.params)}: {result.reason}")
-                        for test in members:
-                            test.status, test.reason = "fail", result.reason
-                            report(test)
-                        continue
-                    pending |= {pool.submit(do_test, root, t) for t in members}
-                else:
-                    report(result)
+    runtime = Runtime(args.runtime.resolve() if args.runtime else root / "build" / "tests" / "runtime")
+    started = time.monotonic()
+    for error in Runner(tests, builds, args.jobs, runtime).run():
+        errors.append(f"runner: {error}")
+        print(f"ERROR runner: {error}")
+    for test in tests:
+        if test.status == "not run":
+            test.status, test.reason = "fail", "never ran"
+            report(test)
 
+    if args.results:
+        args.results.write_text(json.dumps(results_of(tests), indent=1))
+    print_usage(started, args.jobs)
+    return summary(tests, builds, errors)
+
+
+def print_usage(started, jobs):
+    print(
+        f"CPU time: builds {USAGE.seconds.get('build', 0.0):.0f} s, "
+        f"tests {USAGE.seconds.get('test', 0.0):.0f} s, "
+        f"in {time.monotonic() - started:.0f} s wall-clock time on {jobs} jobs"
+    )
+
+
+def summary(tests, builds, errors):
+    """Print the closing lines, return the exit status."""
     passed = sum(t.status == "pass" for t in tests)
     known_failed = sum(t.known_issue and t.status == "fail" and t.build.ok for t in tests)
     failed = len(tests) - passed - known_failed
     build_failed = any(not b.ok for b in builds)
-
-    if args.results:
-        args.results.write_text(
-            json.dumps(
-                {
-                    t.full_name: {
-                        "status": t.status,
-                        "reason": t.reason,
-                        "known_issue": t.known_issue,
-                        "build_ok": t.build.ok,
-                        "timed_out": "time-out" in t.reason or "timed out" in t.reason,
-                    }
-                    for t in tests
-                },
-                indent=1,
-            )
-        )
-
     known_total = sum(t.known_issue for t in tests)
     print(f"{known_failed} of {known_total} known-issue tests ran and failed")
     print(f"{passed} passed, {failed} failed")

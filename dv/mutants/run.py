@@ -2,16 +2,17 @@
 """Run the mutants of the units in the CI set against their tests."""
 
 import argparse
-import concurrent.futures
-import json
 import os
 import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 MUTANTS = ROOT / "dv" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
 MAX_WAIVERS = 2
@@ -69,37 +70,34 @@ def copy_tree(target):
     shutil.copytree(ROOT / "include", target / "include", ignore=ignore)
 
 
-def run_tests(copy, test):
-    """Run the test in a copy, return {name: result} or None when nothing ran."""
-    results = copy / "results.json"
-    command = [
-        sys.executable,
-        str(copy / "dv" / "run_tests.py"),
-        "--root",
-        str(copy),
-        "-j",
-        "1",
-        "--results",
-        str(results),
-        test_filter(test),
-    ]
-    with open(copy / "run.log", "w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, cwd=copy)
-    if not results.is_file():
-        return None
+def suite(copy, pattern, errors=None):
+    """Builds and tests of a copy whose names match the pattern."""
+    builds, tests = run_tests.parse_tests(copy, [] if errors is None else errors)
+    regex = re.compile(pattern)
+    tests = [test for test in tests if regex.search(test.full_name)]
+    builds = [build for build in builds if any(test.build is build for test in tests)]
+    for test in tests:
+        test.outdir = copy / "build" / "tests" / "out" / test.area / test.name
+    return builds, tests
+
+
+def results(tests, pattern):
+    """{name: result} of the tests that match the pattern, known issues left out."""
+    regex = re.compile(pattern)
     return {
         name: result
-        for name, result in json.loads(results.read_text()).items()
-        if not result["known_issue"]
+        for name, result in run_tests.results_of(tests).items()
+        if regex.search(name) and not result["known_issue"]
     }
 
 
-def prune_objects(copy):
-    """Keep only the logs of a finished copy, the objects take a lot of space."""
-    for build in (copy / "build" / "tests").glob("*/*"):
-        for item in build.iterdir():
-            if item.name != "build.log":
-                shutil.rmtree(item) if item.is_dir() else item.unlink()
+def prune_copy(build):
+    """Keep only the log of a finished build in a copy, the objects take a lot of space."""
+    if build.root == ROOT or not build.directory.is_dir():
+        return
+    for item in build.directory.iterdir():
+        if item.name != "build.log":
+            shutil.rmtree(item) if item.is_dir() else item.unlink()
 
 
 def prove_equivalent(row, copy):
@@ -125,50 +123,73 @@ def prove_equivalent(row, copy):
     return proof.returncode == 0
 
 
-def baseline(test, work):
-    copy = work / ("baseline_" + re.sub(r"\W", "_", test))
-    copy_tree(copy)
-    results = run_tests(copy, test)
-    if not results:
+def baseline(test, tests):
+    found = results(tests, test_filter(test))
+    if not found:
         return f"no test of {test} ran"
-    failing = [name for name, result in results.items() if result["status"] != "pass"]
+    failing = [name for name, result in found.items() if result["status"] != "pass"]
     if failing:
         return f"fails without a mutant: {', '.join(failing)}"
     return ""
 
 
-def run_mutant(row, work):
-    copy = work / row["id"]
+def plant(row, copy):
+    """Apply the mutant to its copy, return an error or an empty string."""
     copy_tree(copy)
     target = copy / row["file"]
     if not target.is_file():
-        return "error", f"{row['file']} is gone"
+        return f"{row['file']} is gone"
     lines = target.read_text().splitlines(keepends=True)
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
         moved = [str(i) for i, line in enumerate(lines, 1) if line.strip() == row["old"]]
         where = f", now at line {', '.join(moved)}" if moved else ""
-        return "error", f"old text not on line {number}{where}"
+        return f"old text not on line {number}{where}"
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    return ""
 
-    results = run_tests(copy, row["test"])
-    prune_objects(copy)
-    if not results:
+
+def judge(row, copy, found):
+    if not found:
         return "error", f"no test of {row['test']} ran"
-    if not all(result["build_ok"] for result in results.values()):
+    if not all(result["build_ok"] for result in found.values()):
         return "error", "mutant does not build"
-    caught = [n for n, r in results.items() if r["status"] != "pass" and not r["timed_out"]]
+    caught = [n for n, r in found.items() if r["status"] != "pass" and not r["timed_out"]]
     if caught:
         return "killed", caught[0]
-    timed_out = [n for n, r in results.items() if r["timed_out"]]
+    timed_out = [n for n, r in found.items() if r["timed_out"]]
     if timed_out:
         return "error", f"wall-clock time-out in {timed_out[0]}"
     if row["waiver"].startswith(EQUIVALENT):
         if prove_equivalent(row, copy):
-            return "equivalent", f"passed all {len(results)}, eqy proof holds"
-        return "survived", f"passed all {len(results)}, eqy proof failed"
-    return "survived", f"passed all {len(results)}"
+            return "equivalent", f"passed all {len(found)}, eqy proof holds"
+        return "survived", f"passed all {len(found)}, eqy proof failed"
+    return "survived", f"passed all {len(found)}"
+
+
+def select(args):
+    """Mutant rows to run, or an error."""
+    for path in (args.table, args.units):
+        if not path.is_file():
+            return [], 0, f"{path} not found"
+    if uncommitted(args.table):
+        return [], 0, f"{args.table.name} has changes that are not committed, commit it before a run"
+    try:
+        rows = read_rows(args.table)
+    except ValueError as error:
+        return [], 0, str(error)
+
+    waived = [row for row in rows if row["waiver"] != "-" and not row["waiver"].startswith(EQUIVALENT)]
+    if len(waived) > MAX_WAIVERS:
+        return [], 0, f"{len(waived)} waived rows, at most {MAX_WAIVERS} are allowed"
+
+    units = read_units(args.units)
+    selected = [row for row in rows if row["unit"] in units]
+    if args.only:
+        wanted = set(args.only.split(","))
+        selected = [row for row in selected if row["id"] in wanted]
+    return selected, len(rows), ""
 
 
 def main():
@@ -177,49 +198,103 @@ def main():
     parser.add_argument("--table", type=Path, default=MUTANTS / "mutants.tsv")
     parser.add_argument("--units", type=Path, default=MUTANTS / "ci_units.txt")
     parser.add_argument("--only", help="run only these mutant ids, comma separated")
+    parser.add_argument(
+        "--with-tests",
+        action="store_true",
+        help="also run every test in the same queue, its results serve as the baselines",
+    )
     args = parser.parse_args()
 
-    for path in (args.table, args.units):
-        if not path.is_file():
-            print(f"ERROR {path} not found")
+    selected, table_rows, mutant_error = select(args)
+    if mutant_error:
+        print(f"ERROR {mutant_error}")
+        if not args.with_tests:
             return 1
-    if uncommitted(args.table):
-        print(f"ERROR {args.table.name} has changes that are not committed, commit it before a run")
-        return 1
-    try:
-        rows = read_rows(args.table)
-    except ValueError as error:
-        print(f"ERROR {error}")
-        return 1
-
-    waived = [row for row in rows if row["waiver"] != "-" and not row["waiver"].startswith(EQUIVALENT)]
-    if len(waived) > MAX_WAIVERS:
-        print(f"ERROR {len(waived)} waived rows, at most {MAX_WAIVERS} are allowed")
-        return 1
-
-    units = read_units(args.units)
-    selected = [row for row in rows if row["unit"] in units]
-    if args.only:
-        wanted = set(args.only.split(","))
-        selected = [row for row in selected if row["id"] in wanted]
-    if not selected:
-        print(f"no unit in the CI set has a mutant, none run ({len(rows)} rows in the table)")
-        return 0
+    elif not selected:
+        print(f"no unit in the CI set has a mutant, none run ({table_rows} rows in the table)")
+        if not args.with_tests:
+            return 0
 
     work = ROOT / "build" / "mutants"
     work.mkdir(parents=True, exist_ok=True)
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        tests = sorted({row["test"] for row in selected})
-        checks = dict(zip(tests, pool.map(lambda test: baseline(test, work), tests)))
-        runnable = []
-        for row in selected:
-            if checks[row["test"]]:
-                outcome[row["id"]] = ("error", checks[row["test"]])
-            else:
-                runnable.append(row)
-        for row, result in zip(runnable, pool.map(lambda row: run_mutant(row, work), runnable)):
-            outcome[row["id"]] = result
+    builds, tests = [], []
+
+    # The whole test suite, whose results are also the baselines, or one
+    # baseline copy per area with only the catching tests
+    catching = sorted({row["test"] for row in selected})
+    suite_errors = []
+    if args.with_tests:
+        root_builds, root_tests = suite(ROOT, "", suite_errors)
+        for error in suite_errors:
+            print(f"ERROR {error}")
+        if not root_tests:
+            suite_errors.append("no test found")
+            print("ERROR no test found")
+        builds += root_builds
+        tests += root_tests
+        baseline_tests = root_tests
+    else:
+        baseline_tests = []
+        for area in sorted({test.partition("/")[0] for test in catching}):
+            copy = work / f"baseline_{area}"
+            copy_tree(copy)
+            pattern = "|".join(test_filter(test) for test in catching if test.startswith(area + "/"))
+            suite_builds, suite_tests = suite(copy, pattern)
+            builds += suite_builds
+            tests += suite_tests
+            baseline_tests += suite_tests
+
+    # One copy per mutant, built and run in the same queue
+    mutant_tests = {}
+    for row in selected:
+        copy = work / row["id"]
+        error = plant(row, copy)
+        if error:
+            outcome[row["id"]] = ("error", error)
+            continue
+        suite_builds, suite_tests = suite(copy, test_filter(row["test"]))
+        builds += suite_builds
+        tests += suite_tests
+        mutant_tests[row["id"]] = suite_tests
+
+    quiet = {id(test) for suite_tests in mutant_tests.values() for test in suite_tests}
+    if not args.with_tests:
+        quiet |= {id(test) for test in baseline_tests}
+    runtime = run_tests.Runtime(work / "runtime")
+    runner = run_tests.Runner(
+        tests, builds, args.jobs, runtime, lambda test: id(test) in quiet, prune_copy
+    )
+    started = time.monotonic()
+    errors = runner.run() if builds else []
+    for error in errors:
+        print(f"ERROR runner: {error}")
+    for test in tests:
+        if test.status == "not run":
+            test.status, test.reason = "fail", "never ran"
+            if id(test) not in quiet:
+                run_tests.report(test)
+
+    checks = {test: baseline(test, baseline_tests) for test in catching}
+    for row in selected:
+        if row["id"] in outcome:
+            continue
+        if checks[row["test"]]:
+            outcome[row["id"]] = ("error", checks[row["test"]])
+        else:
+            found = results(mutant_tests[row["id"]], test_filter(row["test"]))
+            outcome[row["id"]] = judge(row, work / row["id"], found)
+
+    status = 0
+    if args.with_tests:
+        run_tests.print_usage(started, args.jobs)
+        status = run_tests.summary(root_tests, root_builds, suite_errors + errors)
+        if mutant_error:
+            return 1
+        if not selected:
+            return status
+    elif errors:
+        status = 1
 
     counts = {"killed": 0, "equivalent": 0, "survived": 0, "waived": 0, "error": 0}
     print(f"{'id':5} {'unit':18} {'class':8} {'result':9} {'test':26} detail")
@@ -234,9 +309,9 @@ def main():
         f"mutants: {counts['killed']} killed, {counts['equivalent']} proved equivalent, "
         f"{counts['survived']} survived, "
         f"{counts['waived']} waived, {counts['error']} errors, "
-        f"{len(selected)} run of {len(rows)} in the table"
+        f"{len(selected)} run of {table_rows} in the table"
     )
-    return 1 if counts["survived"] or counts["error"] else 0
+    return 1 if status or counts["survived"] or counts["error"] else 0
 
 
 if __name__ == "__main__":
