@@ -21,14 +21,22 @@ PARAMS_stripped := PHASE_MGMT=0 TELEMETRY_AVG=0
 JOBS ?=
 JOBS_ARG := $(if $(JOBS),-j $(JOBS))
 
-.PHONY: ci lint elab test mutants synth clean false-triggers
+.PHONY: ci lint elab test mutants test-mutants synth clean false-triggers
 
-# Every CI target runs even after an earlier one fails, so one run reports all of them
+# Every CI target runs even after an earlier one fails, so one run reports all of them.
+# Lint and elaboration take one core each and run beside the simulations, and
+# their logs are printed after them.
 ci:
-	@status=0; \
-	for target in lint test elab mutants; do \
-	  $(MAKE) --no-print-directory $$target || { echo "make $$target FAILED"; status=1; }; \
-	done; \
+	@mkdir -p $(BUILD); \
+	$(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1 & lint=$$!; \
+	$(MAKE) --no-print-directory elab > $(BUILD)/elab.log 2>&1 & elab=$$!; \
+	status=0; \
+	$(MAKE) --no-print-directory test-mutants || { echo "make test-mutants FAILED"; status=1; }; \
+	lint_status=0; wait $$lint || lint_status=$$?; \
+	elab_status=0; wait $$elab || elab_status=$$?; \
+	cat $(BUILD)/lint.log $(BUILD)/elab.log; \
+	if [ $$lint_status -ne 0 ]; then echo "make lint FAILED"; status=1; fi; \
+	if [ $$elab_status -ne 0 ]; then echo "make elab FAILED"; status=1; fi; \
 	exit $$status
 
 # Lint
@@ -67,6 +75,10 @@ test:
 
 mutants:
 	python3 dv/mutants/run.py $(JOBS_ARG)
+
+# Every test and every mutant from one queue, the tests serving as the baselines
+test-mutants:
+	python3 dv/mutants/run.py --with-tests $(JOBS_ARG)
 
 # Full false-trigger count of target 4, outside CI
 # The CI tests build the testbench and run a short count first. Then every

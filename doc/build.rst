@@ -5,13 +5,16 @@ Everything is driven from the root ``Makefile``. The test command is::
 
    make ci
 
-It runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order. Each of
-them runs even when an earlier one has failed, so one CI run reports every
-failure, and ``make ci`` exits nonzero if any of them failed. A missing tool,
-file or report is a failure, never a skip. ``make synth`` runs the
-synthesis flow and is kept out of CI. In CI the entry point is ``.ci/run``.
-It installs what a fresh machine may lack, runs ``make ci`` and repeats the
-test runner's closing line at the end of its output.
+It runs ``lint`` and ``elab`` in the background and ``test-mutants`` in the
+foreground, which runs every test and every mutant from one queue (the
+checks of ``test`` and ``mutants`` together). The logs of lint and
+elaboration are printed after the simulations. Each target runs even when
+another has failed, so one CI run reports every failure, and ``make ci``
+exits nonzero if any of them failed. A missing tool, file or report is a
+failure, never a skip. ``make synth`` runs the synthesis flow and is kept
+out of CI. In CI the entry point is ``.ci/run``. It installs what a fresh
+machine may lack, runs ``make ci`` and repeats the test runner's closing
+line at the end of its output.
 
 Tools
 -----
@@ -88,6 +91,10 @@ Targets
    * - ``mutants``
      - ``python3 dv/mutants/run.py``
      - a surviving mutant without a waiver, or a mutant that cannot be judged
+   * - ``test-mutants``
+     - ``python3 dv/mutants/run.py --with-tests``, every test and every mutant
+       in one queue
+     - anything ``test`` or ``mutants`` fails on
    * - ``synth``
      - the OpenROAD flow through synthesis, then ``syn/synth_timing.tcl`` in
        OpenSTA
@@ -96,8 +103,8 @@ Targets
      - the full false-trigger count of target 4 (below)
      - a false trigger or a failed run
 
-``make test`` and ``make mutants`` take ``JOBS=N`` for the number of parallel
-jobs.
+``make test``, ``make mutants`` and ``make test-mutants`` take ``JOBS=N``
+for the number of parallel jobs.
 
 False-trigger count
 -------------------
@@ -133,10 +140,25 @@ comment::
 For example, ``decimation_random +SEED=11`` in ``dv/unit/front_end`` runs
 ``tb_front_end`` with ``+TEST=decimation_random +SEED=11``. A line without a
 ``+TEST=`` plusarg gets ``+TEST=NAME``. Every distinct set of ``-G``
-parameters of an area is built once, with::
+parameters of an area is built once. Verilator writes the C++ model with::
 
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique -Irtl -f <tb.f> --top-module tb_<area>
+
+The runner then compiles the precompiled headers, each object file and the
+link as separate jobs, through the makefile Verilator wrote. Verilator's
+run-time library (``verilated.o`` and its companions) is compiled once per
+run, from a stub model with the same flags, under ``build/tests/runtime/``,
+and linked into every testbench. It would otherwise take about 17 CPU
+seconds in each build.
+
+Every Verilator run, compile, link and test is one job, and at most ``-j``
+jobs run at once. The next job is always the one with the longest estimated
+path to the end of the run. Verilator runs come first, then the headers,
+then the object files by the size of their source (the largest first, since
+one large file can set the length of the whole run), and tests by their
+expected length (top-level tests and those with a longer ``timeout=``
+first). These estimates only set the order, never a verdict.
 
 Each test runs from the repository root with ``+verilator+rand+reset+2``,
 its plusargs and ``+OUTDIR=build/tests/out/<area>/<test>``. Its log is
@@ -162,11 +184,15 @@ fails or runs out of time fails every test of that build.
      - print the selected tests and exit
    * - ``--results FILE``
      - write every test's result as JSON
+   * - ``--runtime DIR``
+     - take the Verilator run-time library from ``DIR``, compiling it there
+       first if it is missing or was compiled by another tool version
 
 The runner prints one line per test (``PASS``, ``FAIL``,
 ``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of
 known-issue tests that ran and failed, and ends with the closing line
-``N passed, N failed``. A failing known-issue test counts in neither number
+``N passed, N failed``. Before those it prints the CPU time of the builds
+and of the tests and the wall-clock time of the run. A failing known-issue test counts in neither number
 and does not fail the run. A known-issue test that passes counts as passed.
 
 Mutants
@@ -217,12 +243,16 @@ first units, and the later rows give every new unit one to three rows.
 ``dv/mutants/run.py`` runs the rows whose unit is listed in
 ``dv/mutants/ci_units.txt``. A unit is added there in the landing where its
 own tests first pass. The script refuses a table with changes that git has
-not committed, because every row must be in the table before it runs. Every
-test named in the table is first run on an unchanged copy, and a test that
-fails there makes its mutants errors. Each mutant is then applied to its own
-copy of ``rtl/``, ``dv/`` and ``include/`` under ``build/mutants/<id>/``, after checking
-that the old text is exactly on its line, and the named test runs there with
-the test runner.
+not committed, because every row must be in the table before it runs. Each
+mutant is applied to its own copy of ``rtl/``, ``dv/`` and ``include/``
+under ``build/mutants/<id>/``, after checking that the old text is exactly
+on its line, and the named test runs there with the test runner's code.
+Every test named in the table also runs on an unchanged copy of its area
+(``build/mutants/baseline_<area>/``), and a test that fails there makes its
+mutants errors. With ``--with-tests`` the whole test suite runs in the
+working tree instead and its results serve as the baselines. All copies go
+into one queue, so the mutants of a large testbench start first and small
+ones fill the gaps. A finished copy keeps only its logs.
 
 .. list-table::
    :header-rows: 1
