@@ -152,6 +152,23 @@ run, from a stub model with the same flags, under ``build/tests/runtime/``,
 and linked into every testbench. It would otherwise take about 17 CPU
 seconds in each build.
 
+A C++ file over 4 MB is compiled at ``-O0`` and without the precompiled
+header (whose flags must match), while every other file keeps Verilator's
+``-Os``. Such a file holds one test process of thousands of statements that
+runs once, and the optimizer spends minutes on it for no gain. The 20 MB
+test process of ``tb_phase_mgr``, for example, compiles in 55 CPU seconds
+at ``-O0`` against 249 at ``-Os``, and its 14 tests take 2.3 CPU seconds
+instead of 0.9.
+
+Each compiled header and object file is also kept in an object cache beside
+the library, under a key made of the tool versions and flags, every
+generated header and makefile of the build, the file's own source and the
+make variables of the job. A job whose key is in the cache takes the file
+from there instead of compiling it, so a rerun of an unchanged tree and the
+mutant copies (which share most files with the unchanged testbench) compile
+only what changed. Two jobs with the same key never compile at once, the
+second waits for the first and takes its file.
+
 Every Verilator run, compile, link and test is one job, and at most ``-j``
 jobs run at once. The next job is always the one with the longest estimated
 path to the end of the run. Verilator runs come first, then the headers,
