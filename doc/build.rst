@@ -152,13 +152,15 @@ run, from a stub model with the same flags, under ``build/tests/runtime/``,
 and linked into every testbench. It would otherwise take about 17 CPU
 seconds in each build.
 
-A C++ file over 4 MB is compiled at ``-O0`` and without the precompiled
-header (whose flags must match), while every other file keeps Verilator's
-``-Os``. Such a file holds one test process of thousands of statements that
-runs once, and the optimizer spends minutes on it for no gain. The 20 MB
-test process of ``tb_phase_mgr``, for example, compiles in 55 CPU seconds
-at ``-O0`` against 249 at ``-Os``, and its 14 tests take 2.3 CPU seconds
-instead of 0.9.
+In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
+without the precompiled header (whose flags must match), while every other
+file keeps Verilator's ``-Os``. That file holds the testbench's one test
+process of 265,000 lines, which runs once, and the optimizer spends minutes
+on it for no gain. It compiles in 55 CPU seconds at ``-O0`` against 249 at
+``-Os``, and the 14 tests take 2.3 CPU seconds instead of 0.9. The rule is
+kept to that area because it does not pay everywhere. The 10 MB file of
+``tb_i2c_target`` compiles in about a fifth of the time at ``-O0``, but its
+bus tasks run all the time and its tests take 2.5 to 5 times longer.
 
 Each compiled header and object file is also kept in an object cache beside
 the library, under a key made of the tool versions and flags, every

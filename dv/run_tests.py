@@ -37,9 +37,12 @@ DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED)")
 
-# A C++ file this large is one long test process that runs once, and the
-# optimizer takes minutes on it for no gain at run time. It is compiled with
-# LARGE_SOURCE_OPT and without the precompiled header, whose flags must match.
+# In these areas a C++ file this large is one long test process that runs
+# once, and the optimizer takes minutes on it for no gain at run time. It is
+# compiled with LARGE_SOURCE_OPT and without the precompiled header, whose
+# flags must match. The I2C target's large file is left out on purpose: its
+# bus tasks run all the time and its tests take about 2.5 times longer at -O0.
+LARGE_SOURCE_AREAS = ("phase_mgr",)
 LARGE_SOURCE_BYTES = 4_000_000
 LARGE_SOURCE_OPT = "-O0"
 
@@ -489,7 +492,8 @@ class Runner:
         for target in build.objects:
             size = sources.get(target[:-2] + ".cpp", sum(sources.values()))
             variables = []
-            if size > LARGE_SOURCE_BYTES and target in build.fast_objects:
+            large = size > LARGE_SOURCE_BYTES and build.area in LARGE_SOURCE_AREAS
+            if large and target in build.fast_objects:
                 variables = [f"OPT_FAST={LARGE_SOURCE_OPT}", "VK_PCH_I_FAST="]
                 size /= 4
             priority = size / 1e6 * COMPILE_SECONDS_PER_MB + build.tail
