@@ -211,7 +211,9 @@ The runner prints one line per test (``PASS``, ``FAIL``,
 ``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of
 known-issue tests that ran and failed, and ends with the closing line
 ``N passed, N failed``. Before those it prints the CPU time of the builds
-and of the tests and the wall-clock time of the run. A failing known-issue test counts in neither number
+and of the tests and the wall-clock time of the run. Every command in a
+build log and every test log ends with a line giving its exit code, CPU
+time and wall-clock time. A failing known-issue test counts in neither number
 and does not fail the run. A known-issue test that passes counts as passed.
 
 Mutants

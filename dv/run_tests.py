@@ -193,11 +193,16 @@ def run_logged(command, log, cwd, timeout, mode="a", kind="build"):
                 pass
 
         timer = threading.Timer(timeout, expire)
+        started = time.monotonic()
         timer.start()
         _, status, rusage = os.wait4(process.pid, 0)
         timer.cancel()
         process.returncode = os.waitstatus_to_exitcode(status)
         USAGE.add(kind, rusage)
+        out.write(
+            f"exit {process.returncode}, {rusage.ru_utime + rusage.ru_stime:.1f} s CPU, "
+            f"{time.monotonic() - started:.1f} s wall-clock time\n"
+        )
         if expired.is_set():
             out.write(f"\nkilled after {timeout} s wall-clock time-out\n")
             return None
