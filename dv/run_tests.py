@@ -493,7 +493,7 @@ class Runner:
 
     def queue_objects(self, build):
         sources = {path.name: path.stat().st_size for path in build.directory.glob("*.cpp")}
-        build.waiting = len(build.objects)
+        jobs = []
         for target in build.objects:
             size = sources.get(target[:-2] + ".cpp", sum(sources.values()))
             variables = []
@@ -501,7 +501,14 @@ class Runner:
             if large and target in build.fast_objects:
                 variables = [f"OPT_FAST={LARGE_SOURCE_OPT}", "VK_PCH_I_FAST="]
                 size /= 4
-            priority = size / 1e6 * COMPILE_SECONDS_PER_MB + build.tail
+            jobs.append((size / 1e6 * COMPILE_SECONDS_PER_MB, target, variables))
+
+        # Every object of a build shares the priority of its largest one, so
+        # the small files do not wait behind tests once the large one is done
+        longest = max((seconds for seconds, _, _ in jobs), default=0.0)
+        build.waiting = len(jobs)
+        for seconds, target, variables in jobs:
+            priority = longest + build.tail + seconds / 1000
             self.scheduler.submit(priority, self.compile_object, build, target, variables)
 
     def compile_object(self, build, target, variables):

@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -150,7 +151,7 @@ def plant(row, copy):
     return ""
 
 
-def judge(row, copy, found):
+def judge(row, copy, found, proofs):
     if not found:
         return "error", f"no test of {row['test']} ran"
     if not all(result["build_ok"] for result in found.values()):
@@ -162,7 +163,8 @@ def judge(row, copy, found):
     if timed_out:
         return "error", f"wall-clock time-out in {timed_out[0]}"
     if row["waiver"].startswith(EQUIVALENT):
-        if prove_equivalent(row, copy):
+        proof = proofs[row["id"]] if row["id"] in proofs else prove_equivalent(row, copy)
+        if proof:
             return "equivalent", f"passed all {len(found)}, eqy proof holds"
         return "survived", f"passed all {len(found)}, eqy proof failed"
     return "survived", f"passed all {len(found)}"
@@ -261,9 +263,28 @@ def main():
     quiet = {id(test) for suite_tests in mutant_tests.values() for test in suite_tests}
     if not args.with_tests:
         quiet |= {id(test) for test in baseline_tests}
+    # A proof starts as soon as its mutant has survived, not after the queue
+    proofs = {}
+    proof_lock = threading.Lock()
+    rows = {work / row["id"]: row for row in selected if row["id"] in mutant_tests}
+
+    def finished(build):
+        prune_copy(build)
+        row = rows.get(build.root)
+        if row is None or not row["waiver"].startswith(EQUIVALENT):
+            return
+        found = results(mutant_tests[row["id"]], test_filter(row["test"]))
+        if not found or any(result["status"] != "pass" for result in found.values()):
+            return
+        with proof_lock:
+            if row["id"] in proofs:
+                return
+            proofs[row["id"]] = None
+        proofs[row["id"]] = prove_equivalent(row, build.root)
+
     runtime = run_tests.Runtime(work / "runtime")
     runner = run_tests.Runner(
-        tests, builds, args.jobs, runtime, lambda test: id(test) in quiet, prune_copy
+        tests, builds, args.jobs, runtime, lambda test: id(test) in quiet, finished
     )
     started = time.monotonic()
     errors = runner.run() if builds else []
@@ -283,7 +304,8 @@ def main():
             outcome[row["id"]] = ("error", checks[row["test"]])
         else:
             found = results(mutant_tests[row["id"]], test_filter(row["test"]))
-            outcome[row["id"]] = judge(row, work / row["id"], found)
+            ready = {key: value for key, value in proofs.items() if value is not None}
+            outcome[row["id"]] = judge(row, work / row["id"], found, ready)
 
     status = 0
     if args.with_tests:
