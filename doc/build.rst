@@ -106,6 +106,35 @@ Targets
 ``make test``, ``make mutants`` and ``make test-mutants`` take ``JOBS=N``
 for the number of parallel jobs.
 
+CI run time
+-----------
+
+The aim is about ten minutes for ``.ci/run`` on an 8-core machine. The last
+measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh clone
+with an empty home folder and ``JOBS=6``, on a shared 8-core machine whose
+load stayed between 20 and 35 from other work. It took 36.5 minutes of
+wall-clock time and 4,877 CPU seconds (4,693 user, 184 system) for
+everything: lint, elaboration, 278 tests in 18 builds and 48 mutants in their
+own copies. The runner counted 3,019 CPU seconds of Verilator runs, compiles
+and links and 1,705 of tests. It gave 256 tests passed, 3 failed and 19
+known issues failed, and 46 mutants killed and 2 proved equivalent. The
+wall-clock time of that run says little, since it got about 2.2 cores.
+
+On an idle 8-core machine the same work is 4,877 / 8, about 10 minutes,
+when the queue keeps every core busy. The longest chain is the build of
+``tb_i2c_target``. Its one 10 MB C++ file compiles on one core (23 minutes
+of wall-clock time on a loaded core in that run, its CPU time was not
+measured alone), and its tests start only after it, so it can push the run
+past ten minutes. That run came just before the objects of a build were
+given the priority of its largest one and the equivalence proofs were moved
+into the queue, which shorten this chain but were not measured in a full
+run.
+
+The old flow took 25 minutes on 8 cores. It compiled the top-level test process as one 6 MB file (373 CPU
+seconds for the default build against 229 now), compiled Verilator's
+library in every build and every mutant copy, rebuilt every unchanged file
+of each mutant and ran the mutants only after the tests.
+
 False-trigger count
 -------------------
 
