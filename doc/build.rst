@@ -38,6 +38,9 @@ Tools
    * - eqy
      - with Yosys 0.69
      - ``mutants`` (equivalence proofs)
+   * - ccache
+     - 4.11
+     - ``test``, ``mutants`` (compile cache)
    * - Python with NumPy and SciPy
      - 3.11
      - test runner, mutant scripts, test post-checks
@@ -191,14 +194,14 @@ kept to that area because it does not pay everywhere. The 10 MB file of
 ``tb_i2c_target`` compiles in about a fifth of the time at ``-O0``, but its
 bus tasks run all the time and its tests take 2.5 to 5 times longer.
 
-Each compiled header and object file is also kept in an object cache beside
-the library, under a key made of the tool versions and flags, every
-generated header and makefile of the build, the file's own source and the
-make variables of the job. A job whose key is in the cache takes the file
-from there instead of compiling it, so a rerun of an unchanged tree and the
-mutant copies (which share most files with the unchanged testbench) compile
-only what changed. Two jobs with the same key never compile at once, the
-second waits for the first and takes its file.
+Every compile goes through ccache (``OBJCACHE=ccache`` in Verilator's
+makefile) when the command is found, and ``.ci/run`` installs it where it
+is missing. Its cache is ``ccache/`` beside the library (``CCACHE_DIR``), so
+a fresh clone starts empty and the home folder is not used. A rerun of an
+unchanged tree and the mutant copies, which share most files with the
+unchanged testbench, compile only what changed. In a run of the five
+``bvr_protection`` mutants with their baselines, 31 of 54 compiles came from
+the cache.
 
 Every Verilator run, compile, link and test is one job, and at most ``-j``
 jobs run at once. The next job is always the one with the longest estimated

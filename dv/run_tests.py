@@ -3,7 +3,6 @@
 
 import argparse
 import fcntl
-import hashlib
 import heapq
 import itertools
 import json
@@ -64,7 +63,6 @@ class Build:
     reason: str = ""
     objects: list = field(default_factory=list)
     fast_objects: set = field(default_factory=set)
-    generated: str = ""
     waiting: int = 0
     tail: float = 0.0
     tests_left: int = 0
@@ -281,9 +279,15 @@ class Runtime:
         self.objects = []
         self.reason = ""
         self.ready = threading.Event()
-        self.cache = directory / "objects"
-        self.cache.mkdir(parents=True, exist_ok=True)
         self.tools = self.stamp()
+
+        # ccache under build/, so a fresh clone starts empty and HOME is not used.
+        # The mutant copies share it and compile only the files they change.
+        self.objcache = []
+        if shutil.which("ccache"):
+            os.environ["CCACHE_DIR"] = str(directory / "ccache")
+            os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime"
+            self.objcache = ["OBJCACHE=ccache"]
 
     def stamp(self):
         versions = [
@@ -343,7 +347,6 @@ class Runner:
         self.print_lock = threading.Lock()
         self.quiet = quiet or (lambda test: False)
         self.finished = finished
-        self.compiling = {}
 
     def run(self):
         self.scheduler.submit(1e9, self.runtime.build, self.builds[0].root)
@@ -411,10 +414,6 @@ class Runner:
             return
         build.objects = variables["VK_OBJS"].split()
         build.fast_objects = set(variables["VK_OBJS_FAST"].split())
-        digest = hashlib.sha256(self.runtime.tools.encode())
-        for path in sorted([*build.directory.glob("*.h"), *build.directory.glob("*.mk")]):
-            digest.update(path.name.encode() + b"\0" + path.read_bytes() + b"\0")
-        build.generated = digest.hexdigest()
         headers = []
         for kind in ("FAST", "SLOW"):
             if set(build.objects) & set(variables[f"VK_OBJS_{kind}"].split()):
@@ -427,63 +426,14 @@ class Runner:
         for header in headers:
             self.scheduler.submit(1e7 + build.tail, self.compile_header, build, header)
 
-    def compile_cached(self, build, target, variables=()):
-        """Compile one target, or take it from the object cache.
-
-        The key covers the tool versions and flags, every generated header and
-        makefile of the build, the target's own source and the make variables,
-        so a hit is the file the compiler would write. The mutant copies share
-        most files with the unchanged testbench and take them from here.
-        """
-        digest = hashlib.sha256(f"{build.generated} {target} {' '.join(variables)}".encode())
-        own = build.directory / (target[:-2] + ".cpp")
-        if target.endswith(".o"):
-            sources = [own]
-            if target.endswith("__ALL.o"):
-                # This source only includes every other one
-                sources = sorted(set(build.directory.glob("*.cpp")) - {own})
-            for source in sources:
-                digest.update(source.name.encode() + b"\0" + source.read_bytes() + b"\0")
-        cached = self.runtime.cache / digest.hexdigest()
-        output = build.directory / target
-
-        # The same file of another copy may be on the compiler right now
-        with self.scheduler.condition:
-            running = self.compiling.get(cached.name)
-            if running is None:
-                self.compiling[cached.name] = threading.Event()
-        if running is not None:
-            running.wait()
-        try:
-            return self.compile_or_take(build, target, variables, own, cached, output)
-        finally:
-            if running is None:
-                with self.scheduler.condition:
-                    self.compiling.pop(cached.name).set()
-
-    def compile_or_take(self, build, target, variables, own, cached, output):
-        if cached.is_file():
-            # The generated source must be current and older, or make compiles again
-            if target.endswith("__ALL.o"):
-                if not self.step(build, self.make(build, own.name), f"generation of {own.name}"):
-                    return False
-            shutil.copyfile(cached, output)
-            with open(build.directory / "build.log", "a") as log:
-                log.write(f"{target} taken from the object cache\n")
-            return True
-
-        command = self.make(build, target, variables=variables)
-        if not self.step(build, command, f"compile of {target}"):
-            return False
-        partial = cached.with_name(f"{cached.name}.{os.getpid()}.{threading.get_ident()}")
-        shutil.copyfile(output, partial)
-        os.replace(partial, cached)
-        return True
+    def compile(self, build, target, variables=()):
+        command = self.make(build, target, variables=[*self.runtime.objcache, *variables])
+        return self.step(build, command, f"compile of {target}")
 
     def compile_header(self, build, header):
         if build.reason:
             return
-        if not self.compile_cached(build, header):
+        if not self.compile(build, header):
             return
         with self.scheduler.condition:
             build.waiting -= 1
@@ -514,7 +464,7 @@ class Runner:
     def compile_object(self, build, target, variables):
         if build.reason:
             return
-        if not self.compile_cached(build, target, variables):
+        if not self.compile(build, target, variables):
             return
         with self.scheduler.condition:
             build.waiting -= 1
