@@ -128,10 +128,10 @@ when the queue keeps every core busy. The longest chain is the build of
 ``tb_i2c_target``. Its one 10 MB C++ file compiles on one core (23 minutes
 of wall-clock time on a loaded core in that run, its CPU time was not
 measured alone), and its tests start only after it, so it can push the run
-past ten minutes. That run came just before the objects of a build were
-given the priority of its largest one and the equivalence proofs were moved
-into the queue, which shorten this chain but were not measured in a full
-run.
+past ten minutes. That run used an object cache of the runner's own, since
+replaced by ccache, and came before the objects of a build were given the
+priority of its largest one and the equivalence proofs were moved into the
+queue. Those changes were not measured in a full run.
 
 The old flow took 25 minutes on 8 cores. It compiled the top-level test process as one 6 MB file (373 CPU
 seconds for the default build against 229 now), compiled Verilator's
