@@ -178,11 +178,7 @@ parameters of an area is built once. Verilator writes the C++ model with::
      --x-assign unique --x-initial unique -Irtl -f <tb.f> --top-module tb_<area>
 
 The runner then compiles the precompiled headers, each object file and the
-link as separate jobs, through the makefile Verilator wrote. Verilator's
-run-time library (``verilated.o`` and its companions) is compiled once per
-run, from a stub model with the same flags, under ``build/tests/runtime/``,
-and linked into every testbench. It would otherwise take about 17 CPU
-seconds in each build.
+link as separate jobs, through the makefile Verilator wrote.
 
 In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
 without the precompiled header (whose flags must match), while every other
@@ -196,8 +192,10 @@ bus tasks run all the time and its tests take 2.5 to 5 times longer.
 
 Every compile goes through ccache (``OBJCACHE=ccache`` in Verilator's
 makefile) when the command is found, and ``.ci/run`` installs it where it
-is missing. Its cache is ``ccache/`` beside the library (``CCACHE_DIR``), so
-a fresh clone starts empty and the home folder is not used. A rerun of an
+is missing. Its cache is ``build/ccache/`` (``CCACHE_DIR``), so a fresh
+clone starts empty and the home folder is not used. Verilator's run-time
+library (``verilated.o`` and its companions, about 17 CPU seconds) is then
+compiled once and taken from the cache in every other build. A rerun of an
 unchanged tree and the mutant copies, which share most files with the
 unchanged testbench, compile only what changed. In a run of the five
 ``bvr_protection`` mutants with their baselines, 31 of 54 compiles came from
@@ -235,9 +233,6 @@ fails or runs out of time fails every test of that build.
      - print the selected tests and exit
    * - ``--results FILE``
      - write every test's result as JSON
-   * - ``--runtime DIR``
-     - take the Verilator run-time library from ``DIR``, compiling it there
-       first if it is missing or was compiled by another tool version
 
 The runner prints one line per test (``PASS``, ``FAIL``,
 ``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of

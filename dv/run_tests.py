@@ -2,7 +2,6 @@
 """Build and run every test listed in a tests.txt under dv/."""
 
 import argparse
-import fcntl
 import heapq
 import itertools
 import json
@@ -264,74 +263,17 @@ def make_variables(directory, top, names):
     return dict(zip(names, values))
 
 
-class Runtime:
-    """Verilator's run-time library, compiled once and linked into every testbench.
+def use_ccache(directory):
+    """Make variables that send every compile through ccache, when it is there.
 
-    The objects are compiled from a stub model with the same flags as every
-    testbench, since the library takes about 17 CPU seconds a build. A lock
-    lets several runners share one directory (the mutant copies do).
+    The cache lives under build/, so a fresh clone starts empty and HOME is not
+    used. The mutant copies share it and compile only the files they change.
     """
-
-    STUB = "bvr_runtime_stub"
-
-    def __init__(self, directory):
-        self.directory = directory
-        self.objects = []
-        self.reason = ""
-        self.ready = threading.Event()
-        self.tools = self.stamp()
-
-        # ccache under build/, so a fresh clone starts empty and HOME is not used.
-        # The mutant copies share it and compile only the files they change.
-        self.objcache = []
-        if shutil.which("ccache"):
-            os.environ["CCACHE_DIR"] = str(directory / "ccache")
-            os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime"
-            self.objcache = ["OBJCACHE=ccache"]
-
-    def stamp(self):
-        versions = [
-            subprocess.run([tool, "--version"], capture_output=True, text=True).stdout
-            for tool in ("verilator", "c++")
-        ]
-        environment = {name: os.environ.get(name, "") for name in ("CXX", "CXXFLAGS", "CPPFLAGS")}
-        return json.dumps({"flags": VERILATOR_FLAGS, "versions": versions, "environment": environment})
-
-    def build(self, root):
-        try:
-            self.reason = self.compile(root)
-        except (OSError, subprocess.CalledProcessError) as error:
-            self.reason = f"cannot build the Verilator run-time library: {error}"
-        self.ready.set()
-
-    def compile(self, root):
-        self.directory.mkdir(parents=True, exist_ok=True)
-        with open(self.directory / "lock", "w") as lock:
-            fcntl.flock(lock, fcntl.LOCK_EX)
-            stamp = self.tools
-            listing = self.directory / "objects.txt"
-            if (self.directory / "stamp.json").is_file() and listing.is_file():
-                if (self.directory / "stamp.json").read_text() == stamp:
-                    self.objects = listing.read_text().split()
-                    return ""
-
-            log = self.directory / "build.log"
-            log.write_text("")
-            source = self.directory / f"{self.STUB}.sv"
-            source.write_text(f"module {self.STUB};\n  initial #1 $finish;\nendmodule\n")
-            command = ["verilator", *VERILATOR_FLAGS, source, "--top-module", self.STUB]
-            command += ["--Mdir", self.directory / "obj", "-o", "sim"]
-            if run_logged(command, log, root, BUILD_TIMEOUT) != 0:
-                return f"run-time library: verilator failed, see {log}"
-            names = make_variables(self.directory / "obj", self.STUB, ["VK_GLOBAL_OBJS"])
-            names = names["VK_GLOBAL_OBJS"].split()
-            command = ["make", "-C", self.directory / "obj", "-f", f"V{self.STUB}.mk", *names]
-            if run_logged(command, log, root, BUILD_TIMEOUT) != 0:
-                return f"run-time library: compile failed, see {log}"
-            self.objects = [str((self.directory / "obj" / name).resolve()) for name in names]
-            listing.write_text("\n".join(self.objects) + "\n")
-            (self.directory / "stamp.json").write_text(stamp)
-            return ""
+    if not shutil.which("ccache"):
+        return []
+    os.environ["CCACHE_DIR"] = str(directory)
+    os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime"
+    return ["OBJCACHE=ccache"]
 
 
 class Runner:
@@ -339,17 +281,16 @@ class Runner:
     link) and tests, all from one queue, so that no more than the given number
     of compilers and simulators run at once and the largest files go first."""
 
-    def __init__(self, tests, builds, jobs, runtime, quiet=None, finished=None):
+    def __init__(self, tests, builds, jobs, objcache, quiet=None, finished=None):
         self.tests = tests
         self.builds = builds
-        self.runtime = runtime
+        self.objcache = objcache
         self.scheduler = Scheduler(jobs)
         self.print_lock = threading.Lock()
         self.quiet = quiet or (lambda test: False)
         self.finished = finished
 
     def run(self):
-        self.scheduler.submit(1e9, self.runtime.build, self.builds[0].root)
         for build in self.builds:
             members = self.members(build)
             build.tests_left = len(members)
@@ -394,7 +335,7 @@ class Runner:
     def make(self, build, *targets, variables=()):
         return [
             "make", "--no-print-directory", "-C", build.directory,
-            "-f", f"V{build.top}.mk", "VK_GLOBAL_OBJS=", *variables, *targets,
+            "-f", f"V{build.top}.mk", *self.objcache, *variables, *targets,
         ]
 
     def verilate(self, build):
@@ -427,8 +368,7 @@ class Runner:
             self.scheduler.submit(1e7 + build.tail, self.compile_header, build, header)
 
     def compile(self, build, target, variables=()):
-        command = self.make(build, target, variables=[*self.runtime.objcache, *variables])
-        return self.step(build, command, f"compile of {target}")
+        return self.step(build, self.make(build, target, variables=variables), f"compile of {target}")
 
     def compile_header(self, build, header):
         if build.reason:
@@ -473,12 +413,8 @@ class Runner:
             self.scheduler.submit(1e7 + build.tail, self.link, build)
 
     def link(self, build):
-        self.runtime.ready.wait()
-        if self.runtime.reason:
-            self.fail_build(build, self.runtime.reason)
-            return
-        library = "LOADLIBES=" + " ".join(self.runtime.objects)
-        if not self.step(build, self.make(build, variables=[library]), "link"):
+        # Verilator's run-time library compiles here, mostly from the cache
+        if not self.step(build, self.make(build), "link"):
             return
         build.ok = True
         for test in self.members(build):
@@ -582,7 +518,6 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--root", default=Path(__file__).resolve().parent.parent, type=Path)
     parser.add_argument("--results", type=Path, help="write per-test results as JSON")
-    parser.add_argument("--runtime", type=Path, help="directory of a shared Verilator run-time library")
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -611,9 +546,9 @@ def main():
     for test in tests:
         test.outdir = out_root / test.area / test.name
 
-    runtime = Runtime(args.runtime.resolve() if args.runtime else root / "build" / "tests" / "runtime")
+    objcache = use_ccache(root / "build" / "ccache")
     started = time.monotonic()
-    for error in Runner(tests, builds, args.jobs, runtime).run():
+    for error in Runner(tests, builds, args.jobs, objcache).run():
         errors.append(f"runner: {error}")
         print(f"ERROR runner: {error}")
     for test in tests:

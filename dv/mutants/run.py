@@ -282,9 +282,9 @@ def main():
             proofs[row["id"]] = None
         proofs[row["id"]] = prove_equivalent(row, build.root)
 
-    runtime = run_tests.Runtime(work / "runtime")
+    objcache = run_tests.use_ccache(ROOT / "build" / "ccache")
     runner = run_tests.Runner(
-        tests, builds, args.jobs, runtime, lambda test: id(test) in quiet, finished
+        tests, builds, args.jobs, objcache, lambda test: id(test) in quiet, finished
     )
     started = time.monotonic()
     errors = runner.run() if builds else []
