@@ -204,8 +204,9 @@ the cache.
 Every Verilator run, compile, link and test is one job, and at most ``-j``
 jobs run at once. The next job is always the one with the longest estimated
 path to the end of the run. Verilator runs come first, then the headers,
-then the object files by the size of their source (the largest first, since
-one large file can set the length of the whole run), and tests by their
+then the object files, every file of a build at the priority of its
+largest one (the largest first, since one large file can set the length of
+the whole run), and tests by their
 expected length (top-level tests and those with a longer ``timeout=``
 first). These estimates only set the order, never a verdict.
 
