@@ -5,13 +5,16 @@ Everything is driven from the root ``Makefile``. The test command is::
 
    make ci
 
-It runs ``lint``, ``test``, ``elab`` and ``mutants`` in that order. Each of
-them runs even when an earlier one has failed, so one CI run reports every
-failure, and ``make ci`` exits nonzero if any of them failed. A missing tool,
-file or report is a failure, never a skip. ``make synth`` runs the
-synthesis flow and is kept out of CI. In CI the entry point is ``.ci/run``.
-It installs what a fresh machine may lack, runs ``make ci`` and repeats the
-test runner's closing line at the end of its output.
+It runs ``lint`` and ``elab`` in the background and ``test-mutants`` in the
+foreground, which runs every test and every mutant from one queue (the
+checks of ``test`` and ``mutants`` together). The logs of lint and
+elaboration are printed after the simulations. Each target runs even when
+another has failed, so one CI run reports every failure, and ``make ci``
+exits nonzero if any of them failed. A missing tool, file or report is a
+failure, never a skip. ``make synth`` runs the synthesis flow and is kept
+out of CI. In CI the entry point is ``.ci/run``. It installs what a fresh
+machine may lack, runs ``make ci`` and repeats the test runner's closing
+line at the end of its output.
 
 Tools
 -----
@@ -35,6 +38,9 @@ Tools
    * - eqy
      - with Yosys 0.69
      - ``mutants`` (equivalence proofs)
+   * - ccache
+     - 4.11
+     - ``test``, ``mutants`` (compile cache)
    * - Python with NumPy and SciPy
      - 3.11
      - test runner, mutant scripts, test post-checks
@@ -88,6 +94,10 @@ Targets
    * - ``mutants``
      - ``python3 dv/mutants/run.py``
      - a surviving mutant without a waiver, or a mutant that cannot be judged
+   * - ``test-mutants``
+     - ``python3 dv/mutants/run.py --with-tests``, every test and every mutant
+       in one queue
+     - anything ``test`` or ``mutants`` fails on
    * - ``synth``
      - the OpenROAD flow through synthesis, then ``syn/synth_timing.tcl`` in
        OpenSTA
@@ -96,8 +106,37 @@ Targets
      - the full false-trigger count of target 4 (below)
      - a false trigger or a failed run
 
-``make test`` and ``make mutants`` take ``JOBS=N`` for the number of parallel
-jobs.
+``make test``, ``make mutants`` and ``make test-mutants`` take ``JOBS=N``
+for the number of parallel jobs.
+
+CI run time
+-----------
+
+The aim is about ten minutes for ``.ci/run`` on an 8-core machine. The last
+measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh clone
+with an empty home folder and ``JOBS=6``, on a shared 8-core machine whose
+load stayed between 20 and 35 from other work. It took 36.5 minutes of
+wall-clock time and 4,877 CPU seconds (4,693 user, 184 system) for
+everything: lint, elaboration, 278 tests in 18 builds and 48 mutants in their
+own copies. The runner counted 3,019 CPU seconds of Verilator runs, compiles
+and links and 1,705 of tests. It gave 256 tests passed, 3 failed and 19
+known issues failed, and 46 mutants killed and 2 proved equivalent. The
+wall-clock time of that run says little, since it got about 2.2 cores.
+
+On an idle 8-core machine the same work is 4,877 / 8, about 10 minutes,
+when the queue keeps every core busy. The longest chain is the build of
+``tb_i2c_target``. Its one 10 MB C++ file compiles on one core (23 minutes
+of wall-clock time on a loaded core in that run, its CPU time was not
+measured alone), and its tests start only after it, so it can push the run
+past ten minutes. That run used an object cache of the runner's own, since
+replaced by ccache, and came before the objects of a build were given the
+priority of its largest one and the equivalence proofs were moved into the
+queue. Those changes were not measured in a full run.
+
+The old flow took 25 minutes on 8 cores. It compiled the top-level test process as one 6 MB file (373 CPU
+seconds for the default build against 229 now), compiled Verilator's
+library in every build and every mutant copy, rebuilt every unchanged file
+of each mutant and ran the mutants only after the tests.
 
 False-trigger count
 -------------------
@@ -133,10 +172,43 @@ comment::
 For example, ``decimation_random +SEED=11`` in ``dv/unit/front_end`` runs
 ``tb_front_end`` with ``+TEST=decimation_random +SEED=11``. A line without a
 ``+TEST=`` plusarg gets ``+TEST=NAME``. Every distinct set of ``-G``
-parameters of an area is built once, with::
+parameters of an area is built once. Verilator writes the C++ model with::
 
-   verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+   verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique -Irtl -f <tb.f> --top-module tb_<area>
+
+The runner then compiles the precompiled headers, each object file and the
+link as separate jobs, through the makefile Verilator wrote.
+
+In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
+without the precompiled header (whose flags must match), while every other
+file keeps Verilator's ``-Os``. That file holds the testbench's one test
+process of 265,000 lines, which runs once, and the optimizer spends minutes
+on it for no gain. It compiles in 55 CPU seconds at ``-O0`` against 249 at
+``-Os``, and the 14 tests take 2.3 CPU seconds instead of 0.9. The rule is
+kept to that area because it does not pay everywhere. The 10 MB file of
+``tb_i2c_target`` compiles in about a fifth of the time at ``-O0``, but its
+bus tasks run all the time and its tests take 2.5 to 5 times longer.
+
+Every compile goes through ccache (``OBJCACHE=ccache`` in Verilator's
+makefile) when the command is found, and ``.ci/run`` installs it where it
+is missing. Its cache is ``build/ccache/`` (``CCACHE_DIR``), so a fresh
+clone starts empty and the home folder is not used. Verilator's run-time
+library (``verilated.o`` and its companions, about 17 CPU seconds) is then
+compiled once and taken from the cache in every other build. A rerun of an
+unchanged tree and the mutant copies, which share most files with the
+unchanged testbench, compile only what changed. In a run of the five
+``bvr_protection`` mutants with their baselines, 31 of 54 compiles came from
+the cache.
+
+Every Verilator run, compile, link and test is one job, and at most ``-j``
+jobs run at once. The next job is always the one with the longest estimated
+path to the end of the run. Verilator runs come first, then the headers,
+then the object files, every file of a build at the priority of its
+largest one (the largest first, since one large file can set the length of
+the whole run), and tests by their
+expected length (top-level tests and those with a longer ``timeout=``
+first). These estimates only set the order, never a verdict.
 
 Each test runs from the repository root with ``+verilator+rand+reset+2``,
 its plusargs and ``+OUTDIR=build/tests/out/<area>/<test>``. Its log is
@@ -166,7 +238,10 @@ fails or runs out of time fails every test of that build.
 The runner prints one line per test (``PASS``, ``FAIL``,
 ``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of
 known-issue tests that ran and failed, and ends with the closing line
-``N passed, N failed``. A failing known-issue test counts in neither number
+``N passed, N failed``. Before those it prints the CPU time of the builds
+and of the tests and the wall-clock time of the run. Every command in a
+build log and every test log ends with a line giving its exit code, CPU
+time and wall-clock time. A failing known-issue test counts in neither number
 and does not fail the run. A known-issue test that passes counts as passed.
 
 Mutants
@@ -217,12 +292,16 @@ first units, and the later rows give every new unit one to three rows.
 ``dv/mutants/run.py`` runs the rows whose unit is listed in
 ``dv/mutants/ci_units.txt``. A unit is added there in the landing where its
 own tests first pass. The script refuses a table with changes that git has
-not committed, because every row must be in the table before it runs. Every
-test named in the table is first run on an unchanged copy, and a test that
-fails there makes its mutants errors. Each mutant is then applied to its own
-copy of ``rtl/``, ``dv/`` and ``include/`` under ``build/mutants/<id>/``, after checking
-that the old text is exactly on its line, and the named test runs there with
-the test runner.
+not committed, because every row must be in the table before it runs. Each
+mutant is applied to its own copy of ``rtl/``, ``dv/`` and ``include/``
+under ``build/mutants/<id>/``, after checking that the old text is exactly
+on its line, and the named test runs there with the test runner's code.
+Every test named in the table also runs on an unchanged copy of its area
+(``build/mutants/baseline_<area>/``), and a test that fails there makes its
+mutants errors. With ``--with-tests`` the whole test suite runs in the
+working tree instead and its results serve as the baselines. All copies go
+into one queue, so the mutants of a large testbench start first and small
+ones fill the gaps. A finished copy keeps only its logs.
 
 .. list-table::
    :header-rows: 1
