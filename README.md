@@ -84,91 +84,80 @@ verification plan `doc/verification_plan.rst`.
 ## Build and test
 
 The test command is `make ci`. It runs `make lint` (Verilator `-Wall` and
-slang on every shipped build), `make test` (unit and top-level tests),
-`make elab` (Yosys elaboration checks) and `make mutants` (planted test
-bugs). `make synth` runs the OpenROAD flow on ASAP7 and `make
-false-triggers` runs the long false-trigger count. Both are kept out of
-CI. `doc/build.rst` describes every target.
+slang on every shipped build) and `make elab` (Yosys elaboration checks)
+beside `make test-mutants`, which runs the unit and top-level tests of
+`make test` and the planted test bugs of `make mutants` from one job queue,
+largest jobs first, with every compile going through ccache. `make synth`
+runs the OpenROAD flow on ASAP7 and `make false-triggers` runs the long
+false-trigger count. Both are kept out of CI. `doc/build.rst` describes
+every target.
 
 The mutant table `dv/mutants/mutants.tsv` holds 51 deliberate test bugs,
-drawn by `dv/mutants/draw.py` and committed before they ran. Of the 48 rows
-whose units run in CI, 46 are caught by the tests and 2 are proved
-equivalent to the original design by eqy (`make mutants`). The rows of the
-I2C target and its line filter are in the table but not in CI yet.
+drawn by `dv/mutants/draw.py` and committed before they ran. Every unit's
+rows run in CI (`make mutants`). 48 are caught by the tests and 3 are
+proved equivalent to the original design by eqy.
 
-A full `.ci/run` from a clean clone took 25 minutes on an 8-core machine
-(251 tests passed, 19 known-issue tests ran and failed, 46 mutants run).
-Most of it goes to the top-level testbench builds, the long top-level
-simulations and the mutant builds, and it will take longer on fewer
-cores.
+CI_TIME_PLACEHOLDER
 
 ## Measured results
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.008 LSB at 5 A and -0.019 LSB at 120 A at 0.8 V, -0.001 LSB at 0.6 V and -0.004 LSB at 1.2 V | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
-| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A, after the balance and load-line settle times | within plus or minus 1 LSB of setpoint minus load line | -0.037 LSB at 0.6 V and 0.000 LSB at 1.2 V at 120 A, -0.027 LSB at 0.6 V and -0.007 LSB at 1.2 V at 5 A (two phases) | `make test` (top/load_line_*) |
-| Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | 208.3 ns worst at 8 phases and 0.8 V, 205.7 ns at 0.6 V, 203.1 ns at 1.2 V, 221.3 ns at 4 phases | `make test` (top/step_positions_boot, top/step_grid_*) |
-| Peak undershoot cut against fast mode off at run time | at least 35 % | 40 A at 8 phases: 51.6 % or more at 0.6 V, 53.4 % or more at 1.2 V, 81.5 % or more from two active phases. Missed: 33.3 % for 80 A, 10.3 % for 120 A, 3.5 % at 4 phases | `make test` (top/step_grid_*, top/step_from_shed) |
-| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 129,454 samples in CI; 0 in 1,443,998 samples (below 2.07 per million at 95 %) on the tree before the last detector and phase-manager changes. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
-| Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | +1038 ps, 60,485 cells | `make synth` |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.009 LSB at 5 A and -0.020 LSB at 120 A at 0.8 V, -0.002 LSB at 0.6 V and -0.013 LSB at 1.2 V | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew) |
+| Same with the load line on at 1 mOhm, 0.6 and 1.2 V, 5 and 120 A, after the balance and load-line settle times | within plus or minus 1 LSB of setpoint minus load line | -0.050 LSB at 0.6 V and +0.006 LSB at 1.2 V at 120 A, -0.013 LSB at 0.6 V and -0.032 LSB at 1.2 V at 5 A (two phases) | `make test` (top/load_line_*) |
+| Fast mode at the pins after the start of a 40 A step at 400 A/us, 16 step positions | within 250 ns | 208.3 ns worst at 8 phases (205.7 ns at 0.8 V, 208.3 ns at 0.6 V, 205.7 ns at 1.2 V), 221.3 ns at 4 phases | `make test` (top/step_positions_boot, top/step_grid_*) |
+| Peak undershoot cut against fast mode off at run time, 40 A | at least 35 % | 54.2 % or more at 0.6 V and 55.1 % or more at 1.2 V at 8 phases, 66.8 % and 56.3 % or more at 4 phases, 81.6 % or more from two active phases | `make test` (top/step_grid_*, top/step_from_shed) |
+| Same, 80 A and 120 A at 8 phases | at least 35 % | 80 A: 35.7 and 58.8 % at 0.6 V, 51.0 % at 1.2 V. Missed: 35.0 % for 80 A at 1.2 V at one position (below 35 % before rounding), and at 120 A 56.6 and 29.2 % at 0.6 V, 10.6 and 28.9 % at 1.2 V, each followed by a fault | `make test` (top/step_grid_8ph_*) |
+| False triggers under ripple and noise, closed loop | fewer than 1 per million samples | 8 phases: 0 in 129,468 samples in CI; 0 in 1,443,998 samples (below 2.07 per million at 95 %) on an earlier tree. 1 and 4 phases not measured (faults) | `make false-triggers`, `make test` (top/false_trigger_*) |
+| Setup slack at 384 MHz, ASAP7 slow corner, after synthesis with ideal clock and no wires | no negative slack | +1131 ps, 62,123 cells | `make synth` |
 
 ## Known issues
 
 Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
-- Target 3 is met for 40 A steps but not beyond. One STEP is sized from
-  the deficit seen so far, so a ramp that is still rising when the second
-  sample's length lands is served only in part (80 A cut 33 %, 120 A cut
-  10 % and a total overcurrent at one position). The 120 A release at
-  0.6 V outlasts `fast.release_max_clocks` and latches OV, and the runs
-  without fast mode trip the total overcurrent at 120 A. At 4 phases the
-  STEP gains are now scaled by the populated count (one STEP and a cut of
-  67 % or more for every 40 A case in runs with the scoreboard comparison
-  off), but 80 A is 20 A per phase and trips the per-phase overcurrent
-  with or without fast mode. Tests: top/step_grid_8ph_0v6,
-  top/step_grid_8ph_1v2, top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
-  fast_seq/step_slow_ramp.
-- Repeated 40 A steps at 1 MHz latched OV at 0.6 V and gave more than one
-  STEP or RELEASE in some periods at 1.2 V, because every exit preload set
-  I = u_target - P and short fast modes that end with e far from zero
-  walked the integrator. The compensator now bleeds that offset back out,
-  a quarter per update. Both tests and top/step_during_slew_4ph passed in
-  runs with the scoreboard comparison off, and they stay known issues until
-  the reference model has the bleed. Tests: top/repetitive_steps_0v6,
-  top/repetitive_steps_1v2.
+- Target 3 is met for 40 A steps at 8, 4 and 2 active phases but not for
+  every larger step. One STEP is sized from the deficit seen so far, so a
+  ramp that is still rising when the second sample's length lands is
+  served only in part (80 A at 1.2 V cut 35.0 % at one position, 120 A cut
+  10.6 to 56.6 %). After the 120 A steps the block latches a total
+  overcurrent, or at 0.6 V an OV once the release outlasts
+  `fast.release_max_clocks`, and the runs without fast mode trip the
+  total overcurrent too. At 4 phases an 80 A step is 20 A per phase and
+  trips the per-phase overcurrent with or without fast mode. Two rules
+  for long ramps were tried in simulation and not taken (they gave two
+  STEPs per period under repeated steps at 1.2 V, or overlong STEPs at
+  40 A). Tests: top/step_grid_8ph_0v6, top/step_grid_8ph_1v2,
+  top/step_grid_4ph_0v6, top/step_grid_4ph_1v2, fast_seq/step_slow_ramp.
 - Target 4 is shown only at 8 phases, with 1.44 million samples where
-  about 3 million are needed for the figure. At 4 phases a slow load ramp
-  trips per-phase overcurrent, and one populated phase oscillates with the
-  default compensator (OV at 1.2 V), so the count stops at a fault. Tests:
+  about 3 million are needed for the figure, and that long count ran on
+  an earlier tree. At 4 phases a slow load ramp trips per-phase
+  overcurrent, and one populated phase oscillates with the default
+  compensator (OV at 1.2 V), so the count stops at a fault. Tests:
   top/false_trigger_1ph, top/false_trigger_4ph, top/slew_no_trigger_1ph,
   `make false-triggers`.
-- At 4 phases a release that follows a step at the end of a down-slew
-  latched OV, from the same integrator walk as the repeated steps. Test:
-  top/step_during_slew_4ph.
 - The phase manager never sheds below two phases, because the default
   compensator oscillates with a single phase's 150 nH. A `dpwm.populated`
   setting of 1 is still accepted and oscillates.
 - Noise in u reaches every phase as its own duty error, so phase currents
   wander around their shares by about 1.4 A (one standard deviation), which
   the balance cannot remove.
-- The whole-block checks are written but have not run: top-level invariant
-  assertions, a coefficient write during STEP and RELEASE, swaps at a
-  fast-mode exit and a random test over the whole block with I2C writes
-  (see the planned rows of the verification plan).
-- The mutants of the I2C target and its line filter are drawn in the table
-  but not yet run in CI.
+- The top-level scoreboard takes compensator coefficients only from tests
+  that hand them to it as well, and keeps the output limits and the
+  feed-forward gain at their reset values. The random whole-block tests
+  hand over every coefficient they write but leave the limits and the
+  feed-forward gain alone, so random limit changes are not covered at the
+  top level.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion only.
 - With the present offset table no phase moves by more than 192 counts, so
   the wrap of an offset change into -256 to 255 is never exercised.
-- The block is about 60,500 cells after synthesis, twice the 20,000 to
-  30,000 of the plan. The synthesis figure is from the netlist before
-  placement, with an ideal clock and no wire load. `make pnr`, coverage and
-  formal targets do not exist yet.
-- CI takes about 25 minutes on 8 cores against the aim of ten. The
-  top-level testbench is one large C++ model that takes minutes to
-  compile.
+- The block is about 62,100 cells after synthesis, twice the 20,000 to
+  30,000 of the plan. The current balance (about 18,000 cells in a
+  hierarchical synthesis) and the compensator (about 14,500) hold half of
+  it. The synthesis figure is from the netlist before placement, with an
+  ideal clock and no wire load. `make pnr`, coverage and formal targets do
+  not exist yet.
+CI_KNOWN_PLACEHOLDER
