@@ -413,30 +413,34 @@ compensator oscillates, so the one-phase tests are known issues.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions, phase counts and voltages
      - 250 ns
-     - 216.1 ns (0.8 V, 8 phases, position 6)
-     - top/step_positions_boot, and 208.3 ns or less in the grids
+     - 208.3 ns at 8 phases, 221.3 ns at 4 phases
+     - top/step_positions_boot, top/step_grid_8ph_0v6,
+       top/step_grid_4ph_0v6
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 24.0 % at 0.6 V, 7.0 % at 1.2 V (4 of 16 positions below 35 %
-       at each voltage)
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
+     - 54.2 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues for
+       their 80 A and 120 A cases)
    * - Undershoot cut, 40 A, 4 phases, worst position
      - 35 %
-     - -5.0 % at 0.6 V, 9.6 % at 1.2 V, two STEP entries at some positions
-     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2 (known issues)
+     - 66.8 % at 0.6 V, 56.3 % at 1.2 V, one STEP at every position
+     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2 (known issues for
+       their 80 A cases)
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 14.4 to 55.2 % at 80 A, 120 A latches total overcurrent
+     - 80 A 35.0 to 58.8 % (35.0 % is below the target before
+       rounding), 120 A 10.6 to 56.6 % and a fault after each
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
    * - Undershoot cut, 40 A from two active phases of 8
      - 35 %
-     - 76.3 % or more (without fast mode the two phases trip overcurrent)
+     - 81.6 % or more (without fast mode the two phases trip overcurrent)
      - top/step_from_shed
    * - False triggers at 8 phases, 0.6 and 1.2 V, light and full load
      - fewer than 1 per million samples
-     - 0 in 129,449 armed samples. The full count gave 0 in 1,443,998
-       samples (below 2.07 per million at 95 %), short of 3,000,000
-       because both runs ended in an overcurrent fault near full load
+     - 0 in 129,468 armed samples. The full count gave 0 in 1,443,998
+       samples (below 2.07 per million at 95 %) on an earlier tree, short
+       of 3,000,000 because both runs ended in an overcurrent fault near
+       full load
      - top/false_trigger_8ph, ``make false-triggers
        FALSE_TRIGGER_PHASES="8 8" FALSE_TRIGGER_SAMPLES=1500000``
 
@@ -600,7 +604,17 @@ Invariants and corner cases
      - ``fault_no_rise`` and the PWM monitor in every top test,
        dpwm/fault, top/prot_*
    * - Integrators saturate and never wrap
-     - compensator/integ_extreme, compensator/saturation, model/saturation
+     - Concurrent assertions inside the units, active in every unit and
+       top-level test: the compensator integrator, hand-back offset and
+       derivative sum (``a_integral_saturates``, ``a_offset_saturates``,
+       ``a_derivative_saturates``), the detector sums and runs
+       (``a_sum_no_wrap``, ``a_slope_no_wrap``, ``a_fill_saturates``),
+       the sequencer counters (``a_counts_saturate``), the balance trim
+       accumulators (``a_acc_in_range``), the load-line filter and the
+       phase manager's filter, dwell and time-out (``a_filter_in_range``,
+       ``a_dwell_saturates``, ``a_timeout_saturates``) and the telemetry
+       sums (``a_sum_no_wrap``). Directed cases: compensator/integ_extreme,
+       compensator/saturation, model/saturation
    * - Minimum on and off times outside fast mode
      - The PWM monitor in every top test (it reads ``u_fast_seq.mode_o``
        to exempt the pulses that a fast mode cuts or starts),
