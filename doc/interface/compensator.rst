@@ -75,8 +75,8 @@ update carries:
    u     = sat(S >>> 16, u_min, u_max)
    I <- I_new, O <- O - B, D_prev <- D, x_prev <- x
 
-O is the hand-back offset, the part of I that the last exit or swap
-preload put there (below). Every normal update bleeds a quarter of it out
+O is the hand-back offset, the part of I that the last exit preload put
+there (below). Every normal update bleeds a quarter of it out
 of the integrator again (B), so it fades with a time constant of about
 four updates (0.7 us), held updates leave it alone, and I - O is the
 integrator the loop would have without the hand-back. The integrator range
@@ -118,12 +118,16 @@ in this order:
 A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
 >>> 16, u_min, u_max), which equals u_target. A start preload sets O = 0.
-An exit or swap preload sets O = sat(I_preload - (I - O), -2^30, 2^30 - 1)
-with I and O from before the update, so the offset counts from the
-integrator the loop had before the fast mode, also when an earlier offset
-has not faded yet. Without the bleed every exit would shift the integrator
-by -P for good, and with e far from zero at each exit, as under repeated
-load steps, the integrator would walk away. An exit or swap preload
+An exit preload sets O = sat(I_preload - (I - O), -2^30, 2^30 - 1) with I
+and O from before the update, so the offset counts from the integrator the
+loop had before the fast mode, also when an earlier offset has not faded
+yet. Without the bleed every exit would shift the integrator by -P for
+good, and with e far from zero at each exit, as under repeated load steps,
+the integrator would walk away. A swap preload leaves O unchanged. Its
+shift of I belongs to the new bank's P and happens once per swap, so it
+cannot walk, and bleeding it out would move u away from the swapped-in
+loop's own operating point (with the error pinned at full scale and u at
+u_max, a swap to a smaller Kp would pull u down by well over 100 LSB). An exit or swap preload
 therefore moves u by at most 1 LSB from the previous output (exactly 0 with
 these formats, as long as the previous u lies between u_min and u_max of
 this update, which a limit written during a hold can break), and the derivative restarts from the preload sample. The
