@@ -77,9 +77,12 @@ update carries:
 
 O is the hand-back offset, the part of I that the last exit preload put
 there (below). Every normal update bleeds a quarter of it out
-of the integrator again (B), so it fades with a time constant of about
-four updates (0.7 us), held updates leave it alone, and I - O is the
-integrator the loop would have without the hand-back. The integrator range
+of the integrator again (B), so it fades with a time constant of
+1 / ln(4/3), about 3.5 updates (0.58 us), held updates leave it alone, and
+I - O is the integrator the loop would have without the hand-back. The
+1 LSB bound of an exit holds for the exit update itself. Each normal update
+after it moves u by up to |O| / 4 on top of its own P, I and D terms,
+which is how the integrator returns to the loop's own value. The integrator range
 of plus or minus 16384 duty LSB is wider than any preload needs (u_target -
 P with u_target at most 8191 and P at most 4096 in magnitude), so a preload
 never clamps.
