@@ -176,7 +176,8 @@ rather than on the rounded code. With a one-code hysteresis on the
 rounded code, the code can stop 1.5 codes short of the offset after a
 ramp, which alone uses up the 1 LSB of target 2. On the unrounded offset
 the held code is never more than 1/2 + h/16 from it, 0.75 code at the
-reset value, and noise moves it only when it carries the offset further
+reset value (0.825 code from the exact offset once the floors of v are
+counted), and noise moves it only when it carries the offset further
 than that. The last
 stage tests the offset against the held code plus the band, the held
 code minus the band and the 511-code ceiling as three sums side by side,

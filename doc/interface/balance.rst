@@ -119,7 +119,10 @@ clock:
   the previous clock,
 * the accumulator of phase k is cleared in each clock in which k >= N.
 
-So in SOFT_STOP the trims hold, and in ON between passes (and while
+So in SOFT_STOP the trims hold unless N changes, which it does in the
+first SOFT_STOP clock whenever phases were shed (N returns to the
+populated count, so every accumulator is cleared then). In ON between
+passes (and while
 ``freeze_i`` is high) they hold too. A pass does not start in a clock in
 which N differs from N of the previous clock, and a pass that has started
 writes nothing if such a clock comes before its write clock t + 6.
@@ -248,8 +251,10 @@ cycles, 508 us, for 96 codes at f = 6). The reference generator slews
 every change of the offset (see Reference generator).
 
 The hysteresis sets two figures. In steady state c lies within 1/2 + h/16
-codes of v, so the load line adds at most 0.75 code of static error at the
-reset value h = 4. And c stays put while v keeps inside the band of
+codes of v, and v itself is up to 1/16 code below the exact offset because
+of its floors, so the load line adds at most 0.825 code of static error at
+the reset value h = 4 (for example 0.80 code at R = 64 and a steady S =
+804, where v = 2572 and c holds at 160). And c stays put while v keeps inside the band of
 1 + h/8 codes centred on c, 1.5 codes at reset. For example, sense noise
 spread evenly over plus or minus 4 codes on every sample of eight phases
 gives the total a standard deviation of 7.3 codes, 1.46 AVP codes at
