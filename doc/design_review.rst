@@ -5,7 +5,10 @@ The architecture was reviewed before design work started, by reviewers who
 had only the requirements and the architecture. Each row below is a fault
 they could show with a concrete case, the change made to the architecture,
 and the test that covers it. Rows A to C come from a second review of the
-architecture. A covering test listed as a known issue in the README runs in
+architecture, and rows D to I from a review of four rule changes made after
+the units ran at the top level (STEP sizing scaled by the populated count,
+the hand-back offset bleed, trims cleared at a count change and the
+load-line hysteresis). A covering test listed as a known issue in the README runs in
 ``make test`` but does not pass yet. Test names are written as area/test.
 
 .. list-table::
@@ -241,4 +244,69 @@ architecture. A covering test listed as a known issue in the README runs in
        straight to STEP. The full lockout stays only for a RELEASE after a
        STEP.
      - fast_seq/relock_in_release, top/release_then_step,
-       top/repetitive_steps_0v6 and _1v2 (known issues, see R13)
+       top/repetitive_steps_0v6, top/repetitive_steps_1v2
+   * - D
+     - The error ADC is pinned at full scale and u sits at u_max = 2047
+       with I = 1728.2 under conditional integration. A swap to a bank
+       with Kp = 1280 preloads I = 1963.3 and, when a swap preload also
+       records the hand-back offset, O = +235. The bleed then pulls u down
+       to 1877 within eight updates (1.3 us) while the output is 160 mV
+       low, so the swap is not glitch-free.
+     - medium
+     - A swap preload leaves O unchanged. Only an exit preload records
+       the offset, since a swap's shift of I matches the new bank's P and
+       happens once per swap.
+     - SWAP_TESTS
+   * - E
+     - The text bounded the step of u at a fast-mode exit by 1 LSB without
+       saying for which update. With I = 700, an exit at x = 80 and x
+       held, the exit update keeps u at 700, but the next updates give
+       706, 711, 715 and 718 as the offset bleeds out. The time constant
+       given (four updates, 0.7 us) was also off.
+     - medium
+     - The specification states that the bound covers the exit update,
+       that each later normal update moves u by up to a quarter of O on
+       top of its own terms, and the time constant 1 / ln(4/3), about 3.5
+       updates (0.58 us).
+     - ``preload_bumpless`` in every top-level test, compensator/handback_bleed
+   * - F
+     - u_max is written from 820 down to 700 during a hold, so the exit at
+       x = 80 preloads I = 675 and O = -145. While S stays above u_max the
+       conditional integration refuses dI but the bleed still raises I, to
+       811.8 after ten updates, and once the error has fallen to -4 u stays
+       pinned at 700 for about 880 us instead of regulating at once.
+     - low
+     - None in this release. The case needs a limit written during a fast
+       mode. The fix would hold I and O together in the conditional
+       integration branch whenever I - B lies further past the limit.
+     - None (README known issues)
+   * - G
+     - With N = 2 and trims of +3 and -3, en_i falls and the sequencer
+       enters SOFT_STOP. The active count returns to the populated count in
+       that clock, so every accumulator is cleared, while the text said the
+       trims hold in SOFT_STOP.
+     - low
+     - The specification says the trims hold in SOFT_STOP unless N changes,
+       which it does on entry whenever phases were shed.
+     - current_balance/count_change
+   * - H
+     - R = 64 and a steady S = 804 give an exact offset of 160.8 codes,
+       v = 2572 and a held c of 160, a static error of 0.80 code against
+       the 0.75 code the text gave. Counting the floors of v, the bound is
+       0.825 code.
+     - low
+     - The specification gives 0.825 code. Target 2 is measured with the
+       load line on at 0.6 and 1.2 V and 5 and 120 A.
+     - top/load_line_0v6_full, top/load_line_1v2_full,
+       top/load_line_0v6_light, top/load_line_1v2_light
+   * - I
+     - Sense noise of plus or minus 4 codes on every phase sample, R = 64,
+       h = 4. At 60.0 A the filtered offset sits on a code centre and
+       vref_o never moves, but at 60.4 A half of 60 seeds move it within
+       2 ms, and at R = 65 and 60 A, where the offset sits on a half code,
+       it moves about 600 times per second.
+     - low
+     - None in this release. The hysteresis hides noise only near a code
+       centre, and a wider h would cost target 2 accuracy. The AVP move is
+       slewed by the reference generator.
+     - top/avp_noise (code centre only, README known issues)
