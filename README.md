@@ -149,6 +149,16 @@ marked `known_issue`, so they run and report but do not fail CI.
   hand over every coefficient they write but leave the limits and the
   feed-forward gain alone, so random limit changes are not covered at the
   top level.
+- A limit written during a fast mode can hold u at the new limit for
+  hundreds of microseconds after the exit: while S stays past the limit,
+  conditional integration refuses dI but the hand-back bleed still moves
+  I, so the integrator winds up by the exit's offset (design review row F).
+  No test covers it.
+- The load-line hysteresis hides sense noise only where the filtered
+  offset sits near a code centre. Half a code away, noise of plus or minus
+  4 codes per phase sample moves `vref_o` up to about 600 times a second
+  (design review row I, shown by calculation). top/avp_noise runs at a
+  code centre only.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion only.
