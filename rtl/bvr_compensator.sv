@@ -6,9 +6,9 @@
 // fixed in the entry clock, then the arithmetic walks down a pipeline with at
 // most one multiply or one wide add per stage. The integrator, derivative and
 // output state is written back once at the end, long before the next sample.
-// An exit or swap preload records how far it moved the integrator, and normal
-// updates bleed a quarter of that hand-back offset out again, so repeated
-// fast modes cannot walk the integrator away.
+// An exit preload records how far it moved the integrator, and normal updates
+// bleed a quarter of that hand-back offset out again, so repeated fast modes
+// cannot walk the integrator away.
 module bvr_compensator
   import bvr_pkg::*;
 (
@@ -631,7 +631,8 @@ module bvr_compensator
     end
 
     unique case (s7_kind_q)
-      UPDATE_EXIT, UPDATE_SWAP: offset_final = sat_integral(s7_offset_difference_q);
+      UPDATE_EXIT: offset_final = sat_integral(s7_offset_difference_q);
+      UPDATE_SWAP: offset_final = offset_q;
       UPDATE_START: offset_final = '0;
       default: offset_final = s7_offset_bled_q;
     endcase
@@ -840,7 +841,7 @@ module bvr_compensator
   `BVR_ASSERT(a_offset_range, offset_q >= IntegralMin && offset_q <= IntegralMax)
   `BVR_ASSERT(a_integral_kept_saturates,
               s4_valid_q |-> (integral_kept < 0) == (s4_integral_base_q < WideW'(0)))
-  `BVR_ASSERT(a_offset_saturates, s7_valid_q && s7_kind_q inside {UPDATE_EXIT, UPDATE_SWAP}
+  `BVR_ASSERT(a_offset_saturates, s7_valid_q && s7_kind_q == UPDATE_EXIT
               |-> (offset_final < 0) == (s7_offset_difference_q < WideW'(0)))
   `BVR_ASSERT(a_integral_sum_fits, s3_valid_q |-> integral_sum == WideW'(acc_t'(integral_sum)))
   `BVR_ASSERT(a_preload_no_clamp,

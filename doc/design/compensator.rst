@@ -143,10 +143,13 @@ every exit with e far from zero would shift the integrator by -P. Under
 repeated load steps the exits mostly come with the output above the
 setpoint (P < 0), and the integrator climbed by a few hundred duty LSB per
 step until OV latched at 0.6 V. We therefore keep the hand-back offset O,
-the part of I that the last exit or swap preload put there, and bleed a
-quarter of it back out on every normal update (``HandbackShift`` = 2 in
-``bvr_pkg``). The exit itself stays bumpless, and about four updates
-(0.7 us) later the integrator is back where the loop would have had it.
+the part of I that the last exit preload put there, and bleed a quarter of
+it back out on every normal update (``HandbackShift`` = 2 in ``bvr_pkg``).
+The exit itself stays bumpless, and with a time constant of about 3.5
+updates (0.58 us) the integrator returns to where the loop would have had
+it. A swap preload leaves O alone. Its shift of I matches the new bank's
+P, and bleeding that out would drag u away from the new loop's operating
+point, by well over 100 LSB with the error pinned at full scale.
 Stage 2 forms I - B and I - O from the state, beside the rounding, so
 stage 3 still has one add for I - B + dI, and stage 6 forms the new offset
 of a preload. A bleed of an eighth per update was not enough at 0.6 V, and
