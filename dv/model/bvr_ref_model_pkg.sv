@@ -291,7 +291,7 @@ package bvr_ref_model_pkg;
               DerivMin,
               DerivMax
           );
-          // The hand-back offset of the last exit or swap bleeds out a quarter at a time
+          // The hand-back offset of the last exit bleeds out a quarter at a time
           bleed = offset >>> 2;
           integ_bled = integ - bleed;
           integ_new = sat(integ_bled + d_int, AccMin, AccMax);
@@ -313,7 +313,7 @@ package bvr_ref_model_pkg;
         end
 
         default: begin
-          // Exit, start and swap are preloads that differ only in the target.
+          // Exit, start and swap are preloads that differ in the target and the offset.
           // An exit and a swap both hand back at the previous output, which
           // is u_hold when the previous update was held.
           if (out.kind == UPDATE_START) begin
@@ -322,10 +322,12 @@ package bvr_ref_model_pkg;
             u_target = u_prev;
           end
 
-          // The offset counts from the integrator the loop had before the fast mode
+          // The offset counts from the integrator the loop had before the fast mode.
+          // A swap keeps its offset, because its shift of I belongs to the new
+          // bank's P and must not bleed out.
           integ_preload = sat((u_target <<< AccFracW) - p, AccMin, AccMax);
           if (out.kind == UPDATE_START) offset = 0;
-          else offset = sat(integ_preload - (integ - offset), AccMin, AccMax);
+          else if (out.kind == UPDATE_EXIT) offset = sat(integ_preload - (integ - offset), AccMin, AccMax);
           integ = integ_preload;
           deriv_prev = 0;
           x_prev = x;

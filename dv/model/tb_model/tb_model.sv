@@ -229,19 +229,19 @@ module tb_model;
     step(model, "exit on hold_seen", 8, 1, 0, 1, 0, 0, UPDATE_EXIT, 546, 35586048);
     expect_equal("exit on hold_seen O", model.offset, -199884);
 
-    // Swap preload with the new bank's P: O = 35389440 - 35785932
+    // Swap preload with the new bank's P = 6 LSB keeps O = -199884
     step(model, "swap", 8, 1, 0, 0, 1, 0, UPDATE_SWAP, 546, 35389440);
-    expect_equal("swap O", model.offset, -396492);
+    expect_equal("swap O", model.offset, -199884);
 
-    // B = -99123: I = 35389440 + 99123 + 9828, S = 37071255 gives 565
-    step(model, "bank 1 normal 1", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 565, 35498391);
+    // B = -49971: I = 35389440 + 49971 + 9828, S = 37022103 gives 564
+    step(model, "bank 1 normal 1", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 564, 35449239);
     check_deriv(model, "bank 1 normal 1", 240);
-    expect_equal("bank 1 normal 1 O", model.offset, -297369);
+    expect_equal("bank 1 normal 1 O", model.offset, -149913);
 
-    // B = -297369 >>> 2 = -74343: I = 35498391 + 74343 + 9828, S = 36909666 gives 563
-    step(model, "bank 1 normal 2", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 563, 35582562);
+    // B = -149913 >>> 2 = -37479: I = 35449239 + 37479 + 9828, S = 36823650 gives 561
+    step(model, "bank 1 normal 2", 12, 1, 0, 0, 1, 0, UPDATE_NORMAL, 561, 35496546);
     check_deriv(model, "bank 1 normal 2", 180);
-    expect_equal("bank 1 normal 2 O", model.offset, -223026);
+    expect_equal("bank 1 normal 2 O", model.offset, -112434);
 
     // Stopped wins over hold
     step(model, "stopped", 20, 0, 0, 0, 1, 0, UPDATE_STOPPED, 0, 0);
@@ -294,6 +294,26 @@ module tb_model;
     step(model, "stop before the start", 0, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
     step(model, "start clears O", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
     expect_equal("start clears O", model.offset, 0);
+
+    // An exit on a new bank is an exit: O = 35389440 - 35782656
+    model = hand_model();
+    model.bank_coef[1] = '{kp: 16'd12288, ki: 16'd3276, kd: 16'd3840, kf: 16'd49152};
+    step(model, "start before the bank change", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "held before the bank change", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "exit on bank 1", 8, 1, 0, 0, 1, 0, UPDATE_EXIT, 546, 35389440);
+    expect_equal("exit on bank 1 O", model.offset, -393216);
+
+    // B = -98304: I = 35389440 + 98304 + 6552, S = 35887512 gives 547
+    step(model, "normal after the exit on bank 1", 8, 1, 0, 0, 1, 0, UPDATE_NORMAL, 547, 35494296);
+    expect_equal("normal after the exit on bank 1 O", model.offset, -294912);
+
+    // Swap back before O has faded: I = 547 * 2^16 - 196608, O stays -294912
+    step(model, "swap with O left", 8, 1, 0, 0, 0, 0, UPDATE_SWAP, 547, 35651584);
+    expect_equal("swap with O left O", model.offset, -294912);
+
+    // B = -73728: I = 35651584 + 73728 + 3276, S = 35925196 gives 548
+    step(model, "normal after the swap", 8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 548, 35728588);
+    expect_equal("normal after the swap O", model.offset, -221184);
 
     // Hold-value clamps
     model = hand_model();
@@ -1408,14 +1428,18 @@ module tb_model;
         held_last = 1'b1;
         start_due = 1'b0;
       end else if (held_last || in.hold_seen || start_due || in.bank != bank_last) begin
-        if (!held_last && !in.hold_seen && start_due) begin
+        if (held_last || in.hold_seen) begin
+          target = u_last;
+          preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
+          handback = limit(preload - integral + handback, -1073741824, 1073741823);
+        end else if (start_due) begin
           target = limit((longint'(in.vref) * longint'(cfg.kff)) / 65536, low, high);
           preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
           handback = 0;
         end else begin
+          // Swap keeps the hand-back
           target = u_last;
           preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
-          handback = limit(preload - integral + handback, -1073741824, 1073741823);
         end
         integral = preload;
         derivative = 0;
