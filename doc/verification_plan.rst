@@ -58,12 +58,12 @@ Built units
        compensator/swap_exit, compensator/deriv_pending,
        compensator/limit_change_exit, compensator/hold_negative,
        model/update_kinds
-   * - Hand-back offset of exit and swap preloads bled out a quarter per
-       update, also under conditional integration, kept by held updates
-       and counted from the integrator before the fast mode, so thirty
-       exits with a large error leave the integrator where it was
-     - compensator/handback_bleed, compensator/random,
-       compensator/random_seed2, model/update_kinds
+   * - Hand-back offset of exit preloads bled out a quarter per update,
+       also under conditional integration, kept by held updates and swap
+       preloads and counted from the integrator before the fast mode, so
+       thirty exits with a large error leave the integrator where it was
+     - compensator/handback_bleed, compensator/swap_handback,
+       compensator/random, compensator/random_seed2, model/update_kinds
    * - Bank swap at a cycle start, writes to the active bank refused
      - compensator/bank_swap, compensator/bank_write, compensator/bank_link,
        model/coef_bank

@@ -654,6 +654,48 @@ module tb_compensator;
     end
   endtask
 
+  // Swap before the offset of an exit has faded. The swap must keep O, and at
+  // x = 0 nothing integrates, so I - O then stays where the swap put it.
+  task automatic test_swap_handback();
+    longint offset_at_swap;
+    longint loop_integ;
+
+    run = 1'b1;
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    tb_coef[0] = PidCoefDefault;
+    tb_coef[1] = '{kp: 16'd2560, ki: 16'd1475, kd: 16'd3328, kf: 16'd39322};
+    for (int trial = 0; trial < 20; trial++) begin
+      settle_random(20, 300);
+      hold = 1'b1;
+      send(0);
+      hold = 1'b0;
+      send(trial % 2 ? rand_range(300, 1023) : rand_range(-1024, -300));
+      drain();
+      check_kind(UPDATE_EXIT, "exit with a large error");
+      for (int k = 0; k < trial % 3; k++) send(0);
+      offset_at_swap = model.offset;
+      if (offset_at_swap == 0) fail("no hand-back offset left at the swap");
+
+      @(negedge clk);
+      tb_bank = !tb_bank;
+      send(rand_range(-1024, 1023));
+      drain();
+      check_kind(UPDATE_SWAP, "swap with an offset left");
+      if (model.offset != offset_at_swap) begin
+        fail($sformatf("swap moved O from %0d to %0d", offset_at_swap, model.offset));
+      end
+
+      loop_integ = model.integ - model.offset;
+      repeat (80) send(0);
+      drain();
+      if (model.offset < -3 || model.offset > 3 || model.integ - model.offset != loop_integ) begin
+        fail($sformatf("integrator %0d with offset %0d after the bleed, expected %0d",
+                       model.integ, model.offset, loop_integ));
+      end
+    end
+  endtask
+
   // Preload with a large derivative pending
   task automatic test_deriv_pending();
     run = 1'b1;
@@ -1161,6 +1203,7 @@ module tb_compensator;
       "hold_negative": test_hold_negative();
       "swap_preload": test_swap();
       "swap_exit": test_swap_exit();
+      "swap_handback": test_swap_handback();
       "deriv_pending": test_deriv_pending();
       "limit_change_exit": test_limit_change_exit();
       "bank_swap": test_bank_swap();
