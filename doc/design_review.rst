@@ -256,7 +256,8 @@ load-line hysteresis). A covering test listed as a known issue in the README run
      - A swap preload leaves O unchanged. Only an exit preload records
        the offset, since a swap's shift of I matches the new bank's P and
        happens once per swap.
-     - SWAP_TESTS
+     - compensator/swap_handback, model/update_kinds, top/regs_bank_swap,
+       top/swap_at_exit, top/bank_write_in_fast_mode
    * - E
      - The text bounded the step of u at a fast-mode exit by 1 LSB without
        saying for which update. With I = 700, an exit at x = 80 and x
