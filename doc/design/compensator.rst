@@ -315,6 +315,9 @@ assertion checks.
      - Exit after a hold over several updates and between two updates
    * - ``swap_preload``, ``swap_exit``
      - Swap preloads, a swap before, on and after the exit update
+   * - ``handback_bleed``, ``swap_handback``
+     - Thirty exits with a large error without integrator drift, and swaps
+       that keep the hand-back offset of an earlier exit
    * - ``deriv_pending``
      - Exit with a large derivative pending
    * - ``limit_change_exit``
