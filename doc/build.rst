@@ -114,29 +114,23 @@ CI run time
 
 The aim is about ten minutes for ``.ci/run`` on an 8-core machine. The last
 measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh clone
-with an empty home folder and ``JOBS=6``, on a shared 8-core machine whose
-load stayed between 20 and 35 from other work. It took 36.5 minutes of
-wall-clock time and 4,877 CPU seconds (4,693 user, 184 system) for
-everything: lint, elaboration, 278 tests in 18 builds and 48 mutants in their
-own copies. The runner counted 3,019 CPU seconds of Verilator runs, compiles
-and links and 1,705 of tests. It gave 256 tests passed, 3 failed and 19
-known issues failed, and 46 mutants killed and 2 proved equivalent. The
-wall-clock time of that run says little, since it got about 2.2 cores.
+with an empty home folder and an empty ccache, on an 8-core machine that
+was otherwise nearly idle apart from a few short unit runs. It took 18 minutes
+55 seconds of wall-clock time and about 126 CPU minutes (7,257 s user,
+320 s system) for everything: lint, elaboration, 301 tests and 51 mutants
+in their own copies. The runner counted 4,776 CPU seconds of Verilator
+runs, compiles and links and 2,638 of tests, so the mutant copies' builds
+are the largest share. It gave 293 tests passed and 8 known issues
+failed, and 47 mutants killed, 3 proved equivalent and 1 survivor
+(m36, which the sequencer's own reset test catches, and which now runs
+against that test).
 
-On an idle 8-core machine the same work is 4,877 / 8, about 10 minutes,
-when the queue keeps every core busy. The longest chain is the build of
-``tb_i2c_target``. Its one 10 MB C++ file compiles on one core (23 minutes
-of wall-clock time on a loaded core in that run, its CPU time was not
-measured alone), and its tests start only after it, so it can push the run
-past ten minutes. That run used an object cache of the runner's own, since
-replaced by ccache, and came before the objects of a build were given the
-priority of its largest one and the equivalence proofs were moved into the
-queue. Those changes were not measured in a full run.
-
-The old flow took 25 minutes on 8 cores. It compiled the top-level test process as one 6 MB file (373 CPU
-seconds for the default build against 229 now), compiled Verilator's
-library in every build and every mutant copy, rebuilt every unchanged file
-of each mutant and ran the mutants only after the tests.
+Even with every core busy that work needs about 16 minutes, so the aim is
+missed. The earlier flow took 25 minutes for less work. It compiled the
+top-level test process as one 6 MB file (373 CPU seconds for the default
+build against 229 now), compiled Verilator's library in every build and
+every mutant copy, rebuilt every unchanged file of each mutant and ran the
+mutants only after the tests.
 
 False-trigger count
 -------------------
