@@ -276,6 +276,16 @@ module tb_compensator;
     clocks(Latency + 4);
   endtask
 
+  // Eighty updates at x = 0 bleed any hand-back offset down to the rounding
+  task automatic expect_bled_out(input longint loop_integ);
+    repeat (80) send(0);
+    drain();
+    if (model.offset < -3 || model.offset > 3 || model.integ - model.offset != loop_integ) begin
+      fail($sformatf("integrator %0d with offset %0d after the bleed, expected %0d",
+                     model.integ, model.offset, loop_integ));
+    end
+  endtask
+
   task automatic apply_reset();
     @(negedge clk);
     rst_n   = 1'b0;
@@ -554,12 +564,7 @@ module tb_compensator;
         end
       end
       if (model.offset == 0) fail("no hand-back offset left to bleed");
-      repeat (80) send(0);
-      drain();
-      if (model.offset < -3 || model.offset > 3 || model.integ - model.offset != loop_integ) begin
-        fail($sformatf("integrator %0d with offset %0d after the bleed, expected %0d",
-                       model.integ, model.offset, loop_integ));
-      end
+      expect_bled_out(loop_integ);
     end
   endtask
 
@@ -687,12 +692,7 @@ module tb_compensator;
       end
 
       loop_integ = model.integ - model.offset;
-      repeat (80) send(0);
-      drain();
-      if (model.offset < -3 || model.offset > 3 || model.integ - model.offset != loop_integ) begin
-        fail($sformatf("integrator %0d with offset %0d after the bleed, expected %0d",
-                       model.integ, model.offset, loop_integ));
-      end
+      expect_bled_out(loop_integ);
     end
   endtask
 
