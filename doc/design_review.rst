@@ -168,7 +168,8 @@ load-line hysteresis). A covering test listed as a known issue in the README run
      - top/slew_no_trigger_8ph, _4ph and _1ph and
        top/step_during_slew_8ph, _4ph and _shed, with the step at the
        start, middle and end of a slew, step_detector/predict_ramp. The 8
-       phase cases pass; the 4 and 1 phase cases are known issues
+       and 4 phase cases pass; the 1 phase case is a known issue, because
+       one phase oscillates with the default compensator
    * - R12
      - Dropping from 5 to 4 phases at 60 A and 1.2 V dumps the dropped
        phase's 12 A into its diode, and d reaches about 10 plus noise
@@ -193,9 +194,8 @@ load-line hysteresis). A covering test listed as a known issue in the README run
        preload moved the integrator by the exit's P, so repeated exits
        walked it away. The offset of each exit preload is now bled back
        out of the integrator, a quarter per update.
-     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us, known
-       issues until the reference model has the bleed. With it they
-       passed in runs with the scoreboard comparison off
+     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us,
+       every step served with no fault, compensator/handback_bleed
    * - R14
      - AVP code changes of 1 LSB toggle the reference continuously, each
        a small reference move seen by the detector and the loop.

@@ -324,7 +324,7 @@ Built units
      - top/regs_reset_mid_transfer
    * - Register map: reset values, writes at the edges of every range,
        refusals, status read-back, answer timing, reset with a request in
-       flight (register file in its own testbench, not yet at the top)
+       flight (register file in its own testbench)
      - regfile/map_reset, regfile/map_write, regfile/status,
        regfile/read_timing, regfile/reset_mid, regfile/random,
        regfile/random_seed9
