@@ -115,17 +115,15 @@ CI run time
 The aim is about ten minutes for ``.ci/run`` on an 8-core machine. The last
 measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh clone
 with an empty home folder and an empty ccache, on an 8-core machine that
-was otherwise nearly idle apart from a few short unit runs. It took 18 minutes
-55 seconds of wall-clock time and about 126 CPU minutes (7,257 s user,
-320 s system) for everything: lint, elaboration, 301 tests and 51 mutants
-in their own copies. The runner counted 4,776 CPU seconds of Verilator
-runs, compiles and links and 2,638 of tests, so the mutant copies' builds
-are the largest share. It gave 293 tests passed and 8 known issues
-failed, and 47 mutants killed, 3 proved equivalent and 1 survivor
-(m36, which the sequencer's own reset test catches, and which now runs
-against that test).
+was otherwise nearly idle. It took 16 minutes 10 seconds of wall-clock
+time and about 118 CPU minutes (6,791 s user, 287 s system) for
+everything: lint, elaboration, 302 tests and 51 mutants in their own
+copies. The runner counted 4,357 CPU seconds of Verilator runs, compiles
+and links and 2,570 of tests, so the mutant copies' builds are the largest
+share. It gave 294 tests passed and 8 known issues failed, and 48 mutants
+killed and 3 proved equivalent.
 
-Even with every core busy that work needs about 16 minutes, so the aim is
+Even with every core busy that work needs about 15 minutes, so the aim is
 missed. The earlier flow took 25 minutes for less work. It compiled the
 top-level test process as one 6 MB file (373 CPU seconds for the default
 build against 229 now), compiled Verilator's library in every build and

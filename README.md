@@ -97,13 +97,11 @@ drawn by `dv/mutants/draw.py` and committed before they ran. Every unit's
 rows run in CI (`make mutants`). 48 are caught by the tests and 3 are
 proved equivalent to the original design by eqy.
 
-A full `.ci/run` from a clean clone with an empty home folder took 19
+A full `.ci/run` from a clean clone with an empty home folder took 16
 minutes of wall-clock time on an 8-core machine that was otherwise nearly
-idle (126 CPU minutes). It gave 293 tests passed and 8 known-issue tests
-run and failed, lint and elaboration clean in every build, and 47 mutants
-killed, 3 proved equivalent and 1 survivor, which its own reset test
-catches and which now runs against that test. `doc/build.rst` gives the
-breakdown.
+idle (118 CPU minutes). It gave 294 tests passed and 8 known-issue tests
+run and failed, lint and elaboration clean in every build, and 48 mutants
+killed and 3 proved equivalent. `doc/build.rst` gives the breakdown.
 
 ## Measured results
 
@@ -176,9 +174,9 @@ marked `known_issue`, so they run and report but do not fail CI.
   it. The synthesis figure is from the netlist before placement, with an
   ideal clock and no wire load. `make pnr`, coverage and formal targets do
   not exist yet.
-- CI takes about 19 minutes on 8 cores against the aim of ten. Splitting
+- CI takes about 16 minutes on 8 cores against the aim of ten. Splitting
   the top-level test process, one job queue and ccache brought the old
   flow's work down, but the whole-block and I2C tests added since keep
-  the total near 126 CPU minutes, so even a fully busy 8-core machine
-  needs about 16 minutes. The largest shares are the top-level
-  simulations and the mutant builds.
+  the total near 118 CPU minutes, so even a fully busy 8-core machine
+  needs about 15 minutes. The largest shares are the mutant copies'
+  builds and the top-level simulations.
