@@ -258,45 +258,39 @@ module tb_fast_seq;
           "surplus gave %0d clocks, expected the minimum", last_step()));
   endtask
 
+  // One STEP whose two samples see the populated counts given, with a third
+  // count between them that no decision clock reads
+  task automatic populated_step(input int entry_count, input int between_count,
+                                input int second_count, input int past, input int slope,
+                                input int size, input int clocks);
+    populated = phase_count_t'(entry_count);
+    send(make_sample(.step(1), .sum(30), .past(past), .slope(slope)), 1);
+    check(model.last_size == size, $sformatf("N = %0d sized %0d, expected %0d", entry_count,
+                                             model.last_size, size));
+    populated = phase_count_t'(between_count);
+    tick(Spacing - 1);
+    populated = phase_count_t'(second_count);
+    send_quiet(3, 30);
+    check(last_step() == clocks, $sformatf("N = %0d at the second sample gave %0d clocks, expected %0d",
+                                           second_count, last_step(), clocks));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+  endtask
+
   // Gains scaled by 8/N of the populated count, read in the decision clock
   task automatic test_step_populated();
     cfg = CfgDefault.fast;
 
     // N = 4: Gs 42, Gg 28, (42 x 24 + 28 x 40 + 32) >>> 6 = 33 from both samples
-    populated = phase_count_t'(4);
-    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
-    check(model.last_size == 33, $sformatf("N = 4 sized %0d, expected 33", model.last_size));
-    populated = phase_count_t'(8);
-    tick(Spacing - 1);
-    populated = phase_count_t'(4);
-    send_quiet(3, 30);
-    check(last_step() == 33, $sformatf("N = 4 gave %0d clocks, expected 33", last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    populated_step(4, 8, 4, 6, 40, 33, 33);
 
     // N = 2 at entry, 8 at the second sample: (21 x 24 + 14 x 40 + 32) >>> 6 = 17, so
     // the STEP ends when the second length lands at t = 19
-    populated = phase_count_t'(2);
-    send(make_sample(.step(1), .sum(30), .past(6), .slope(40)), 1);
-    check(model.last_size == 67, $sformatf("N = 2 sized %0d, expected 67", model.last_size));
-    tick(Spacing - 1);
-    populated = phase_count_t'(8);
-    send_quiet(3, 30);
-    check(last_step() == 20, $sformatf("N = 8 at the second sample gave %0d clocks", last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    populated_step(2, 2, 8, 6, 40, 67, 20);
 
     // N = 0 acts as 1 and N = 11 as 8: 5632 >>> 6 = 88 for jump 20 and g_ref 20,
     // then 11 at N = 11, which ends the STEP as soon as it lands
-    populated = phase_count_t'(0);
-    send(make_sample(.step(1), .sum(30), .past(10), .slope(20)), 1);
-    check(model.last_size == 88, $sformatf("N = 0 sized %0d, expected 88", model.last_size));
-    tick(Spacing - 1);
-    populated = phase_count_t'(11);
-    send_quiet(3, 30);
-    check(last_step() == 20, $sformatf("N = 11 at the second sample gave %0d clocks", last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    populated_step(0, 0, 11, 10, 20, 88, 20);
     populated = phase_count_t'(NumPhases);
   endtask
 
