@@ -21,7 +21,7 @@ PARAMS_stripped := PHASE_MGMT=0 TELEMETRY_AVG=0
 JOBS ?=
 JOBS_ARG := $(if $(JOBS),-j $(JOBS))
 
-.PHONY: ci lint elab test mutants test-mutants synth clean false-triggers
+.PHONY: ci lint elab formal test mutants test-mutants synth clean false-triggers
 
 # Every CI target runs even after an earlier one fails, so one run reports all of them.
 # Lint and elaboration take one core each and run beside the simulations, and
@@ -30,13 +30,16 @@ ci:
 	@mkdir -p $(BUILD); \
 	$(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1 & lint=$$!; \
 	$(MAKE) --no-print-directory elab > $(BUILD)/elab.log 2>&1 & elab=$$!; \
+	$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 & formal=$$!; \
 	status=0; \
 	$(MAKE) --no-print-directory test-mutants || { echo "make test-mutants FAILED"; status=1; }; \
 	lint_status=0; wait $$lint || lint_status=$$?; \
 	elab_status=0; wait $$elab || elab_status=$$?; \
-	cat $(BUILD)/lint.log $(BUILD)/elab.log; \
+	formal_status=0; wait $$formal || formal_status=$$?; \
+	cat $(BUILD)/lint.log $(BUILD)/elab.log $(BUILD)/formal.log; \
 	if [ $$lint_status -ne 0 ]; then echo "make lint FAILED"; status=1; fi; \
 	if [ $$elab_status -ne 0 ]; then echo "make elab FAILED"; status=1; fi; \
+	if [ $$formal_status -ne 0 ]; then echo "make formal FAILED"; status=1; fi; \
 	exit $$status
 
 # Lint
@@ -68,6 +71,28 @@ elab-%:
 	yosys -q -l $(BUILD)/elab/$*.log -p '$(ELAB_SCRIPT)'
 	python3 syn/check_undriven.py $(BUILD)/elab/$*.json
 	@echo "elaboration of build $* clean"
+
+# Formal proofs
+# Each entry is a harness in dv/formal, or harness.task for one task of its .sby file.
+FORMAL_PROOFS := i2c_filter i2c_target regfile dpwm_channel.pulse dpwm_channel.cycle \
+  fast_seq phase_mgr compensator step_detector.sum step_detector.range
+FORMAL_JOBS ?= 2
+
+formal:
+	@rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || status=1; \
+	for proof in $(FORMAL_PROOFS); do \
+	  grep -h "summary: Elapsed clock time\|DONE" $(BUILD)/formal/$$proof.log | sed "s/^/$$proof: /"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "formal proofs FAILED"; else echo "formal proofs passed"; fi; \
+	exit $$status
+
+formal-%:
+	@echo "== sby $*"
+	@sby -f -d $(BUILD)/formal/$* dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	  > $(BUILD)/formal/$*.log 2>&1 || { tail -n 30 $(BUILD)/formal/$*.log; echo "proof $* FAILED"; exit 1; }
+	@grep -q "DONE (PASS" $(BUILD)/formal/$*.log || { echo "proof $* did not pass"; exit 1; }
 
 # Simulation
 test:

@@ -5,10 +5,10 @@ Everything is driven from the root ``Makefile``. The test command is::
 
    make ci
 
-It runs ``lint`` and ``elab`` in the background and ``test-mutants`` in the
-foreground, which runs every test and every mutant from one queue (the
-checks of ``test`` and ``mutants`` together). The logs of lint and
-elaboration are printed after the simulations. Each target runs even when
+It runs ``lint``, ``elab`` and ``formal`` in the background and
+``test-mutants`` in the foreground, which runs every test and every mutant from one queue (the
+checks of ``test`` and ``mutants`` together). The logs of lint, elaboration and the
+proofs are printed after the simulations. Each target runs even when
 another has failed, so one CI run reports every failure, and ``make ci``
 exits nonzero if any of them failed. A missing tool, file or report is a
 failure, never a skip. ``make synth`` runs the synthesis flow and is kept
@@ -38,6 +38,9 @@ Tools
    * - eqy
      - with Yosys 0.69
      - ``mutants`` (equivalence proofs)
+   * - SymbiYosys with Yosys-SMTBMC and Yices 2
+     - with Yosys 0.69
+     - ``formal``
    * - ccache
      - 4.11
      - ``test``, ``mutants`` (compile cache)
@@ -88,6 +91,9 @@ Targets
        ``syn/check_undriven.py`` on the netlist, for every build
      - a latch (``$dlatch``, ``$adlatch``, ``$dlatchsr``, ``$sr``), a
        combinational loop, an undriven or a multiply driven net
+   * - ``formal``
+     - every proof of ``FORMAL_PROOFS`` with ``sby`` (below)
+     - a proof that fails, does not close or cannot run
    * - ``test``
      - ``python3 dv/run_tests.py``
      - a failing test that is not a known issue, or a failed build
@@ -355,6 +361,101 @@ reset tree has no buffers before placement, so recovery and removal checks
 are off and only data pins are timed. The script prints the critical path,
 the worst setup slack, the total negative slack and the cell count, and
 the report is saved as ``build/syn/synth_timing.rpt``.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on each entry of ``FORMAL_PROOFS`` in the
+Makefile, up to ``FORMAL_JOBS`` at once (2 by default). An entry is a
+``.sby`` file in ``dv/formal``, or ``file.task`` for one task of it. Each
+proof reads the unit and its property module with ``read_slang -D
+SYNTHESIS -D FORMAL``, so the unit's own simulation assertions are left
+out and the property module's immediate assertions and assumptions are
+read. Every proof runs in ``build/formal/<entry>/`` with its log in
+``build/formal/<entry>.log``. The target fails when any proof fails,
+ends undecided or cannot run. The properties and their assumptions are
+listed in the verification plan.
+
+Every proof uses ``smtbmc`` with Yices. An unbounded proof is by
+k-induction (``mode prove``), where the depth is the induction length k,
+and the base case is checked to the same depth. The detector sum is
+bounded (``mode bmc``) and holds only to its depth. We tried k-induction
+with a lemma that equates the moving sum to the sum of its window, but
+that compares two adder trees of different order, and neither Yices,
+Bitwuzla nor ABC PDR decided it in five minutes. At 40 steps and samples
+6 clocks apart the check covers about six samples through the sum stage,
+so a full window of eight is left to the unit tests.
+
+The table gives the last ``make formal FORMAL_JOBS=2`` run, on a machine
+shared with other builds. It took 76 s of wall-clock time and 36 CPU
+seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 18 14 18
+
+   * - Entry
+     - Unit
+     - Kind
+     - Depth
+     - Wall clock
+   * - ``i2c_filter``
+     - ``bvr_i2c_filter``
+     - k-induction
+     - 26
+     - 5 s
+   * - ``i2c_target``
+     - ``bvr_i2c_target``
+     - k-induction
+     - 30
+     - 9 s
+   * - ``regfile``
+     - ``bvr_regfile``
+     - k-induction
+     - 8
+     - 9 s
+   * - ``dpwm_channel.pulse``
+     - ``bvr_dpwm_channel``
+     - k-induction
+     - 4
+     - 7 s
+   * - ``dpwm_channel.cycle``
+     - ``bvr_dpwm_channel``
+     - k-induction
+     - 8
+     - 17 s
+   * - ``fast_seq``
+     - ``bvr_fast_seq``
+     - k-induction
+     - 4
+     - 6 s
+   * - ``phase_mgr``
+     - ``bvr_phase_mgr``
+     - k-induction
+     - 3
+     - 4 s
+   * - ``compensator``
+     - ``bvr_compensator``
+     - k-induction
+     - 12
+     - 16 s
+   * - ``step_detector.sum``
+     - ``bvr_step_detector``
+     - bounded
+     - 40
+     - 35 s
+   * - ``step_detector.range``
+     - ``bvr_step_detector``
+     - k-induction
+     - 8
+     - 6 s
+
+Some wide products are replaced by free values (Yosys ``cutpoint``) to
+keep multipliers out of the solver. A free value of the full width covers
+every value the product can take, so a proof with it also holds for the
+real product. This is done for the five stage-1 products of the
+compensator, the two sizing products of the fast-response sequencer and
+the stage-3 sample of the detector.
 
 Lint waivers
 ------------

@@ -658,6 +658,168 @@ Invariants and corner cases
        telemetry register holds its latest sample (regfile/telemetry_latest,
        top/regs_telemetry_no_avg)
 
+Formal proofs
+-------------
+
+``make formal`` proves, with SymbiYosys, the properties below on single
+units at their full widths. Each unit has a property module in
+``dv/formal`` that is bound into the unit. Under ``FORMAL`` it holds the
+environment assumptions, the induction lemmas (``l_*``, which read
+internal state and are proved with the rest) and an immediate form of
+every property. Otherwise it holds the same properties as concurrent
+assertions through ``BVR_ASSERT``, and every unit testbench that builds
+the unit lists the module in its ``tb.f``, so the properties also run in
+each of that unit's simulations. The properties are written against the
+ports where the specification gives the behaviour there. The accumulator
+properties read the pipeline sums inside the unit, because the ports do
+not show them.
+
+We reset each proof in its first step only, so a reset in mid-traffic is
+left to the unit tests. The environment assumptions are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Assumptions
+   * - I2C target and filter
+     - Both lines are wired-AND, so each reads low while the target pulls
+       it. The controller is otherwise free, including spikes, early data
+       and stray response strobes.
+   * - Register file
+     - One request at a time (proved for the target), and the coefficient
+       bank gives exactly one verdict in the clock after each write.
+   * - DPWM channel
+     - The master carrier counts from 0 in the first clock after reset.
+       The offset is 0 or at least 64 and changes only in the clock after
+       a cycle start. For the cycle properties the mode is never STEP.
+   * - Phase manager
+     - ``populated_i`` is 1 to 8, and the state is OFF in the first clock
+       after reset.
+   * - Compensator
+     - Samples at least 16 clocks apart. The five stage-1 products are
+       free values of their full width.
+   * - Load-step detector
+     - Raw samples at least 6 clocks apart. The stage-3 sample is a free
+       12-bit value.
+   * - Fast-response sequencer
+     - None. The two sizing products are free values of their full width.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 58
+
+   * - Unit
+     - Property
+     - Statement
+   * - I2C filter
+     - ``p_rise_needs_run``, ``p_fall_needs_run``
+     - The filtered level changes only after the line has held the new
+       level for the 21 clocks before the two synchronizer clocks, so a
+       shorter pulse is never passed.
+   * -
+     - ``p_run_passes``
+     - A line level held that long is always the filtered level.
+   * -
+     - ``p_edge_strobes``
+     - ``rise_o`` and ``fall_o`` mark exactly the changes of the level.
+   * - I2C target
+     - ``p_one_outstanding``
+     - No request starts while one is outstanding (a response in the
+       request clock is not an answer).
+   * -
+     - ``p_request_stretched``, ``p_stretch_has_request``
+     - A request is sent only while SCL is held, and every stretch starts
+       with a request.
+   * -
+     - ``p_stretch_while_outstanding``
+     - SCL is held until the answer.
+   * -
+     - ``p_release_after_answer``, ``p_release_bound``
+     - SCL is released 481 to 526 clocks after the answer and never
+       earlier, so no START or STOP is acted on while SCL is held.
+   * - Register file
+     - ``p_answer_needs_request``, ``p_answer_bound``
+     - Every request is answered exactly once, within 4 clocks, and there
+       is no answer without a request.
+   * - DPWM channel
+     - ``p_min_on_time``, ``p_min_off_time``
+     - Every pulse whose edges were decided in LINEAR with no fast mode
+       in between lasts at least ``ton_min``, and every rise decided in
+       LINEAR after a driven low lasts at least ``toff_min`` after the
+       fall, with the settings of the decision clock.
+   * -
+     - ``p_no_rise_in_fault``, ``p_fall_in_fault``
+     - Under the fault override the pin never rises, and a high pin falls
+       in the clock after it has been high for ``ton_min`` clocks.
+   * -
+     - ``p_start_at_offset``
+     - In steady switching a cycle starts where the offset seen at the
+       previous sampling point puts it.
+   * -
+     - ``p_no_doubled_cycle``, ``p_no_skipped_cycle``
+     - In steady switching, across any offset or count change, the phase
+       starts a cycle every 256 to 767 clocks, never sooner and never
+       later.
+   * -
+     - ``p_one_pulse_per_cycle``
+     - At most one rise per cycle in LINEAR.
+   * - Fast-response sequencer
+     - ``p_mode_legal``, ``p_outputs``
+     - The mode is LINEAR, STEP or RELEASE, never STEP straight to
+       RELEASE, and ``hold_o``, ``set_all_o`` and ``freeze_o`` follow it.
+   * -
+     - ``p_inactive_linear``
+     - The mode is LINEAR in the clock after one with ``armed_i`` or
+       ``fast.enable`` low, so no fast mode runs under a latched fault or
+       outside ON.
+   * -
+     - ``p_release_lockout``, ``p_step_lockout``, ``p_lockout_status``
+     - The lockouts last exactly ``lockout_clocks`` after each exit, no
+       RELEASE starts in a RELEASE lockout, and no STEP starts in a STEP
+       lockout except on a relock sample.
+   * -
+     - ``p_step_max``, ``p_release_max``
+     - Every STEP and RELEASE ends by its maximum.
+   * - Phase manager
+     - ``p_within_populated``
+     - The active count is 1 to ``populated_i`` (the clock in which the
+       populated count drops aside).
+   * -
+     - ``p_count_at_cycle_start``
+     - Outside set-all and a populated-count drop, the count changes only
+       in the clock after a cycle start, and by one.
+   * -
+     - ``p_set_all``
+     - After set-all the count is the populated count.
+   * -
+     - ``p_drop_time_out``, ``p_drop_at_cycle_start``
+     - A drop starts at a cycle start and ends by the cycle start that
+       reaches ``drop_timeout_cycles``.
+   * - Compensator
+     - ``p_integral_in_range``, ``p_integral_clamped``
+     - The integrator and the hand-back offset stay within plus or minus
+       2^30, and each integrator update is the clamp of the exact sum.
+   * -
+     - ``p_integral_sum_fits``, ``p_pi_fits``, ``p_sum_fits``
+     - No 32-bit sum of the integrator, PI or output path wraps.
+   * -
+     - ``p_derivative_sum_fits``, ``p_derivative_clamped``
+     - The derivative sum never wraps and the derivative state is its
+       clamp.
+   * - Load-step detector
+     - ``p_sum_fits``
+     - The moving sum never wraps (bounded, see the build notes).
+   * -
+     - ``p_slope_fits``, ``p_lag_fits``, ``p_difference_clamped``
+     - The slope and the reference lag never wrap, and d is the clamp of
+       the exact difference.
+
+The unit tests cover what the proofs leave out, above all STEP joins of
+idle DPWM phases, resets in mid-traffic and the detector sum beyond the
+proof depth.
+
 Reference model
 ---------------
 

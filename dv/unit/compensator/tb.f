@@ -5,3 +5,4 @@ rtl/bvr_coef_bank.sv
 rtl/bvr_compensator.sv
 dv/model/bvr_ref_model_pkg.sv
 dv/unit/compensator/tb_compensator.sv
+dv/formal/bvr_compensator_props.sv

@@ -6,3 +6,4 @@ rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
 dv/unit/dpwm/tb_dpwm_model.sv
 dv/unit/dpwm/tb_dpwm.sv
+dv/formal/bvr_dpwm_channel_props.sv

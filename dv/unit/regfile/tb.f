@@ -8,3 +8,4 @@ rtl/bvr_telemetry_channel.sv
 rtl/bvr_telemetry.sv
 rtl/bvr_regfile.sv
 dv/unit/regfile/tb_regfile.sv
+dv/formal/bvr_regfile_props.sv
