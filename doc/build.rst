@@ -457,6 +457,12 @@ real product. This is done for the five stage-1 products of the
 compensator, the two sizing products of the fast-response sequencer and
 the stage-3 sample of the detector.
 
+To check that the proofs can fail, four one-line faults were planted once
+in a copy of the RTL: the STEP maximum compared with ``>``, the SCL release
+after 470 clocks, the integrator clamp one above its maximum and a minimum
+on time one clock short. ``p_step_max``, ``p_release_after_answer``,
+``p_integral_in_range`` and ``p_min_on_time`` failed on them in turn.
+
 Lint waivers
 ------------
 
