@@ -290,6 +290,9 @@ While active, the decision in clock c is the first rule that holds:
      - Condition in clock c
      - Next
    * - LINEAR
+     - the result of a probe qualifies (see Follow-on STEP)
+     - STEP (follow-on entry)
+   * - LINEAR
      - ``step_event``, no re-entry block, no STEP lockout
      - STEP (entry)
    * - LINEAR
@@ -329,7 +332,7 @@ one clock. The settings ``step_max_clocks``, ``release_max_clocks`` and
 
 A confirmed step during STEP or RELEASE, and a confirmed release during
 STEP or RELEASE, are ignored. So is a relock sample in LINEAR without a
-STEP lockout (it can only start a STEP by confirmation).
+STEP lockout (it can only start a STEP by confirmation or as a probe).
 
 Lockouts and re-entry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -345,6 +348,57 @@ The re-entry block is set at every STEP entry and cleared in any clock in
 which a sample has ``step_return`` and no STEP entry is decided. While it
 is set no STEP starts, by confirmation or by relock. So after a STEP, d
 must fall below ``step_exit_level`` at least once before the next STEP.
+
+Follow-on STEP
+~~~~~~~~~~~~~~
+
+A STEP exit is *sized* when the row of the landed L decides it (so no
+sample with ``step_return`` is valid in that clock) and that L came from a
+sample after the entering one. A sized exit arms a *follow-on*, with Q the
+length of the STEP that ended (t + 1 in its exit clock). An exit whose L
+came from the entering sample, an exit on the return and an exit at the
+maximum arm nothing. The follow-on is disarmed by any entry, by a sample
+with ``step_return`` and in any clock in which the sequencer is not
+active, so it only exists while the re-entry block is set.
+
+While the follow-on is armed, a sample whose decision clock c is in LINEAR,
+with ``relock`` and without ``step_return``, and in which no entry is
+decided, is a *probe*. Its size is computed as in STEP sizing against S_ref
+and g_ref of the STEP that ended, with ``populated_i``, ``step_gain`` and
+``slope_gain`` of clock c, and it is not clamped. With F the scale of N in
+clock c:
+
+.. code-block:: text
+
+   Gm        = (follow_margin * F) >> 5
+   qualifies = size > Q + Gm
+
+The sequencer keeps the ``sum``, ``past`` and ``slope`` of the latest
+probe. The probe result is known in clock c + 3. If the probe qualifies,
+the mode is LINEAR and the sequencer is active in clock c + 3, and the
+follow-on is still armed at the start of that clock (a sample in clock
+c + 3 itself does not disarm it in time), the decision in clock c + 3 is a
+follow-on entry, so STEP shows on ``mode_o`` from clock c + 4. A probe that does not
+qualify, or whose result comes in any other state, has no effect, and the
+follow-on stays armed for the next probe.
+
+A follow-on entry is a STEP entry for every other rule: t starts at 0, any
+lockout ends and the re-entry block stays set. It takes S_ref = ``past``
+and g_ref = ``slope`` of the latest probe, and its entering size is
+computed as for an entering sample from that probe's ``sum``, ``past`` and
+``slope``, with ``populated_i`` and the settings of clock c + 3. That L
+takes part in the exit test from clock c + 7 on. A follow-on STEP that
+ends by the L of a later sample arms the next follow-on with its own Q. A
+follow-on entry is not counted in ``step_count``.
+
+For example, at eight phases with the defaults (``follow_margin`` 12), a
+STEP that ended after 28 clocks is followed by another when a relock sample
+after it, and before any sample with ``step_return``, sizes above 40
+clocks against the same reference. The growth of the size from the sample
+that ended the STEP to the probe is the deficit that the newer samples
+still show, so a load that is still ramping qualifies, and a step whose
+ramp had ended before the STEP does not. At four phases the same deficit
+is twice as many clocks, and so is Gm.
 
 STEP sizing
 ~~~~~~~~~~~
@@ -413,9 +467,9 @@ Reset and settings
 
 Reset is a restart of the detector (history, fill, runs and g cleared),
 also clears lag and the delay line of r, sets ``d_o`` and the status to
-0, puts the sequencer in LINEAR with no lockout, no re-entry block and no
-sized length, and clears both counts. A settings write changes nothing by
-itself. The detector reads its settings with each strobe, and the
+0, puts the sequencer in LINEAR with no lockout, no re-entry block, no
+armed follow-on, no probe in flight and no sized length, and clears both
+counts. A settings write changes nothing by itself. The detector reads its settings with each strobe, and the
 sequencer reads its own in every clock as stated above.
 
 .. list-table::
@@ -459,3 +513,6 @@ sequencer reads its own in every clock as stated above.
    * - ``fast.step_gain``, ``fast.slope_gain``
      - 21, 14
      - Sizing gains, 6 fraction bits
+   * - ``fast.follow_margin``
+     - 12
+     - Margin of a follow-on probe, clocks at eight populated phases

@@ -395,6 +395,11 @@ Fast response
      - RW
      - 0x0E15
      - [7:0] ``fast.step_gain``, [15:8] ``fast.slope_gain``
+   * - 0x55
+     - ``FAST_FOLLOW``
+     - RW
+     - 0x000C
+     - [7:0] ``fast.follow_margin``
    * - 0x58
      - ``FAST_STATUS``
      - RO
