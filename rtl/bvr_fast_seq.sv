@@ -3,6 +3,8 @@
 // derivative's return or its time limit, followed by a lockout of the
 // opposite mode. A STEP is sized from the deficit estimate in a short
 // multiply pipeline beside the mode logic and is re-sized on every sample.
+// When a STEP ends by its size while later samples still show a growing
+// deficit, a follow-on STEP starts at once, so a long ramp is served whole.
 module bvr_fast_seq
   import bvr_pkg::*;
 (
@@ -44,6 +46,7 @@ module bvr_fast_seq
   typedef logic signed [SizeW-1:0] size_t;
   typedef logic [ScaledGainW-1:0] scaled_gain_t;
   typedef logic [GainProductW-1:0] gain_product_t;
+  typedef logic [ScaledGainW:0] follow_floor_t;
 
   typedef enum logic {
     LOCK_STEP    = 1'b0,
@@ -70,6 +73,17 @@ module bvr_fast_seq
   logic exit_step;
   logic exit_release;
   logic size_known;
+  logic exit_sized;
+
+  // Follow-on state
+  logic follow_q, follow_d;
+  elapsed_t served_q, served_d;
+  logic probe;
+  logic follow_ready;
+  logic enter_follow;
+  sum_t probe_sum_q, probe_sum_d;
+  sum_t probe_past_q, probe_past_d;
+  slope_t probe_slope_q, probe_slope_d;
 
   // Sizing pipeline
   sum_t ref_sum_q, ref_sum_d;
@@ -98,10 +112,18 @@ module bvr_fast_seq
   size_t s3_size_q;
   short_clocks_t s3_min_q;
   short_clocks_t s3_max_q;
+  gain_product_t margin_product;
+  logic s1_probe_q;
+  scaled_gain_t s1_margin_q;
+  logic s2_probe_q;
+  follow_floor_t s2_floor_q;
+  logic s3_probe_q;
+  follow_floor_t s3_floor_q;
   size_sum_t size_sum;
   size_t size_floor;
   short_clocks_t length_q, length_d;
   logic length_valid_q, length_valid_d;
+  logic length_late_q, length_late_d;
 
   // Event counts
   event_count_t step_count_q, step_count_d;
@@ -115,14 +137,20 @@ module bvr_fast_seq
     release_locked = lock_active && lock_kind_q == LOCK_RELEASE;
     elapsed_next = elapsed_next_t'(elapsed_q) + elapsed_next_t'(1);
     size_known = length_valid_q && elapsed_next >= elapsed_next_t'(length_q);
+    follow_ready = follow_q && s3_valid_q && s3_probe_q && s3_size_q > size_t'({1'b0, s3_floor_q});
 
     enter_step = 1'b0;
+    enter_follow = 1'b0;
     enter_release = 1'b0;
     exit_step = 1'b0;
+    exit_sized = 1'b0;
     exit_release = 1'b0;
     unique case (mode_q)
       MODE_LINEAR: begin
-        if (sample_valid_i && !block_q &&
+        if (follow_ready) begin
+          enter_step = 1'b1;
+          enter_follow = 1'b1;
+        end else if (sample_valid_i && !block_q &&
             ((sample_i.step_event && !step_locked) || (sample_i.relock && step_locked))) begin
           enter_step = 1'b1;
         end else if (sample_valid_i && sample_i.release_event && !release_locked) begin
@@ -130,6 +158,7 @@ module bvr_fast_seq
         end
       end
       MODE_STEP: begin
+        exit_sized = !(sample_valid_i && sample_i.step_return) && size_known;
         exit_step = (sample_valid_i && sample_i.step_return) || size_known
             || elapsed_next >= elapsed_next_t'(cfg_i.step_max_clocks);
       end
@@ -153,6 +182,11 @@ module bvr_fast_seq
     block_d = block_q;
     ref_sum_d = ref_sum_q;
     ref_slope_d = ref_slope_q;
+    follow_d = follow_q;
+    served_d = served_q;
+    probe_sum_d = probe_sum_q;
+    probe_past_d = probe_past_q;
+    probe_slope_d = probe_slope_q;
 
     if (!active) begin
       mode_d = MODE_LINEAR;
@@ -178,10 +212,23 @@ module bvr_fast_seq
 
     if (active && enter_step) begin
       block_d = 1'b1;
-      ref_sum_d = sample_i.past;
-      ref_slope_d = sample_i.slope;
+      ref_sum_d = enter_follow ? probe_past_q : sample_i.past;
+      ref_slope_d = enter_follow ? probe_slope_q : sample_i.slope;
     end else if (active && sample_valid_i && sample_i.step_return) begin
       block_d = 1'b0;
+    end
+
+    // Follow-on after a sized exit
+    if (!active || enter_step || enter_release || (sample_valid_i && sample_i.step_return)) begin
+      follow_d = 1'b0;
+    end else if (exit_sized && length_late_q) begin
+      follow_d = 1'b1;
+      served_d = elapsed_t'(elapsed_next);
+    end
+    if (probe) begin
+      probe_sum_d = sample_i.sum;
+      probe_past_d = sample_i.past;
+      probe_slope_d = sample_i.slope;
     end
   end
 
@@ -190,10 +237,21 @@ module bvr_fast_seq
   assign scale = slew_scale(populated_i);
   assign step_gain_product = gain_product_t'(cfg_i.step_gain) * gain_product_t'(scale);
   assign slope_gain_product = gain_product_t'(cfg_i.slope_gain) * gain_product_t'(scale);
+  assign margin_product = gain_product_t'(cfg_i.follow_margin) * gain_product_t'(scale);
 
-  assign resize = active && (enter_step || (mode_q == MODE_STEP && sample_valid_i && !exit_step));
-  assign jump = enter_step ? jump_t'(sample_i.sum) - jump_t'(sample_i.past)
-                           : jump_t'(sample_i.sum) - jump_t'(ref_sum_q);
+  assign probe = active && mode_q == MODE_LINEAR && follow_q && !enter_step && !enter_release
+      && sample_valid_i && sample_i.relock && !sample_i.step_return;
+  assign resize = active && (enter_step || probe
+      || (mode_q == MODE_STEP && sample_valid_i && !exit_step));
+  always_comb begin
+    if (enter_follow) begin
+      jump = jump_t'(probe_sum_q) - jump_t'(probe_past_q);
+    end else if (enter_step) begin
+      jump = jump_t'(sample_i.sum) - jump_t'(sample_i.past);
+    end else begin
+      jump = jump_t'(sample_i.sum) - jump_t'(ref_sum_q);
+    end
+  end
 
   assign size_sum = size_sum_t'(s2_jump_product_q) + size_sum_t'(s2_slope_product_q) + SizeRound;
 
@@ -204,7 +262,9 @@ module bvr_fast_seq
     size_floor = s3_size_q <= size_t'({1'b0, s3_min_q}) ? size_t'({1'b0, s3_min_q}) : s3_size_q;
     length_d = length_q;
     length_valid_d = length_valid_q;
-    if (s3_valid_q) begin
+    length_late_d = length_late_q;
+    if (s3_valid_q && !s3_probe_q) begin
+      length_late_d = !s3_entry_q;
       length_valid_d = !s3_entry_q || s3_size_q <= size_t'({1'b0, s3_min_q});
       length_d = size_floor >= size_t'({1'b0, s3_max_q}) ? s3_max_q : short_clocks_t'(size_floor);
     end
@@ -217,6 +277,12 @@ module bvr_fast_seq
     if (!rst_ni) begin
       s1_valid_q         <= 1'b0;
       s1_entry_q         <= 1'b0;
+      s1_probe_q         <= 1'b0;
+      s1_margin_q        <= '0;
+      s2_probe_q         <= 1'b0;
+      s2_floor_q         <= '0;
+      s3_probe_q         <= 1'b0;
+      s3_floor_q         <= '0;
       s1_jump_q          <= '0;
       s1_slope_q         <= '0;
       s1_step_gain_q     <= '0;
@@ -239,7 +305,9 @@ module bvr_fast_seq
       if (resize) begin
         s1_entry_q      <= enter_step;
         s1_jump_q       <= jump;
-        s1_slope_q      <= enter_step ? sample_i.slope : ref_slope_q;
+        s1_probe_q      <= probe;
+        s1_margin_q     <= scaled_gain_t'(margin_product >> SlewScaleFracW);
+        s1_slope_q      <= enter_follow ? probe_slope_q : enter_step ? sample_i.slope : ref_slope_q;
         s1_step_gain_q  <= scaled_gain_t'(step_gain_product >> SlewScaleFracW);
         s1_slope_gain_q <= scaled_gain_t'(slope_gain_product >> SlewScaleFracW);
         s1_min_q        <= cfg_i.step_min_clocks;
@@ -251,12 +319,16 @@ module bvr_fast_seq
         s2_slope_product_q <= slope_product_t'(s1_slope_q)
             * slope_product_t'({1'b0, s1_slope_gain_q});
         s2_entry_q <= s1_entry_q;
+        s2_probe_q <= s1_probe_q;
+        s2_floor_q <= follow_floor_t'(served_q) + follow_floor_t'(s1_margin_q);
         s2_min_q <= s1_min_q;
         s2_max_q <= s1_max_q;
       end
       s3_valid_q <= s2_valid_q;
       if (s2_valid_q) begin
         s3_entry_q <= s2_entry_q;
+        s3_probe_q <= s2_probe_q;
+        s3_floor_q <= s2_floor_q;
         s3_size_q  <= size_t'(size_sum >>> GainFracW);
         s3_min_q   <= s2_min_q;
         s3_max_q   <= s2_max_q;
@@ -287,6 +359,12 @@ module bvr_fast_seq
       ref_slope_q     <= '0;
       length_q        <= '0;
       length_valid_q  <= 1'b0;
+      length_late_q   <= 1'b0;
+      follow_q        <= 1'b0;
+      served_q        <= '0;
+      probe_sum_q     <= '0;
+      probe_past_q    <= '0;
+      probe_slope_q   <= '0;
       step_count_q    <= '0;
       release_count_q <= '0;
     end else begin
@@ -299,6 +377,12 @@ module bvr_fast_seq
       ref_slope_q     <= ref_slope_d;
       length_q        <= length_d;
       length_valid_q  <= length_valid_d;
+      length_late_q   <= length_late_d;
+      follow_q        <= follow_d;
+      served_q        <= served_d;
+      probe_sum_q     <= probe_sum_d;
+      probe_past_q    <= probe_past_d;
+      probe_slope_q   <= probe_slope_d;
       step_count_q    <= step_count_d;
       release_count_q <= release_count_d;
     end
@@ -334,6 +418,10 @@ module bvr_fast_seq
   `BVR_ASSERT(a_counts_saturate,
               step_count_d >= step_count_q && release_count_d >= release_count_q)
   `BVR_ASSERT(a_size_sum_exact, s2_valid_q |-> longint'(size_sum) == size_sum_exact)
+  `BVR_ASSERT(a_follow_with_block, follow_q |-> block_q && mode_q == MODE_LINEAR)
+  `BVR_ASSERT(a_follow_from_linear, enter_follow |-> mode_q == MODE_LINEAR)
+  `BVR_ASSERT(a_probe_from_linear, s1_valid_q && s1_probe_q |-> $past(mode_q) == MODE_LINEAR)
+  `BVR_ASSERT(a_probe_leaves_length, s3_valid_q && s3_probe_q |=> length_q == $past(length_q))
   `BVR_ASSERT_KNOWN(a_outputs_known, {mode_o, hold_o, set_all_o, freeze_o, status_o})
 
 endmodule

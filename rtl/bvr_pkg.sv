@@ -233,6 +233,7 @@ package bvr_pkg;
     long_clocks_t  lockout_clocks;
     gain_t         step_gain;
     gain_t         slope_gain;
+    short_clocks_t follow_margin;
   } fast_cfg_t;
 
   typedef struct packed {
@@ -416,7 +417,8 @@ package bvr_pkg;
           release_max_clocks: 10'd1023,
           lockout_clocks: 10'd192,
           step_gain: 8'd21,
-          slope_gain: 8'd14
+          slope_gain: 8'd14,
+          follow_margin: 8'd12
       },
       balance: '{enable: 1'b1, gain_shift: 4'd10, trim_limit: 10'sd64},
       load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6, hysteresis: 4'd4},
@@ -514,6 +516,7 @@ package bvr_pkg;
   localparam reg_addr_t AddrFastReleaseMax = 8'h52;
   localparam reg_addr_t AddrFastLockout = 8'h53;
   localparam reg_addr_t AddrFastGain = 8'h54;
+  localparam reg_addr_t AddrFastFollow = 8'h55;
   localparam reg_addr_t AddrFastStatus = 8'h58;
   localparam reg_addr_t AddrFastStepCount = 8'h59;
   localparam reg_addr_t AddrFastReleaseCount = 8'h5A;
@@ -691,6 +694,8 @@ package bvr_pkg;
   localparam int unsigned FieldFastGainStepW = GainW;
   localparam int unsigned FieldFastGainSlopeLsb = 8;
   localparam int unsigned FieldFastGainSlopeW = GainW;
+  localparam int unsigned FieldFastFollowMarginLsb = 0;
+  localparam int unsigned FieldFastFollowMarginW = ShortClocksW;
   localparam int unsigned FieldFastStatusModeLsb = 0;
   localparam int unsigned FieldFastStatusModeW = 2;
   localparam int unsigned FieldFastStatusLockoutLsb = 2;
@@ -837,6 +842,7 @@ package bvr_pkg;
   localparam reg_data_t ResetFastGain = reg_data_t'({
     CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
   });
+  localparam reg_data_t ResetFastFollow = reg_data_t'(CfgDefault.fast.follow_margin);
   localparam reg_data_t ResetDpwmTonMin = reg_data_t'(CfgDefault.dpwm.ton_min);
   localparam reg_data_t ResetDpwmToffMin = reg_data_t'(CfgDefault.dpwm.toff_min);
   localparam reg_data_t ResetDpwmDither = reg_data_t'(CfgDefault.dpwm.dither_en);

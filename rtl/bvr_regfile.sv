@@ -262,6 +262,10 @@ module bvr_regfile
         cfg_next.fast.step_gain = wdata[FieldFastGainStepLsb+:FieldFastGainStepW];
         cfg_next.fast.slope_gain = wdata[FieldFastGainSlopeLsb+:FieldFastGainSlopeW];
       end
+      AddrFastFollow: begin
+        writable = mask(FieldFastFollowMarginLsb, FieldFastFollowMarginW);
+        cfg_next.fast.follow_margin = wdata[FieldFastFollowMarginLsb+:FieldFastFollowMarginW];
+      end
       AddrDpwmTonMin: begin
         writable = mask(FieldDpwmTonMinLsb, FieldDpwmTonMinW);
         fields_legal = fields_legal && in_range(int'(wdata[FieldDpwmTonMinLsb+:FieldDpwmTonMinW]),
@@ -542,6 +546,8 @@ module bvr_regfile
         read_data[FieldFastGainStepLsb+:FieldFastGainStepW]   = cfg_q.fast.step_gain;
         read_data[FieldFastGainSlopeLsb+:FieldFastGainSlopeW] = cfg_q.fast.slope_gain;
       end
+      AddrFastFollow:
+      read_data[FieldFastFollowMarginLsb+:FieldFastFollowMarginW] = cfg_q.fast.follow_margin;
       AddrFastStatus: begin
         read_data[FieldFastStatusModeLsb+:FieldFastStatusModeW] = fast_status_i.mode;
         read_data[FieldFastStatusLockoutLsb+:FieldFastStatusLockoutW] = fast_status_i.lockout;
