@@ -132,6 +132,9 @@ module bvr_step_detector
   compare_t d_negated;
   logic step_hit;
   logic release_hit;
+  run_t confirm_run;
+  logic step_event;
+  logic release_event;
   slope_t slope_decay;
   slope_calc_t slope_sum;
 
@@ -323,23 +326,13 @@ module bvr_step_detector
       end
     end
 
+    confirm_run = run_t'(cfg_q.confirm) + run_t'(1);
+    step_event = armed_i && step_hit && step_run_d == confirm_run;
+    release_event = armed_i && release_hit && release_run_d == confirm_run;
+
     sample_d = '{
-        step_event: armed_i && step_hit && step_run_d == run_t'(cfg_q.confirm) + run_t'(1),
-        release_event:
-        armed_i
-        &&
-        release_hit
-        &&
-        release_run_d
-        ==
-        run_t
-        '(
-        cfg_q.confirm
-        ) +
-        run_t
-        '(
-        1
-        ),
+        step_event: step_event,
+        release_event: release_event,
         relock: !s5_fill_q && d_wide >= compare_t'({1'b0, cfg_q.relock_step_level}),
         step_return: d_wide < compare_t'({1'b0, cfg_q.step_exit_level}),
         release_return: d_negated < compare_t'({1'b0, cfg_q.release_exit_level}),
