@@ -279,9 +279,10 @@ current is I_p = z >> 8 in current codes. It runs in every state.
 
 The unit holds the active count N (a register, reset 8, the reset value
 of ``dpwm.populated``), a ``dropping`` flag, a dwell count and a drop
-time-out count. With P = ``dpwm.populated``, the rules are checked in
-every clock in this order, and the first that applies decides the clock.
-A change of N shows in the next clock.
+time-out count. With P = ``dpwm.populated`` and the floor
+L = min(``phase.min_active``, P), the rules are checked in every clock in
+this order, and the first that applies decides the clock. A change of N
+shows in the next clock.
 
 .. list-table::
    :header-rows: 1
@@ -303,17 +304,20 @@ A change of N shows in the next clock.
      - ``freeze_i`` high
      - N held, dropping cleared, dwell restarts
    * - 5
-     - cycle start, S > N x ``add_level``, and dropping or N < P
-     - If dropping, the drop is cancelled and N held. Otherwise
-       N = N + 1. The dwell restarts in both cases.
+     - cycle start, dropping, and S > N x ``add_level`` or N <= L
+     - The drop is cancelled and N held, dwell restarts
    * - 6
+     - cycle start, not dropping, N < P, and S > N x ``add_level`` or
+       N < L
+     - N = N + 1, dwell restarts
+   * - 7
      - cycle start, dropping, and the leaving phase is ready
      - N = N - 1, dropping cleared, dwell restarts
-   * - 7
-     - cycle start, not dropping, N > 2, I_p < (N - 1) x ``drop_level``
+   * - 8
+     - cycle start, not dropping, N > L, I_p < (N - 1) x ``drop_level``
        and the dwell has passed
      - dropping set, the time-out count starts
-   * - 8
+   * - 9
      - otherwise
      - N held
 
@@ -325,6 +329,19 @@ phase: a phase is added when the active phases carry more than
 ``add_level`` each, and one is dropped when the phases that stay would
 carry less than ``drop_level`` each. The gap between the two is the
 hysteresis, so ``drop_level`` must be below ``add_level``.
+
+The floor L is the smallest count that drops reach. Rule 8 starts a drop
+only while N > L, and the phase that leaves takes N to N - 1 >= L. When
+``phase.min_active`` is written above the active count, rule 6 raises N
+by one at every cycle start, with no dwell and whatever the load, until
+N = L. A drop in progress when N <= L is cancelled at the next cycle start
+(rule 5), so a drop never takes N below the floor that is in force when
+the phase leaves. A floor at or above P keeps N at P in ON. When the floor
+is lowered below N nothing happens at once, and the next drop needs the
+dwell and the drop level as usual. For example, with P = 8, N = 2 and the
+floor written from 1 to 4 in clock t, the register file presents it in
+clock t + 2, N becomes 3 at the first cycle start after that and 4 at the
+next one, and the dwell restarts at both.
 
 The ``active_count_o`` output is N in ON with ``phase.enable`` 1, and
 ``dpwm.populated`` in the same clock otherwise, so outside ON the DPWM
@@ -393,7 +410,7 @@ gives these total currents (filtered):
      - none
    * - drop below (A)
      - none
-     - none
+     - 8
      - 16
      - 24
      - 32
@@ -402,10 +419,12 @@ gives these total currents (filtered):
      - 56
 
 So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
-two phases, one phase per dwell (750 cycles, 1 ms) plus its steering time.
-The phase manager never drops below two phases (``MinActivePhases`` in
-``bvr_pkg``), because the default compensator oscillates with the 150 nH
-of a single phase.
+one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
+From one phase, a load that rises past 12 A adds the second phase at the
+next cycle start, and each further add follows at a cycle start as soon as
+the latest total exceeds N x 12 A. A single phase must be stable with the
+compensator in force (see Compensator). Software that runs a compensator
+which is not stable at low counts can raise ``phase.min_active``.
 
 Settings
 ~~~~~~~~
@@ -459,6 +478,10 @@ Settings
      - 8
      - A sample of the leaving phase from 1 to this value minus 1 (under
        1 A) ends the drop
+   * - ``phase.min_active``
+     - 1
+     - Fewest active phases that drops reach, 1 to 8. The floor is the
+       smaller of this value and ``dpwm.populated``.
 
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears

@@ -539,6 +539,11 @@ Phase management
      - RW
      - 0x0008
      - [7:0] ``phase.zero_level``
+   * - 0x96
+     - ``PH_MIN_ACTIVE``
+     - RW
+     - 0x0001
+     - [3:0] ``phase.min_active``, 1 to 8
    * - 0x98
      - ``PH_STATUS``
      - RO
@@ -549,7 +554,9 @@ These registers exist in every build. With ``PHASE_MGMT`` = 0 they are
 written and read back as usual but have no effect. The two levels are
 checked one register at a time, so a drop level at or above the add level
 is accepted. The phase manager needs the drop level below the add level,
-and software must keep that order when it moves both.
+and software must keep that order when it moves both. ``PH_MIN_ACTIVE``
+is checked against its own range only, so a floor above ``DPWM_POPULATED``
+is accepted and acts as the populated count.
 
 Telemetry
 ~~~~~~~~~
