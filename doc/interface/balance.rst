@@ -336,9 +336,11 @@ only while N > L, and the phase that leaves takes N to N - 1 >= L. When
 by one at every cycle start, with no dwell and whatever the load, until
 N = L. A drop in progress when N <= L is cancelled at the next cycle start
 (rule 5), so a drop never takes N below the floor that is in force when
-the phase leaves. A floor at or above P keeps N at P in ON. When the floor
-is lowered below N nothing happens at once, and the next drop needs the
-dwell and the drop level as usual. For example, with P = 8, N = 2 and the
+the phase leaves. A floor at or above P keeps N at P in ON. A floor
+lowered below N changes nothing by itself. Drops then resume under rule 8,
+and because a setting write does not restart the dwell, the first of them
+can start at the next cycle start when the dwell has already passed. For
+example, with P = 8, N = 2 and the
 floor written from 1 to 4 in clock t, the register file presents it in
 clock t + 2, N becomes 3 at the first cycle start after that and 4 at the
 next one, and the dwell restarts at both.
