@@ -167,8 +167,8 @@ default compensator.
      - 240, 3
      - Per-phase overcurrent above 30 A for 3 samples
    * - ``prot.oc_total_level``, ``prot.oc_total_debounce``
-     - 1200, 4
-     - Total overcurrent above 150 A for 4 evaluations
+     - 1440, 4
+     - Total overcurrent above 180 A for 4 evaluations
    * - ``prot.ov_level``, ``prot.ov_clear_level``, ``prot.ov_debounce``
      - 160, 80, 2
      - Overvoltage beyond 100 mV above the setpoint for 2 samples, clear

@@ -46,9 +46,71 @@ after it stops being driven, so a tri-stated phase adds nothing. The total
 is a three-stage adder tree. For a clock t with at least one current
 strobe, the total of the latest codes as they stand after clock t is
 compared in clock t + 3, and an ``oc_total`` fault latches in clock t + 4.
-For example, with 200 on each of phases 0 to 5 driven and phases 6 and 7
-tri-stated, the total is 1200 and is inside the default level, whatever
+For example, with 240 on each of phases 0 to 5 driven and phases 6 and 7
+tri-stated, the total is 1440 and is inside the default level, whatever
 codes phases 6 and 7 report.
+
+Rated range and default levels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rail is rated at 15 A per populated phase:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``dpwm.populated``
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - Rated current (A)
+     - 15
+     - 30
+     - 45
+     - 60
+     - 75
+     - 90
+     - 105
+     - 120
+
+A *rated step* is a load step with a slope of up to 400 A/us between any
+two loads from 0 A to the rated current, at a VID from 0.6 to 1.2 V, on
+the reference plant (12 V, 150 nH per phase, 1.5 mF with 0.3 mOhm ESR) and
+with every setting other than the VID and ``dpwm.populated`` at its reset
+value. With fast mode enabled, no cause may latch during a rated step or
+its recovery, whatever number of phases the phase manager has left active
+before it. Without fast mode there is no such rule. From fewer active
+phases a large step then undershoots past the UV level or drives the
+active phases past their own level, and that fault is the intended
+outcome.
+
+The default levels sit above the highest current that the recovery from a
+rated step reaches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Reset value
+     - Level
+   * - ``prot.oc_phase_level``
+     - 240
+     - 30 A per phase, twice the rated phase current
+   * - ``prot.oc_total_level``
+     - 1440
+     - 180 A, 1.5 times the rated current of eight phases
+
+With six or fewer populated phases the total cannot pass 1440 unless a
+phase passes 240, so the per-phase level is the one that acts there.
+Software that wants a total limit at a lower count writes
+``prot.oc_total_level`` itself, for example 12 codes per rated ampere
+(720 for 60 A at four phases). A saturated sample of 255 (31.875 A) is
+beyond the per-phase level, so a sense that saturates still trips.
 
 Latch and pins
 ~~~~~~~~~~~~~~

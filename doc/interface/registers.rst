@@ -124,7 +124,7 @@ Protection
    * - 0x11
      - ``OC_TOTAL``
      - RW
-     - 0x44B0
+     - 0x45A0
      - [10:0] ``prot.oc_total_level``, [15:12] ``prot.oc_total_debounce``
    * - 0x12
      - ``OV``
