@@ -304,11 +304,11 @@ shows in the next clock.
      - ``freeze_i`` high
      - N held, dropping cleared, dwell restarts
    * - 5
-     - cycle start, dropping, and S > N x ``add_level`` or N <= L
+     - cycle start, dropping, and either S > N x ``add_level`` or N <= L
      - The drop is cancelled and N held, dwell restarts
    * - 6
-     - cycle start, not dropping, N < P, and S > N x ``add_level`` or
-       N < L
+     - cycle start, not dropping, N < P, and either S > N x ``add_level``
+       or N < L
      - N = N + 1, dwell restarts
    * - 7
      - cycle start, dropping, and the leaving phase is ready
@@ -340,9 +340,8 @@ the phase leaves. A floor at or above P keeps N at P in ON. A floor
 lowered below N changes nothing by itself. Drops then resume under rule 8,
 and because a setting write does not restart the dwell, the first of them
 can start at the next cycle start when the dwell has already passed. For
-example, with P = 8, N = 2 and the
-floor written from 1 to 4 in clock t, the register file presents it in
-clock t + 2, N becomes 3 at the first cycle start after that and 4 at the
+example, with P = 8, N = 2 and the floor written from 1 to 4 in clock t,
+the register file presents it in clock t + 2, N becomes 3 at the first cycle start after that and 4 at the
 next one, and the dwell restarts at both.
 
 The ``active_count_o`` output is N in ON with ``phase.enable`` 1, and
