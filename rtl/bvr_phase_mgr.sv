@@ -1,10 +1,11 @@
 // Phase manager. It filters the total current and, in ON, adds a phase at a
-// cycle start when the active phases carry more than the add level each, or
-// starts a drop after the dwell when the phases that stay would carry less
-// than the drop level each. A drop keeps the leaving phase active while the
-// balance steers its current away, and removes it once a sample shows it
-// near zero or the time-out runs out. STEP sets every populated phase at
-// once, and a fast mode or lockout holds the count and restarts the dwell.
+// cycle start when the active phases carry more than the add level each or
+// the count is below its floor, or starts a drop after the dwell when the
+// phases that stay would carry less than the drop level each. A drop keeps
+// the leaving phase active while the balance steers its current away, and
+// removes it once a sample shows it near zero or the time-out runs out.
+// STEP sets every populated phase at once, and a fast mode or lockout holds
+// the count and restarts the dwell.
 module bvr_phase_mgr
   import bvr_pkg::*;
 (
@@ -61,6 +62,9 @@ module bvr_phase_mgr
   logic running;
   logic dwell_restart;
   phase_idx_t leaving;
+  phase_count_t floor_count;
+  logic below_floor;
+  logic at_floor;
 
   // Total current filter
   assign filter_diff = filter_diff_t'({total_i, {FilterFracW{1'b0}}}) -
@@ -68,13 +72,18 @@ module bvr_phase_mgr
   assign filter_d = total_valid_i ?
       filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
 
+  // A minimum above the populated count acts as the populated count
+  assign floor_count = (cfg_i.min_active < populated_i) ? cfg_i.min_active : populated_i;
+  assign below_floor = count_q < floor_count;
+  assign at_floor = count_q <= floor_count;
+
   // Levels for the present count
   assign current = level_t'(filter_q >> FilterFracW);
   assign add_level = level_t'(count_q) * level_t'(cfg_i.add_level);
   assign drop_level = (level_t'(count_q) - level_t'(1)) * level_t'(cfg_i.drop_level);
   // Adds use the latest total, because the filter lags a fast ramp by tens of amperes
   assign add_wanted = level_t'(total_q) > add_level;
-  assign drop_wanted = (count_q > phase_count_t'(MinActivePhases)) && (current < drop_level);
+  assign drop_wanted = !at_floor && (current < drop_level);
 
   // Dwell and time-out count this cycle start too
   assign dwell_passed = (17'(dwell_q) + 17'd1) >= 17'(cfg_i.dwell_cycles);
@@ -105,9 +114,11 @@ module bvr_phase_mgr
     end else if (freeze_i) begin
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
-    end else if (cycle_start_i && add_wanted && (dropping_q || count_q < populated_i)) begin
-      if (!dropping_q) count_d = count_q + 1'b1;
+    end else if (cycle_start_i && dropping_q && (add_wanted || at_floor)) begin
       dropping_d = 1'b0;
+      dwell_restart = 1'b1;
+    end else if (cycle_start_i && (add_wanted || below_floor) && count_q < populated_i) begin
+      count_d = count_q + 1'b1;
       dwell_restart = 1'b1;
     end else if (cycle_start_i && dropping_q && ready) begin
       count_d = count_q - 1'b1;
@@ -152,6 +163,8 @@ module bvr_phase_mgr
 
   `BVR_ASSERT(a_count_bounded, count_q <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_dropping_above_minimum, dropping_q |-> count_q > phase_count_t'(MinActivePhases))
+  `BVR_ASSERT(a_drop_above_floor,
+              cycle_start_i && !dropping_q && dropping_d |-> count_q > floor_count)
   `BVR_ASSERT(
       a_one_step,
       (count_d == count_q) || set_all_i || !running || (count_q > populated_i) || (count_d == count_q + 1'b1) || (count_d == count_q - 1'b1))

@@ -10,8 +10,8 @@ package bvr_pkg;
   localparam int unsigned SampleSpacing = 16;
   localparam int unsigned DecimFactor = 4;
 
-  // The default compensator is unstable with one phase's 150 nH, so shedding stops at two
-  localparam int unsigned MinActivePhases = 2;
+  // Lowest floor the phase manager can be set to
+  localparam int unsigned MinActivePhases = 1;
 
   // Data widths
   localparam int unsigned ErrW = 9;
@@ -249,12 +249,13 @@ package bvr_pkg;
   } load_line_cfg_t;
 
   typedef struct packed {
-    logic        enable;
-    isense_sum_t add_level;
-    isense_sum_t drop_level;
-    dwell_t      dwell_cycles;
-    timeout_t    drop_timeout_cycles;
-    isense_t     zero_level;
+    logic         enable;
+    isense_sum_t  add_level;
+    isense_sum_t  drop_level;
+    dwell_t       dwell_cycles;
+    timeout_t     drop_timeout_cycles;
+    isense_t      zero_level;
+    phase_count_t min_active;
   } phase_cfg_t;
 
   typedef struct packed {shift_t average_shift;} telemetry_cfg_t;
@@ -387,7 +388,7 @@ package bvr_pkg;
       prot: '{
           oc_phase_level: 8'd240,
           oc_phase_debounce: 4'd3,
-          oc_total_level: 11'd1200,
+          oc_total_level: 11'd1440,
           oc_total_debounce: 4'd4,
           ov_level: 8'd160,
           ov_clear_level: 8'd80,
@@ -426,7 +427,8 @@ package bvr_pkg;
           drop_level: 11'd64,
           dwell_cycles: 16'd750,
           drop_timeout_cycles: 8'd255,
-          zero_level: 8'd8
+          zero_level: 8'd8,
+          min_active: 4'd1
       },
       telemetry: '{average_shift: 4'd6}
   };
@@ -542,6 +544,7 @@ package bvr_pkg;
   localparam reg_addr_t AddrPhDwell = 8'h93;
   localparam reg_addr_t AddrPhDropTimeout = 8'h94;
   localparam reg_addr_t AddrPhZeroLevel = 8'h95;
+  localparam reg_addr_t AddrPhMinActive = 8'h96;
   localparam reg_addr_t AddrPhStatus = 8'h98;
 
   // Telemetry, eight phase currents from AddrTelemIphase0 up
@@ -741,6 +744,8 @@ package bvr_pkg;
   localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
+  localparam int unsigned FieldPhMinActiveLsb = 0;
+  localparam int unsigned FieldPhMinActiveW = PhaseCountW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
   localparam int unsigned FieldPhStatusActiveW = PhaseCountW;
   localparam int unsigned FieldPhStatusDroppingLsb = 4;
@@ -782,6 +787,8 @@ package bvr_pkg;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
   localparam int unsigned MaxPhDropTimeout = 255;
+  localparam int unsigned MinPhMinActive = MinActivePhases;
+  localparam int unsigned MaxPhMinActive = NumPhases;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault
@@ -858,6 +865,7 @@ package bvr_pkg;
   localparam reg_data_t ResetPhDwell = reg_data_t'(CfgDefault.phase.dwell_cycles);
   localparam reg_data_t ResetPhDropTimeout = reg_data_t'(CfgDefault.phase.drop_timeout_cycles);
   localparam reg_data_t ResetPhZeroLevel = reg_data_t'(CfgDefault.phase.zero_level);
+  localparam reg_data_t ResetPhMinActive = reg_data_t'(CfgDefault.phase.min_active);
   localparam reg_data_t ResetTelemConfig = reg_data_t'(CfgDefault.telemetry.average_shift);
 
   /* verilator lint_on UNUSEDPARAM */

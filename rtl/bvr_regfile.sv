@@ -343,6 +343,12 @@ module bvr_regfile
         writable = mask(FieldPhZeroLevelLsb, FieldPhZeroLevelW);
         cfg_next.phase.zero_level = wdata[FieldPhZeroLevelLsb+:FieldPhZeroLevelW];
       end
+      AddrPhMinActive: begin
+        writable = mask(FieldPhMinActiveLsb, FieldPhMinActiveW);
+        fields_legal = fields_legal && in_range(int'(wdata[FieldPhMinActiveLsb+:FieldPhMinActiveW]),
+                                                MinPhMinActive, MaxPhMinActive);
+        cfg_next.phase.min_active = wdata[FieldPhMinActiveLsb+:FieldPhMinActiveW];
+      end
       AddrTelemConfig: begin
         writable = mask(FieldTelemConfigAverageShiftLsb, FieldTelemConfigAverageShiftW);
         cfg_next.telemetry.average_shift =
@@ -580,6 +586,7 @@ module bvr_regfile
       AddrPhDropTimeout:
       read_data[FieldPhDropTimeoutLsb+:FieldPhDropTimeoutW] = cfg_q.phase.drop_timeout_cycles;
       AddrPhZeroLevel: read_data[FieldPhZeroLevelLsb+:FieldPhZeroLevelW] = cfg_q.phase.zero_level;
+      AddrPhMinActive: read_data[FieldPhMinActiveLsb+:FieldPhMinActiveW] = cfg_q.phase.min_active;
       AddrPhStatus: begin
         read_data[FieldPhStatusActiveLsb+:FieldPhStatusActiveW] = phase_status_i.active;
         read_data[FieldPhStatusDroppingLsb+:FieldPhStatusDroppingW] = phase_status_i.dropping;

@@ -119,9 +119,10 @@ module tb_phase_mgr;
       previous = model.n;
       if (cycle_start) cycle_index++;
       model.tick(in);
+      // Adds and drops told apart by the count
       if (model.n != previous) begin
-        if (model.rule == 5) adds++;
-        if (model.rule == 6) begin
+        if (model.rule > 4 && model.n > previous) adds++;
+        if (model.rule > 4 && model.n < previous) begin
           drops++;
           if (model.drop_timed_out) timeouts++;
         end
@@ -355,21 +356,7 @@ module tb_phase_mgr;
     @(negedge clk);
     restart();
 
-    case (test_name)
-      "add_drop_levels": test_add_drop_levels();
-      "hysteresis": test_hysteresis();
-      "dwell": test_dwell();
-      "one_drop_per_dwell": test_one_drop_per_dwell();
-      "drop_zero_level": test_drop_zero_level();
-      "drop_timeout": test_drop_timeout();
-      "set_all": test_set_all();
-      "freeze": test_freeze();
-      "populated_bound": test_populated_bound();
-      "not_on": test_not_on();
-      "reset_mid_drop": test_reset_mid_drop();
-      "random": test_random();
-      default: fail($sformatf("unknown test %s", test_name));
-    endcase
+    run_test(test_name);
 
     wait_clocks(4);
     $display("%0d clocks compared, %0d mismatches", compared, mismatches);

@@ -272,6 +272,14 @@ task automatic test_set_all();
   step();
   expect_state(NumPhases, 1, "drop after the dwell");
 
+  // From a single active phase
+  reach_count(1);
+  set_all = 1'b1;
+  step();
+  set_all = 1'b0;
+  expect_state(NumPhases, 0, "clock after set_all from one phase");
+  wait_clocks(3);
+
   // Held high over cycle starts, with freeze, from a lower populated count
   populated = 4'd6;
   step();
@@ -438,7 +446,9 @@ task automatic test_random();
   int pick;
   int level;
   int ramp_to;
+  bit floor_on;
   if (!$value$plusargs("RUNS=%d", runs)) runs = 400;
+  if (!$value$plusargs("FLOOR=%d", floor_on)) floor_on = 1'b0;
   cycle_clocks = 16 + int'(random_below(24));
   phase_jitter = 4;
   restart();
@@ -486,6 +496,8 @@ task automatic test_random();
       cfg.dwell_cycles = dwell_t'(random_below(8));
       cfg.zero_level = isense_t'(random_below(20));
       cfg.drop_timeout_cycles = timeout_t'(random_below(40));
+      if (floor_on)
+        cfg.min_active = phase_count_t'((random_below(2) == 0) ? 1 : 1 + random_below(NumPhases));
       wait_clocks(random_below(2 * cycle_clocks));
     end else if (pick < 74) begin
       seq_state = seq_state_e'(random_below(5));
@@ -515,4 +527,203 @@ task automatic test_random();
         "random run did not reach every rule");
   check(timeouts > 0 && drops > timeouts && cancels > 0,
         "random run did not end drops every way");
+endtask
+
+// Shed from two phases to one and add back under a rising load
+task automatic test_shed_to_one();
+  cfg.dwell_cycles = 16'd1;
+  cfg.drop_timeout_cycles = 8'd50;
+  restart();
+  reach_count(2);
+  settle_filter(int'(cfg.drop_level) - 1);
+  single_cycle_start();
+  expect_state(2, 1, "drop from two phases");
+  request_sample[1] = 1'b1;
+  request_code[1] = 1;
+  step();
+  single_cycle_start();
+  expect_state(1, 0, "one phase left");
+  settle_filter(0);
+  wait_cycles_alone(4);
+  expect_state(1, 0, "no drop below one phase");
+  for (int n = 1; n < NumPhases; n++) begin
+    settle_filter(n * int'(cfg.add_level) + 1);
+    single_cycle_start();
+    expect_state(n + 1, 0, $sformatf("add from %0d phases", n));
+  end
+endtask
+
+// The floor stops drops, and a floor above the count raises it by one per cycle start
+task automatic test_min_active();
+  cfg.dwell_cycles = 16'd1;
+  cfg.drop_timeout_cycles = 8'd50;
+  restart();
+
+  // Written above the count, with no load
+  reach_count(2);
+  settle_filter(0);
+  cfg.min_active = 4'd4;
+  step();
+  single_cycle_start();
+  expect_state(3, 0, "floor of 4 from two phases, first cycle start");
+  single_cycle_start();
+  expect_state(4, 0, "floor of 4, second cycle start");
+  wait_cycles_alone(4);
+  expect_state(4, 0, "held at the floor with no load");
+
+  // Lowered below the count, the dwell has passed already
+  cfg.min_active = 4'd2;
+  step();
+  single_cycle_start();
+  expect_state(4, 1, "drop at the first cycle start under a lower floor");
+
+  // Raised to the count during a drop whose leaving phase is ready
+  request_sample[3] = 1'b1;
+  request_code[3] = 1;
+  step();
+  cfg.min_active = 4'd4;
+  step();
+  single_cycle_start();
+  expect_state(4, 0, "drop cancelled by the floor");
+  wait_cycles_alone(3);
+  expect_state(4, 0, "no drop at the floor");
+
+  // Above the populated count, then the populated count raised
+  cfg.min_active = 4'd8;
+  populated = 4'd5;
+  step();
+  single_cycle_start();
+  expect_state(5, 0, "floor of 8 with five populated");
+  wait_cycles_alone(3);
+  expect_state(5, 0, "held at the populated count");
+  populated = 4'd8;
+  step();
+  for (int n = 6; n <= NumPhases; n++) begin
+    single_cycle_start();
+    expect_state(n, 0, "floor of 8 after populated raised");
+  end
+
+  // No raise while frozen
+  cfg.min_active = 4'd1;
+  reach_count(1);
+  cfg.min_active = 4'd3;
+  freeze = 1'b1;
+  wait_cycles_alone(3);
+  expect_state(1, 0, "floor raised during freeze");
+  freeze = 1'b0;
+  single_cycle_start();
+  expect_state(2, 0, "first cycle start after freeze");
+  single_cycle_start();
+  expect_state(3, 0, "second cycle start after freeze");
+endtask
+
+// Test dispatch
+// Every group runs in a process of its own and so becomes a C++ function
+// of its own. Verilator inlines every helper call, and one process for all
+// tests made one function, and one file, of about 20 MB. The groups are
+// kept under about 3.5 MB each.
+task automatic run_level_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "add_drop_levels": test_add_drop_levels();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_dwell_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "hysteresis": test_hysteresis();
+    "dwell": test_dwell();
+    "one_drop_per_dwell": test_one_drop_per_dwell();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_drop_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "drop_zero_level": test_drop_zero_level();
+    "drop_timeout": test_drop_timeout();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_step_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "set_all": test_set_all();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_hold_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "freeze": test_freeze();
+    "reset_mid_drop": test_reset_mid_drop();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_bound_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "populated_bound": test_populated_bound();
+    "shed_to_one": test_shed_to_one();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_state_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "not_on": test_not_on();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_floor_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "min_active": test_min_active();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_random_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "random": test_random();
+    default: found = 1'b0;
+  endcase
+endtask
+
+task automatic run_test(input string name);
+  bit in_level;
+  bit in_dwell;
+  bit in_drop;
+  bit in_step;
+  bit in_hold;
+  bit in_bound;
+  bit in_state;
+  bit in_floor;
+  bit in_random;
+  int claims;
+
+  fork
+    run_level_test(name, in_level);
+    run_dwell_test(name, in_dwell);
+    run_drop_test(name, in_drop);
+    run_step_test(name, in_step);
+    run_hold_test(name, in_hold);
+    run_bound_test(name, in_bound);
+    run_state_test(name, in_state);
+    run_floor_test(name, in_floor);
+    run_random_test(name, in_random);
+  join
+
+  claims = in_level + in_dwell + in_drop + in_step + in_hold + in_bound + in_state + in_floor + in_random;
+  if (claims == 0) fail($sformatf("unknown test %s", name));
+  if (claims > 1) fail($sformatf("test %s is known to %0d groups", name, claims));
 endtask

@@ -284,29 +284,39 @@ module tb_protection;
   task automatic test_oc_total();
     phase_mask_t all;
     all = '1;
+
+    // 6 x 240 is exactly the default level, the undriven phases add nothing
     driven = 8'b0011_1111;
-    // 6 x 200 is exactly the level, the undriven phases add nothing
-    repeat (6) isense_all(all, 200);
+    repeat (6) isense_all(all, 240);
     check(!fault, "total at the level with undriven phases");
+
+    // 6 x 206 + 204 on seven phases is the level again
+    driven = 8'b0111_1111;
+    repeat (2) isense_all(all, 204);
+    repeat (4) isense_all(8'b0011_1111, 206);
+    check(!fault, "seven phases at the level");
+
     // three evaluations over the level, then one at it
     repeat (3) begin
-      isense_data[0]  = 8'd201;
+      isense_data[0]  = 8'd207;
       isense_valid[0] = 1'b1;
       tick(8);
     end
-    isense(0, 200, 8);
+    isense(0, 206, 8);
     check(!fault, "three evaluations over, debounce 4");
+
     // phase 0 stops being driven, so its code is dropped from the total
     isense(0, 255, 8);
     driven[0] = 1'b0;
     repeat (5) isense(1, 240, 8);
     check(!fault, "latest code cleared when phase 0 stops being driven");
     driven[0] = 1'b1;
-    isense(0, 200, 8);
-    // 200 * 5 + 240 = 1240 from now on, trip on the fourth evaluation
-    repeat (2) isense(2, 200, 8);
+    isense(0, 206, 8);
+
+    // 206 * 5 + 240 + 204 = 1474 from now on, trip on the fourth evaluation
+    repeat (2) isense(2, 206, 8);
     isense_valid[3] = 1'b1;
-    isense_data[3]  = 8'd200;
+    isense_data[3]  = 8'd206;
     tick();
     for (int i = 1; i < TotalLatency; i++) begin
       check(!fault, $sformatf("total not latched %0d clocks after the strobe", i));

@@ -179,7 +179,7 @@ module tb_regfile;
     case (addr) inside
       8'h01, 8'h02, 8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h20, 8'h21, 8'h22, 8'h23, 8'h24, 8'h30,
       8'h31, 8'h32, 8'h40, [8'h48 : 8'h4E], 8'h50, [8'h51 : 8'h54], [8'h60 : 8'h63], 8'h70, 8'h71,
-      8'h80, 8'h81, [8'h90 : 8'h95], 8'hA0:
+      8'h80, 8'h81, [8'h90 : 8'h96], 8'hA0:
       return KIND_RW;
       8'h00, 8'h03, 8'h18, 8'h19, 8'h28, 8'h29, 8'h2A, 8'h34, 8'h35, 8'h36, 8'h41, 8'h44, 8'h45,
       8'h58, 8'h59, 8'h5A, 8'h72, [8'h78 : 8'h7F], 8'h82, 8'h98, [8'hA1 : 8'hA3], [8'hA8 : 8'hAF]:
@@ -207,7 +207,7 @@ module tb_regfile;
       8'h50, 8'h62, 8'h90: return 16'h0001;
       8'h52, 8'h53, 8'h71: return 16'h03FF;
       8'h60, 8'h61: return 16'h01FF;
-      8'h63: return 16'h000F;
+      8'h63, 8'h96: return 16'h000F;
       8'h70: return 16'h00F1;
       8'h80: return 16'h0FF1;
       8'h81, 8'h94, 8'h95: return 16'h00FF;
@@ -233,7 +233,7 @@ module tb_regfile;
       8'h51: return value[7:0] != 0 && value[15:8] >= value[7:0];
       8'h52: return value != 0;
       8'h60, 8'h61: return value <= 127;
-      8'h63: return in_span(value, 1, 8);
+      8'h63, 8'h96: return in_span(value, 1, 8);
       8'h71: return value <= 511;
       default: return 1;
     endcase
@@ -286,6 +286,7 @@ module tb_regfile;
       8'h93: return c.phase.dwell_cycles;
       8'h94: return 16'(c.phase.drop_timeout_cycles);
       8'h95: return 16'(c.phase.zero_level);
+      8'h96: return 16'(c.phase.min_active);
       8'hA0: return 16'(c.telemetry.average_shift);
       default: return 16'h0;
     endcase
@@ -338,6 +339,7 @@ module tb_regfile;
       8'h93: c.phase.dwell_cycles = v;
       8'h94: c.phase.drop_timeout_cycles = v[7:0];
       8'h95: c.phase.zero_level = v[7:0];
+      8'h96: c.phase.min_active = v[3:0];
       8'hA0: c.telemetry.average_shift = v[3:0];
       default: ;
     endcase

@@ -38,6 +38,7 @@ task automatic test_map_reset();
   expect_read(8'h00, 16'hB801, "identification");
   expect_read(8'h38, PidCoefDefault.kp, "bank 0 kp");
   expect_read(8'h3F, PidCoefDefault.kf, "bank 1 kf");
+  expect_read(8'h96, 16'h0001, "minimum active phases");
   if (dump != 0) $fclose(dump);
 endtask
 
