@@ -8,7 +8,9 @@ and the test that covers it. Rows A to C come from a second review of the
 architecture, and rows D to I from a review of four rule changes made after
 the units ran at the top level (STEP sizing scaled by the populated count,
 the hand-back offset bleed, trims cleared at a count change and the
-load-line hysteresis). A covering test listed as a known issue in the README runs in
+load-line hysteresis). Rows J to M come from case work on the settable
+phase floor and the overcurrent defaults, done by the author of those
+rules. The independent review of these two changes is still to be done. A covering test listed as a known issue in the README runs in
 ``make test`` but does not pass yet. Test names are written as area/test.
 
 .. list-table::
@@ -311,3 +313,44 @@ load-line hysteresis). A covering test listed as a known issue in the README run
        centre, and a wider h would cost target 2 accuracy. The AVP move is
        slewed by the reference generator.
      - top/avp_noise (code centre only, README known issues)
+   * - J
+     - A 120 A step from 2 A at 1.2 V with fast mode on, 8 phases. The
+       inductor total peaks at 150.6 A and 157.5 A in the two cases, the
+       sensed total stays above 1200 for four evaluations, and
+       ``oc_total`` latches after both.
+     - high
+     - The default total level is 1440 (180 A), 22.5 A above the worst
+       measured peak. The rated current per populated count and the rule
+       that no cause latches in a rated step with fast mode on are in the
+       specification.
+     - top/step_grid_8ph_1v2, protection/oc_total
+   * - K
+     - The floor is raised to 4 while a drop from 4 is in progress and
+       the leaving phase has already shown a low sample. If the end of the
+       drop came first in the chain, N would fall to 3 at the cycle start
+       and be raised to 4 at the next one, two count changes that clear
+       every trim twice.
+     - medium
+     - The cancel of a drop at or below the floor comes ahead of the end
+       of a drop, so the phase stays.
+     - phase_mgr/min_active
+   * - L
+     - The floor is lowered from 4 to 2 long after the last count change.
+       The first text said nothing happens at once, while the dwell has
+       already passed and a drop starts at the next cycle start.
+     - low
+     - The specification says that a setting write does not restart the
+       dwell, so the first drop can start at the next cycle start.
+     - phase_mgr/min_active
+   * - M
+     - A drop from 2 to 1 starts at 6 A and the load rises to 18 A while
+       the leaving phase steers. 18 A is below the add level of 2 phases
+       (24 A), so the drop completes, and at the next cycle start 18 A is
+       above the add level of one phase (12 A), so the phase comes back.
+       The same holds at every count.
+     - low
+     - None in this release. The phase is out for one switching cycle and
+       both changes follow the levels. Cancelling at (N - 1) times the add
+       level would avoid it and is left for a later rule change.
+     - No directed test. The random phase manager tests reach it against
+       the model.

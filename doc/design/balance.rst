@@ -200,8 +200,9 @@ rules run every clock in one priority chain:
    populated count.
 2. ``freeze_i``: N holds, a drop in progress is cancelled and the dwell
    restarts.
-3. At a cycle start: an add (which cancels a drop in progress instead),
-   then the end of a drop, then the start of a drop.
+3. At a cycle start: the cancel of a drop (by the add level or the floor),
+   an add (by the add level or because N is below the floor), then the end
+   of a drop, then the start of a drop.
 
 The levels are per phase, so the thresholds are N x ``add_level`` and
 (N - 1) x ``drop_level``. Both are 4 x 11-bit products that we compute
@@ -223,11 +224,25 @@ default levels the leaving phase carries at most 8 A when the drop starts,
 so even a time-out dumps little current into the output.
 
 With the defaults a rail at 5 A sheds one phase per dwell from eight down
-to two, and at 120 A all eight stay on. Two is the floor
-(``MinActivePhases``), because with one phase the plant's inductance is
-eight times that of the design point and the default compensator
-oscillates (a closed-loop run at 5 A and 0.8 V grew to plus or minus
-90 mV within 200 cycles of the drop to one phase).
+to one, and at 120 A all eight stay on. The floor is
+min(``phase.min_active``, populated), a 4-bit compare that we form
+combinationally next to the levels. Clamping to the populated count in the
+unit, rather than refusing a floor above it in the register file, lets
+software program the floor once and move the populated count freely. The
+floor acts on both sides. It gates the start of a drop (N above the floor),
+cancels a drop in progress once N is at or below it, and raises N by one
+per cycle start while N is below it. The cancel sits ahead of the drop's
+end in the chain, so a floor raised in the cycle in which the leaving phase
+becomes ready still keeps the phase.
+
+One phase used to be out of reach because the default compensator
+oscillated with the inductance of a single phase, eight times that of the
+design point (a closed-loop run at 5 A and 0.8 V grew to plus or minus
+90 mV within 200 cycles of the drop to one phase). A floor of one is the
+default now, and it relies on a compensator that is stable at every active
+count (see the compensator section). ``MinActivePhases`` in ``bvr_pkg`` is now only the lowest legal
+floor. A board whose compensator is not stable at low counts keeps its
+rail there by writing a higher floor.
 
 Verification
 ^^^^^^^^^^^^
@@ -271,6 +286,12 @@ balance's mean sum and share errors are exact by their widths and need no
 check.
 
 The phase manager has its own testbench on the verification side, written
-from the specification. The top-level tests run with the balance and the
+from the specification. The floor is exercised by ``phase_mgr/shed_to_one``
+(two phases to one and back up under a rising load),
+``phase_mgr/min_active`` (a floor written above and below the count, during
+a drop, above the populated count and during a freeze) and
+``phase_mgr/random_floor``. The testbench dispatches its tests in groups,
+each in a process of its own, so that no generated C++ file grows past a
+few megabytes. The top-level tests run with the balance and the
 phase manager at their reset values, and the PWM pulse check there adds
 each phase's trim and skips the cycles around an active count change.

@@ -106,6 +106,57 @@ A total overcurrent therefore latches three clocks later than a per-phase
 one. A phase that stops being driven has its code cleared in the next
 clock, so a tri-stated phase never props the total up.
 
+Overcurrent defaults
+^^^^^^^^^^^^^^^^^^^^
+
+The levels have to clear the current that a rated step leaves behind, not
+just the rated current. After a step the inductors must carry the load and
+recharge the output capacitors as well, so the total overshoots the new load
+for a few microseconds. At 8 phases and 1.2 V the closed-loop grid
+(``top/step_grid_8ph_1v2``, ``make test``) measured these peaks of the
+total inductor current with fast mode on:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Step (A)
+     - Cases
+     - Peak total (A)
+     - Surplus over the load (A)
+   * - 2 to 40
+     - 16 positions
+     - 45.3 to 48.3
+     - 5.3 to 8.3
+   * - 2 to 80
+     - 2 positions
+     - 95.3 to 100.2
+     - 15.3 to 20.2
+   * - 2 to 120
+     - 2 positions
+     - 150.6 to 157.5
+     - 30.6 to 37.5
+
+The surplus grows with the step, about 30 % of it at 120 A. The old total
+level of 1200 (150 A) sat below both 120 A cases, and the sensed total
+stayed above it for the four evaluations of the debounce, so both latched
+``oc_total`` (fault 00010 in the grid log). We raise the total level to
+1440 (180 A), which leaves 22.5 A (14 %) over the worst measured peak and
+still trips a steady overload of 1.5 times the rated current.
+
+The per-phase level stays at 240 (30 A). STEP turns every populated phase
+on with the same duty, so the surplus splits evenly and the worst 120 A
+case puts about 157.5 / 8 = 19.7 A on each phase. The balance keeps the
+phases within about 2 A of each other in steady state, so the worst phase
+stays near 22 A, 8 A below the level. The top code of the 8-bit sample
+is 255 (31.875 A), so the level cannot go much higher without losing the
+per-phase check altogether.
+
+The phase sample is taken at mid on-time and gives the average inductor
+current, not the ripple peak, so both levels compare against averages. The
+inductor peak is higher by half the ripple, 4.8 A per phase at 1.2 V and
+2.5 A at 0.6 V, which the power stage must carry in any case.
+
 Latch, hold and clear
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -145,9 +196,10 @@ clock.
      - Two samples over the level, then one at the level, no fault; three
        over latches the clock after the third, only that phase marked
    * - ``oc_total``
-     - Total at the level with tri-stated phases reporting 255, three
-       evaluations over, code dropped when a phase stops being driven,
-       latch exactly four clocks after the strobe
+     - Total at the default level (1440) on six driven phases with the
+       tri-stated ones reporting, and on seven phases none of which is past
+       its own level, three evaluations over, code dropped when a phase
+       stops being driven, latch exactly four clocks after the strobe
    * - ``ov``, ``uv``
      - Disarmed, at the level, one below the debounce, then at the
        debounce; OV hold kept at the clear level and released below it
