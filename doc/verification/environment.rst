@@ -260,8 +260,13 @@ count from ``CfgDefault``.
   both clamp edges. With ``dpwm_strict`` set the dither bit must follow the
   phase's cycle count exactly.
 * Scoreboard. ``u_scoreboard`` (``bvr_tb_scoreboard``) predicts the raw,
-  decimated and duty streams bit for bit, and ``report`` at the end of each
-  test must return ok.
+  decimated, duty, detector and fast-mode streams bit for bit, and
+  ``report`` at the end of each test must return ok. It reads the I2C
+  lines too and follows every register write that the block acknowledges,
+  so the limits, ``kff``, both coefficient banks and the detector and
+  sequencer settings reach the model in the clock they reach the units.
+  A test writes settings over I2C only and never hands them to the
+  scoreboard.
 * Watchdog. Each test sets a clock limit, and passing it ends the test
   with ``TEST FAILED``.
 

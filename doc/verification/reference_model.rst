@@ -31,13 +31,15 @@ Model classes
    * - ``compensator_model``
      - Runs one update per decimated sample. It picks the update kind in
        the specified order (stopped, held, exit, start, swap, normal) and
-       carries I, D_prev, x_prev, u_hold, the previous bank and the
-       previous u between updates. Coefficients are kept per bank and
-       start at ``PidCoefDefault``, and the limits and ``kff`` start at
-       ``CfgDefault.comp``. ``set_coef()`` changes one coefficient, for
-       the register tests to come. A testbench that drives the
-       coefficients or the settings itself writes ``bank_coef`` and
-       ``cfg`` before each update.
+       carries I, O, D_prev, x_prev, u_hold, the previous bank, the
+       previous gain shift and the previous u between updates. The gain
+       shift g is a register of its own, which ``tick_gain()`` loads from
+       the active count in a cycle-start clock. It is called after that
+       clock's update, so an update in the cycle-start clock still uses the
+       old g. Coefficients are kept per bank and start at
+       ``PidCoefDefault``, and the limits and ``kff`` start at
+       ``CfgDefault.comp``. A testbench writes ``bank_coef`` and ``cfg``
+       before each update.
    * - ``coef_bank_model``
      - Takes one call of ``tick()`` per clock out of reset with the swap
        request, the cycle-start strobe and the coefficient write of that
@@ -57,6 +59,18 @@ Model classes
        T_n + 5) and per clock (``tick()``), which adds the latencies of
        ``d_o`` (T_n + 5) and ``sample_o`` (T_n + 6) and holds both between
        strobes, as the ports do. It also extends ``raw_sample_sink``.
+   * - ``reg_file_model``
+     - Holds every setting and both coefficient banks as the register map
+       sets them. ``classify()`` judges a write by address and value
+       alone (refused, setting, coefficient, swap or fault clear), and
+       ``apply()`` puts an accepted one into ``cfg`` or ``bank_coef``
+       (package ``bvr_reg_model_pkg``)
+   * - ``i2c_monitor``
+     - Passive view of the I2C bus from the target's side. It filters both
+       lines exactly as the target does, tracks START, STOP, the bytes, the
+       register pointer and every acknowledge, and reports each write
+       request in the clock the target's SCL stretch would make it
+       (same package)
    * - ``fast_seq_model``
      - Takes one call of ``tick()`` per clock with ``armed_i``, the sample
        strobe and the sample flags of that clock, and then holds what the
@@ -74,6 +88,19 @@ u_hold lies outside limits written during the hold. For example a normal
 update with x = 4 after a
 start at ``vref`` 1280, with Kp = 6144, Ki = 1638, Kd = 7680 and
 Kf = 32768, gives P = 98304, dI = 1638, D = 480 (30 duty LSB) and u = 577.
+
+The gain shift scales Kp, Ki and Kd by 2^g and clamps each at 65535,
+while Kf is used as the bank holds it. The scaled Kp also sets the P of a
+preload, so a swap preload after a count change puts I where the new g
+gives the previous u. A normal update whose S_new lies past a limit while
+the bleed moves I towards it keeps I, refuses dI and clears O. The model
+flags such an update in ``offset_dropped`` for the tests. Every exit and
+swap preload aims at the previous u clamped to the limits of its own
+update. For example, with the default design and kff = 65535, a start at
+vref 821 puts I at 820 LSB. When u_max drops to 700 during the hold, the
+exit at x = 80 (P = 25 LSB) gives I = 675 and O = -145 LSB, and the
+next update at x = 80 would reach 736 with B = -36.25 LSB, so it keeps
+I = 675, clears O and gives u = 700. At x = -8 after that, u = 386.
 
 Note that the integrator clamp at plus or minus 2^30 cannot be reached.
 With 13-bit limits, conditional integration always stops I first (S is
@@ -103,6 +130,32 @@ can end the STEP only when its size is at most ``step_min_clocks``, so at
 the reset values a STEP entered with a larger size lasts until the second
 sample's length lands, at least 20 clocks. The counts go up on every sample with an
 event, whatever the mode, the arming and ``fast.enable``.
+
+A STEP that ends by the length of a later sample arms a follow-on with Q,
+the clocks the STEP lasted. While it is armed, a relock sample in LINEAR
+without ``step_return`` is a probe, sized unclamped against the reference
+of the STEP that ended. Its result is queued for three clocks, and a
+probe above Q plus the scaled ``follow_margin`` enters STEP in that clock
+if the follow-on is still armed at the start of it. The model keeps
+``follow_margin`` in a member of its own (reset 12) until ``fast_cfg_t``
+carries it, and the scoreboard sets it from the register shadow. With
+``step_gain`` 64, no slope gain and eight phases, the size is the jump
+itself and the margin is 12 clocks, so a STEP entered at a jump of 20 and
+resized to 28 by the next sample lasts 28 clocks, and a probe that sizes
+41 against the same reference starts a follow-on STEP three clocks after
+the probe, where 40 would not.
+
+Phase manager model
+-------------------
+
+``phase_mgr_model`` (package ``bvr_balance_model_pkg``) follows the rule
+table of the phase manager clock by clock. The floor L is the smaller of
+``phase.min_active`` and ``dpwm.populated``. Until ``phase_cfg_t`` carries
+the minimum count, the model holds it in its member ``min_active`` (reset
+1), which a testbench sets. For example, with eight populated phases,
+N = 2 and the floor raised to 4, the next two cycle starts take N to 3 and
+4 by rule 6 and restart the dwell each time, and a drop in progress when
+the floor reaches N is cancelled by rule 5.
 
 Scoreboard
 ----------
@@ -138,6 +191,17 @@ the observation points of the specification.
    * - ``duty_valid_i``, ``duty_i``
      - 1, 13
      - ``u_compensator.duty_valid_o``, ``duty_o``
+   * - ``cycle_start_i``, ``active_count_i``
+     - 1, 4
+     - Cycle start and active count as the compensator reads them for its
+       gain shift. Until they are observation points, ``tb_top`` ties them
+       to 0 and 8, which keeps g at 0
+   * - ``scl_i``, ``sda_i``, ``scl_oe_i``
+     - 1, 1, 1
+     - I2C lines (wired-AND levels) and the target's ``scl_oe_o`` pin
+   * - ``i2c_addr_i``
+     - 7
+     - Target address strap
    * - ``detect_cfg_i``, ``fast_cfg_i``
      - ``detect_cfg_t``, ``fast_cfg_t``
      - ``u_step_detector.cfg_i``, ``u_fast_seq.cfg_i``
@@ -195,11 +259,51 @@ once, on the raw or decimated stream, and not again as a string of duty
 mismatches. The detector and the sequencer are judged on their own inputs
 in the same way.
 
-The models take the detector and sequencer settings from the units'
-``cfg_i`` in every clock, so a register write over I2C reaches them in the
-clock it reaches the design, and no test has to repeat it. The settings
-are the one input that the scoreboard does not predict, because the
-register file has tests of its own.
+Register traffic
+~~~~~~~~~~~~~~~~
+
+The scoreboard follows every register write from the bus pins, so no test
+has to tell it what was written. Its ``i2c_monitor`` filters SCL and SDA
+as the target does (two synchronizer flops and 21 equal clocks), so a
+spike, a START or a STOP looks the same to both. A write request is due
+in the clock after the one in which the filtered SCL falls behind the
+eighth bit of a register's second byte, which is clock t of the register
+file's request timing. The target's SCL stretch must start in that exact
+clock (``scl_oe_i`` rising), or the scoreboard reports a mismatch.
+
+Each request is judged as the specification says.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Write
+     - Scoreboard
+   * - Setting with legal fields
+     - Taken into ``reg_file_model`` in clock t + 2, the clock in which the
+       units see it, and must be acknowledged
+   * - Coefficient
+     - Judged in clock t + 2 against ``bank_i`` of that clock. A write to
+       the inactive bank is taken there and must be acknowledged, and one
+       to the active bank must be refused. Taking it one clock before the
+       bank shows it changes no update, because an update uses only the
+       active bank
+   * - ``BANK_SWAP`` of 1
+     - Must be acknowledged. The swap itself is seen on ``bank_i``
+   * - ``FAULT_CLEAR`` of 1
+     - Either answer is accepted, because the protection unit decides
+   * - Anything else
+     - Must be refused, and changes nothing
+
+The acknowledge of each register is read on the ninth bit and compared
+with the verdict, and an address byte must be acknowledged exactly when it
+carries the strap. The compensator model takes its limits, ``kff`` and
+both banks from the register shadow in every clock, and the detector and
+sequencer models take their settings and the populated count from it too.
+The shadow is also compared with the units' ``cfg_i`` and
+``u_fast_seq.populated_i`` in every clock, and the first clock of each
+difference is a mismatch. A pin reset returns the shadow to the reset
+values and drops a write in progress, as it does in the design.
 
 The compensator unit testbench uses the model in the same way. In the
 entry clock it copies the limits, ``kff`` and the coefficients at the
@@ -223,8 +327,8 @@ the synchronizer flops start from random values.
 
 A test calls ``report(ok)`` at its end. It prints the number of raw,
 decimated, duty, d, flag and mode comparisons, the events and entries
-seen, the mismatch count and the first
-mismatch, and returns ``ok`` only with no mismatch and at least one
+seen, the register writes acknowledged and refused on the bus, the
+mismatch count and the first mismatch, and returns ``ok`` only with no mismatch and at least one
 comparison. A test that expects no traffic calls
 ``set_expect_comparisons(0)`` first. ``compared_count()`` returns the
 total. The first ten mismatches are also printed as they happen, with the

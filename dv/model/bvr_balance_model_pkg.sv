@@ -41,7 +41,12 @@ package bvr_balance_model_pkg;
 
   // Phase manager, one call of tick() per clock out of reset
   // After tick() the fields hold the registers of the next clock.
+  localparam int MinActiveDefault = 1;
+
   class phase_mgr_model;
+    // phase.min_active, kept apart from the settings until they carry it
+    int min_active;
+
     int n;
     bit dropping;
     int dwell;
@@ -57,6 +62,7 @@ package bvr_balance_model_pkg;
     bit drop_cancelled;
 
     function new();
+      min_active = MinActiveDefault;
       reset();
     endfunction
 
@@ -91,8 +97,10 @@ package bvr_balance_model_pkg;
       bit zero_now;
       int ip;
       int leaving;
+      int floor;
 
       ip = filtered();
+      floor = min_active < in.populated ? min_active : in.populated;
       next_n = n;
       next_dropping = dropping;
       restart = 0;
@@ -121,30 +129,31 @@ package bvr_balance_model_pkg;
         rule = 4;
         next_dropping = 0;
         restart = 1;
-      end else if (in.cycle_start && latest_total > n * int'(in.cfg.add_level) &&
-                   (dropping || n < in.populated)) begin
+      end else if (in.cycle_start && dropping &&
+                   (latest_total > n * int'(in.cfg.add_level) || n <= floor)) begin
         rule = 5;
-        if (dropping) begin
-          next_dropping = 0;
-          drop_cancelled = 1;
-        end else begin
-          next_n = n + 1;
-        end
+        next_dropping = 0;
+        drop_cancelled = 1;
+        restart = 1;
+      end else if (in.cycle_start && !dropping && n < in.populated &&
+                   (latest_total > n * int'(in.cfg.add_level) || n < floor)) begin
+        rule = 6;
+        next_n = n + 1;
         restart = 1;
       end else if (in.cycle_start && dropping && ready) begin
-        rule = 6;
+        rule = 7;
         next_n = n - 1;
         next_dropping = 0;
         restart = 1;
         drop_timed_out = !zero_seen;
-      end else if (in.cycle_start && !dropping && n > int'(MinActivePhases) &&
+      end else if (in.cycle_start && !dropping && n > floor &&
                    ip < (n - 1) * int'(in.cfg.drop_level) &&
                    dwell + 1 >= int'(in.cfg.dwell_cycles)) begin
-        rule = 7;
+        rule = 8;
         next_dropping = 1;
         drop_started = 1;
       end else begin
-        rule = 8;
+        rule = 9;
       end
 
       // Low sample of the leaving phase, taken while the flag is set

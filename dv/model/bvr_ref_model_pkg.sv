@@ -178,8 +178,11 @@ package bvr_ref_model_pkg;
     bit        start_pending;
     bit        prev_held;
     bit        prev_bank;
+    int        gain_shift;
+    int        prev_gain_shift;
     bit        sat_high;
     bit        sat_low;
+    bit        offset_dropped;
 
     function new();
       cfg = CfgDefault.comp;
@@ -200,8 +203,29 @@ package bvr_ref_model_pkg;
       start_pending = 1'b1;
       prev_held = 1'b0;
       prev_bank = 1'b0;
+      gain_shift = 0;
+      prev_gain_shift = 0;
       sat_high = 1'b0;
       sat_low = 1'b0;
+      offset_dropped = 1'b0;
+    endfunction
+
+    // Gain shift for an active count, so that N x 2^g lies between 5 and 8
+    static function int gain_shift_of(int active_count);
+      if (active_count <= 1) return 3;
+      if (active_count == 2) return 2;
+      if (active_count <= 4) return 1;
+      return 0;
+    endfunction
+
+    // Call once per clock after that clock's update, because an update in
+    // the cycle-start clock still uses the old shift
+    function void tick_gain(bit cycle_start, int active_count);
+      if (cycle_start) gain_shift = gain_shift_of(active_count);
+    endfunction
+
+    function longint scaled(coef_t value);
+      return sat(longint'(value) <<< gain_shift, 0, 65535);
     endfunction
 
     function void set_coef(bit bank, coef_sel_e sel, coef_t value);
@@ -242,10 +266,12 @@ package bvr_ref_model_pkg;
       longint s_new;
       longint u_target;
       longint integ_preload;
+      bit high;
+      bit low;
 
-      kp = longint'(bank_coef[in.bank].kp);
-      ki = longint'(bank_coef[in.bank].ki);
-      kd = longint'(bank_coef[in.bank].kd);
+      kp = scaled(bank_coef[in.bank].kp);
+      ki = scaled(bank_coef[in.bank].ki);
+      kd = scaled(bank_coef[in.bank].kd);
       kf = longint'(bank_coef[in.bank].kf);
       x = longint'(in.x);
       p = (kp * x) <<< 2;
@@ -254,13 +280,14 @@ package bvr_ref_model_pkg;
       out.u = 0;
       out.p = p;
       out.s = 0;
+      offset_dropped = 1'b0;
 
       // Pick the kind
       if (!in.run) out.kind = UPDATE_STOPPED;
       else if (in.hold) out.kind = UPDATE_HELD;
       else if (prev_held || in.hold_seen) out.kind = UPDATE_EXIT;
       else if (start_pending) out.kind = UPDATE_START;
-      else if (in.bank != prev_bank) out.kind = UPDATE_SWAP;
+      else if (in.bank != prev_bank || gain_shift != prev_gain_shift) out.kind = UPDATE_SWAP;
 
       case (out.kind)
         UPDATE_STOPPED: begin
@@ -296,13 +323,21 @@ package bvr_ref_model_pkg;
           integ_bled = integ - bleed;
           integ_new = sat(integ_bled + d_int, AccMin, AccMax);
           s_new = p + integ_new + (deriv <<< 12);
+          high = (s_new >>> AccFracW) > u_max();
+          low = (s_new >>> AccFracW) < u_min();
 
-          // Conditional integration
-          if (((s_new >>> AccFracW) > u_max() && d_int > 0) ||
-              ((s_new >>> AccFracW) < u_min() && d_int < 0)) begin
-            integ_new = sat(integ_bled, AccMin, AccMax);
+          // A bleed towards a limit that S is already past drops the offset,
+          // so that I - O beyond a limit written during a fast mode cannot wind I up
+          if ((high && bleed < 0) || (low && bleed > 0)) begin
+            integ_new = integ;
+            offset = 0;
+            offset_dropped = 1'b1;
+          end else begin
+            if ((high && d_int > 0) || (low && d_int < 0)) begin
+              integ_new = sat(integ_bled, AccMin, AccMax);
+            end
+            offset = offset - bleed;
           end
-          offset = offset - bleed;
 
           out.s = p + integ_new + (deriv <<< 12);
           out.u = sat(out.s >>> AccFracW, u_min(), u_max());
@@ -319,7 +354,7 @@ package bvr_ref_model_pkg;
           if (out.kind == UPDATE_START) begin
             u_target = sat((longint'(in.vref) * longint'(cfg.kff)) >>> KffFracW, u_min(), u_max());
           end else begin
-            u_target = u_prev;
+            u_target = sat(u_prev, u_min(), u_max());
           end
 
           // The offset counts from the integrator the loop had before the fast mode.
@@ -354,6 +389,7 @@ package bvr_ref_model_pkg;
 
       u_prev = out.u;
       prev_bank = in.bank;
+      prev_gain_shift = gain_shift;
       return out;
     endfunction
   endclass
@@ -691,10 +727,23 @@ package bvr_ref_model_pkg;
     EXIT_DISARM
   } exit_reason_e;
 
+  localparam int FollowMarginDefault = 12;
+
+  typedef struct {
+    longint land;
+    bit     qualifies;
+    int     sum;
+    int     past;
+    int     slope;
+  } probe_t;
+
   // One clock per tick(); afterwards the members show the outputs of the next clock
   class fast_seq_model;
     fast_cfg_t    cfg;
     int           populated;
+
+    // fast.follow_margin, kept apart from cfg until the settings carry it
+    int           follow_margin;
 
     fast_mode_e   mode;
     int           elapsed;
@@ -705,6 +754,12 @@ package bvr_ref_model_pkg;
     int           length;
     bit           size_pending;
     bit           size_can_end;
+    bit           size_later;
+    bit           length_later;
+    bit           follow_armed;
+    int           follow_length;
+    probe_t       probes       [$];
+    probe_t       latest_probe;
     longint       size_land;
     longint       size_value;
     int           sum_ref;
@@ -716,12 +771,15 @@ package bvr_ref_model_pkg;
     // What the last tick() decided, for tests and cover counts
     bit           entered;
     bit           relock_entry;
+    bit           follow_entry;
+    bit           probe_taken;
     exit_reason_e exit_reason;
     longint       last_size;
 
     function new();
       cfg = CfgDefault.fast;
       populated = NumPhases;
+      follow_margin = FollowMarginDefault;
       reset();
     endfunction
 
@@ -735,6 +793,12 @@ package bvr_ref_model_pkg;
       length = 0;
       size_pending = 1'b0;
       size_can_end = 1'b0;
+      size_later = 1'b0;
+      length_later = 1'b0;
+      follow_armed = 1'b0;
+      follow_length = 0;
+      probes.delete();
+      latest_probe = '{0, 1'b0, 0, 0, 0};
       size_land = 0;
       size_value = 0;
       sum_ref = 0;
@@ -744,6 +808,8 @@ package bvr_ref_model_pkg;
       clock = 0;
       entered = 1'b0;
       relock_entry = 1'b0;
+      follow_entry = 1'b0;
+      probe_taken = 1'b0;
       exit_reason = EXIT_NONE;
       last_size = 0;
     endfunction
@@ -777,6 +843,20 @@ package bvr_ref_model_pkg;
               scaled_gain(int'(cfg.slope_gain)) * longint'(slope_ref) + 32) >>> 6;
     endfunction
 
+    // A probe sizes against the reference of the STEP that ended, unclamped
+    function void start_probe(detect_flags_t flags);
+      probe_t probe;
+
+      probe.land = clock + SizeLandClocks;
+      probe.qualifies = size_of(flags.sum) > longint'(follow_length) + scaled_gain(follow_margin);
+      probe.sum = flags.sum;
+      probe.past = flags.past;
+      probe.slope = flags.slope;
+      probes.push_back(probe);
+      latest_probe = probe;
+      probe_taken = 1'b1;
+    endfunction
+
     // Every sizing setting and the populated count are read in the decision
     // clock, and the length lands three clocks later. The entering sample's
     // length can end the STEP only when its size is at most the minimum,
@@ -785,6 +865,7 @@ package bvr_ref_model_pkg;
       last_size = size_of(sum);
       size_value = sat(last_size, longint'(cfg.step_min_clocks), longint'(cfg.step_max_clocks));
       size_can_end = !entering || last_size <= longint'(cfg.step_min_clocks);
+      size_later = !entering;
       size_pending = 1'b1;
       size_land = clock + SizeLandClocks;
     endfunction
@@ -798,6 +879,8 @@ package bvr_ref_model_pkg;
       bit enter_release;
       bit leave;
       bit keep_step;
+      bit follow_due;
+      bit probe;
 
       next_mode = mode;
       active = armed && cfg.enable;
@@ -809,12 +892,24 @@ package bvr_ref_model_pkg;
       keep_step = 1'b0;
       entered = 1'b0;
       relock_entry = 1'b0;
+      follow_entry = 1'b0;
+      probe_taken = 1'b0;
       exit_reason = EXIT_NONE;
+
+      // Probe result of three clocks before
+      follow_due = 1'b0;
+      while (probes.size() > 0 && probes[0].land <= clock) begin
+        if (probes[0].land == clock && probes[0].qualifies) follow_due = 1'b1;
+        void'(probes.pop_front());
+      end
 
       if (active) begin
         case (mode)
           MODE_LINEAR: begin
-            if (valid && flags.step_event && !reentry_block && !step_lockout) begin
+            if (follow_due && follow_armed) begin
+              enter_step = 1'b1;
+              follow_entry = 1'b1;
+            end else if (valid && flags.step_event && !reentry_block && !step_lockout) begin
               enter_step = 1'b1;
             end else if (valid && flags.relock && !reentry_block && step_lockout) begin
               enter_step = 1'b1;
@@ -846,13 +941,32 @@ package bvr_ref_model_pkg;
         exit_reason = EXIT_DISARM;
       end
 
+      // A sample in LINEAR that would relock while a follow-on is armed probes
+      probe = active && mode == MODE_LINEAR && follow_armed && valid && flags.relock &&
+          !flags.step_return && !enter_step && !enter_release;
+      if (probe) start_probe(flags);
+
+      // A sized exit arms the follow-on, entries and returns disarm it
+      if (!active || enter_step || enter_release || (valid && flags.step_return)) begin
+        follow_armed = 1'b0;
+      end else if (exit_reason == EXIT_SIZE && length_later) begin
+        follow_armed = 1'b1;
+        follow_length = elapsed + 1;
+      end
+
       // Sized length of the STEP, landing three clocks after its decision
       if (size_pending && size_land == clock) begin
         length = int'(size_value);
         length_ends = size_can_end;
+        length_later = size_later;
         size_pending = 1'b0;
       end
-      if (enter_step) begin
+      if (follow_entry) begin
+        sum_ref = latest_probe.past;
+        slope_ref = latest_probe.slope;
+        length_ends = 1'b0;
+        start_size(latest_probe.sum, 1'b1);
+      end else if (enter_step) begin
         sum_ref = flags.past;
         slope_ref = flags.slope;
         length_ends = 1'b0;

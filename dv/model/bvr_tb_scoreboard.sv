@@ -2,6 +2,7 @@
 module bvr_tb_scoreboard
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
+  import bvr_reg_model_pkg::*;
 #(
     parameter int SampleSumW = 15,
     parameter int SampleSlopeW = 16
@@ -22,6 +23,14 @@ module bvr_tb_scoreboard
     input logic        [VrefW-1:0] vref_i,
     input logic                    duty_valid_i,
     input logic        [DutyW-1:0] duty_i,
+    input logic                    cycle_start_i,
+    input phase_count_t            active_count_i,
+
+    // Register traffic at the pins
+    input logic      scl_i,
+    input logic      sda_i,
+    input logic      scl_oe_i,
+    input i2c_addr_t i2c_addr_i,
 
     // Load-step detector and fast-response sequencer
     input detect_cfg_t                    detect_cfg_i,
@@ -67,6 +76,23 @@ module bvr_tb_scoreboard
   compensator_model comp;
   detector_model    detector;
   fast_seq_model    fast_seq;
+
+  typedef struct {
+    longint      request_clock;
+    reg_addr_t   addr;
+    reg_data_t   data;
+    write_kind_e kind;
+    bit          judged;
+    bit          accept;
+  } pending_write_t;
+
+  reg_file_model    regs;
+  i2c_monitor       bus;
+  pending_write_t   writes             [$];
+  longint           writes_accepted;
+  longint           writes_refused;
+  bit               scl_oe_last;
+  bit               settings_differ;
 
   expect_t          raw_queue          [$];
   expect_t          dec_queue          [$];
@@ -119,6 +145,12 @@ module bvr_tb_scoreboard
     comp = new();
     detector = new();
     fast_seq = new();
+    regs = new();
+    bus = new(7'h00);
+    writes_accepted = 0;
+    writes_refused = 0;
+    scl_oe_last = 1'b0;
+    settings_differ = 1'b0;
     d_compared = 0;
     flags_compared = 0;
     mode_compared = 0;
@@ -432,6 +464,94 @@ module bvr_tb_scoreboard
     segment_open = 1'b0;
   endfunction
 
+  function automatic string describe_write(pending_write_t write);
+    return $sformatf("write of 0x%04h to 0x%02h requested in clock %0d", write.data, write.addr,
+                     write.request_clock);
+  endfunction
+
+  // Register writes from the bus, each taking effect in the clock the units see it.
+  // A setting reaches the units two clocks after its request. A coefficient write
+  // is judged there against the bank of that clock, and because it can only
+  // name the inactive bank, applying it in that clock changes no update.
+  function automatic void follow_registers();
+    pending_write_t write;
+
+    foreach (writes[k]) begin
+      if (writes[k].judged || clock_count != writes[k].request_clock + 2) continue;
+      if (writes[k].kind == WRITE_COEF) begin
+        writes[k].accept = reg_file_model::coef_bank(writes[k].addr) != bank_i;
+      end
+      if (writes[k].accept && writes[k].kind inside {WRITE_SETTING, WRITE_COEF}) begin
+        regs.apply(writes[k].addr, writes[k].data);
+      end
+      writes[k].judged = 1'b1;
+    end
+
+    foreach (writes[k]) begin
+      if (clock_count == writes[k].request_clock && !(scl_oe_i === 1'b1 && !scl_oe_last)) begin
+        mismatch($sformatf("%s: SCL stretch does not start in the request clock",
+                           describe_write(writes[k])));
+      end
+    end
+    scl_oe_last = scl_oe_i === 1'b1;
+
+    bus.tick(scl_i !== 1'b0, sda_i !== 1'b0);
+    if (bus.address_answer && bus.address_acked != bus.address_matched) begin
+      mismatch($sformatf("address byte 0x%02h: expected %s, seen %s", bus.shift,
+                         bus.address_matched ? "ACK" : "NACK", bus.address_acked ? "ACK" : "NACK"));
+    end
+
+    if (bus.write_request) begin
+      write.request_clock = clock_count + 2;
+      write.addr = bus.write_addr;
+      write.data = bus.write_data;
+      write.kind = reg_file_model::classify(bus.write_addr, bus.write_data);
+      write.judged = 1'b0;
+      write.accept = write.kind != WRITE_REFUSED;
+      writes.push_back(write);
+    end
+
+    // The fault clear is the one write whose verdict is the protection unit's own
+    if (bus.write_answer) begin
+      if (writes.size() == 0) begin
+        mismatch("register write answered on the bus with no request");
+      end else begin
+        write = writes.pop_front();
+        if (!write.judged) begin
+          mismatch($sformatf("%s: answered before it was judged", describe_write(write)));
+        end else if (write.kind != WRITE_FAULT_CLEAR && bus.write_acked != write.accept) begin
+          mismatch($sformatf("%s: expected %s, seen %s", describe_write(write),
+                             write.accept ? "ACK" : "NACK", bus.write_acked ? "ACK" : "NACK"));
+        end
+        if (bus.write_acked) writes_accepted++;
+        else writes_refused++;
+      end
+    end
+  endfunction
+
+  // Settings the models use, from the register shadow, checked against what
+  // the units read
+  function automatic void use_settings();
+    bit differ;
+
+    comp.cfg = regs.cfg.comp;
+    comp.bank_coef = regs.bank_coef;
+    front_end.cfg = regs.cfg.front_end;
+    detector.cfg = regs.cfg.detect;
+    fast_seq.cfg = regs.cfg.fast;
+    fast_seq.follow_margin = regs.follow_margin;
+    fast_seq.populated = int'(regs.cfg.dpwm.populated);
+
+    differ = detect_cfg_i !== regs.cfg.detect || fast_cfg_i !== regs.cfg.fast ||
+        populated_i !== regs.cfg.dpwm.populated;
+    if (differ && !settings_differ) begin
+      mismatch($sformatf(
+               "settings at the detector and sequencer differ from the register writes (populated %0d, expected %0d)",
+               populated_i, regs.cfg.dpwm.populated));
+    end
+    settings_differ = differ;
+  endfunction
+
   // Logic in reset
   function automatic void reset_clock();
     close_segment();
@@ -442,6 +562,12 @@ module bvr_tb_scoreboard
     comp.reset();
     detector.reset();
     fast_seq.reset();
+    regs.reset();
+    bus.reset();
+    bus.address = i2c_addr_i;
+    writes.delete();
+    scl_oe_last = 1'b0;
+    settings_differ = 1'b0;
     raw_queue.delete();
     dec_queue.delete();
     duty_queue.delete();
@@ -463,17 +589,17 @@ module bvr_tb_scoreboard
     expect_t entry;
 
     segment_open = 1'b1;
+    follow_registers();
+    use_settings();
     check_raw();
     check_dec();
 
     if (hold_i) hold_since_entry = 1'b1;
     if (x_valid_i) enter_update();
+    comp.tick_gain(cycle_start_i === 1'b1, int'(active_count_i));
     check_duty();
 
     check_detector();
-    detector.cfg = detect_cfg_i;
-    fast_seq.cfg = fast_cfg_i;
-    fast_seq.populated = int'(populated_i);
     dump_detector();
     if (sample_valid_i && sample_step_i) step_events++;
     if (sample_valid_i && sample_release_i) release_events++;
@@ -539,6 +665,8 @@ module bvr_tb_scoreboard
              flags_compared, mode_compared);
     $display("SCOREBOARD %0d step and %0d release events, %0d STEP and %0d RELEASE entries",
              step_events, release_events, step_entries, release_entries);
+    $display("SCOREBOARD %0d register writes acknowledged and %0d refused on the bus",
+             writes_accepted, writes_refused);
     if (mismatches != 0) $display("SCOREBOARD first mismatch: %s", first_mismatch);
     if (expect_comparisons && compared_count() == 0) $display("SCOREBOARD nothing was compared");
     if (dump_dec) begin

@@ -2,6 +2,7 @@
 +incdir+dv/top
 dv/model/bvr_ref_model_pkg.sv
 dv/model/bvr_balance_model_pkg.sv
+dv/model/bvr_reg_model_pkg.sv
 dv/model/bvr_tb_scoreboard.sv
 dv/top/bvr_tb_plant.sv
 dv/top/bvr_tb_adc.sv

@@ -150,6 +150,12 @@ module tb_top
       .vref_i      (u_dut.u_compensator.vref_i),
       .duty_valid_i(u_dut.u_compensator.duty_valid_o),
       .duty_i      (u_dut.u_compensator.duty_o),
+      .cycle_start_i (1'b0),
+      .active_count_i(phase_count_t'(NumPhases)),
+      .scl_i       (scl),
+      .sda_i       (sda),
+      .scl_oe_i    (scl_oe),
+      .i2c_addr_i  (I2cAddress),
 
       .detect_cfg_i           (u_dut.u_step_detector.cfg_i),
       .fast_cfg_i             (u_dut.u_fast_seq.cfg_i),

@@ -803,8 +803,6 @@ task automatic test_regs_bank_swap();
   expect_refused('h38, 'h1900, "coefficient of the active bank");
   expect_written('h3C, 'h1900);
   expect_written('h3E, 'h0680);
-  u_scoreboard.comp.set_coef(1'b1, COEF_KP, 16'h1900);
-  u_scoreboard.comp.set_coef(1'b1, COEF_KD, 16'h0680);
 
   preloads = swap_preloads;
   swap_banks(1);
@@ -816,7 +814,6 @@ task automatic test_regs_bank_swap();
   // Now bank 0 is the one to write
   expect_refused('h3C, 'h1400, "coefficient of the active bank");
   expect_written('h38, 'h1000);
-  u_scoreboard.comp.set_coef(1'b0, COEF_KP, 16'h1000);
   u_plant.set_load(20.0, 5.0);
   wait_us(20);
 

@@ -192,7 +192,6 @@ task automatic bank_writes_in_mode(input fast_mode_e want);
   check(read_back == value, $sformatf("%s: inactive Kp reads 0x%04h, wrote 0x%04h", want.name(),
                                       read_back, value));
   reg_shadow[addr] = value;
-  u_scoreboard.comp.set_coef(!bank, COEF_KP, value);
 
   // Active bank refuses it
   addr = coef_addr(bank, COEF_KP);
@@ -330,8 +329,6 @@ task automatic test_swap_at_exit();
   // Bank 1 gets a quarter more proportional gain and half the derivative
   expect_written(coef_addr(1'b1, COEF_KP), 'h1900);
   expect_written(coef_addr(1'b1, COEF_KD), 'h0680);
-  u_scoreboard.comp.set_coef(1'b1, COEF_KP, 16'h1900);
-  u_scoreboard.comp.set_coef(1'b1, COEF_KD, 16'h0680);
   timed_write(AddrVid, 16'(BootVid), 0.0, FIRE_NONE, 0, result);
 
   swaps_early = 0;
@@ -414,19 +411,13 @@ task automatic forget_settings();
   reset_shadow();
   whole_populated = NumPhases;
   u_monitor.populated = NumPhases;
-  for (int bank = 0; bank < 2; bank++) begin
-    u_scoreboard.comp.set_coef(1'(bank), COEF_KP, PidCoefDefault.kp);
-    u_scoreboard.comp.set_coef(1'(bank), COEF_KI, PidCoefDefault.ki);
-    u_scoreboard.comp.set_coef(1'(bank), COEF_KD, PidCoefDefault.kd);
-    u_scoreboard.comp.set_coef(1'(bank), COEF_KF, PidCoefDefault.kf);
-  end
 endtask
 
 task automatic random_setting();
   logic [7:0] addr;
   int value;
   int window;
-  case (random_range(11))
+  case (random_range(14))
     0: begin
       addr  = AddrDetStepLevel;
       value = random_between(14, 24);
@@ -476,6 +467,20 @@ task automatic random_setting();
     10: begin
       addr  = AddrLlConfig;
       value = int'(random_range(1)) | (random_between(5, 7) << 4);
+    end
+    // The DPWM clamp already gives the minimum pulse below 128, so u_min
+    // stays under it, and u_max keeps room for the recovery of a full step
+    11: begin
+      addr  = AddrCompUMin;
+      value = random_between(0, 120);
+    end
+    12: begin
+      addr  = AddrCompUMax;
+      value = random_between(1400, 2047);
+    end
+    13: begin
+      addr  = AddrCompKff;
+      value = random_between(24000, 32000);
     end
     default: begin
       addr  = AddrTelemConfig;
@@ -528,23 +533,24 @@ task automatic random_populated();
   u_monitor.populated = phases;
 endtask
 
-// New Kp, Ki and Kd in the inactive bank, then a swap
+// New coefficients in the inactive bank, then a swap. Kf moves in one
+// change of two.
 task automatic random_bank_change();
   bit bank;
   int kp;
   int ki;
   int kd;
+  int kf;
   int unsigned changes;
   bank = active_bank;
   kp = int'(PidCoefDefault.kp) + random_between(-512, 512);
   ki = int'(PidCoefDefault.ki) + random_between(-256, 256);
   kd = int'(PidCoefDefault.kd) + random_between(-384, 384);
+  kf = int'(PidCoefDefault.kf) + random_between(-4000, 4000);
   expect_written(int'(coef_addr(!bank, COEF_KP)), kp);
   expect_written(int'(coef_addr(!bank, COEF_KI)), ki);
   expect_written(int'(coef_addr(!bank, COEF_KD)), kd);
-  u_scoreboard.comp.set_coef(!bank, COEF_KP, 16'(kp));
-  u_scoreboard.comp.set_coef(!bank, COEF_KI, 16'(ki));
-  u_scoreboard.comp.set_coef(!bank, COEF_KD, 16'(kd));
+  if (random_range(1) != 0) expect_written(int'(coef_addr(!bank, COEF_KF)), kf);
   changes = bank_changes;
   reg_write(AddrBankSwap, 16'h0001);
   wait_clocks(ClocksPerCycle + 8);

@@ -3,9 +3,11 @@ module tb_model;
 
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
+  import bvr_reg_model_pkg::*;
 
   localparam bit StopAtFirstFailure = 1'b0;
   localparam int WatchdogClocks = 200_000;
+  localparam i2c_addr_t BusAddress = 7'h2a;
 
   int    inject_arg;
   longint cycles = 0;
@@ -273,27 +275,56 @@ module tb_model;
     step(model, "normal after exit", 4, 1, 0, 0, 0, 1600, UPDATE_NORMAL, 0, -72090);
     expect_equal("normal after exit O", model.offset, -73728);
 
-    // Conditional integration still bleeds, and a held update keeps O. At
-    // u_max 548 an exit at x = 40 (P = 15 LSB) gives O = -983040, and the next
-    // update would reach 549 with dI = 16380, so I = 34799616 + 245760 only.
+    // Bleeding away from the limit that S is past still goes on under
+    // conditional integration, and a held update keeps O. At u_max 548 an exit
+    // at x = -40 (P = -15 LSB) gives O = 983040, and the next update at x = 40
+    // reaches 1172 with B = 245760, so I = 36765696 - 245760 only.
     model = hand_model();
     model.cfg.u_max = 13'd548;
     step(model, "start below u_max", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
     step(model, "held before the bleed", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
-    step(model, "exit at x = 40", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34799616);
-    expect_equal("exit at x = 40 O", model.offset, -983040);
-    step(model, "bleed at u_max", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 548, 35045376);
-    expect_equal("bleed at u_max O", model.offset, -737280);
+    step(model, "exit at x = -40", -40, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 36765696);
+    expect_equal("exit at x = -40 O", model.offset, 983040);
+    step(model, "bleed at u_max", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 548, 36519936);
+    expect_equal("bleed at u_max O", model.offset, 737280);
     expect_equal("bleed at u_max flag", model.sat_high, 1);
-    step(model, "held keeps O", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 534, 35045376);
-    expect_equal("held keeps O", model.offset, -737280);
+    expect_equal("bleed at u_max kept O", model.offset_dropped, 0);
+    step(model, "held keeps O", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 548, 36519936);
+    expect_equal("held keeps O", model.offset, 737280);
 
-    // A second exit before the first offset has faded: O = 34013184 - 35782656
-    step(model, "second exit", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 534, 34013184);
-    expect_equal("second exit O", model.offset, -1769472);
+    // A second exit before the first offset has faded: O = 34930688 - 35782656
+    step(model, "second exit", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 548, 34930688);
+    expect_equal("second exit O", model.offset, -851968);
     step(model, "stop before the start", 0, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
     step(model, "start clears O", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
     expect_equal("start clears O", model.offset, 0);
+
+    // A limit lowered during a hold, with the default design. The start at
+    // vref 821 and kff 65535 puts I at 820 LSB, and u_max drops to 700 before
+    // the exit at x = 80 (P = 25 LSB), which preloads I = 675 and O = -145 LSB.
+    // The next update reaches 736 with B = -36.25 LSB towards u_max, so it
+    // keeps I and drops O. Once the error turns negative u leaves the limit.
+    model = new();
+    model.cfg.kff = 16'd65535;
+    step(model, "start at 820", 0, 1, 0, 0, 0, 821, UPDATE_START, 820, 53739520);
+    step(model, "held at 820", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
+    model.cfg.u_max = 13'd700;
+    step(model, "exit under u_max 700", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 700, 44236800);
+    expect_equal("exit under u_max 700 O", model.offset, -9502720);
+    step(model, "offset dropped", 80, 1, 0, 0, 0, 0, UPDATE_NORMAL, 700, 44236800);
+    expect_equal("offset dropped O", model.offset, 0);
+    expect_equal("offset dropped flag", model.offset_dropped, 1);
+    expect_equal("offset dropped sat_high", model.sat_high, 0);
+    step(model, "error turns negative", -8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 386, 44233850);
+    check_deriv(model, "error turns negative", -4576);
+
+    // The same limit written between two updates with no held one between
+    // them still clamps the exit target
+    model = new();
+    model.cfg.kff = 16'd65535;
+    step(model, "start at 820 again", 0, 1, 0, 0, 0, 821, UPDATE_START, 820, 53739520);
+    model.cfg.u_max = 13'd700;
+    step(model, "exit on hold_seen at u_max 700", 80, 1, 0, 1, 0, 0, UPDATE_EXIT, 700, 44236800);
 
     // An exit on a new bank is an exit: O = 35389440 - 35782656
     model = hand_model();
@@ -326,6 +357,355 @@ module tb_model;
     step(model, "start at u_min", 0, 1, 0, 0, 0, 1280, UPDATE_START, 700, 45875200);
     step(model, "held at u_min", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 45875200);
     step(model, "exit at u_min", 0, 1, 0, 0, 0, 0, UPDATE_EXIT, 700, 45875200);
+  endtask
+
+  // Register map
+  task automatic test_reg_map();
+    reg_file_model regs;
+
+    // Ranges, reserved bits and access kinds at their edges
+    expect_equal("VID 960", reg_file_model::classify(AddrVid, 16'd960), WRITE_SETTING);
+    expect_equal("VID 959", reg_file_model::classify(AddrVid, 16'd959), WRITE_REFUSED);
+    expect_equal("VID 1920", reg_file_model::classify(AddrVid, 16'd1920), WRITE_SETTING);
+    expect_equal("VID 1921", reg_file_model::classify(AddrVid, 16'd1921), WRITE_REFUSED);
+    expect_equal("slew rate 0", reg_file_model::classify(AddrSlewRate, 16'd0), WRITE_REFUSED);
+    expect_equal("u_max 8191", reg_file_model::classify(AddrCompUMax, 16'd8191), WRITE_SETTING);
+    expect_equal("u_max bit 13", reg_file_model::classify(AddrCompUMax, 16'h2000), WRITE_REFUSED);
+    expect_equal("kff 65535", reg_file_model::classify(AddrCompKff, 16'hffff), WRITE_SETTING);
+    expect_equal("OC_TOTAL bit 11", reg_file_model::classify(AddrOcTotal, 16'h0800), WRITE_REFUSED);
+    expect_equal("OC_TOTAL both fields", reg_file_model::classify(AddrOcTotal, 16'hf7ff),
+                 WRITE_SETTING);
+    expect_equal("window M 0", reg_file_model::classify(AddrDetWindow, 16'h0120), WRITE_REFUSED);
+    expect_equal("window D 9", reg_file_model::classify(AddrDetWindow, 16'h0194), WRITE_REFUSED);
+    expect_equal("window C 7", reg_file_model::classify(AddrDetWindow, 16'h0788), WRITE_SETTING);
+    expect_equal("predict bit 7", reg_file_model::classify(AddrDetPredict, 16'h0080),
+                 WRITE_REFUSED);
+    expect_equal("step max below min", reg_file_model::classify(AddrFastStepClocks, 16'h0708),
+                 WRITE_REFUSED);
+    expect_equal("step max at min", reg_file_model::classify(AddrFastStepClocks, 16'h0808),
+                 WRITE_SETTING);
+    expect_equal("ton_min 128", reg_file_model::classify(AddrDpwmTonMin, 16'd128), WRITE_REFUSED);
+    expect_equal("populated 0", reg_file_model::classify(AddrDpwmPopulated, 16'd0), WRITE_REFUSED);
+    expect_equal("populated 8", reg_file_model::classify(AddrDpwmPopulated, 16'd8), WRITE_SETTING);
+    expect_equal("trim limit 512", reg_file_model::classify(AddrBalTrimLimit, 16'd512),
+                 WRITE_REFUSED);
+    expect_equal("ADC lost 16", reg_file_model::classify(AddrAdcLostClocks, 16'd16), WRITE_REFUSED);
+    expect_equal("status register", reg_file_model::classify(AddrCompDuty, 16'd0), WRITE_REFUSED);
+    expect_equal("unmapped", reg_file_model::classify(8'h37, 16'd0), WRITE_REFUSED);
+    expect_equal("swap 1", reg_file_model::classify(AddrBankSwap, 16'd1), WRITE_SWAP);
+    expect_equal("swap 2", reg_file_model::classify(AddrBankSwap, 16'd2), WRITE_REFUSED);
+    expect_equal("fault clear 1", reg_file_model::classify(AddrFaultClear, 16'd1),
+                 WRITE_FAULT_CLEAR);
+    expect_equal("coefficient", reg_file_model::classify(AddrCoef1Kf, 16'd0), WRITE_COEF);
+    expect_equal("follow margin 255", reg_file_model::classify(RegFastFollow, 16'd255),
+                 WRITE_SETTING);
+    expect_equal("follow margin bit 8", reg_file_model::classify(RegFastFollow, 16'h0100),
+                 WRITE_REFUSED);
+    expect_equal("minimum count 0", reg_file_model::classify(RegPhMinActive, 16'd0), WRITE_REFUSED);
+    expect_equal("minimum count 9", reg_file_model::classify(RegPhMinActive, 16'd9), WRITE_REFUSED);
+    expect_equal("minimum count 8", reg_file_model::classify(RegPhMinActive, 16'd8), WRITE_SETTING);
+
+    // Fields land in the settings the models read
+    regs = new();
+    if (regs.cfg != CfgDefault) fail("settings do not start at their reset values");
+    regs.apply(AddrCompUMin, 16'd100);
+    regs.apply(AddrCompUMax, 16'd1500);
+    regs.apply(AddrCompKff, 16'd30000);
+    regs.apply(AddrDetWindow, 16'h0236);
+    regs.apply(AddrFastStepClocks, 16'h4010);
+    regs.apply(AddrDpwmPopulated, 16'd5);
+    regs.apply(AddrCoef1Ki, 16'd1234);
+    regs.apply(AddrCoef0Kf, 16'd40000);
+    expect_equal("u_min", regs.cfg.comp.u_min, 100);
+    expect_equal("u_max", regs.cfg.comp.u_max, 1500);
+    expect_equal("kff", regs.cfg.comp.kff, 30000);
+    expect_equal("window", regs.cfg.detect.window, 6);
+    expect_equal("delay", regs.cfg.detect.delay, 3);
+    expect_equal("confirm", regs.cfg.detect.confirm, 2);
+    expect_equal("step min", regs.cfg.fast.step_min_clocks, 16);
+    expect_equal("step max", regs.cfg.fast.step_max_clocks, 64);
+    expect_equal("populated", regs.cfg.dpwm.populated, 5);
+    expect_equal("bank 1 Ki", regs.bank_coef[1].ki, 1234);
+    expect_equal("bank 1 Kp untouched", regs.bank_coef[1].kp, PidCoefDefault.kp);
+    expect_equal("bank 0 Kf", regs.bank_coef[0].kf, 40000);
+    expect_equal("follow margin at reset", regs.follow_margin, 12);
+    expect_equal("minimum count at reset", regs.min_active, 1);
+    regs.apply(RegFastFollow, 16'd20);
+    regs.apply(RegPhMinActive, 16'd3);
+    expect_equal("follow margin", regs.follow_margin, 20);
+    expect_equal("minimum count", regs.min_active, 3);
+    regs.reset();
+    if (regs.cfg != CfgDefault || regs.bank_coef[1] != PidCoefDefault || regs.follow_margin != 12)
+      fail("reset kept a write");
+  endtask
+
+  // Bus waveforms, one level per clock. The lines are the wired-AND levels,
+  // so a waveform stands for the controller and the target together. It is
+  // a class because Verilator would expand module functions at every call.
+  localparam int BusLowClocks = 40;
+  localparam int BusHighClocks = 40;
+  localparam int BusConditionClocks = 60;
+  localparam int BusStretchClocks = 600;
+  localparam int BusDataDelay = 5;
+  localparam int StretchAfterFall = 24;
+
+  typedef struct {
+    int        index;
+    reg_addr_t addr;
+    reg_data_t data;
+  } wave_write_t;
+
+  class bus_wave;
+    bit          scl     [$];
+    bit          sda     [$];
+    bit          oe      [$];
+    int          requests[$];
+
+    // Accepted writes, at the clock the design's units would see them
+    wave_write_t writes  [$];
+
+    function void hold(int clocks, bit scl_level, bit sda_level, bit oe_level = 1'b0);
+      repeat (clocks) begin
+        scl.push_back(scl_level);
+        sda.push_back(sda_level);
+        oe.push_back(oe_level);
+      end
+    endfunction
+
+    function bit sda_now();
+      return sda.size() == 0 ? 1'b1 : sda[$];
+    endfunction
+
+    // START or repeated START
+    function void start();
+      hold(BusDataDelay, 1'b0, sda_now());
+      hold(BusLowClocks - BusDataDelay, 1'b0, 1'b1);
+      hold(BusHighClocks, 1'b1, 1'b1);
+      hold(BusConditionClocks, 1'b1, 1'b0);
+    endfunction
+
+    function void stop();
+      hold(BusDataDelay, 1'b0, sda_now());
+      hold(BusLowClocks, 1'b0, 1'b0);
+      hold(BusHighClocks, 1'b1, 1'b0);
+      hold(BusConditionClocks, 1'b1, 1'b1);
+    endfunction
+
+    function void send_bit(bit value);
+      hold(BusDataDelay, 1'b0, sda_now());
+      hold(BusLowClocks - BusDataDelay, 1'b0, value);
+      hold(BusHighClocks, 1'b1, value);
+    endfunction
+
+    // A byte and its ninth bit. With a stretch the target holds SCL low
+    // after the eighth bit, from the clock of its request.
+    function void send_byte(logic [7:0] data, bit ack, bit stretch = 1'b0);
+      for (int k = 7; k >= 0; k--) send_bit(data[k]);
+      if (stretch) begin
+        requests.push_back(scl.size() + StretchAfterFall);
+        hold(StretchAfterFall, 1'b0, sda_now());
+        hold(BusStretchClocks, 1'b0, !ack, 1'b1);
+      end
+      send_bit(!ack);
+    endfunction
+
+    function void write(reg_addr_t pointer, reg_data_t values[$], bit acks[$],
+                        i2c_addr_t address = BusAddress);
+      wave_write_t entry;
+
+      start();
+      send_byte({address, 1'b0}, address == BusAddress);
+      if (address != BusAddress) return;
+      send_byte(pointer, 1'b1);
+      foreach (values[k]) begin
+        send_byte(values[k][15:8], 1'b1);
+        send_byte(values[k][7:0], acks[k], 1'b1);
+        if (!acks[k]) break;
+        entry.index = requests[$] + 2;
+        entry.addr = pointer + reg_addr_t'(k);
+        entry.data = values[k];
+        writes.push_back(entry);
+      end
+    endfunction
+  endclass
+
+  // Level k shows in the clock after the k-th edge. The stand-in takes a
+  // write half a clock into the clock before it applies, so it runs no
+  // race with the edge that reads it.
+  task automatic play_wave(bus_wave wave);
+    foreach (wave.scl[k]) begin
+      @(posedge clk);
+      bus_scl <= wave.scl[k];
+      bus_sda <= wave.sda[k];
+      bus_scl_oe <= wave.oe[k];
+      if (wave.writes.size() > 0 && wave.writes[0].index == k) begin
+        #0.5ns;
+        standin_comp.write(wave.writes[0].addr, wave.writes[0].data);
+        void'(wave.writes.pop_front());
+      end
+    end
+  endtask
+
+  // Passive bus monitor on hand-made waveforms
+  task automatic test_bus_monitor();
+    bus_wave wave;
+    i2c_monitor bus;
+    int requests[$];
+    reg_addr_t addrs[$];
+    reg_data_t datas[$];
+    bit answers[$];
+    int address_acks;
+    int address_nacks;
+    int read_end;
+    int pointer_after_reads;
+
+    wave = new();
+    wave.hold(50, 1'b1, 1'b1);
+
+    // Two registers in one transfer, the second refused, then the rest ignored
+    wave.write(8'h31, '{16'h0123, 16'hABCD, 16'h5555}, '{1'b1, 1'b0, 1'b1});
+    wave.send_byte(8'h55, 1'b0);
+    wave.stop();
+
+    // Another target's address is ignored until the next START
+    wave.write(8'h30, '{16'h1111}, '{1'b1}, 7'h2b);
+    wave.send_byte(8'h30, 1'b1);
+    wave.send_byte(8'h00, 1'b1);
+    wave.send_byte(8'h01, 1'b1);
+
+    // A read of two registers from 0x40, the controller acknowledging the
+    // first second byte and not the last, then a read of one register from
+    // where the pointer stands
+    wave.start();
+    wave.send_byte({BusAddress, 1'b0}, 1'b1);
+    wave.send_byte(8'h40, 1'b1);
+    wave.start();
+    wave.send_byte({BusAddress, 1'b1}, 1'b1);
+    wave.send_byte(8'h00, 1'b1);
+    wave.send_byte(8'h00, 1'b1);
+    wave.send_byte(8'h00, 1'b1);
+    wave.send_byte(8'h00, 1'b0);
+    wave.stop();
+    wave.start();
+    wave.send_byte({BusAddress, 1'b1}, 1'b1);
+    wave.send_byte(8'h00, 1'b1);
+    wave.send_byte(8'h00, 1'b0);
+    wave.stop();
+    read_end = wave.scl.size();
+    wave.write(8'h60, '{16'h0009}, '{1'b1});
+    wave.stop();
+
+    // Spikes of 18 clocks on either line leave the idle bus idle
+    wave.hold(50, 1'b1, 1'b1);
+    wave.hold(18, 1'b1, 1'b0);
+    wave.hold(50, 1'b1, 1'b1);
+    wave.hold(18, 1'b0, 1'b1);
+    wave.hold(100, 1'b1, 1'b1);
+
+    bus = new(BusAddress);
+    address_acks = 0;
+    address_nacks = 0;
+    foreach (wave.scl[k]) begin
+      bus.tick(wave.scl[k], wave.sda[k]);
+      if (bus.write_request) begin
+        requests.push_back(k + 2);
+        addrs.push_back(bus.write_addr);
+        datas.push_back(bus.write_data);
+      end
+      if (bus.write_answer) answers.push_back(bus.write_acked);
+      if (k == read_end - 1) pointer_after_reads = int'(bus.pointer);
+      if (bus.address_answer && bus.address_acked == bus.address_matched) begin
+        if (bus.address_matched) address_acks++;
+        else address_nacks++;
+      end else if (bus.address_answer) begin
+        fail("address answer does not follow the address");
+      end
+    end
+
+    // Requests in the clock the target's stretch starts
+    expect_equal("requests", requests.size(), 3);
+    expect_equal("waveform requests", wave.requests.size(), 3);
+    foreach (requests[k]) begin
+      if (k >= wave.requests.size()) break;
+      expect_equal($sformatf("request %0d clock", k), requests[k], wave.requests[k]);
+    end
+    if (requests.size() == 3) begin
+      expect_equal("first address", addrs[0], 8'h31);
+      expect_equal("first data", datas[0], 16'h0123);
+      expect_equal("second address", addrs[1], 8'h32);
+      expect_equal("second data", datas[1], 16'hABCD);
+      expect_equal("write after the reads", addrs[2], 8'h60);
+    end
+    expect_equal("answers", answers.size(), 3);
+    if (answers.size() == 3) begin
+      expect_equal("first answer", answers[0], 1);
+      expect_equal("second answer", answers[1], 0);
+      expect_equal("third answer", answers[2], 1);
+    end
+    expect_equal("addresses acknowledged", address_acks, 5);
+    expect_equal("addresses refused", address_nacks, 1);
+    expect_equal("pointer after the reads", pointer_after_reads, 8'h43);
+    expect_equal("pointer", bus.pointer, 8'h61);
+    expect_equal("STARTs", bus.starts, 6);
+    expect_equal("STOPs", bus.stops, 4);
+  endtask
+
+  // Phase-count gain: Kp, Ki and Kd scaled by 2^g, g taken at a cycle start
+  task automatic test_gain_shift();
+    compensator_model model;
+    int expected_shift[9] = '{3, 3, 2, 1, 1, 0, 0, 0, 0};
+
+    for (int count = 0; count <= NumPhases; count++) begin
+      expect_equal($sformatf("gain shift at %0d phases", count),
+                   compensator_model::gain_shift_of(count), expected_shift[count]);
+    end
+
+    // The shift waits for a cycle start, and the update after it is a swap.
+    // At g = 3, P = 49152 * 4 * 4 (12 LSB), so the preload holds u = 577.
+    model = hand_model();
+    step(model, "start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    model.tick_gain(1'b0, 1);
+    step(model, "normal at g = 0", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 577, 35784294);
+    model.tick_gain(1'b1, 1);
+    expect_equal("g after the cycle start", model.gain_shift, 3);
+    step(model, "count change", 4, 1, 0, 0, 0, 0, UPDATE_SWAP, 577, 37027840);
+    expect_equal("count change O", model.offset, 0);
+
+    // dI = (13104 * 4 + 2) >>> 2 = 13104
+    step(model, "normal at g = 3", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 577, 37040944);
+
+    // Counts with the same shift change nothing
+    model.tick_gain(1'b1, 1);
+    model.tick_gain(1'b1, 0);
+    step(model, "same shift", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 577, 37054048);
+
+    // A change that reaches an exit is absorbed by the exit preload
+    step(model, "held before the change", 4, 1, 1, 1, 0, 0, UPDATE_HELD, 565, 37054048);
+    model.tick_gain(1'b1, 8);
+    step(model, "exit at g = 0", 4, 1, 0, 0, 0, 0, UPDATE_EXIT, 565, 36929536);
+    step(model, "no swap after the exit", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 565, 36962302);
+
+    // And a change that reaches a start by the start preload
+    step(model, "stopped", 0, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
+    model.tick_gain(1'b1, 4);
+    step(model, "start at g = 1", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "no swap after the start", 0, 1, 0, 0, 0, 0, UPDATE_NORMAL, 546, 35782656);
+
+    // A bank swap and a count change in one update give one swap preload
+    model.bank_coef[1] = HandCoef;
+    model.tick_gain(1'b1, 2);
+    step(model, "swap and count change", 0, 1, 0, 0, 1, 0, UPDATE_SWAP, 546, 35782656);
+    step(model, "after both", 0, 1, 0, 0, 1, 0, UPDATE_NORMAL, 546, 35782656);
+
+    // Scaled coefficients clamp at 65535: P = 65535 * 4 * 4
+    model = new();
+    model.bank_coef[0].kp = 16'd10000;
+    model.tick_gain(1'b1, 1);
+    step(model, "start with a clamped Kp", 4, 1, 0, 0, 0, 0, UPDATE_START, 0, -1048560);
+
+    // Reset returns g to 0
+    model.reset();
+    expect_equal("g after reset", model.gain_shift, 0);
   endtask
 
   task automatic test_saturation();
@@ -1016,6 +1396,112 @@ module tb_model;
   endtask
 
   // Sizing gains scaled by 8/N of the populated count
+  // Follow-on STEP. With step_gain 64, no slope gain and eight phases the size
+  // is the jump itself and the margin is 12 clocks. The entry at clock 5 sizes
+  // 20, which cannot end the STEP, and the sample at 21 sizes 28, so the STEP
+  // shows from clock 6 to 33 and its sized exit arms a follow-on with Q = 28.
+  function automatic fast_seq_model follow_model();
+    fast_seq_model model;
+
+    model = new();
+    model.cfg = plain_fast_cfg();
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(30), .past(10)));
+    seq_sample_at(model, 21, flags_of(.sum(38), .past(999)));
+    seq_idle_until(model, 33);
+    expect_mode(model, "STEP before its sized exit", MODE_STEP);
+    model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("sized exit", model.exit_reason, EXIT_SIZE);
+    expect_mode(model, "after the sized exit", MODE_LINEAR);
+    expect_equal("follow-on armed", model.follow_armed, 1);
+    expect_equal("Q", model.follow_length, 28);
+    return model;
+  endfunction
+
+  task automatic test_fast_seq_follow();
+    fast_seq_model model;
+
+    expect_equal("follow margin after new", (new_fast_seq()).follow_margin, 12);
+
+    // A probe at clock 37 sizing 41 > 28 + 12 enters in clock 40. Its own
+    // entering size against past 45 is 6, so it lasts 8 clocks and arms nothing.
+    model = follow_model();
+    seq_sample_at(model, 37, flags_of(.relock(1), .sum(51), .past(45), .slope(3)));
+    expect_equal("probe taken", model.probe_taken, 1);
+    expect_mode(model, "while the probe sizes", MODE_LINEAR);
+    seq_idle_until(model, 40);
+    expect_mode(model, "before the probe result", MODE_LINEAR);
+    model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("follow-on entry", model.follow_entry, 1);
+    expect_mode(model, "after the follow-on entry", MODE_STEP);
+    expect_equal("follow-on disarmed by its entry", model.follow_armed, 0);
+    expect_equal("lockout ended", model.lockout(), 0);
+    expect_equal("follow-on not counted", model.step_count, 1);
+    expect_equal("follow-on reference", model.sum_ref, 45);
+    expect_equal("follow-on entering size", model.last_size, 6);
+    seq_idle_until(model, 48);
+    expect_mode(model, "last clock of the follow-on STEP", MODE_STEP);
+    model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("follow-on ends by its entering size", model.exit_reason, EXIT_SIZE);
+    expect_equal("entering size arms nothing", model.follow_armed, 0);
+
+    // A probe at exactly Q + margin does not qualify and the follow-on stays
+    // armed for the next one
+    model = follow_model();
+    seq_sample_at(model, 37, flags_of(.relock(1), .sum(50), .past(40)));
+    seq_idle_until(model, 44);
+    expect_mode(model, "after a probe at the margin", MODE_LINEAR);
+    expect_equal("still armed", model.follow_armed, 1);
+    seq_sample_at(model, 53, flags_of(.relock(1), .sum(60), .past(40)));
+    seq_idle_until(model, 57);
+    expect_mode(model, "after the second probe", MODE_STEP);
+
+    // A probe result lands in its clock even when that clock's sample
+    // returns, because the follow-on is read at the start of the clock
+    model = follow_model();
+    seq_sample_at(model, 37, flags_of(.relock(1), .sum(51), .past(45)));
+    seq_sample_at(model, 40, flags_of(.step_return(1)));
+    expect_mode(model, "entry beside a return", MODE_STEP);
+
+    // A return disarms, so a later relock sample is not a probe
+    model = follow_model();
+    seq_sample_at(model, 37, flags_of(.step_return(1)));
+    expect_equal("disarmed by a return", model.follow_armed, 0);
+    seq_sample_at(model, 53, flags_of(.relock(1), .sum(90), .past(40)));
+    expect_equal("no probe when disarmed", model.probe_taken, 0);
+    seq_idle_until(model, 60);
+    expect_mode(model, "no follow-on after a return", MODE_LINEAR);
+
+    // Disarming the sequencer disarms the follow-on
+    model = follow_model();
+    seq_idle_until(model, 36, 1'b0);
+    expect_equal("disarmed while not armed", model.follow_armed, 0);
+
+    // A STEP ended by its entering size arms nothing: (64 * 5 + 32) >>> 6 = 5
+    model = new();
+    model.cfg = plain_fast_cfg();
+    seq_sample_at(model, 5, flags_of(.step(1), .sum(15), .past(10)));
+    while (model.mode == MODE_STEP || model.clock < 7) model.tick(1'b1, 1'b0, no_flags());
+    expect_equal("short STEP exit", model.exit_reason, EXIT_SIZE);
+    expect_equal("short STEP arms nothing", model.follow_armed, 0);
+
+    // The margin follows the populated count: at N = 4, Gm = 12 x 64 >> 5 = 24
+    model = follow_model();
+    model.populated = 4;
+    seq_sample_at(model, 37, flags_of(.relock(1), .sum(31), .past(40)));
+    seq_idle_until(model, 41);
+    expect_mode(model, "probe at N = 4 under the margin", MODE_LINEAR);
+    seq_sample_at(model, 53, flags_of(.relock(1), .sum(37), .past(40)));
+    seq_idle_until(model, 57);
+    expect_mode(model, "probe at N = 4 over the margin", MODE_STEP);
+  endtask
+
+  function automatic fast_seq_model new_fast_seq();
+    fast_seq_model model;
+
+    model = new();
+    return model;
+  endfunction
+
   task automatic test_fast_seq_populated();
     fast_seq_model model;
     longint        entry;
@@ -1070,6 +1556,97 @@ module tb_model;
     while (model.mode == MODE_STEP) model.tick(1'b1, 1'b0, no_flags());
     expect_equal("STEP clocks at N = 2", model.clock - entry, 31);
     expect_equal("ended by its size", model.exit_reason, EXIT_SIZE);
+  endtask
+
+  // Phase manager floor
+  function automatic bvr_balance_model_pkg::phase_in_t phase_idle();
+    bvr_balance_model_pkg::phase_in_t in;
+
+    in.cfg = CfgDefault.phase;
+    in.cfg.dwell_cycles = 16'd1000;
+    in.populated = NumPhases;
+    in.state = SEQ_ON;
+    in.cycle_start = 1'b0;
+    in.total_valid = 1'b0;
+    in.total = 0;
+    in.isense_valid = '0;
+    foreach (in.isense[k]) in.isense[k] = 0;
+    in.set_all = 1'b0;
+    in.freeze = 1'b0;
+    return in;
+  endfunction
+
+  // Ten idle clocks and a cycle start, returning the rule of the cycle start
+  function automatic int phase_cycle(bvr_balance_model_pkg::phase_mgr_model model,
+                                     bvr_balance_model_pkg::phase_in_t in);
+    in.cycle_start = 1'b0;
+    repeat (10) model.tick(in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    return model.rule;
+  endfunction
+
+  task automatic test_phase_floor();
+    bvr_balance_model_pkg::phase_mgr_model model;
+    bvr_balance_model_pkg::phase_in_t in;
+
+    model = new();
+    expect_equal("floor after new", model.min_active, 1);
+
+    // A floor written above N raises N by one per cycle start, with no
+    // dwell and no load, and stops at the floor
+    in = phase_idle();
+    model.n = 2;
+    expect_equal("floor 1 at N = 2", phase_cycle(model, in), 9);
+    model.min_active = 4;
+    expect_equal("first add to the floor", phase_cycle(model, in), 6);
+    expect_equal("N after the first add", model.n, 3);
+    expect_equal("dwell restarted", model.dwell, 0);
+    expect_equal("second add to the floor", phase_cycle(model, in), 6);
+    expect_equal("N at the floor", model.n, 4);
+    expect_equal("held at the floor", phase_cycle(model, in), 9);
+    expect_equal("N held at the floor", model.n, 4);
+
+    // At the default floor a drop takes N from 2 to 1 and no further
+    model = new();
+    in = phase_idle();
+    in.cfg.dwell_cycles = 16'd1;
+    in.cfg.drop_timeout_cycles = 8'd1;
+    model.n = 2;
+    expect_equal("drop from 2 starts", phase_cycle(model, in), 8);
+    expect_equal("phase leaves", phase_cycle(model, in), 7);
+    expect_equal("one phase", model.n, 1);
+    expect_equal("no drop below the floor", phase_cycle(model, in), 9);
+    expect_equal("still one phase", model.n, 1);
+
+    // From one phase a total above add_level (96) adds the second
+    in.total_valid = 1'b1;
+    in.total = 97;
+    model.tick(in);
+    in.total_valid = 1'b0;
+    expect_equal("add from one phase", phase_cycle(model, in), 6);
+    expect_equal("two phases", model.n, 2);
+
+    // A drop in progress is cancelled once the floor reaches N
+    model = new();
+    in = phase_idle();
+    in.cfg.dwell_cycles = 16'd1;
+    model.n = 3;
+    expect_equal("drop from 3 starts", phase_cycle(model, in), 8);
+    model.min_active = 3;
+    expect_equal("drop cancelled at the floor", phase_cycle(model, in), 5);
+    expect_equal("N kept", model.n, 3);
+    expect_equal("dropping cleared", model.dropping, 0);
+
+    // A floor above the populated count acts as the populated count
+    model = new();
+    in = phase_idle();
+    in.populated = 5;
+    model.min_active = 8;
+    model.n = 4;
+    expect_equal("add towards P", phase_cycle(model, in), 6);
+    expect_equal("N at P", model.n, 5);
+    expect_equal("held at P", phase_cycle(model, in), 9);
   endtask
 
   // Current balance
@@ -1310,6 +1887,11 @@ module tb_model;
   logic        [     15:0] fast_step_count;
   logic        [     15:0] fast_release_count;
 
+  // Bus lines of the register traffic, driven clock by clock
+  logic                    bus_scl = 1'b1;
+  logic                    bus_sda = 1'b1;
+  logic                    bus_scl_oe = 1'b0;
+
   bvr_tb_scoreboard u_scoreboard (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -1327,6 +1909,12 @@ module tb_model;
       .vref_i      (vref),
       .duty_valid_i(duty_valid),
       .duty_i      (duty),
+      .cycle_start_i (1'b0),
+      .active_count_i(phase_count_t'(NumPhases)),
+      .scl_i       (bus_scl),
+      .sda_i       (bus_sda),
+      .scl_oe_i    (bus_scl_oe),
+      .i2c_addr_i  (BusAddress),
 
       .detect_cfg_i           (CfgDefault.detect),
       .fast_cfg_i             (CfgDefault.fast),
@@ -1374,10 +1962,28 @@ module tb_model;
     bit        bank_last;
 
     function new();
+      reset_settings();
+      clear();
+    endfunction
+
+    // The register file returns both banks and the limits with the pin reset
+    function void reset_settings();
       coef[0] = PidCoefDefault;
       coef[1] = PidCoefDefault;
       cfg = CfgDefault.comp;
-      clear();
+    endfunction
+
+    function void write(reg_addr_t addr, reg_data_t data);
+      case (addr)
+        AddrCompUMin: cfg.u_min = data[12:0];
+        AddrCompUMax: cfg.u_max = data[12:0];
+        AddrCompKff:  cfg.kff = data;
+        AddrCoef0Kp, AddrCoef1Kp: coef[addr >= AddrCoef1Kp].kp = data;
+        AddrCoef0Ki, AddrCoef1Ki: coef[addr >= AddrCoef1Kp].ki = data;
+        AddrCoef0Kd, AddrCoef1Kd: coef[addr >= AddrCoef1Kp].kd = data;
+        AddrCoef0Kf, AddrCoef1Kf: coef[addr >= AddrCoef1Kp].kf = data;
+        default: ;
+      endcase
     endfunction
 
     function void clear();
@@ -1429,7 +2035,7 @@ module tb_model;
         start_due = 1'b0;
       end else if (held_last || in.hold_seen || start_due || in.bank != bank_last) begin
         if (held_last || in.hold_seen) begin
-          target = u_last;
+          target = limit(u_last, low, high);
           preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
           handback = limit(preload - integral + handback, -1073741824, 1073741823);
         end else if (start_due) begin
@@ -1438,7 +2044,7 @@ module tb_model;
           handback = 0;
         end else begin
           // Swap keeps the hand-back
-          target = u_last;
+          target = limit(u_last, low, high);
           preload = limit(target * 65536 - proportional, -1073741824, 1073741823);
         end
         integral = preload;
@@ -1455,10 +2061,15 @@ module tb_model;
         drained = floor_div(handback, 4);
         next_integral = limit(integral - drained + increment, -1073741824, 1073741823);
         total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
-        if ((total > high && increment > 0) || (total < low && increment < 0)) begin
-          next_integral = limit(integral - drained, -1073741824, 1073741823);
+        if ((total > high && drained < 0) || (total < low && drained > 0)) begin
+          next_integral = integral;
+          handback = 0;
+        end else begin
+          if ((total > high && increment > 0) || (total < low && increment < 0)) begin
+            next_integral = limit(integral - drained, -1073741824, 1073741823);
+          end
+          handback -= drained;
         end
-        handback -= drained;
         total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
         u = limit(total, low, high);
         integral = next_integral;
@@ -1516,7 +2127,10 @@ module tb_model;
       standin_dec_pending = 1'b0;
       standin_hold_seen = 1'b0;
       foreach (pipe_valid[k]) pipe_valid[k] = 1'b0;
-      if (standin_comp != null) standin_comp.clear();
+      if (standin_comp != null) begin
+        standin_comp.clear();
+        standin_comp.reset_settings();
+      end
     end else if (standin_active) begin
       update_in_t in;
 
@@ -1674,6 +2288,24 @@ module tb_model;
     err_valid <= 1'b0;
   endtask
 
+  // Limits, kff and bank 1 over the bus, with bank 0 active. The write to
+  // bank 0 must be refused.
+  task automatic write_settings();
+    bus_wave wave;
+
+    bank <= 1'b0;
+    wave = new();
+    wave.hold(BusConditionClocks, 1'b1, 1'b1);
+    wave.write(AddrCompUMin, '{16'd50, 16'd1500, 16'd30000}, '{1'b1, 1'b1, 1'b1});
+    wave.stop();
+    wave.write(AddrCoef1Kp, '{HandCoef.kp, HandCoef.ki, HandCoef.kd, HandCoef.kf},
+               '{1'b1, 1'b1, 1'b1, 1'b1});
+    wave.stop();
+    wave.write(AddrCoef0Kp, '{16'd1}, '{1'b0});
+    wave.stop();
+    play_wave(wave);
+  endtask
+
   task automatic test_scoreboard();
     bit ok;
 
@@ -1691,10 +2323,6 @@ module tb_model;
 
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
-
-    // Bank 1 gets coefficients of its own, so a swap changes P
-    standin_comp.coef[1] = HandCoef;
-    u_scoreboard.comp.bank_coef[1] = HandCoef;
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -1703,13 +2331,18 @@ module tb_model;
     repeat (2) @(posedge clk);
     err_valid <= 1'b1;
     err_data  <= ErrW'(-7);
+    @(posedge clk);
+    err_valid <= 1'b0;
+    write_settings();
     drive_traffic(6000);
 
-    // Reset in mid-traffic
+    // Reset in mid-traffic, which takes the settings back
     #0.5ns rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    drive_traffic(4000);
+    drive_traffic(2000);
+    write_settings();
+    drive_traffic(2000);
     repeat (20) @(posedge clk);
 
     u_scoreboard.report(ok);
@@ -1729,6 +2362,8 @@ module tb_model;
              ));
       end
       if (u_scoreboard.dropped_total == 0) fail("no strobe was dropped");
+      expect_equal("register writes acknowledged", u_scoreboard.writes_accepted, 14);
+      expect_equal("register writes refused", u_scoreboard.writes_refused, 2);
       if (u_scoreboard.d_compared < 500 || u_scoreboard.step_entries == 0 ||
           u_scoreboard.release_entries == 0) begin
         fail($sformatf(
@@ -1755,6 +2390,9 @@ module tb_model;
     case (test_name)
       "front_end":    test_front_end();
       "update_kinds": test_update_kinds();
+      "gain_shift":   test_gain_shift();
+      "reg_map":      test_reg_map();
+      "bus_monitor":  test_bus_monitor();
       "saturation":   test_saturation();
       "rounding":     test_rounding();
       "coef_bank":    test_coef_bank();
@@ -1765,6 +2403,8 @@ module tb_model;
       "fast_seq_modes": test_fast_seq_modes();
       "fast_seq_limits": test_fast_seq_limits();
       "fast_seq_populated": test_fast_seq_populated();
+      "fast_seq_follow": test_fast_seq_follow();
+      "phase_floor":  test_phase_floor();
       "balance_pass_clear": test_balance_pass_clear();
       "balance_count_change": test_balance_count_change();
       "load_line_hysteresis": test_load_line_hysteresis();
