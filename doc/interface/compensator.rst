@@ -56,11 +56,12 @@ u_max or u_min, never anything between.
 Normal update
 ~~~~~~~~~~~~~
 
-For an update with input x and the coefficients of the bank that the
-update carries:
+For an update with input x, the coefficients of the bank that the update
+carries and the gain shift g of the update (see Phase-count gain below):
 
 .. code-block:: text
 
+   Kp    = min(Kp_bank <<< g, 65535), and Ki and Kd alike
    P     = (Kp * x) <<< 2
    dI    = (Ki * x + 2) >>> 2
    dx    = x - x_prev
@@ -69,11 +70,20 @@ update carries:
    B     = O >>> 2
    I_new = sat(I - B + dI, -2^30, 2^30 - 1)
    S_new = P + I_new + (D <<< 12)
-   if (S_new >>> 16 > u_max and dI > 0) or (S_new >>> 16 < u_min and dI < 0):
-       I_new = sat(I - B, -2^30, 2^30 - 1)          (conditional integration)
+   high  = S_new >>> 16 > u_max
+   low   = S_new >>> 16 < u_min
+   if (high and B < 0) or (low and B > 0):          (offset dropped)
+       I_new = I, O_new = 0
+   else if (high and dI > 0) or (low and dI < 0):   (conditional integration)
+       I_new = sat(I - B, -2^30, 2^30 - 1), O_new = O - B
+   else:
+       O_new = O - B
    S     = P + I_new + (D <<< 12)
    u     = sat(S >>> 16, u_min, u_max)
-   I <- I_new, O <- O - B, D_prev <- D, x_prev <- x
+   I <- I_new, O <- O_new, D_prev <- D, x_prev <- x
+
+Kf is used as the bank holds it. With g = 0 the three scaled coefficients
+equal the bank's.
 
 O is the hand-back offset, the part of I that the last exit preload put
 there (below). Every normal update bleeds a quarter of it out
@@ -87,11 +97,26 @@ of plus or minus 16384 duty LSB is wider than any preload needs (u_target -
 P with u_target at most 8191 and P at most 4096 in magnitude), so a preload
 never clamps.
 
+The bleed must not push S past a limit. When a limit is written during a
+fast mode, the loop's own integrator I - O can lie beyond the new limit,
+and bleeding towards it would wind I up while u sits at the limit. An
+update whose S_new is past a limit, with the bleed moving I towards that
+limit, therefore drops the offset. It keeps I, refuses dI as well and sets
+O to 0, so I itself becomes the loop's integrator from then on. For
+example, with the integrator at 820 before a STEP, u_max lowered from 820
+to 700 during it and an exit at x = 80 (P = 25 with the default Kp), the
+exit preloads I = 675 and O = -145. The first normal update finds S_new
+above 700 with B = -36.25 and keeps I = 675, so u stays at 700 while the
+error is positive and follows the loop as soon as it turns negative. The
+exit update itself is not affected, so with unchanged limits the hand-back
+stays within 1 LSB.
+
 Update kinds
 ~~~~~~~~~~~~
 
 Each update takes the values of ``run_i``, ``hold_i``, ``active_bank_i``,
-``vref_i`` and the settings u_min, u_max and kff in the clock in which its
+``vref_i``, the gain shift g and the settings u_min, u_max and kff in the
+clock in which its
 ``x_valid_i`` strobe arrives (the *entry* clock), together with the
 coefficients that its bank holds in that clock. ``hold_seen`` is
 true when ``hold_i`` was 1 in any clock after the previous update's entry
@@ -114,8 +139,8 @@ in this order:
    (start): a preload with u_target = sat((vref_i * kff) >>> 16, u_min,
    u_max), with ``vref_i`` from the entry clock. A held or exit update that
    comes first uses up the start, so no start preload follows it.
-5. The bank differs from the previous update's bank (swap): a preload with
-   u_target = the previous update's u.
+5. The bank or the gain shift differs from the previous update's (swap): a
+   preload with u_target = the previous update's u.
 6. Otherwise a normal update.
 
 A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
@@ -127,15 +152,16 @@ loop had before the fast mode, also when an earlier offset has not faded
 yet. Without the bleed every exit would shift the integrator by -P for
 good, and with e far from zero at each exit, as under repeated load steps,
 the integrator would walk away. A swap preload leaves O unchanged. Its
-shift of I belongs to the new bank's P and happens once per swap, so it
+shift of I belongs to the P of the new bank or gain shift and happens once per swap, so it
 cannot walk, and bleeding it out would move u away from the swapped-in
 loop's own operating point (with the error pinned at full scale and u at
 u_max, a swap to a smaller Kp would pull u down by well over 100 LSB). An exit or swap preload
 therefore moves u by at most 1 LSB from the previous output (exactly 0 with
 these formats, as long as the previous u lies between u_min and u_max of
 this update, which a limit written during a hold can break), and the derivative restarts from the preload sample. The
-previous bank for rule 5 is the bank of the previous update of any kind,
-and before the first update after reset it is bank 0.
+previous bank and gain shift for rule 5 are those of the previous update
+of any kind, and before the first update after reset they are bank 0 and
+g = 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
 exactly 9 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
@@ -156,8 +182,65 @@ the next strobe. The status changes with the same strobe:
    * - ``bank``
      - Bank of the last update
 
-Reset clears I, O, D_prev, x_prev and u_hold, sets u and the status to 0 and
-makes the first update with ``run_i`` 1 a start update.
+Reset clears I, O, D_prev, x_prev, u_hold and g, sets u and the status to
+0 and makes the first update with ``run_i`` 1 a start update.
+
+Phase-count gain
+~~~~~~~~~~~~~~~~
+
+Above the LC resonance the gain from duty to output grows with the number
+of phases in parallel (the inductance is L / N). The default design is
+made for eight phases, and with one phase its crossover falls to about
+21 kHz, right above the 10.6 kHz resonance of one 150 nH phase with
+1.5 mF, where the loop has no phase margin left and oscillates. The
+compensator therefore scales Kp, Ki and Kd by 2^g, with g chosen from the
+active count N so that N x 2^g lies between 5 and 8:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Active count N
+     - Gain shift g
+   * - 0 or 1
+     - 3
+   * - 2
+     - 2
+   * - 3 or 4
+     - 1
+   * - 5 to 8
+     - 0
+
+g is a register. In every clock with ``cycle_start_i`` high it takes the
+value for ``active_count_i`` of that clock, and the new value is used from
+the next clock on, so an update whose entry clock is the cycle-start clock
+still uses the old g. Between cycle starts g holds, whatever the count
+does. The first update after a change of g is a swap preload (rule 5), so
+u moves by at most 1 LSB at a count change (exactly 0 when the previous u
+lies between u_min and u_max of the update), the derivative restarts from
+that sample, and O is kept as at a bank swap. A count change and a bank
+swap that reach the same update give one swap preload. A change of g that
+reaches an exit or start update is absorbed by that preload, since rules 3
+and 4 come first, and the update records its g, so no second preload
+follows. Counts that map to the same g (6 and 7, say) cause no preload.
+In ``bvr_top``, ``active_count_i`` is the active count that the DPWM uses
+and ``cycle_start_i`` is the DPWM's ``cycle_start_o``.
+
+The STEP set-all raises the active count to the populated count in the
+clock after the STEP begins, in the middle of a cycle, and the count stays
+there after the STEP until the phase manager drops phases again. g follows
+at the next cycle start. Every update in the STEP is held and uses no
+coefficients, so a STEP that spans a cycle start ends with an exit preload
+under the new g and no swap follows. A STEP shorter than that, which
+begins and ends between two cycle starts, ends with an exit preload under
+the old g. The next cycle start then changes g and the update after it is
+a swap preload, so for at most one carrier period (512 clocks, eight
+updates) the normal updates run the gain of the old, smaller count on
+more phases. For example, a 300-clock STEP with one phase active and four
+populated leaves g = 3 on four phases for up to 512 clocks, twice the
+loop gain of the design and within its gain margin. With eight phases
+populated it is eight times the gain, beyond the margin, but only for
+those eight updates, and no count change moves u by more than 1 LSB.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
@@ -182,5 +265,13 @@ the new active bank.
 
 The default design must give a crossover between 60 and 100 kHz, a phase
 margin of at least 45 degrees and a gain margin of at least 6 dB on the
-reference plant of the requirements, at 0.6 and 1.2 V and at 0 and 120 A.
-The design description states the exact figures and coefficients.
+reference plant of the requirements with eight phases, at 0.6 and 1.2 V and
+at 0 and 120 A. At every active count N from 1 to 8 and every populated
+count from N to 8, at 0.6 and 1.2 V, at no load and at the rated current
+of 15 A per populated phase, the loop with the gain shift of N must have
+a phase margin of at least 45 degrees, a gain margin of at least 6 dB and
+every closed-loop pole inside the unit circle. Where the phase crosses
+-180 degrees below the crossover (with one or two phases, near the LC
+resonance), the gain margin there is the factor by which the gain may
+fall, and it must be at least 6 dB too. The design description states the
+exact figures and coefficients.
