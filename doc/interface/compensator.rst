@@ -131,8 +131,8 @@ in this order:
    sat(I >>> 16, u_min, u_max) is captured. u = u_hold, and I, O, D_prev
    and x_prev are unchanged.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
-   with u_target = the previous update's u. That is u_hold when the
-   previous update was held. When the hold fell between two entries, no
+   with u_target = sat(u_prev, u_min, u_max), where u_prev is the previous
+   update's u. That is u_hold when the previous update was held. When the hold fell between two entries, no
    held update came before it, and the DPWM kept the previous u through
    the fast mode, so the hand-back is bumpless either way.
 4. The first update with ``run_i`` 1 after a stopped update or reset
@@ -140,28 +140,35 @@ in this order:
    u_max), with ``vref_i`` from the entry clock. A held or exit update that
    comes first uses up the start, so no start preload follows it.
 5. The bank or the gain shift differs from the previous update's (swap): a
-   preload with u_target = the previous update's u.
+   preload with u_target = sat(u_prev, u_min, u_max).
 6. Otherwise a normal update.
 
 A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
->>> 16, u_min, u_max), which equals u_target. A start preload sets O = 0.
-An exit preload sets O = sat(I_preload - (I - O), -2^30, 2^30 - 1) with I
-and O from before the update, so the offset counts from the integrator the
-loop had before the fast mode, also when an earlier offset has not faded
-yet. Without the bleed every exit would shift the integrator by -P for
-good, and with e far from zero at each exit, as under repeated load steps,
-the integrator would walk away. A swap preload leaves O unchanged. Its
-shift of I belongs to the P of the new bank or gain shift and happens once per swap, so it
-cannot walk, and bleeding it out would move u away from the swapped-in
-loop's own operating point (with the error pinned at full scale and u at
-u_max, a swap to a smaller Kp would pull u down by well over 100 LSB). An exit or swap preload
-therefore moves u by at most 1 LSB from the previous output (exactly 0 with
-these formats, as long as the previous u lies between u_min and u_max of
-this update, which a limit written during a hold can break), and the derivative restarts from the preload sample. The
-previous bank and gain shift for rule 5 are those of the previous update
-of any kind, and before the first update after reset they are bank 0 and
-g = 0.
+>>> 16, u_min, u_max), which equals u_target when u_min is at most u_max.
+A start preload sets O = 0. An exit preload sets O = sat(I_preload -
+(I - O), -2^30, 2^30 - 1) with I and O from before the update, so the
+offset counts from the integrator the loop had before the fast mode, also
+when an earlier offset has not faded yet. Without the bleed every exit
+would shift the integrator by -P for good, and with e far from zero at
+each exit, as under repeated load steps, the integrator would walk away.
+
+A swap preload leaves O unchanged. Its shift of I belongs to the P of the
+new bank or gain shift and happens once per swap, so it cannot walk, and
+bleeding it out would move u away from the new loop's own operating point
+(with the error pinned at full scale and u at u_max, a swap to a smaller
+Kp would pull u down by well over 100 LSB).
+
+The target of an exit or swap preload is clamped to the limits of the
+update. A limit written during a fast mode would otherwise be preloaded
+into I as a windup of u_prev minus the limit, and u would sit at the
+limit until the integrator had worked it off. An exit or swap preload
+therefore moves u by at most 1 LSB from the previous output (exactly 0
+with these formats, as long as u_prev lies between u_min and u_max of this
+update, which a limit written during a hold can break), and the derivative
+restarts from the preload sample. The previous bank and gain shift for
+rule 5 are those of the previous update of any kind, and before the first
+update after reset they are bank 0 and g = 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
 exactly 9 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
