@@ -68,19 +68,16 @@ carries and the gain shift g of the update (see Phase-count gain below):
    D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
    B     = O >>> 2
+   T     = (I - O) >>> 16
+   if (T > u_max and B < 0) or (T < u_min and B > 0):
+       B = 0, O = 0                                 (offset dropped)
    I_new = sat(I - B + dI, -2^30, 2^30 - 1)
    S_new = P + I_new + (D <<< 12)
-   high  = S_new >>> 16 > u_max
-   low   = S_new >>> 16 < u_min
-   if (high and B < 0) or (low and B > 0):          (offset dropped)
-       I_new = I, O_new = 0
-   else if (high and dI > 0) or (low and dI < 0):   (conditional integration)
-       I_new = sat(I - B, -2^30, 2^30 - 1), O_new = O - B
-   else:
-       O_new = O - B
+   if (S_new >>> 16 > u_max and dI > 0) or (S_new >>> 16 < u_min and dI < 0):
+       I_new = sat(I - B, -2^30, 2^30 - 1)          (conditional integration)
    S     = P + I_new + (D <<< 12)
    u     = sat(S >>> 16, u_min, u_max)
-   I <- I_new, O <- O_new, D_prev <- D, x_prev <- x
+   I <- I_new, O <- O - B, D_prev <- D, x_prev <- x
 
 Kf is used as the bank holds it. With g = 0 the three scaled coefficients
 equal the bank's.
@@ -97,19 +94,22 @@ of plus or minus 16384 duty LSB is wider than any preload needs (u_target -
 P with u_target at most 8191 and P at most 4096 in magnitude), so a preload
 never clamps.
 
-The bleed must not push S past a limit. When a limit is written during a
+The bleed must not lead I past a limit. When a limit is written during a
 fast mode, the loop's own integrator I - O can lie beyond the new limit,
-and bleeding towards it would wind I up while u sits at the limit. An
-update whose S_new is past a limit, with the bleed moving I towards that
-limit, therefore drops the offset. It keeps I, refuses dI as well and sets
-O to 0, so I itself becomes the loop's integrator from then on. For
-example, with the integrator at 820 before a STEP, u_max lowered from 820
-to 700 during it and an exit at x = 80 (P = 25 with the default Kp), the
-exit preloads I = 675 and O = -145. The first normal update finds S_new
-above 700 with B = -36.25 and keeps I = 675, so u stays at 700 while the
-error is positive and follows the loop as soon as it turns negative. The
-exit update itself is not affected, so with unchanged limits the hand-back
-stays within 1 LSB.
+and bleeding towards it would wind I up while u sits at the limit. A
+normal update that finds I - O past a limit, with the bleed moving I
+towards that limit, therefore drops the offset. It sets B and O to 0, so
+I itself becomes the loop's integrator from then on, and the update goes
+on as usual. The test looks at I - O only, so a transient of P or D that
+takes S past a limit does not drop the offset. For example, with the
+integrator at 820 before a STEP, u_max lowered from 820 to 700 during it
+and an exit at x = 80 (P = 25 with the default Kp), the exit preloads
+I = 675 and O = -145. The first normal update finds T = 820 above 700 with
+B = -36.25 and drops the offset, so u stays at 700 while the error is
+positive and follows the loop as soon as it turns negative, instead of
+waiting for the integrator to come down from 820. The exit update itself
+is not affected, so with unchanged limits the hand-back stays within
+1 LSB.
 
 Update kinds
 ~~~~~~~~~~~~
