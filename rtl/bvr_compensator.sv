@@ -8,7 +8,9 @@
 // output state is written back once at the end, long before the next sample.
 // An exit preload records how far it moved the integrator, and normal updates
 // bleed a quarter of that hand-back offset out again, so repeated fast modes
-// cannot walk the integrator away.
+// cannot walk the integrator away. Kp, Ki and Kd are scaled by a power of two
+// taken from the active phase count at each cycle start, and a change of that
+// shift is handed over with a preload like a bank swap.
 module bvr_compensator
   import bvr_pkg::*;
 (
@@ -19,6 +21,8 @@ module bvr_compensator
     input  comp_cfg_t          cfg_i,
     input  pid_coef_t    [1:0] bank_coef_i,
     input  logic               active_bank_i,
+    input  logic               cycle_start_i,
+    input  phase_count_t       active_count_i,
     input  logic               x_valid_i,
     input  dec_t               x_data_i,
     input  logic               run_i,
@@ -40,6 +44,7 @@ module bvr_compensator
   localparam int unsigned FeedforwardProductW = VrefW + CoefW;
   localparam int unsigned DerivativeSumW = DifferenceProductW - (KdFracW - DerivFracW + 2) + 1;
   localparam int unsigned WideW = AccW + 2;
+  localparam int unsigned WideIntW = WideW - AccFracW;
   localparam int unsigned PipelineStages = 8;
 
   // Shifts between formats
@@ -53,6 +58,8 @@ module bvr_compensator
   localparam int IntegralRound = 1 << (IntegralShift - 1);
   localparam int FilterRound = 1 << (FilterShift - 1);
   localparam int DifferenceRound = 1 << (DifferenceShift - 1);
+
+  localparam coef_t CoefMax = '1;
 
   // Integrator clamp, plus or minus 2^30
   localparam acc_t IntegralMax = acc_t'((64'sd1 <<< (AccW - 2)) - 1);
@@ -70,6 +77,7 @@ module bvr_compensator
   } update_kind_e;
 
   typedef logic signed [IntW-1:0] int_t;
+  typedef logic signed [WideIntW-1:0] wide_int_t;
 
   typedef struct packed {
     duty_t u_min;
@@ -88,6 +96,16 @@ module bvr_compensator
       return low;
     end
     return duty_t'(value);
+  endfunction
+
+  // Coefficient times 2^shift, saturated to its register width
+  function automatic coef_t scale_coef(coef_t value, gain_shift_t shift);
+    logic [CoefW+(1<<GainShiftW)-2:0] scaled;
+    scaled = {{((1 << GainShiftW) - 1) {1'b0}}, value} << shift;
+    if (scaled > {{((1 << GainShiftW) - 1) {1'b0}}, CoefMax}) begin
+      return CoefMax;
+    end
+    return scaled[CoefW-1:0];
   endfunction
 
   function automatic acc_t sat_integral(logic signed [WideW-1:0] value);
@@ -110,6 +128,17 @@ module bvr_compensator
   logic start_pending_q, start_pending_d;
   logic prev_bank_q, prev_bank_d;
   logic hold_seen_q, hold_seen_d;
+  gain_shift_t gain_shift_q;
+  gain_shift_t prev_shift_q, prev_shift_d;
+
+  // Gain shift, taken at each cycle start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gain_shift_q <= '0;
+    end else if (cycle_start_i) begin
+      gain_shift_q <= comp_gain_shift(active_count_i);
+    end
+  end
 
   // Entry decision
   update_kind_e entry_kind;
@@ -123,7 +152,7 @@ module bvr_compensator
       entry_kind = UPDATE_EXIT;
     end else if (start_pending_q) begin
       entry_kind = UPDATE_START;
-    end else if (active_bank_i != prev_bank_q) begin
+    end else if (active_bank_i != prev_bank_q || gain_shift_q != prev_shift_q) begin
       entry_kind = UPDATE_SWAP;
     end else begin
       entry_kind = UPDATE_NORMAL;
@@ -135,6 +164,7 @@ module bvr_compensator
     prev_held_d = prev_held_q;
     start_pending_d = start_pending_q;
     prev_bank_d = prev_bank_q;
+    prev_shift_d = prev_shift_q;
     hold_seen_d = hold_seen_q | hold_i;
     if (x_valid_i) begin
       if (entry_kind != UPDATE_HELD) begin
@@ -143,6 +173,7 @@ module bvr_compensator
       prev_held_d = entry_kind == UPDATE_HELD;
       start_pending_d = entry_kind == UPDATE_STOPPED;
       prev_bank_d = active_bank_i;
+      prev_shift_d = gain_shift_q;
       hold_seen_d = 1'b0;
     end
   end
@@ -159,7 +190,16 @@ module bvr_compensator
   vref_t s1_vref_q;
 
   logic signed [DifferenceW-1:0] entry_dx;
+  pid_coef_t entry_coef;
+
   assign entry_dx = DifferenceW'(x_data_i) - DifferenceW'(x_prev_q);
+
+  always_comb begin
+    entry_coef = bank_coef_i[active_bank_i];
+    entry_coef.kp = scale_coef(entry_coef.kp, gain_shift_q);
+    entry_coef.ki = scale_coef(entry_coef.ki, gain_shift_q);
+    entry_coef.kd = scale_coef(entry_coef.kd, gain_shift_q);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +222,7 @@ module bvr_compensator
         s1_dx_q <= entry_dx;
         // Copied now because the bank that was just swapped out may be
         // written while this update is still in flight
-        s1_coef_q <= bank_coef_i[active_bank_i];
+        s1_coef_q <= entry_coef;
         s1_cfg_q <= cfg_i;
         s1_vref_q <= vref_i;
       end
@@ -343,9 +383,22 @@ module bvr_compensator
   assign derivative_sum = s3_filter_term_q + s3_difference_term_q;
   assign held_duty = s3_hold_stored_q ? u_hold_q : s3_hold_now_q;
 
+  // Offset drop, when the bleed heads for a loop integrator I - O past a limit
+  wide_int_t integral_true_int;
+  logic offset_dropped;
+  logic signed [WideW-1:0] integral_sum_unbled;
+
+  assign integral_true_int = wide_int_t'(s3_integral_true_q >>> AccFracW);
+  assign offset_dropped =
+      (integral_true_int > wide_int_t'({1'b0, s3_limits_q.u_max}) && offset_q < 0) ||
+      (integral_true_int < wide_int_t'({1'b0, s3_limits_q.u_min}) &&
+       (offset_q >>> HandbackShift) > 0);
+  assign integral_sum_unbled = WideW'(integral_q) + WideW'(s3_integral_step_q);
+
   always_comb begin
     unique case (s3_kind_q)
-      UPDATE_EXIT, UPDATE_SWAP: target = u_prev_q;
+      UPDATE_EXIT, UPDATE_SWAP:
+      target = sat_duty(int_t'({1'b0, u_prev_q}), s3_limits_q.u_min, s3_limits_q.u_max);
       UPDATE_START:
       target = sat_duty(int_t'(s3_feedforward_duty_q), s3_limits_q.u_min, s3_limits_q.u_max);
       default: target = '0;
@@ -359,6 +412,8 @@ module bvr_compensator
   acc_t s4_proportional_q;
   acc_t s4_integral_step_q;
   logic signed [WideW-1:0] s4_integral_sum_q;
+  logic signed [WideW-1:0] s4_integral_sum_unbled_q;
+  logic s4_offset_dropped_q;
   logic signed [DerivativeSumW-1:0] s4_derivative_sum_q;
   duty_t s4_target_q;
   duty_t s4_held_duty_q;
@@ -375,6 +430,8 @@ module bvr_compensator
       s4_proportional_q <= '0;
       s4_integral_step_q <= '0;
       s4_integral_sum_q <= '0;
+      s4_integral_sum_unbled_q <= '0;
+      s4_offset_dropped_q <= 1'b0;
       s4_derivative_sum_q <= '0;
       s4_target_q <= '0;
       s4_held_duty_q <= '0;
@@ -390,6 +447,8 @@ module bvr_compensator
         s4_proportional_q <= s3_proportional_q;
         s4_integral_step_q <= s3_integral_step_q;
         s4_integral_sum_q <= integral_sum;
+        s4_integral_sum_unbled_q <= integral_sum_unbled;
+        s4_offset_dropped_q <= offset_dropped;
         s4_derivative_sum_q <= derivative_sum;
         s4_target_q <= target;
         s4_held_duty_q <= held_duty;
@@ -406,10 +465,12 @@ module bvr_compensator
   logic signed [WideW-1:0] target_scaled;
   logic signed [WideW-1:0] preload_difference;
 
+  logic signed [WideW-1:0] integral_sum_selected;
   acc_t integral_kept;
 
-  assign integral_new = sat_integral(s4_integral_sum_q);
-  assign integral_kept = sat_integral(s4_integral_base_q);
+  assign integral_sum_selected = s4_offset_dropped_q ? s4_integral_sum_unbled_q : s4_integral_sum_q;
+  assign integral_new = sat_integral(integral_sum_selected);
+  assign integral_kept = s4_offset_dropped_q ? integral_q : sat_integral(s4_integral_base_q);
   assign target_scaled = WideW'($signed({1'b0, s4_target_q})) <<< AccFracW;
   assign preload_difference = target_scaled - WideW'(s4_proportional_q);
 
@@ -436,6 +497,7 @@ module bvr_compensator
   acc_t s5_integral_kept_q;
   logic signed [WideW-1:0] s5_integral_true_q;
   acc_t s5_offset_bled_q;
+  logic s5_offset_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -452,6 +514,7 @@ module bvr_compensator
       s5_integral_kept_q <= '0;
       s5_integral_true_q <= '0;
       s5_offset_bled_q <= '0;
+      s5_offset_dropped_q <= 1'b0;
     end else begin
       s5_valid_q <= s4_valid_q;
       if (s4_valid_q) begin
@@ -467,6 +530,7 @@ module bvr_compensator
         s5_integral_kept_q <= integral_kept;
         s5_integral_true_q <= s4_integral_true_q;
         s5_offset_bled_q <= s4_offset_bled_q;
+        s5_offset_dropped_q <= s4_offset_dropped_q;
       end
     end
   end
@@ -495,6 +559,7 @@ module bvr_compensator
   acc_t s6_integral_kept_q;
   logic signed [WideW-1:0] s6_integral_true_q;
   acc_t s6_offset_bled_q;
+  logic s6_offset_dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,6 +578,7 @@ module bvr_compensator
       s6_integral_kept_q <= '0;
       s6_integral_true_q <= '0;
       s6_offset_bled_q <= '0;
+      s6_offset_dropped_q <= 1'b0;
     end else begin
       s6_valid_q <= s5_valid_q;
       if (s5_valid_q) begin
@@ -530,6 +596,7 @@ module bvr_compensator
         s6_integral_kept_q <= s5_integral_kept_q;
         s6_integral_true_q <= s5_integral_true_q;
         s6_offset_bled_q <= s5_offset_bled_q;
+        s6_offset_dropped_q <= s5_offset_dropped_q;
       end
     end
   end
@@ -564,6 +631,7 @@ module bvr_compensator
   duty_t s7_held_duty_q;
   acc_t s7_integral_kept_q;
   acc_t s7_offset_bled_q;
+  logic s7_offset_dropped_q;
   logic signed [WideW-1:0] s7_offset_difference_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -582,6 +650,7 @@ module bvr_compensator
       s7_held_duty_q <= '0;
       s7_integral_kept_q <= '0;
       s7_offset_bled_q <= '0;
+      s7_offset_dropped_q <= 1'b0;
       s7_offset_difference_q <= '0;
     end else begin
       s7_valid_q <= s6_valid_q;
@@ -599,6 +668,7 @@ module bvr_compensator
         s7_held_duty_q <= s6_held_duty_q;
         s7_integral_kept_q <= s6_integral_kept_q;
         s7_offset_bled_q <= s6_offset_bled_q;
+        s7_offset_dropped_q <= s6_offset_dropped_q;
         s7_offset_difference_q <= offset_difference;
       end
     end
@@ -634,7 +704,7 @@ module bvr_compensator
       UPDATE_EXIT: offset_final = sat_integral(s7_offset_difference_q);
       UPDATE_SWAP: offset_final = offset_q;
       UPDATE_START: offset_final = '0;
-      default: offset_final = s7_offset_bled_q;
+      default: offset_final = s7_offset_dropped_q ? '0 : s7_offset_bled_q;
     endcase
   end
 
@@ -739,6 +809,7 @@ module bvr_compensator
       prev_held_q <= 1'b0;
       start_pending_q <= 1'b1;
       prev_bank_q <= 1'b0;
+      prev_shift_q <= '0;
       hold_seen_q <= 1'b0;
     end else begin
       integral_q <= integral_d;
@@ -750,6 +821,7 @@ module bvr_compensator
       prev_held_q <= prev_held_d;
       start_pending_q <= start_pending_d;
       prev_bank_q <= prev_bank_d;
+      prev_shift_q <= prev_shift_d;
       hold_seen_q <= hold_seen_d;
     end
   end
@@ -830,7 +902,7 @@ module bvr_compensator
   `BVR_ASSERT(a_duty_known, duty_valid_o |-> !$isunknown(duty_o))
   `BVR_ASSERT(a_integral_range, integral_q >= IntegralMin && integral_q <= IntegralMax)
   `BVR_ASSERT(a_integral_saturates,
-              s4_valid_q |-> (integral_new < 0) == (s4_integral_sum_q < WideW'(0)))
+              s4_valid_q |-> (integral_new < 0) == (integral_sum_selected < WideW'(0)))
   `BVR_ASSERT(a_derivative_sum_fits, s3_valid_q |->
               derivative_sum_exact == (DerivativeSumW + 2)'(derivative_sum))
   `BVR_ASSERT(a_derivative_saturates,
@@ -840,7 +912,8 @@ module bvr_compensator
               |-> u >= s8_limits_q.u_min && u <= s8_limits_q.u_max)
   `BVR_ASSERT(a_offset_range, offset_q >= IntegralMin && offset_q <= IntegralMax)
   `BVR_ASSERT(a_integral_kept_saturates,
-              s4_valid_q |-> (integral_kept < 0) == (s4_integral_base_q < WideW'(0)))
+              s4_valid_q && !s4_offset_dropped_q
+              |-> (integral_kept < 0) == (s4_integral_base_q < WideW'(0)))
   `BVR_ASSERT(a_offset_saturates, s7_valid_q && s7_kind_q == UPDATE_EXIT
               |-> (offset_final < 0) == (s7_offset_difference_q < WideW'(0)))
   `BVR_ASSERT(a_integral_sum_fits, s3_valid_q |-> integral_sum == WideW'(acc_t'(integral_sum)))
@@ -850,6 +923,12 @@ module bvr_compensator
               s5_valid_q |-> pi_new_exact == WideW'(pi_new) && pi_old_exact == WideW'(pi_old))
   `BVR_ASSERT(a_sum_fits,
               s6_valid_q |-> sum_new_exact == WideW'(sum_new) && sum_old_exact == WideW'(sum_old))
+  `BVR_ASSERT(a_shift_change_preloads,
+              x_valid_i && run_i && gain_shift_q != prev_shift_q |-> entry_kind != UPDATE_NORMAL)
+  `BVR_ASSERT(a_offset_drop_clears, s7_valid_q && s7_kind_q == UPDATE_NORMAL && s7_offset_dropped_q
+              |-> offset_final == '0)
+  `BVR_ASSERT(a_unbled_sum_fits,
+              s3_valid_q |-> integral_sum_unbled == WideW'(acc_t'(integral_sum_unbled)))
   `BVR_ASSERT(a_preload_sum_fits, s6_valid_q |-> sum_preload_exact == WideW'(sum_preload))
   `BVR_ASSERT(a_preload_step, s8_valid_q && step_checked |-> step_size <= duty_t'(1))
   `BVR_ASSERT(a_latency, duty_valid_o == (since_entry_q == SinceW'(CompLatency - 1)))

@@ -63,6 +63,7 @@ package bvr_pkg;
   localparam int unsigned DerivFracW = 4;
   localparam int unsigned CompLatency = 9;
   localparam int unsigned HandbackShift = 2;
+  localparam int unsigned GainShiftW = 2;
 
   typedef logic signed [ErrW-1:0] err_t;
   typedef logic signed [DecW-1:0] dec_t;
@@ -81,6 +82,7 @@ package bvr_pkg;
   typedef logic signed [DetectSumW-1:0] sum_t;
   typedef logic signed [DetectSlopeW-1:0] slope_t;
   typedef logic [SlewScaleW-1:0] slew_scale_t;
+  typedef logic [GainShiftW-1:0] gain_shift_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -882,6 +884,17 @@ package bvr_pkg;
       4'd6: return 9'd43;
       4'd7: return 9'd37;
       default: return 9'd32;
+    endcase
+  endfunction
+
+  // Compensator gain shift for N active phases, so that N * 2^shift lies between 5 and 8. The
+  // duty-to-output gain above the LC resonance grows with N, and the default design is set for 8.
+  function automatic gain_shift_t comp_gain_shift(phase_count_t active);
+    unique case (active)
+      4'd0, 4'd1: return 2'd3;
+      4'd2: return 2'd2;
+      4'd3, 4'd4: return 2'd1;
+      default: return 2'd0;
     endcase
   endfunction
 

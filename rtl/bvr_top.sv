@@ -188,19 +188,21 @@ module bvr_top
   );
 
   bvr_compensator u_compensator (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_sync_n),
-      .cfg_i        (cfg.comp),
-      .bank_coef_i  (bank_coef),
-      .active_bank_i(active_bank),
-      .x_valid_i    (dec_valid),
-      .x_data_i     (dec_data),
-      .run_i        (comp_run),
-      .hold_i       (comp_hold),
-      .vref_i       (vref),
-      .duty_valid_o (duty_valid),
-      .duty_o       (duty),
-      .status_o     (comp_status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_sync_n),
+      .cfg_i         (cfg.comp),
+      .bank_coef_i   (bank_coef),
+      .active_bank_i (active_bank),
+      .cycle_start_i (cycle_start),
+      .active_count_i(active_count),
+      .x_valid_i     (dec_valid),
+      .x_data_i      (dec_data),
+      .run_i         (comp_run),
+      .hold_i        (comp_hold),
+      .vref_i        (vref),
+      .duty_valid_o  (duty_valid),
+      .duty_o        (duty),
+      .status_o      (comp_status)
   );
 
   bvr_ref_gen u_ref_gen (
@@ -384,13 +386,13 @@ module bvr_top
   // Pin registers
   always_ff @(posedge clk_i or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      vref_o   <= '0;
-      pgood_o  <= 1'b0;
-      fault_o  <= 1'b0;
+      vref_o  <= '0;
+      pgood_o <= 1'b0;
+      fault_o <= 1'b0;
     end else begin
-      vref_o   <= vref;
-      pgood_o  <= pgood;
-      fault_o  <= fault;
+      vref_o  <= vref;
+      pgood_o <= pgood;
+      fault_o <= fault;
     end
   end
 

@@ -15,6 +15,7 @@ DCR_PHASE = 0.5e-3
 C_OUT = 1.5e-3
 R_ESR = 0.3e-3
 LOAD_MAX = 120.0
+LOAD_PER_PHASE = 15.0
 VOUT_CORNERS = (0.6, 1.2)
 LOAD_CORNERS = (0.0, LOAD_MAX)
 
@@ -44,6 +45,9 @@ KI = 0.0225
 KD = 13.0
 KF = 0.6
 
+# Gain shift of Kp, Ki and Kd for each active count, so that N * 2^shift lies in 5..8
+GAIN_SHIFT = {1: 3, 2: 2, 3: 1, 4: 1, 5: 0, 6: 0, 7: 0, 8: 0}
+
 # Register formats (fraction bits, width 16, unsigned)
 FORMATS = {"kp": 12, "ki": 16, "kd": 8, "kf": 16}
 KFF_FRACTION = 16
@@ -55,9 +59,9 @@ PHASE_MARGIN_MIN = 45.0
 GAIN_MARGIN_MIN = 6.0
 
 
-def plant_matrices(vout, load):
-    inductance = L_PHASE / PHASES
-    dcr = DCR_PHASE / PHASES
+def plant_matrices(vout, load, phases):
+    inductance = L_PHASE / phases
+    dcr = DCR_PHASE / phases
     resistance = vout / load if load > 0 else 1e6
     scale = 1 / (1 + R_ESR / resistance)
 
@@ -79,9 +83,9 @@ def add(first, second):
     return np.pad(first, (0, size - len(first))) + np.pad(second, (0, size - len(second)))
 
 
-def plant_tf(vout, load, latch_wait):
+def plant_tf(vout, load, latch_wait, phases=PHASES):
     """Discrete transfer from u (duty LSB) to the mean ADC code in x."""
-    a, b, c = plant_matrices(vout, load)
+    a, b, c = plant_matrices(vout, load, phases)
     phi = linalg.expm(a * T_UPDATE)
     duty = vout / VIN
     edge = latch_wait + PWM_REGISTER + duty * CARRIER_CLOCKS
@@ -127,12 +131,11 @@ def margins(loop, freq):
         pm = 180 + np.degrees(phase[k])
         while pm > 180:
             pm -= 360
-    gm = np.inf
-    for k in range(len(freq) - 1):
-        lower = np.degrees(phase[k]) + 180
-        upper = np.degrees(phase[k + 1]) + 180
-        if np.floor(lower / 360) != np.floor(upper / 360):
-            gm = min(gm, -20 * np.log10(mag[k]))
+    # A -180 degree crossing below the crossover has |L| > 1, and its margin is the factor by
+    # which the gain may fall
+    turns = np.floor((np.degrees(phase) + 180) / 360)
+    crossing = np.nonzero(turns[:-1] != turns[1:])[0]
+    gm = np.min(np.abs(20 * np.log10(mag[crossing]))) if len(crossing) else np.inf
     return fc, pm, gm
 
 
@@ -141,6 +144,45 @@ def closed_loop_radius(c_num, c_den, p_num, p_den):
     roots = np.roots(np.trim_zeros(poly, "b")[::-1])
     # Roots of the polynomial in z^-1 are 1/z
     return np.max(1 / np.abs(roots))
+
+
+def count_figures(coef, shifts):
+    """Worst loop figures for each active count, over populated count, Vout, load and wait."""
+    freq = np.logspace(2, np.log10(3e6), 20000)
+    omega = 2 * np.pi * freq * T_UPDATE
+    figures = {}
+    for count, shift in shifts.items():
+        c_num, c_den = pid_tf(*coef(shift))
+        controller = response(c_num, c_den, omega)
+        loads = sorted({0.0} | {LOAD_PER_PHASE * populated for populated in range(count, PHASES + 1)})
+        worst = {"fc": [], "pm": np.inf, "gm": np.inf, "radius": 0.0, "where": {}}
+        for vout in VOUT_CORNERS:
+            for load in loads:
+                for wait in (LATCH_WAIT_BEST, LATCH_WAIT_WORST):
+                    p_num, p_den = plant_tf(vout, load, wait, count)
+                    fc, pm, gm = margins(controller * response(p_num, p_den, omega), freq)
+                    radius = closed_loop_radius(c_num, c_den, p_num, p_den)
+                    corner = f"{count} phases, {vout} V, {load:.0f} A, wait {wait}"
+                    if fc is None:
+                        pm = -np.inf
+                    else:
+                        worst["fc"].append(fc)
+                    for name, value, worse in (("pm", pm, min), ("gm", gm, min), ("radius", radius, max)):
+                        if worse(worst[name], value) == value:
+                            worst[name] = value
+                            worst["where"][name] = corner
+        figures[count] = worst
+    return figures
+
+
+def print_counts(figures, shifts):
+    print(f"{'N':>2} {'shift':>5} {'fc kHz':>13} {'PM deg':>7} {'GM dB':>6} {'|pole|':>7}")
+    for count, worst in figures.items():
+        fc = worst["fc"] or [0.0]
+        print(
+            f"{count:2d} {shifts[count]:5d} {min(fc) / 1e3:6.1f}-{max(fc) / 1e3:6.1f} "
+            f"{worst['pm']:7.1f} {worst['gm']:6.1f} {worst['radius']:7.4f}"
+        )
 
 
 def quantize():
@@ -179,6 +221,10 @@ def check(folder):
         print(f"{name:6} package {seen}  design {code}")
         if seen != code:
             problems.append(f"{name} is {seen} in the package, the design gives {code}")
+    for count, shift in GAIN_SHIFT.items():
+        seen = settings.get(f"shift{count}")
+        if seen != shift:
+            problems.append(f"gain shift for {count} phases is {seen} in the package, the design gives {shift}")
 
     # Limits must leave room for the steady-state duty at every corner
     for vout in VOUT_CORNERS:
@@ -213,8 +259,27 @@ def check(folder):
                     problems.append(f"gain margin {gm:.1f} dB at {corner}")
                 if radius >= 1:
                     problems.append(f"closed loop unstable at {corner}")
+
+    # Every active count with the package gain shifts, scaled coefficients saturating at 65535
+    def package_coef(shift):
+        codes = [min(settings.get(n, 0) << shift, 2**16 - 1) for n in ("kp", "ki", "kd")]
+        codes.append(settings.get("kf", 0))
+        return [code / 2 ** FORMATS[n] for code, n in zip(codes, ("kp", "ki", "kd", "kf"))]
+
+    shifts = {count: settings.get(f"shift{count}", 0) for count in GAIN_SHIFT}
+    figures = count_figures(package_coef, shifts)
+    print("worst figures for each active count N, at every populated count from N to 8, both Vout,")
+    print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, and both latch waits")
+    print_counts(figures, shifts)
+    for count, worst in figures.items():
+        if worst["pm"] < PHASE_MARGIN_MIN:
+            problems.append(f"phase margin {worst['pm']:.1f} deg at {worst['where']['pm']}")
+        if worst["gm"] < GAIN_MARGIN_MIN:
+            problems.append(f"gain margin {worst['gm']:.1f} dB at {worst['where']['gm']}")
+        if worst["radius"] >= 1:
+            problems.append(f"closed loop unstable at {worst['where']['radius']}")
     print(
-        f"limits: crossover {CROSSOVER_MIN / 1e3:.0f} to {CROSSOVER_MAX / 1e3:.0f} kHz, "
+        f"limits: crossover {CROSSOVER_MIN / 1e3:.0f} to {CROSSOVER_MAX / 1e3:.0f} kHz with 8 phases, "
         f"phase margin {PHASE_MARGIN_MIN:.0f} deg, gain margin {GAIN_MARGIN_MIN:.0f} dB"
     )
 
@@ -266,6 +331,10 @@ def main():
         f"crossover {min(fc_range) / 1e3:.1f} to {max(fc_range) / 1e3:.1f} kHz, "
         f"worst phase margin {worst_pm:.1f} deg, worst gain margin {worst_gm:.1f} dB"
     )
+
+    print("worst figures for each active count N with its gain shift")
+    design_coef = lambda shift: (KP * 2**shift, KI * 2**shift, KD * 2**shift, KF)
+    print_counts(count_figures(design_coef, GAIN_SHIFT), GAIN_SHIFT)
 
     registers = quantize()
     print("PidCoefDefault: " + ", ".join(f"{name} {code}" for name, code in registers.items()))

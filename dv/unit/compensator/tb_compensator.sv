@@ -48,8 +48,9 @@ module tb_compensator;
   duty_t duty;
   comp_status_t status;
 
-  // Coefficient bank side
+  // Coefficient bank side, and the cycle start and count for the gain shift
   logic cycle_start = 1'b0;
+  phase_count_t active_count = 4'd8;
   logic swap_req = 1'b0;
   logic wr_valid = 1'b0;
   coef_write_t wr = '0;
@@ -79,19 +80,21 @@ module tb_compensator;
   );
 
   bvr_compensator u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .cfg_i        (cfg),
-      .bank_coef_i  (comp_coef),
-      .active_bank_i(comp_bank),
-      .x_valid_i    (x_valid),
-      .x_data_i     (x_data),
-      .run_i        (run),
-      .hold_i       (hold),
-      .vref_i       (vref),
-      .duty_valid_o (duty_valid),
-      .duty_o       (duty),
-      .status_o     (status)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .bank_coef_i   (comp_coef),
+      .active_bank_i (comp_bank),
+      .cycle_start_i (cycle_start),
+      .active_count_i(active_count),
+      .x_valid_i     (x_valid),
+      .x_data_i      (x_data),
+      .run_i         (run),
+      .hold_i        (hold),
+      .vref_i        (vref),
+      .duty_valid_o  (duty_valid),
+      .duty_o        (duty),
+      .status_o      (status)
   );
 
   string out_dir;
@@ -110,6 +113,21 @@ module tb_compensator;
   endfunction
 
   `include "bvr_tb_report.svh"
+
+  // Gain shift for N active phases, as the specification tabulates it
+  function automatic int expected_shift(int count);
+    if (count <= 1) return 3;
+    if (count == 2) return 2;
+    if (count <= 4) return 1;
+    return 0;
+  endfunction
+
+  int gain_shift = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) gain_shift <= 0;
+    else if (cycle_start) gain_shift <= expected_shift(int'(active_count));
+  end
 
   // Shared reference model, fed with the inputs of each entry clock
   compensator_model model = new();
@@ -138,6 +156,7 @@ module tb_compensator;
     in.hold_seen = hold_since_entry;
     in.bank = comp_bank;
     in.vref = int'(vref);
+    in.gain_shift = gain_shift;
     result.u_before = model.u_prev;
     out = model.update(in);
 
@@ -665,11 +684,20 @@ module tb_compensator;
     longint offset_at_swap;
     longint loop_integ;
 
-    run = 1'b1;
-    cfg = CfgDefault.comp;
-    cfg.u_max = 13'd8191;
     tb_coef[0] = PidCoefDefault;
     tb_coef[1] = '{kp: 16'd2560, ki: 16'd1475, kd: 16'd3328, kf: 16'd39322};
+
+    // Start at mid-scale, so that no limit drops the offset
+    cfg = CfgDefault.comp;
+    cfg.u_min = 13'd4096;
+    cfg.u_max = 13'd4096;
+    run = 1'b0;
+    send(0);
+    run = 1'b1;
+    send(0);
+    cfg.u_min = 13'd0;
+    cfg.u_max = 13'd8191;
+
     for (int trial = 0; trial < 20; trial++) begin
       settle_random(20, 300);
       hold = 1'b1;
@@ -795,6 +823,169 @@ module tb_compensator;
     cycle_start = 1'b1;
     @(negedge clk);
     cycle_start = 1'b0;
+  endtask
+
+  // One update with a cycle start offset clocks after its entry clock, 0 for the entry clock
+  // itself and -1 for none
+  task automatic send_with_start(int x, int offset);
+    @(negedge clk);
+    x_valid = 1'b1;
+    x_data = dec_t'(x);
+    cycle_start = offset == 0;
+    @(negedge clk);
+    x_valid = 1'b0;
+    cycle_start = 1'b0;
+    if (offset > 0) begin
+      clocks(offset - 1);
+      pulse_cycle_start();
+      clocks(UpdateClocks - 3 - offset);
+    end else begin
+      clocks(UpdateClocks - 2);
+    end
+  endtask
+
+  // Count changes at cycle starts, alone and on the update of a swap, a hold, an exit or a start
+  task automatic test_count_change();
+    int steps[] = '{1, 8, 2, 1, 3, 8, 4, 5, 6, 7, 8, 0, 8};
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    cfg = CfgDefault.comp;
+    cfg.u_max = 13'd8191;
+    run = 1'b1;
+    settle_random(10, 100);
+
+    // Each count in turn, with the cycle start in the entry clock or after it
+    foreach (steps[k]) begin
+      bit changes = expected_shift(steps[k]) != gain_shift;
+      active_count = phase_count_t'(steps[k]);
+      send_with_start(rand_range(-200, 200), k % 2 == 0 ? 0 : rand_range(1, 40));
+      send(rand_range(-200, 200));
+      drain();
+      if (kinds[$-1] != UPDATE_NORMAL) fail("count change taken before the cycle start");
+      check_kind(changes ? UPDATE_SWAP : UPDATE_NORMAL, "update after a count change");
+      settle_random(6, 200);
+    end
+
+    for (int trial = 0; trial < 60; trial++) begin
+      int count = trial % 2 == 0 ? (gain_shift == 3 ? 8 : 1) : rand_range(0, 8);
+      active_count = phase_count_t'(count);
+      case (trial % 4)
+        // With a bank swap on the same update
+        0: begin
+          tb_bank = !tb_bank;
+          send_with_start(rand_range(-200, 200), rand_range(1, 40));
+          send(rand_range(-200, 200));
+          drain();
+          check_kind(UPDATE_SWAP, "swap with a count change");
+          send(rand_range(-200, 200));
+          drain();
+          check_kind(UPDATE_NORMAL, "update after a swap with a count change");
+        end
+        // Inside a hold, taken up by the exit
+        1: begin
+          hold = 1'b1;
+          send(rand_range(0, 600));
+          send_with_start(rand_range(0, 600), rand_range(0, 40));
+          send(rand_range(0, 600));
+          hold = 1'b0;
+          send(rand_range(-300, 300));
+          send(rand_range(-300, 300));
+          drain();
+          check_kind(UPDATE_NORMAL, "update after an exit with a count change");
+        end
+        // On the exit update itself
+        2: begin
+          hold = 1'b1;
+          send(rand_range(-600, 0));
+          send(rand_range(-600, 0));
+          hold = 1'b0;
+          clocks(rand_range(0, 20));
+          pulse_cycle_start();
+          send(rand_range(-300, 300));
+          drain();
+          check_kind(UPDATE_EXIT, "exit with a count change");
+          send(rand_range(-300, 300));
+          drain();
+          check_kind(UPDATE_NORMAL, "update after an exit with a count change");
+        end
+        // While stopped, taken up by the start
+        default: begin
+          run = 1'b0;
+          send_with_start(0, rand_range(1, 40));
+          run  = 1'b1;
+          vref = vref_t'(rand_range(600, 1600));
+          send(rand_range(-100, 100));
+          send(rand_range(-100, 100));
+          drain();
+          check_kind(UPDATE_NORMAL, "update after a start with a count change");
+        end
+      endcase
+      settle_random(4, 300);
+    end
+
+    // Random counts, cycle starts, holds and swaps
+    for (int k = 0; k < 600; k++) begin
+      if (rand_below(8) == 0) active_count = phase_count_t'(rand_range(0, 8));
+      if (rand_below(16) == 0) tb_bank = !tb_bank;
+      if (rand_below(12) == 0) hold = !hold;
+      send_with_start(next_x(), rand_below(3) == 0 ? rand_range(-1, 60) : -1);
+    end
+    hold = 1'b0;
+  endtask
+
+  // A limit written in the middle of a STEP (x_fast > 0) or RELEASE (x_fast < 0) hold. After
+  // the exit x_fast keeps u at the new limit, then x_inside asks the loop to leave it, and after
+  // eight updates of that u must lie strictly inside the limits.
+  task automatic limit_write_case(bit write_max, int limit, int x_fast, int x_inside);
+    string setting = write_max ? "u_max" : "u_min";
+    string mode = x_fast > 0 ? "STEP" : "RELEASE";
+    string what = $sformatf("%s written to %0d during %s", setting, limit, mode);
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    cfg = CfgDefault.comp;
+
+    // Start preload to u = 820
+    cfg.u_min = 13'd820;
+    cfg.u_max = 13'd820;
+    run = 1'b0;
+    send(0);
+    run = 1'b1;
+    send(0);
+    cfg.u_min = 13'd0;
+    cfg.u_max = 13'd2047;
+    repeat (5) send(0);
+
+    hold = 1'b1;
+    repeat (2) send(x_fast);
+    if (write_max) cfg.u_max = duty_t'(limit);
+    else cfg.u_min = duty_t'(limit);
+    repeat (2) send(x_fast);
+    hold = 1'b0;
+    send(x_fast);
+    drain();
+    check_kind(UPDATE_EXIT, what);
+    if (outputs[$] != limit)
+      fail($sformatf("%s: exit u %0d, expected the limit", what, outputs[$]));
+
+    repeat (5) send(x_fast);
+    repeat (8) send(x_inside);
+    drain();
+    if (outputs[$] <= longint'(cfg.u_min) || outputs[$] >= longint'(cfg.u_max)) begin
+      fail($sformatf(
+           "%s: u %0d still at the limit eight updates after the error turned", what, outputs[$]));
+    end
+  endtask
+
+  task automatic test_limit_write(bit in_release);
+    if (!in_release) begin
+      limit_write_case(1'b1, 700, 80, -16);
+      limit_write_case(1'b0, 1000, 80, 100);
+      limit_write_case(1'b1, 780, 300, -40);
+      limit_write_case(1'b0, 900, 300, 360);
+    end else begin
+      limit_write_case(1'b0, 950, -80, 16);
+      limit_write_case(1'b1, 700, -80, -100);
+      limit_write_case(1'b0, 860, -300, 40);
+      limit_write_case(1'b1, 740, -300, -360);
+    end
   endtask
 
   // offset is the request clock minus the cycle-start clock
@@ -1176,6 +1367,9 @@ module tb_compensator;
     $fdisplay(file, "u_min %0d", CfgDefault.comp.u_min);
     $fdisplay(file, "u_max %0d", CfgDefault.comp.u_max);
     $fdisplay(file, "kff %0d", CfgDefault.comp.kff);
+    for (int count = 1; count <= 8; count++) begin
+      $fdisplay(file, "shift%0d %0d", count, comp_gain_shift(phase_count_t'(count)));
+    end
     $fclose(file);
   endtask
 
@@ -1213,6 +1407,9 @@ module tb_compensator;
       "handback_bleed": test_handback_bleed();
       "freq_response": test_freq_response();
       "default_design": test_default_design();
+      "count_change": test_count_change();
+      "limit_write_step": test_limit_write(1'b0);
+      "limit_write_release": test_limit_write(1'b1);
       default: fail({"unknown test ", test_name});
     endcase
     drain();
