@@ -8,7 +8,9 @@ and the test that covers it. Rows A to C come from a second review of the
 architecture, and rows D to I from a review of four rule changes made after
 the units ran at the top level (STEP sizing scaled by the populated count,
 the hand-back offset bleed, trims cleared at a count change and the
-load-line hysteresis). A covering test listed as a known issue in the README runs in
+load-line hysteresis). Rows J to M come from working concrete cases through
+the compensator's gain shift with the active count and the limit rules at a
+fast-mode exit. A covering test listed as a known issue in the README runs in
 ``make test`` but does not pass yet. Test names are written as area/test.
 
 .. list-table::
@@ -277,10 +279,14 @@ load-line hysteresis). A covering test listed as a known issue in the README run
        811.8 after ten updates, and once the error has fallen to -4 u stays
        pinned at 700 for about 880 us instead of regulating at once.
      - low
-     - None in this release. The case needs a limit written during a fast
-       mode. The fix would hold I and O together in the conditional
-       integration branch whenever I - B lies further past the limit.
-     - None (README known issues)
+     - A normal update whose loop integrator I - O lies past a limit, with
+       the bleed moving I towards it, drops the offset (B = 0, O = 0). Here
+       the first update after the exit finds I - O = 820 above 700, keeps
+       I = 675, and u leaves 700 on the first update with the error at -4.
+       The exit update is unchanged, so the 1 LSB bound holds at every exit
+       with unchanged limits.
+     - compensator/limit_write_step, compensator/limit_write_release (u_max
+       and u_min written during each mode)
    * - G
      - With N = 2 and trims of +3 and -3, en_i falls and the sequencer
        enters SOFT_STOP. The active count returns to the populated count in
@@ -311,3 +317,46 @@ load-line hysteresis). A covering test listed as a known issue in the README run
        centre, and a wider h would cost target 2 accuracy. The AVP move is
        slewed by the reference generator.
      - top/avp_noise (code centre only, README known issues)
+   * - J
+     - With one phase the default compensator crosses over at 21.5 kHz,
+       just above the 10.6 kHz LC resonance, with -8.7 degrees of phase
+       margin at 1.2 V and no load (closed-loop pole radius 1.0006), so a
+       rail with one phase active or populated oscillates.
+     - high
+     - Kp, Ki and Kd are scaled by 2^g, with g taken from the active count
+       at each cycle start (3 for one phase, 2 for two, 1 for three or four,
+       0 above), and the first update after a change of g is a swap
+       preload. The worst phase margin over every count is 49.9 degrees.
+     - compensator/default_design (every active and populated count),
+       compensator/count_change
+   * - K
+     - u_max is written from 820 down to 700 during a STEP with u_hold =
+       820. The exit preloads I = 820 - P, so S stays above 700 and u sits
+       at the limit until the integrator has integrated 120 duty LSB away,
+       whatever the offset rule does.
+     - low
+     - The target of an exit or swap preload is clamped to the limits of
+       the update, so the exit preloads I = 700 - P.
+     - compensator/limit_write_step, compensator/limit_write_release,
+       compensator/limit_change_exit
+   * - L
+     - A first form of the row F rule dropped the offset whenever S_new lay
+       past a limit. With I = 1350, an exit that leaves O = 300 and a swap
+       at x = 1000, the next update at x = 0 has D at -2048 and S below
+       u_min = 0, and the offset was dropped, leaving I shifted by O for
+       good.
+     - medium
+     - The drop is decided on I - O, the integrator that the bleed heads
+       for, so no transient of P or D drops the offset.
+     - compensator/swap_handback
+   * - M
+     - A STEP of 300 clocks with one phase active and eight populated
+       begins and ends between two cycle starts. The exit preload still
+       uses g = 3, and until the next cycle start the loop runs eight times
+       its design gain on eight phases, beyond the 16.4 dB gain margin.
+     - low
+     - None. g changes only at a cycle start, as the bank does, and the
+       next cycle start comes within 512 clocks (eight updates), when a
+       swap preload hands over to g = 0 without a step of u.
+     - compensator/count_change (a count change inside a hold and on the
+       exit update); the top-level case is not yet run

@@ -27,6 +27,9 @@ Ports
    * - ``bank_coef_i``, ``active_bank_i``
      - in
      - Both coefficient banks and the active bank from ``bvr_coef_bank``
+   * - ``cycle_start_i``, ``active_count_i``
+     - in
+     - DPWM cycle start and the active phase count, for the gain shift
    * - ``x_valid_i``, ``x_data_i``
      - in
      - Decimated sample x
@@ -57,8 +60,8 @@ compute both candidates side by side and pick one later.
    * - Clock
      - Work
    * - entry
-     - Update kind, dx = x - x_prev, bank mux of the coefficients, capture of
-       the settings and ``vref_i``
+     - Update kind, dx = x - x_prev, bank mux of the coefficients and their
+       gain shift, capture of the settings and ``vref_i``
    * - 1
      - Products Kp x, Ki x, Kd dx, Kf D_prev and vref kff
    * - 2
@@ -66,9 +69,11 @@ compute both candidates side by side and pick one later.
        feedforward duty, sat(I >>> 16, u_min, u_max) for a hold, and
        I - B and I - O for the hand-back offset
    * - 3
-     - I + dI, the derivative sum, the preload target
+     - I - B + dI and I + dI, the derivative sum, the preload target, the
+       offset-drop test on I - O
    * - 4
-     - Integrator and derivative clamps, u_target << 16 - P
+     - Pick of the integrator sum, integrator and derivative clamps,
+       u_target << 16 - P
    * - 5
      - P + I_new and P + I_old, preload integrator clamp
    * - 6
@@ -128,6 +133,12 @@ flags are updated at entry too, and the arithmetic state at stage 8.
    * - ``prev_bank_q``
      - 0
      - Bank of the previous update
+   * - ``gain_shift_q``
+     - 0
+     - Gain shift g, loaded at every cycle start from the active count
+   * - ``prev_shift_q``
+     - 0
+     - g of the previous update
    * - ``hold_seen_q``
      - 0
      - ``hold_i`` was 1 since the previous entry
@@ -158,17 +169,34 @@ top/repetitive_steps_0v6 and _1v2 with the scoreboard comparison off, the
 error stayed within -66.3 to +18.0 mV at 0.6 V and -35.0 to +34.9 mV at
 1.2 V with a quarter).
 
+The bleed assumes that I - O, the integrator it heads for, lies inside the
+limits. A limit written during a fast mode can break that. With the
+integrator at 820 and u_max written to 700 during a STEP, the exit preloads
+I = 675 and O = -145, and the bleed would carry I back to 820 while u sits
+at 700, where the conditional integration can't stop it. Stage 3 therefore
+compares I - O with the limits and, when the bleed heads past one, the
+update drops the offset and works from I + dI instead of I - B + dI. Both
+sums are formed in stage 3 and stage 4 picks one ahead of the clamp, so no
+stage gains an adder in series. The test reads only the state and the
+limits, so a derivative kick that briefly takes S past a limit leaves the
+offset alone. The exit target is clamped to the limits as well, because
+preloading an old u_hold of 820 against a limit of 700 would wind I up by
+120 LSB on its own.
+
 Conditional integration keeps I well inside its clamp. Growth is refused
 whenever S_new >>> 16 would pass u_max with dI > 0, and P >= 0 whenever
 dI > 0, so integration never lifts I above u_max + 1 + 2048 duty LSB
 (10240 at most). Below, it never takes I under u_min - 2048. A preload
-sets I = u_target - P, which lies between -4096 and 12287. The clamp at
+sets I = u_target - P, which lies between -4096 and 12287 (scaled
+coefficients saturate at 65535, so P stays within 4096). The clamp at
 plus or minus 16384 therefore can't be reached by any input or setting,
 and we keep it only as the guard that the specification asks for. The
 ``integ_extreme`` test drives both ends and reaches -4092 to 12286.
 
 The step assertion ``a_preload_step`` checks that an exit or swap preload
-moves u by at most 1 LSB. It only checks an update whose u_min and u_max
+moves u by at most 1 LSB, which covers every count change, since
+``a_shift_change_preloads`` shows that no normal update ever runs with a
+new g. It only checks an update whose u_min and u_max
 equal those of the previous update and whose previous u lies inside them.
 A limit write between two updates lets the preload clamp u, and so does a
 held update after a write made during the hold, because it still outputs
@@ -176,6 +204,29 @@ the u_hold captured under the old limits. For example, with u_hold = 1500
 captured at u_max = 2047 and u_max written to 1000 during the hold, the
 next held update reports 1500 at u_max = 1000 and the exit gives 1000.
 Inverted limits also move u at every preload.
+
+Gain shift
+^^^^^^^^^^
+
+Above the LC resonance the duty-to-output gain is proportional to the
+number of phases in parallel, so the eight-phase design loses 18 dB of
+loop gain on one phase. Its crossover falls to 21.5 kHz, just above the
+10.6 kHz resonance of one phase, where the integrator still lags and the
+derivative does not lead yet, and the loop oscillates (phase margin
+-8.7 degrees at 1.2 V, no load). We scale Kp, Ki and Kd by 2^g with g from
+``comp_gain_shift`` in ``bvr_pkg``, which keeps N x 2^g between 5 and 8.
+Powers of two keep the scaling a shift and a saturation in the entry clock,
+beside the bank mux, so the latency stays at 9 clocks. The price is a
+loop gain between 5/8 and 1 of the design at three, five, six and seven
+phases, where the crossover drops to 52.6 kHz at worst.
+
+``gain_shift_q`` loads at every cycle start, like the active bank, and an
+update whose g differs from ``prev_shift_q`` becomes a swap preload. The
+preload keeps u, resets the derivative and leaves the hand-back offset
+alone, exactly as a bank swap does, so the new gain only acts on the error
+from that update on. For example, when the phase manager sheds from two
+phases to one at x = 8 (2 ADC LSB) with u = 410, P goes from 10 to 20 duty
+LSB and the preload sets I = 390 so that u stays at 410.
 
 Coefficient banks
 ^^^^^^^^^^^^^^^^^
@@ -254,6 +305,74 @@ compensator/default_design. The shortest wait adds about 5 degrees.
      - 65.8 deg
      - 16.7 dB
 
+With fewer phases the script scales the design by 2^g and evaluates every
+active count N against every populated count from N to 8, at 0.6 and
+1.2 V, at no load and at 15 A per populated phase, and at both latch
+waits. The table gives the worst figures for each N, as
+compensator/default_design prints them. The gain margin counts the
+-180 degree crossings below the crossover as well, which occur with one and
+two phases near the LC resonance, and there it is the factor by which the
+gain may fall.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 26 16 16 18
+
+   * - N
+     - g
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Pole radius
+   * - 1
+     - 3
+     - 73.4 to 80.7 kHz
+     - 55.3 deg
+     - 15.2 dB
+     - 0.9829
+   * - 2
+     - 2
+     - 74.7 to 82.1 kHz
+     - 55.9 deg
+     - 16.4 dB
+     - 0.9815
+   * - 3
+     - 1
+     - 58.1 to 65.0 kHz
+     - 51.4 deg
+     - 18.9 dB
+     - 0.9808
+   * - 4
+     - 1
+     - 77.2 to 84.7 kHz
+     - 56.8 deg
+     - 16.4 dB
+     - 0.9781
+   * - 5
+     - 0
+     - 52.6 to 59.5 kHz
+     - 49.9 deg
+     - 20.5 dB
+     - 0.9831
+   * - 6
+     - 0
+     - 62.2 to 69.3 kHz
+     - 54.0 deg
+     - 18.9 dB
+     - 0.9826
+   * - 7
+     - 0
+     - 71.9 to 79.3 kHz
+     - 56.7 deg
+     - 17.6 dB
+     - 0.9821
+   * - 8
+     - 0
+     - 81.6 to 89.4 kHz
+     - 58.5 deg
+     - 16.4 dB
+     - 0.9817
+
 Every closed-loop pole lies inside radius 0.982, so the rail is stable on
 the reset values alone.
 
@@ -317,12 +436,21 @@ assertion checks.
      - Swap preloads, a swap before, on and after the exit update
    * - ``handback_bleed``, ``swap_handback``
      - Thirty exits with a large error without integrator drift, and swaps
-       that keep the hand-back offset of an earlier exit
+       that keep the hand-back offset of an earlier exit (from mid-scale,
+       so that no limit drops the offset)
    * - ``deriv_pending``
      - Exit with a large derivative pending
    * - ``limit_change_exit``
      - Limits written during a hold, between the last held update and the
        exit, and before a swap
+   * - ``limit_write_step``, ``limit_write_release``
+     - u_max and u_min written in the middle of a STEP or RELEASE hold, then
+       an error that asks the loop to leave the new limit. u must lie
+       inside the limits eight updates later
+   * - ``count_change``
+     - Every count in turn with the cycle start in and after the entry
+       clock, count changes together with a swap, inside a hold, on the
+       exit update and while stopped, then random counts, holds and swaps
    * - ``bank_swap``, ``bank_write``
      - Swap timing around cycle starts, merged requests, writes and refusals
    * - ``bank_link``
@@ -335,9 +463,10 @@ assertion checks.
      - Target 1, then ``dv/scripts/check_compensator.py`` compares the
        measured table with ``scipy.signal.freqz`` of the design
    * - ``default_design``
-     - The package registers equal the quantized design, and
+     - The package registers and gain shifts equal the design, and
        ``dv/scripts/comp_design.py`` checks crossover, phase margin and
-       gain margin at the four corners
+       gain margin at the four eight-phase corners and the margins at
+       every active and populated count
 
 For target 1 the default registers are driven with a sine at 15 points
 from 1 kHz to 3 MHz (four per decade, 3 MHz included). Each point starts
