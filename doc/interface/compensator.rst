@@ -231,7 +231,10 @@ reaches an exit or start update is absorbed by that preload, since rules 3
 and 4 come first, and the update records its g, so no second preload
 follows. Counts that map to the same g (6 and 7, say) cause no preload.
 In ``bvr_top``, ``active_count_i`` is the active count that the DPWM uses
-and ``cycle_start_i`` is the DPWM's ``cycle_start_o``.
+and ``cycle_start_i`` is the DPWM's ``cycle_start_o``. The testbench may
+read ``u_compensator.cycle_start_i`` and ``u_compensator.active_count_i``
+like the other compensator inputs in the table of observation points, so
+that the scoreboard can follow g.
 
 The STEP set-all raises the active count to the populated count in the
 clock after the STEP begins, in the middle of a cycle, and the count stays
