@@ -354,7 +354,8 @@ Follow-on STEP
 
 A STEP exit is *sized* when the row of the landed L decides it (so no
 sample with ``step_return`` is valid in that clock) and that L came from a
-sample after the entering one. A sized exit arms a *follow-on*, with Q the
+sample after the entering one (an L clamped to ``step_max_clocks`` is
+still an L). A sized exit arms a *follow-on*, with Q the
 length of the STEP that ended (t + 1 in its exit clock). An exit whose L
 came from the entering sample, an exit on the return and an exit at the
 maximum arm nothing. The follow-on is disarmed by any entry, by a sample
@@ -378,7 +379,9 @@ probe. The probe result is known in clock c + 3. If the probe qualifies,
 the mode is LINEAR and the sequencer is active in clock c + 3, and the
 follow-on is still armed at the start of that clock (a sample in clock
 c + 3 itself does not disarm it in time), the decision in clock c + 3 is a
-follow-on entry, so STEP shows on ``mode_o`` from clock c + 4. A probe that does not
+follow-on entry, so STEP shows on ``mode_o`` from clock c + 4. The
+follow-on entry comes before every other row, and a sample in its clock
+then only counts toward the event counts. A probe that does not
 qualify, or whose result comes in any other state, has no effect, and the
 follow-on stays armed for the next probe.
 
