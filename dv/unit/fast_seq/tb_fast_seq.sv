@@ -15,6 +15,7 @@ module tb_fast_seq;
   localparam real Esr = 0.3e-3;
   localparam real Capacitance = 1.5e-3;
   localparam real AdcLsb = 0.625e-3;
+  localparam real LinearSlew = 8.0 * (12.0 * 2047.0 / 8192.0 - 0.8) / 150.0e-9;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -87,6 +88,7 @@ module tb_fast_seq;
     end else begin
       model.cfg = cfg;
       model.populated = int'(populated);
+      model.follow_margin = int'(cfg.follow_margin);
       model.tick(armed, sample_valid, flags_of(sample));
       if (model.entered) entries[model.mode]++;
       if (model.relock_entry) relock_entries++;
@@ -601,31 +603,32 @@ module tb_fast_seq;
   endtask
 
   // A 120 A load ramp at 400 A/us into a plant, through the detector model at
-  // the defaults, closed through the design's mode
-  task automatic test_slow_ramp();
+  // the defaults, closed through the design's mode. Outside fast mode the
+  // linear loop is taken as pinned at u_max while the output is low, and the
+  // ADC delivers each conversion one sample period after taking it.
+  task automatic ramp_run(input bit enable, output real undershoot, output int step_entries,
+                          output int step_clocks, output real peak);
     detector_model detector;
     real load;
     real inductor;
     real capacitor;
     real error;
-    real peak_deficit;
-    int step_entries;
-    longint ramp_clocks;
-    real at_exit;
-    bit exit_seen;
-    longint entry_clock;
-    int entry_size;
+    int converted;
+    fast_mode_e last_mode;
 
     cfg = CfgDefault.fast;
+    cfg.enable = enable;
     detector = new();
     detector.cfg.predict_en = 1'b0;
     load = 0.0;
     inductor = 0.0;
     capacitor = 0.0;
+    converted = 0;
+    undershoot = 0.0;
     step_entries = 0;
-    at_exit = 0.0;
-    exit_seen = 1'b0;
-    ramp_clocks = longint'(120.0 / 400.0e6 / ClockSeconds);
+    step_clocks = 0;
+    peak = 0.0;
+    last_mode = MODE_LINEAR;
 
     for (longint clock = 0; clock < 2000; clock++) begin
       bit strobe;
@@ -636,12 +639,16 @@ module tb_fast_seq;
           120.0 : (clock - 200) * ClockSeconds * 400.0e6;
       if (mode == MODE_STEP) inductor += AllOnSlew * ClockSeconds;
       if (mode == MODE_RELEASE) inductor -= 8.0 * 0.8 / 150.0e-9 * ClockSeconds;
+      if (mode == MODE_LINEAR && error > 0.0 && inductor < load) inductor += LinearSlew * ClockSeconds;
+      if (inductor > peak) peak = inductor;
       capacitor += (inductor - load) * ClockSeconds / Capacitance;
       error = -(capacitor + (inductor - load) * Esr) / AdcLsb;
+      if (error * AdcLsb * 1e3 > undershoot) undershoot = error * AdcLsb * 1e3;
 
       // Detector model, with its flags in the sequencer input six clocks later
       strobe = clock % Spacing == 0;
-      detector.tick(strobe, $rtoi(error), 1280, 1'b1);
+      detector.tick(strobe, converted, 1280, 1'b1);
+      if (strobe) converted = error > 255.0 ? 255 : $rtoi(error);
       if (detector.sample_valid) begin
         result = detector.sample;
         sample_valid = 1'b1;
@@ -652,24 +659,109 @@ module tb_fast_seq;
       end
       @(negedge clk);
       sample_valid = 1'b0;
-      if (model.entered && model.mode == MODE_STEP) begin
-        step_entries++;
-        entry_clock = clock;
-        entry_size = int'(model.last_size);
-      end
-      if (!exit_seen && step_entries > 0 && mode == MODE_LINEAR) begin
-        exit_seen = 1'b1;
-        at_exit = inductor;
-      end
+      if (mode == MODE_STEP) step_clocks++;
+      if (mode == MODE_STEP && last_mode != MODE_STEP) step_entries++;
+      last_mode = mode;
     end
+  endtask
 
-    $display("120 A ramp over %0d clocks from clock 200: %0d STEP entries, STEP of %0d clocks",
-             ramp_clocks, step_entries, last_step());
-    $display("entry in clock %0d, size at entry %0d clocks, inductors at %.1f A at the exit",
-             entry_clock, entry_size, at_exit);
-    check(step_entries == 1, $sformatf("%0d STEP entries for one slow ramp", step_entries));
-    check(at_exit > 0.8 * 120.0 && at_exit < 1.2 * 120.0, $sformatf(
-          "one STEP delivered %.1f A of a 120 A ramp", at_exit));
+  // The first STEP and its follow-ons must carry the ramp to the target 3 cut
+  task automatic test_slow_ramp();
+    real undershoot_on;
+    real undershoot_off;
+    real peak;
+    real cut;
+    int step_entries;
+    int step_clocks;
+    int events;
+    int ignored_entries;
+    int ignored_clocks;
+    real ignored_peak;
+
+    ramp_run(1'b1, undershoot_on, step_entries, step_clocks, peak);
+    events = model.step_count;
+    apply_reset();
+    ramp_run(1'b0, undershoot_off, ignored_entries, ignored_clocks, ignored_peak);
+    cut = 100.0 * (1.0 - undershoot_on / undershoot_off);
+    $display("120 A ramp: %0d STEP entries, %0d clocks of STEP, inductors peak at %.1f A",
+             step_entries, step_clocks, peak);
+    $display("undershoot %.1f mV with fast mode, %.1f mV without, cut %.1f %%", undershoot_on,
+             undershoot_off, cut);
+    check(events == 1, $sformatf("%0d confirmed steps for one slow ramp", events));
+    check(step_entries >= 2 && step_entries <= 4, $sformatf(
+          "%0d STEP entries for one slow ramp", step_entries));
+    check(cut >= 35.0, $sformatf("undershoot cut %.1f %%", cut));
+    check(peak < 1.2 * 120.0, $sformatf("inductors peaked at %.1f A for a 120 A load", peak));
+  endtask
+
+  // Follow-on STEP after a sized exit, from a relock sample that sizes above Q + minimum
+  task automatic test_follow_on();
+    int steps;
+
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd0;
+
+    // Entry at 20, second sample 30, so the STEP ends after 30 clocks. A quiet
+    // sample is no probe, and a relock sample at 42 = Q + margin does not qualify.
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send(make_sample(.sum(30), .past(0)));
+    send_quiet(1, 30);
+    check(last_step() == 30 && exits[EXIT_SIZE] == 1, $sformatf("first STEP lasted %0d", last_step()));
+    send(make_sample(.relock(1), .sum(42), .past(0)));
+    check(entries[MODE_STEP] == 1, "probe at Q + margin started a follow-on");
+
+    // At 43 it qualifies, and STEP shows in the fourth clock after the decision
+    send(make_sample(.relock(1), .sum(43), .past(33)), 3);
+    check(mode == MODE_LINEAR, "follow-on before its probe result");
+    tick();
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2, "follow-on not entered");
+    check(model.step_count == 1, "follow-on counted as a step");
+
+    // Its entering size is 43 - 33 = 10, above the minimum, and the next sample
+    // sizes 53 - 33 = 20 against the probe's past, which lands at t = 16
+    tick(Spacing - 4);
+    send(make_sample(.sum(53), .past(-99)));
+    send_quiet(1, 53);
+    check(last_step() == 20, $sformatf("follow-on lasted %0d, expected 20", last_step()));
+
+    // The follow-on re-arms with Q = 20, and a return disarms it
+    send(make_sample(.step_return(1), .sum(60), .past(0)));
+    send(make_sample(.relock(1), .sum(90), .past(0)));
+    check(entries[MODE_STEP] == 2, "follow-on after a return");
+    send_quiet(2);
+
+    // No follow-on after an exit by the return, the maximum or the entering size
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send(make_sample(.step_return(1), .sum(20), .past(0)));
+    send(make_sample(.relock(1), .sum(90), .past(0)));
+    check(entries[MODE_STEP] == 3, "follow-on after an exit by the return");
+    send(make_sample(.step_return(1)));
+    cfg.step_max_clocks = 8'd12;
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send(make_sample(.relock(1), .sum(90), .past(0)));
+    check(entries[MODE_STEP] == 4 && exits[EXIT_MAX] == 1, "follow-on after an exit by the maximum");
+    send(make_sample(.step_return(1)));
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.step(1), .sum(5), .past(0)));
+    send(make_sample(.relock(1), .sum(90), .past(0)));
+    check(entries[MODE_STEP] == 5 && last_step() == 8, "follow-on after a minimum STEP");
+    send(make_sample(.step_return(1)));
+
+    // A probe whose size lands after a release entry, or while disarmed, does nothing
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send(make_sample(.sum(24), .past(0)));
+    send_quiet(1, 24);
+    send(make_sample(.relock(1), .sum(90), .past(0)), 2);
+    armed = 1'b0;
+    tick();
+    armed = 1'b1;
+    tick(Spacing - 3);
+    check(entries[MODE_STEP] == 6 && mode == MODE_LINEAR, "follow-on across a disarm");
+    send(make_sample(.relock(1), .sum(90), .past(0)));
+    check(entries[MODE_STEP] == 6, "follow-on armed again after a disarm");
+    steps = entries[MODE_STEP];
+    check(steps == 6, "six STEP entries");
   endtask
 
   // Random flags, settings, arming and resets
@@ -699,6 +791,7 @@ module tb_fast_seq;
         cfg.lockout_clocks = long_clocks_t'(random_below(400));
         cfg.step_gain = gain_t'(random_below(256));
         cfg.slope_gain = gain_t'(random_below(256));
+        cfg.follow_margin = short_clocks_t'(random_below(64));
       end
       if (random_below(300) == 0) begin
         #(HalfPeriod / 2);
@@ -742,6 +835,7 @@ module tb_fast_seq;
       "disarm":       test_disarm();
       "reset":        test_reset();
       "slow_ramp":    test_slow_ramp();
+      "follow_on":    test_follow_on();
       "random":       test_random(3000);
       default:        fail({"unknown test ", test_name});
     endcase
