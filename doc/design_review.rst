@@ -12,7 +12,10 @@ load-line hysteresis). Rows J to M come from working concrete cases through
 the compensator's gain shift with the active count and the limit rules at a
 fast-mode exit. Rows N to Q come from case work on the settable phase floor
 and the overcurrent defaults, done by the author of those rules, and the
-independent review of these two changes is still to be done. A covering
+independent review of these two changes is still to be done. Rows S to W
+come from case work on the follow-on STEP, done against the requirements
+and the changed sections of the specification before its RTL by the author
+of the rule, and its independent review is also still to be done. A covering
 test listed as a known issue in the README runs in
 ``make test`` but does not pass yet. Test names are written as area/test.
 
@@ -404,3 +407,60 @@ test listed as a known issue in the README runs in
        level would avoid it and is left for a later rule change.
      - No directed test. The random phase manager tests reach it against
        the model.
+   * - S
+     - Repetitive 40 A steps at 1 MHz at 1.2 V. Each STEP after the first
+       enters with surplus current and ends at the minimum of 8 clocks on
+       an entering size of -3 to 6. The relock samples after it size 13 to
+       17 clocks against the same reference, above Q + 8, so a second STEP
+       started in 17 of 50 periods (and 19 of 50 at 0.6 V).
+     - high
+     - Only an exit by the L of a later sample arms a follow-on. An
+       entering size at or below the minimum means the inductors already
+       carry surplus, and the follow-on must not add to it.
+     - top/repetitive_steps_0v6, top/repetitive_steps_1v2 (one STEP per
+       period), fast_seq/follow_on
+   * - T
+     - A 40 A step at four phases and 1.2 V, position 14, detected at
+       153.6 ns. The first STEP ended after 35 clocks, and the next relock
+       sample sized 53, above 35 + 8, so the step got two STEPs. Sizes in
+       clocks double at four phases, but a margin taken from
+       ``step_min_clocks`` does not.
+     - medium
+     - The margin is its own setting (``fast.follow_margin``, 12 clocks at
+       eight phases) and is scaled by 8 / N like the gains, so it is 24 at
+       four phases. At eight phases the first probe of a 40 A step grew by
+       2 to 6 clocks and that of an 80 or 120 A ramp by 11 to 16.
+     - top/step_grid_4ph_1v2 and top/step_grid_4ph_0v6 (40 A cases, one
+       STEP each), fast_seq/follow_on
+   * - U
+     - A 120 A ramp at 400 A/us at 1.2 V, position 7. The first STEP ends
+       after 28 clocks and the first probe sizes exactly 40 = Q + 12, so it
+       does not qualify, and the undershoot keeps growing for one more
+       sample period.
+     - low
+     - None. The follow-on stays armed until a sample returns below
+       ``step_exit_level``, and the next probe (46) starts it. The cut is
+       57.6 % against the 35 % target. A lower margin would start a second
+       STEP on 40 A steps (row T).
+     - top/step_grid_8ph_1v2 (80 and 120 A cases)
+   * - V
+     - A step far above the rating, or an ADC pinned high. A STEP whose L
+       is clamped to ``step_max_clocks`` ends by that L, arms a follow-on,
+       and a chain of STEPs of up to 96 clocks each can follow while d
+       stays above the relock level.
+     - low
+     - None. Each follow-on needs a deficit that grew by more than the
+       margin against its own reference, so the chain ends as soon as the
+       inductors catch up. A pinned ADC gives d = 0 six samples after the pin, so
+       it makes no probe. Overcurrent protection bounds the current.
+     - top/adc_pinned_fast_high, fast_seq/random
+   * - W
+     - A release while a follow-on is armed, or a disarm while a probe is
+       in flight. The probe result lands three clocks later and could start
+       a STEP after RELEASE has begun or after a fault.
+     - medium
+     - A follow-on entry needs LINEAR, the sequencer active and the
+       follow-on still armed in the clock of the result. Any entry and any
+       clock that is not active disarm it.
+     - fast_seq/follow_on (disarm with a probe in flight),
+       fast_seq/random

@@ -6,7 +6,8 @@ error sample, subtracts the error that reference motion is expected to
 cause, and runs the moving-sum difference filter that gives d. It also
 classifies d against the thresholds and counts the confirmation runs.
 ``bvr_fast_seq`` turns the confirmed events into the DPWM mode and the
-compensator hold, and sizes each STEP from the deficit estimate. The top
+compensator hold, sizes each STEP from the deficit estimate, and starts a
+follow-on STEP when a ramp outlasts the first one. The top
 level feeds both with one arming signal, high in ON with no fault latched.
 
 Everything between the raw strobe and ``mode_o`` is a seven-stage pipeline
@@ -147,23 +148,113 @@ ends it at the minimum, because that is the case of inductors that
 already carry surplus current (repetitive steps), where a long STEP would
 ratchet the surplus up.
 
-A long ramp is still served only in part. Each new length is the estimate
-less the current delivered since entry, and once the all-on slew has
-outrun the load ramp the estimate stops growing, so the STEP ends while
-the load is still rising and the re-entry block keeps a second STEP out
-until d comes back down. In a scratch run a 5 to 105 A step at 400 A/us
-got one STEP of 28 clocks (about 44 A), and the undershoot was 60 mV
-against 90 mV with fast mode off.
+A long ramp is the hard case for this scheme. The samples lag the pins by
+the ADC conversion, the pipeline and half the moving-sum window, so the L
+that ends a STEP was computed from data taken while the load was still
+rising, and once the all-on slew has outrun the ramp the estimate stops
+growing. On a 120 A ramp at 400 A/us the STEP therefore ends after 23 to
+33 clocks with the load still climbing, and the re-entry block keeps a
+second STEP out until d comes back down. The linear loop, held to its slow
+slew by ``u_max``, then has to carry the rest of the ramp.
 
-We tried two ways to serve such a ramp, in top-level runs with the
-scoreboard comparison off, and took neither. Adding half the clocks
-elapsed at a later sample's decision to its size lifted the 80 A cut from
-about 34 % to 60 %, but left 120 A at 18 to 20 % at one position and grew
-some 40 A STEPs to 47 clocks. Letting a STEP that ended by its length
-restart on a relock sample (ignoring the first sample after the exit, which
-still has the ramp in its window) met 35 % on every 80 A and 120 A case
-and kept 40 A at one STEP, but under 40 A steps at 1 MHz it started a
-second STEP in most periods at 1.2 V and latched OV at 0.6 V.
+The follow-on STEP fixes this. After a STEP that ended by the L of a later
+sample, we keep sizing the samples that follow against the same reference,
+and a relock sample whose size exceeds the STEP's length Q by more than
+the margin Gm starts a new STEP right away, with no lockout. The growth of
+the size from the sample that ended the STEP to the probe is the deficit
+that the newer data still shows, and it is what separates the cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Case (8 phases, 0.6 and 1.2 V)
+     - Growth at the first probe
+     - d at the probe
+   * - 40 A, 16 positions
+     - 2 to 6 clocks
+     - 28 to 43
+   * - 80 A and 120 A ramps
+     - 11 to 16 clocks
+     - 43 to 73
+
+These figures come from a debug print in the top-level step grids and are
+not part of ``make test``. We took a margin of 12 clocks at eight phases.
+It keeps every 40 A step at one STEP, and a ramp whose first probe falls
+just short is caught by the next probe one sample later, because the
+follow-on stays armed until a sample returns below ``step_exit_level``. The
+margin is scaled by 8 / N like the gains, because at four phases a deficit
+takes twice as many clocks. With a fixed margin of 8, a 40 A step at four
+phases that was detected early (153.6 ns) grew by 18 clocks and got a
+second STEP.
+
+Two details keep the follow-on out of the repetitive-step case. A STEP
+ended by the entering sample's size arms nothing, because an entering size
+at or below the minimum means the inductors already carry surplus, and the
+samples after such a STEP sized 13 to 17 clocks against an 8-clock STEP in
+40 A steps at 1 MHz at 1.2 V, which gave a second STEP in 17 of 50
+periods. And the probe needs the relock level, so it only fires while the
+output is still falling fast.
+
+The follow-on is an ordinary entry for the rest of the sequencer. It takes
+the probe's ``past`` and slope as its reference and is sized from the
+probe like an entering sample, so its own later samples can re-arm the
+next follow-on. The probe's size goes through the same three sizing stages
+as any other sample, and the entry is decided in the clock the size comes
+out, three clocks after the probe, so the decision sees one 13-bit compare
+more than before. Samples are 16 clocks apart, so at most one probe is in
+flight and one register set (sum, past and slope of the latest probe)
+serves the entry.
+
+With the follow-on, the step grids of ``make test`` (top/step_grid_8ph_0v6
+and top/step_grid_8ph_1v2) gave these undershoot cuts against the same
+build with ``fast.enable`` at 0:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 42
+
+   * - Step
+     - Position
+     - 0.6 V
+     - 1.2 V
+     - STEP entries and clocks (0.6 V, 1.2 V)
+   * - 80 A
+     - 3
+     - 64.5 %
+     - 63.5 %
+     - 2 and 45, 2 and 51
+   * - 80 A
+     - 11
+     - 59.1 %
+     - 59.4 %
+     - 2 and 50, 2 and 53
+   * - 120 A
+     - 7
+     - 65.5 %
+     - 57.6 %
+     - 3 and 69, 2 and 58
+   * - 120 A
+     - 15
+     - 69.7 %
+     - 67.3 %
+     - 2 and 62, 2 and 67
+
+The 120 A figures at position 15 come from a run of the same grids with a
+debug print in the sequencer, which gave the same undershoot with fast
+mode. In the committed run, the overvoltage fault that follows the 120 A
+case at position 7 (also seen with the rule before the follow-on) left the
+rail unsettled for the case without fast mode. Every
+40 A step kept one STEP of 20 to 27 clocks at eight phases.
+
+Before this rule we tried two other ways, in top-level runs with the
+scoreboard comparison off. Adding half the clocks elapsed at a later
+sample's decision to its size lifted the 80 A cut from about 34 % to 60 %,
+but left 120 A at 18 to 20 % at one position and grew some 40 A STEPs to
+47 clocks. Letting a STEP that ended by its length restart on any relock
+sample met 35 % on every 80 A and 120 A case, but under 40 A steps at
+1 MHz it started a second STEP in most periods at 1.2 V and latched OV at
+0.6 V. The follow-on is that restart, gated by the growth of the deficit.
 
 The physics behind the gains is the following. One all-on clock adds about
 8 x (12 V - Vout) / 150 nH x 2.604 ns, which is 1.56 A at 0.8 V. A jump of
@@ -260,6 +351,12 @@ target 3 belongs to the top-level transient tests.
      - 192
      - Half a microsecond, enough for the overshoot after a STEP to show in
        d and pass
+   * - ``follow_margin``
+     - 12
+     - Between the growth of 40 A steps (at most 6 clocks at eight phases,
+       9 when scaled from four) and that of 80 A and 120 A ramps (11 and
+       more), on the high side, because a probe that misses is followed by
+       another
 
 Assertions
 ^^^^^^^^^^
@@ -271,4 +368,6 @@ events. The sequencer checks that the mode is LINEAR in the clock after
 arming or the enable drops, that a lockout only exists in LINEAR, that
 STEP never goes straight to RELEASE, and that the hold follows the mode.
 It also checks that the elapsed count, the lockout count and both event
-counts never wrap, and that the sizing sum is exact.
+counts never wrap, that the sizing sum is exact, that a follow-on is only
+armed with the re-entry block set and in LINEAR, and that a probe result
+only starts a STEP from LINEAR.
