@@ -148,7 +148,7 @@ module bvr_fast_seq
     unique case (mode_q)
       MODE_LINEAR: begin
         if (follow_ready) begin
-          enter_step = 1'b1;
+          enter_step   = 1'b1;
           enter_follow = 1'b1;
         end else if (sample_valid_i && !block_q &&
             ((sample_i.step_event && !step_locked) || (sample_i.relock && step_locked))) begin
@@ -226,8 +226,8 @@ module bvr_fast_seq
       served_d = elapsed_t'(elapsed_next);
     end
     if (probe) begin
-      probe_sum_d = sample_i.sum;
-      probe_past_d = sample_i.past;
+      probe_sum_d   = sample_i.sum;
+      probe_past_d  = sample_i.past;
       probe_slope_d = sample_i.slope;
     end
   end
