@@ -262,6 +262,10 @@ module bvr_regfile
         cfg_next.fast.step_gain = wdata[FieldFastGainStepLsb+:FieldFastGainStepW];
         cfg_next.fast.slope_gain = wdata[FieldFastGainSlopeLsb+:FieldFastGainSlopeW];
       end
+      AddrFastFollow: begin
+        writable = mask(FieldFastFollowMarginLsb, FieldFastFollowMarginW);
+        cfg_next.fast.follow_margin = wdata[FieldFastFollowMarginLsb+:FieldFastFollowMarginW];
+      end
       AddrDpwmTonMin: begin
         writable = mask(FieldDpwmTonMinLsb, FieldDpwmTonMinW);
         fields_legal = fields_legal && in_range(int'(wdata[FieldDpwmTonMinLsb+:FieldDpwmTonMinW]),
@@ -342,6 +346,12 @@ module bvr_regfile
       AddrPhZeroLevel: begin
         writable = mask(FieldPhZeroLevelLsb, FieldPhZeroLevelW);
         cfg_next.phase.zero_level = wdata[FieldPhZeroLevelLsb+:FieldPhZeroLevelW];
+      end
+      AddrPhMinActive: begin
+        writable = mask(FieldPhMinActiveLsb, FieldPhMinActiveW);
+        fields_legal = fields_legal && in_range(int'(wdata[FieldPhMinActiveLsb+:FieldPhMinActiveW]),
+                                                MinPhMinActive, MaxPhMinActive);
+        cfg_next.phase.min_active = wdata[FieldPhMinActiveLsb+:FieldPhMinActiveW];
       end
       AddrTelemConfig: begin
         writable = mask(FieldTelemConfigAverageShiftLsb, FieldTelemConfigAverageShiftW);
@@ -542,6 +552,8 @@ module bvr_regfile
         read_data[FieldFastGainStepLsb+:FieldFastGainStepW]   = cfg_q.fast.step_gain;
         read_data[FieldFastGainSlopeLsb+:FieldFastGainSlopeW] = cfg_q.fast.slope_gain;
       end
+      AddrFastFollow:
+      read_data[FieldFastFollowMarginLsb+:FieldFastFollowMarginW] = cfg_q.fast.follow_margin;
       AddrFastStatus: begin
         read_data[FieldFastStatusModeLsb+:FieldFastStatusModeW] = fast_status_i.mode;
         read_data[FieldFastStatusLockoutLsb+:FieldFastStatusLockoutW] = fast_status_i.lockout;
@@ -580,6 +592,7 @@ module bvr_regfile
       AddrPhDropTimeout:
       read_data[FieldPhDropTimeoutLsb+:FieldPhDropTimeoutW] = cfg_q.phase.drop_timeout_cycles;
       AddrPhZeroLevel: read_data[FieldPhZeroLevelLsb+:FieldPhZeroLevelW] = cfg_q.phase.zero_level;
+      AddrPhMinActive: read_data[FieldPhMinActiveLsb+:FieldPhMinActiveW] = cfg_q.phase.min_active;
       AddrPhStatus: begin
         read_data[FieldPhStatusActiveLsb+:FieldPhStatusActiveW] = phase_status_i.active;
         read_data[FieldPhStatusDroppingLsb+:FieldPhStatusDroppingW] = phase_status_i.dropping;
