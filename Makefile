@@ -84,7 +84,7 @@ test-mutants:
 # The CI tests build the testbench and run a short count first. Then every
 # entry of FALSE_TRIGGER_PHASES (a phase count, repeated for more runs) runs
 # its own share of the samples on its own seed, and the shares are added up.
-FALSE_TRIGGER_PHASES := 1 4 8
+FALSE_TRIGGER_PHASES ?= 1 4 8
 FALSE_TRIGGER_SAMPLES ?= 1000000
 FALSE_TRIGGER_DIR := $(BUILD)/false_triggers
 
@@ -100,7 +100,7 @@ false-triggers:
 	      > $$out/test.log 2>&1' || status=1; \
 	for log in $(FALSE_TRIGGER_DIR)/run_*/test.log; do \
 	  grep -q '^TEST PASSED' $$log || status=1; \
-	  grep 'false triggers in' $$log; \
+	  grep 'false triggers in' $$log || status=1; \
 	done; \
 	cat $(FALSE_TRIGGER_DIR)/run_*/false_trigger.txt | awk ' \
 	  $$1 == "samples" { samples += $$2 } \

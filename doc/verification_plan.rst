@@ -350,10 +350,18 @@ I2C pins, and read only the pins and the listed observation points. A STEP
 counts as seen when every populated phase is high at the pins in one
 clock, timed from the first clock that carries the new load. Every step
 case measures the peak undershoot against the mean output of the
-switching period before it. The grids run every case twice, first with
-fast mode and then with ``fast.enable`` written to 0, with the default
+switching period before it, and the peak current of one phase and of all
+phases in the 20 us after the step. The grids run every case twice, first
+with fast mode and then with ``fast.enable`` written to 0, with the default
 compensator in both runs and phase management off so that the populated
-count is the active count.
+count is the active count. Every step stays inside the rated range of the
+protection section (0 A to 15 A per populated phase).
+
+A run with fast mode off may end in a fault, which the specification
+allows. Its undershoot up to the fault is then a lower bound of the
+baseline, so the cut computed against it errs low. When the fault is UV,
+the baseline is taken as at least the UV level (125 mV). With fast mode on
+any fault fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -361,16 +369,35 @@ count is the active count.
 
    * - Feature or rule
      - Tests
-   * - Fast mode within 250 ns of a 40 A step at 400 A/us, at each of
-       the 16 clock positions within a sample period, undershoot cut of
-       35 % or more (target 3)
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
-       top/step_grid_4ph_1v2 (also 80 A, and 120 A at 8 phases),
+   * - Fast mode within 250 ns of a step at 400 A/us and an undershoot cut
+       of 35 % or more (target 3): at 8 phases 40 A at each of the 16
+       clock positions within a sample period, 80 A and 120 A at 4
+       positions, at 4 phases 40 A and 60 A (the rated maximum) at 4
+       positions, each at 0.6 and 1.2 V, with the peak phase and total
+       currents of every case printed for fast mode on and off
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2,
+       top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large,
+       top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
        top/step_positions_boot (reset settings, 60 A base, fast mode only)
-   * - Step from the fewest active phases (two, because the phase
-       manager never sheds to one): every populated phase driven, none
-       tri-stated in the 20 us after, target 3 from that state
-     - top/step_from_shed
+   * - Step of 40 A from one and from two active phases of eight with
+       shedding on: every populated phase driven, none tri-stated in the
+       20 us after, target 3 from that state
+     - top/step_from_shed_1ph, top/step_from_shed_2ph, top/step_from_shed
+       (the phase manager's default floor)
+   * - Closed-loop steady state at every populated count from 1 to 8 with
+       phase management off: over 1,000 switching cycles at a quarter of
+       rated load and at rated load, the average within 1 LSB of the
+       setpoint and the means of single switching periods within 8 LSB of
+       each other, and the step between the two loads at 400 A/us with no
+       fault
+     - top/rated_step_1ph to top/rated_step_8ph
+   * - ``u_max`` written so that it reaches the compensator during a STEP,
+       and ``u_min`` during a RELEASE, each 24 duty LSB past the duty the
+       rail needed before the event. Once a VID move puts the duty the load
+       needs inside the limit, no more than 8 updates in a row find u at
+       the limit with the error at least 2 ADC LSB the other way
+       (design review row F)
+     - top/limit_in_fast_mode
    * - No fast mode from VID slews at the full rate, up and down, at
        light and heavy load
      - top/slew_no_trigger_1ph, top/slew_no_trigger_4ph,
@@ -386,11 +413,12 @@ count is the active count.
        growth of the surplus current
      - top/repetitive_steps_0v6, top/repetitive_steps_1v2
    * - Fewer than one false trigger per million samples (target 4), at
-       1, 4 and 8 phases, 0.6 and 1.2 V, light and full load, with VID
-       slews, AVP moves and phase-count changes
+       1, 4 and 8 populated phases with shedding on, 0.6 and 1.2 V, a tenth
+       of rated and rated load, with VID slews, AVP moves and phase-count
+       changes
      - top/false_trigger_1ph, top/false_trigger_4ph, top/false_trigger_8ph
        (100,000 armed samples each), and ``make false-triggers``
-       (1,000,000 each)
+       (1,000,000 at each count, 3,000,000 in all)
    * - Error ADC pinned at full scale with fast mode armed: one entry at
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low

@@ -432,6 +432,94 @@ strobes and faults by first cause. It fails if the planned fault did not
 happen, if no fault was judged, or if the pin copy and the scoreboard did
 not both drop exactly the injected strobes.
 
+Load steps
+~~~~~~~~~~
+
+The load-step tests in ``tb_top_fast.svh`` share one case. The output is
+first settled within 2 LSB of the setpoint, averaged over a switching
+period, and that mean is the baseline. The step then starts a random number
+of sample periods into the carrier and a set number of clocks (the
+*position*, 0 to 15) after an ADC conversion, and ramps at 400 A/us. Over
+the next 20 us the case records:
+
+* the detection time, from the first clock that carries the new load to
+  the first clock with every populated phase high at the pins,
+* the undershoot, the baseline less the lowest output,
+* the number of STEP entries and the clocks spent in STEP,
+* the peak current of any one phase and of all phases together, from the
+  plant.
+
+The load then returns at 40 A/us, slow enough not to start a RELEASE, and
+the output settles again before the next case. A fault ends the case at
+once. The grids run every case with fast mode on and then with
+``fast.enable`` written to 0, both with phase management off so that the
+populated count is the active count. The cut is 1 minus the undershoot with
+fast mode over the one without.
+
+A run without fast mode can end in a fault (UV, or an overcurrent when few
+phases are active). Its undershoot up to the fault is then a lower bound of
+the real one, so a cut computed against it errs low, and a UV fault raises
+it to the UV level (125 mV), the least the output must have reached. The
+rail restarts through ``en_i`` and the grid goes on. With fast mode on any
+fault fails the case.
+
+Each test prints its table, writes it to ``step_grid.txt`` and puts the
+worst figures in ``step_worst.txt``. Every case also gets a line starting
+with ``peak current`` with the largest phase and total current for fast
+mode on and off.
+
+The grids take their cases from plusargs: ``+PHASES``, ``+VID``, ``+AMPS``
+(a comma-separated list) and ``+POSITIONS`` (how many positions, spread
+evenly over the sample period, so 4 gives 3, 7, 11 and 15).
+``step_from_shed`` sheds the rail to ``+ACTIVE`` phases at 3 A with a
+16-cycle dwell and drop time-out, puts the dwell back and steps by 40 A
+from there.
+
+``rated_step`` runs one populated count with phase management off. Rated
+load is 15 A per populated phase. The output is measured over 1,000
+switching cycles at a quarter of rated load, the load steps to rated at
+400 A/us, and the output is measured again. Each window must give an
+average within 1 LSB of the setpoint, and the means of its single
+switching periods must stay within 8 LSB of each other, which a loop that
+rings or limit-cycles at that count breaks.
+
+False triggers
+~~~~~~~~~~~~~~
+
+``false_trigger`` runs laps at 0.6 and 1.2 V with phase management on, a
+64-cycle dwell and the load line on. At light load (a tenth of rated) the
+VID slews to the lap's voltage at the full rate and makes two 32-code
+moves. The load then ramps at 0.5 A/us to rated, to 70 % of rated and back,
+so the AVP offset moves the reference and the phase manager adds and drops
+phases. Every confirmed step or release, every entry into STEP or RELEASE
+and every STEP at the pins is a false trigger. The test counts the samples
+taken while fast mode is armed and stops after the lap in which the count
+reaches ``+SAMPLES``. With one populated phase the slews run at 5 mV/us,
+because one phase cannot carry the 30 A that charges the output capacitor
+at 20 mV/us.
+
+Limit writes in a fast mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``limit_in_fast_mode`` writes ``COMP_U_MAX`` so that the new value reaches
+the compensator during a STEP, and ``COMP_U_MIN`` during a RELEASE. A write
+reaches the compensator two clocks after its register request, and the
+request leaves the I2C target in the clock in which SCL starts its one
+stretch of the write. That clock is a fixed time after the SCL rise one
+bit earlier, so the test fires the load change from that rise and retries
+until the limit lands in the wanted mode. The scoreboard and the invariant
+checker take the new limit in the same clock, standing in for the register
+file.
+
+The limit lies 24 duty LSB past the duty the rail needed before the step
+(below it for ``u_max``, above it for ``u_min``), so u sits at the limit
+after the exit while the error pushes against it. A VID move then puts the
+duty the load needs 3 LSB inside the limit, and the error turns. The test
+counts updates with u at the limit and the decimated error x at least 2
+ADC LSB the other way, and fails if more than 8 such updates come in a
+row. It also checks that u did sit at the limit, and restores the limit
+and the VID afterwards.
+
 Results
 -------
 

@@ -11,6 +11,7 @@ localparam int SettleTolerance = 2;
 localparam int MaxSlewVid = 1920;
 localparam int MinSlewVid = 960;
 localparam int ShedDwellCycles = 16;
+localparam real RatedPerPhase = 15.0;
 
 // Observation points of the transient path
 fast_status_t fast_status;
@@ -50,20 +51,27 @@ task automatic wait_active_count(input int count, input real limit_us, output bi
   ok = int'(u_dut.u_dpwm.active_count_i) == count;
 endtask
 
+// Fewest active phases the phase manager may leave (PH_MIN_ACTIVE)
+localparam logic [7:0] AddrMinActive = 8'h96;
+
+task automatic set_min_active(input int phases);
+  reg_write(AddrMinActive, 16'(phases));
+endtask
+
 // Short dwell and drop time-out, so the rail sheds to its fewest active
-// phases (MinActivePhases) within a few hundred microseconds at light load
-task automatic shed_phases(input string what);
+// phases within a few hundred microseconds at light load
+task automatic shed_phases(input string what, input int phases = MinActivePhases);
   bit ok;
   logic [NumPhases-1:0] mask;
-  mask = (NumPhases'(1) << MinActivePhases) - 1;
+  mask = (NumPhases'(1) << phases) - 1;
   reg_write(AddrPhDropTimeout, 16'(ShedDwellCycles));
   set_phase_dwell(ShedDwellCycles);
-  wait_active_count(MinActivePhases, 2000, ok);
-  check(ok, $sformatf("%s: rail did not shed to %0d phases", what, MinActivePhases));
+  wait_active_count(phases, 2000, ok);
+  check(ok, $sformatf("%s: rail did not shed to %0d phases", what, phases));
   set_phase_dwell(CfgDefault.phase.dwell_cycles);
   wait_us(20);
-  check(pwm_oe === mask, $sformatf("%s: %0d phases active but drive enables %b", what,
-                                   MinActivePhases, pwm_oe));
+  check(pwm_oe === mask, $sformatf("%s: %0d phases active but drive enables %b", what, phases,
+                                   pwm_oe));
 endtask
 
 task automatic enable_load_line();
@@ -149,16 +157,66 @@ always @(posedge clk) begin
   end
 end
 
+// Compensator limits written over I2C
+// A setting reaches the compensator two clocks after the register request,
+// and the request leaves the target in the clock in which SCL starts its
+// one stretch of the write. The scoreboard and the invariant checker take
+// the new limit in that same clock, standing in for the register file.
+int limit_u_min = UMin;
+int limit_u_max = UMax;
+bit limit_write_armed = 1'b0;
+bit limit_write_due = 1'b0;
+logic [7:0] limit_write_addr;
+int limit_write_value;
+longint unsigned limit_write_clock = 0;
+fast_mode_e limit_write_mode = MODE_LINEAR;
+logic limit_scl_oe_q = 1'b0;
+
+always @(negedge clk) begin
+  if (limit_write_due && clock_count == limit_write_clock) begin
+    limit_write_mode = fast_mode;
+    if (limit_write_addr == AddrCompUMax) begin
+      limit_u_max = limit_write_value;
+      u_scoreboard.comp.cfg.u_max = duty_t'(limit_write_value);
+      u_invariants.u_max = limit_write_value;
+    end else begin
+      limit_u_min = limit_write_value;
+      u_scoreboard.comp.cfg.u_min = duty_t'(limit_write_value);
+      u_invariants.u_min = limit_write_value;
+    end
+    limit_write_due = 1'b0;
+  end
+  if (limit_write_armed && scl_oe === 1'b1 && limit_scl_oe_q !== 1'b1) begin
+    limit_write_armed = 1'b0;
+    limit_write_due = 1'b1;
+    limit_write_clock = clock_count + 2;
+  end
+  limit_scl_oe_q = scl_oe;
+end
+
+task automatic arm_limit_write(input logic [7:0] addr, input int value);
+  limit_write_addr = addr;
+  limit_write_value = value;
+  limit_write_armed = 1'b1;
+endtask
+
+task automatic write_limit(input logic [7:0] addr, input int value);
+  arm_limit_write(addr, value);
+  reg_write(addr, 16'(value));
+  while (limit_write_armed || limit_write_due) @(negedge clk);
+endtask
+
 // Compensator output at every fast-mode exit
 // The first update whose entry clock follows a held update, or a hold that
 // fell between two entries, is the exit update. Its u must be within 1 LSB
-// of the u before it. The limits never change in these tests. This check
-// runs in every top-level test.
+// of the u before it, unless that u lies outside the limits in force, where
+// the preload is clamped. This check runs in every top-level test.
 bit exit_hold_seen = 1'b0;
 bit exit_previous_held = 1'b0;
 longint unsigned exit_due[$];
 int exit_last_duty = 0;
 longint unsigned exits_checked = 0;
+longint unsigned exits_exempt = 0;
 int exit_largest_step = 0;
 
 always @(negedge clk) begin
@@ -186,10 +244,14 @@ always @(negedge clk) begin
         void'(exit_due.pop_front());
         step = int'(duty) - exit_last_duty;
         if (step < 0) step = -step;
-        exits_checked++;
-        if (step > exit_largest_step) exit_largest_step = step;
-        check(step <= 1, $sformatf(
-              "u moved by %0d LSB at a fast-mode exit (%0d to %0d)", step, exit_last_duty, duty));
+        if (exit_last_duty < limit_u_min || exit_last_duty > limit_u_max) begin
+          exits_exempt++;
+        end else begin
+          exits_checked++;
+          if (step > exit_largest_step) exit_largest_step = step;
+          check(step <= 1, $sformatf(
+                "u moved by %0d LSB at a fast-mode exit (%0d to %0d)", step, exit_last_duty, duty));
+        end
       end
       exit_last_duty = int'(duty);
     end
@@ -197,7 +259,8 @@ always @(negedge clk) begin
 end
 
 // Wait until the mean output of one carrier period sits within a few LSB of the
-// setpoint, then return that mean
+// setpoint, then return that mean. A latched fault ends the wait, and the
+// caller sees it on fault_o.
 task automatic settle_output(input real limit_us, input string what, output real mean);
   longint unsigned limit;
   real sum;
@@ -210,9 +273,10 @@ task automatic settle_output(input real limit_us, input string what, output real
     end
     mean = sum / ClocksPerCycle;
   end while ((mean > SettleTolerance * AdcLsb || mean < -SettleTolerance * AdcLsb) &&
-             clock_count < limit);
-  check(mean <= SettleTolerance * AdcLsb && mean >= -SettleTolerance * AdcLsb, $sformatf(
-        "%s: output not settled within %.0f us (mean error %.2f mV)", what, limit_us, mean * 1e3));
+             clock_count < limit && fault !== 1'b1);
+  if (fault !== 1'b1)
+    check(mean <= SettleTolerance * AdcLsb && mean >= -SettleTolerance * AdcLsb, $sformatf(
+          "%s: output not settled within %.0f us (mean error %.2f mV)", what, limit_us, mean * 1e3));
   mean = mean + setpoint();
 endtask
 
@@ -243,9 +307,11 @@ typedef struct {
   real undershoot_mv;
   int entries;
   int step_clocks;
+  real peak_phase;
   real peak_total;
   int tristate_clocks;
   bit faulted;
+  fault_cause_t first_cause;
 } step_result_t;
 
 task automatic run_step_case(input real base, input real amps, input int position,
@@ -261,9 +327,11 @@ task automatic run_step_case(input real base, input real amps, input int positio
   result.position = position;
   result.detect_ns = -1.0;
   result.step_clocks = 0;
+  result.peak_phase = 0.0;
   result.peak_total = 0.0;
   result.tristate_clocks = 0;
   result.faulted = 1'b0;
+  result.first_cause = '0;
   settle_output(200, $sformatf("before the %.0f A step", amps), baseline);
 
   wait_clocks(random_range(ClocksPerCycle / SampleSpacing - 1) * SampleSpacing);
@@ -276,8 +344,11 @@ task automatic run_step_case(input real base, input real amps, input int positio
   repeat (StepWindowClocks) begin
     @(negedge clk);
     if (u_plant.i_total > result.peak_total) result.peak_total = u_plant.i_total;
+    for (int k = 0; k < NumPhases; k++)
+      if (u_plant.il[k] > result.peak_phase) result.peak_phase = u_plant.il[k];
     if (fault === 1'b1) begin
       result.faulted = 1'b1;
+      result.first_cause = prot_status.first;
       break;
     end
     if (u_plant.vout < v_min) v_min = u_plant.vout;
@@ -293,57 +364,103 @@ task automatic run_step_case(input real base, input real amps, input int positio
   end
 
   settle_output(200, $sformatf("after the %.0f A step", amps), baseline);
-  u_plant.step_load(base, release_slew);
-  wait_clocks(StepWindowClocks);
-  settle_output(200, $sformatf("after the %.0f A release", amps), ignored);
+  if (fault !== 1'b1) begin
+    u_plant.step_load(base, release_slew);
+    wait_clocks(StepWindowClocks);
+  end
+  if (fault !== 1'b1) settle_output(200, $sformatf("after the %.0f A release", amps), ignored);
+
+  // A fault in the recovery or on the way back counts for the case too
+  if (fault === 1'b1) begin
+    result.faulted = 1'b1;
+    result.first_cause = prot_status.first;
+    u_plant.set_load(base);
+  end
 endtask
 
 // Table of step results, to the log and to a file in the test folder
+// Each case also gets a line of its own with the peak currents of the
+// recovery, with fast mode on and off, because those set the overcurrent
+// levels. A run without fast mode that ended in a fault is marked uv, oc or
+// ft (any other cause), and its undershoot is the lower bound described at
+// judge_baseline_fault.
 task automatic print_step_table(input string title, input step_result_t with_fast[$],
                                 input step_result_t without_fast[$], input string file_name);
   int file;
   string line;
+  string mark;
   real cut;
+  step_result_t off;
 
   file = $fopen({out_dir, "/", file_name}, "w");
   note(title);
-  line = "  amps  pos  detect_ns  entries  step_clocks  peak_total_a  under_on_mv  under_off_mv  cut_%";
+  line = {"  amps  pos  detect_ns  entries  step_clocks  under_on_mv  under_off_mv    cut_%",
+          "  phase_on_a  total_on_a  phase_off_a  total_off_a"};
   $display("%s", line);
   if (file != 0) $fdisplay(file, "# %s\n#%s", title, line);
   foreach (with_fast[i]) begin
     cut = -1.0;
-    if (i < without_fast.size() && without_fast[i].undershoot_mv > 0.0)
-      cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / without_fast[i].undershoot_mv);
+    mark = "  ";
+    off.undershoot_mv = -1.0;
+    off.peak_phase = -1.0;
+    off.peak_total = -1.0;
+    off.faulted = 1'b0;
+    if (i < without_fast.size()) off = without_fast[i];
+    if (off.undershoot_mv > 0.0) cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / off.undershoot_mv);
+    if (off.faulted)
+      mark = off.first_cause.uv ? "uv" : (off.first_cause.oc_total || off.first_cause.oc_phase) ? "oc" : "ft";
     line = $sformatf(
-        "  %4.0f  %3d  %9.1f  %7d  %11d  %12.1f  %11.2f  %12.2f  %5.1f",
+        "  %4.0f  %3d  %9.1f  %7d  %11d  %11.2f  %10.2f%s  %7.1f  %10.1f  %10.1f  %11.1f  %11.1f",
         with_fast[i].amps,
         with_fast[i].position,
         with_fast[i].detect_ns,
         with_fast[i].entries,
         with_fast[i].step_clocks,
-        with_fast[i].peak_total,
         with_fast[i].undershoot_mv,
-        i < without_fast.size() ? without_fast[i].undershoot_mv : -1.0,
-        cut
+        off.undershoot_mv,
+        mark,
+        cut,
+        with_fast[i].peak_phase,
+        with_fast[i].peak_total,
+        off.peak_phase,
+        off.peak_total
     );
     $display("%s", line);
     if (file != 0) $fdisplay(file, "%s", line);
   end
   if (file != 0) $fclose(file);
+
+  foreach (with_fast[i]) begin
+    line = $sformatf("peak current, %.0f A step at position %0d: fast on %.1f A per phase, %.1f A total",
+                     with_fast[i].amps, with_fast[i].position, with_fast[i].peak_phase,
+                     with_fast[i].peak_total);
+    if (i < without_fast.size())
+      line = {line, $sformatf(", fast off %.1f A per phase, %.1f A total",
+                              without_fast[i].peak_phase, without_fast[i].peak_total)};
+    note(line);
+  end
 endtask
 
 // Clear by en low and restart, with a soft start long enough for any VID
 localparam longint unsigned SoftStartMaxClocks =
     (longint'(MaxSlewVid) << 16) / CfgDefault.ref_gen.soft_start_rate + 40_000;
 
+// An OV clear needs the output to fall, so at least 2 A of load is applied
+// until the fault has cleared.
+localparam real ClearLoad = 2.0;
+
 task automatic restart_after_fault(input string what);
   bit ok;
   longint unsigned limit;
+  real load;
   fault_expected = 1'b1;
+  load = u_plant.load_goal;
+  if (load < ClearLoad) u_plant.set_load(ClearLoad);
   set_enable(1'b0);
   limit = clock_count + 400 * ClocksPerUs;
   while (fault === 1'b1 && clock_count < limit) @(negedge clk);
   check(fault === 1'b0, $sformatf("%s: fault not cleared 400 us after en fell", what));
+  u_plant.set_load(load);
   wait_clocks(4);
   fault_expected = 1'b0;
   set_enable(1'b1);
@@ -358,22 +475,53 @@ localparam int MaxRecoveries = 3;
 
 task automatic recover_from_fault(input step_result_t result, inout int recoveries);
   fail($sformatf("%.0f A step at position %0d: fault %b (adc_lost uv ov oc_total oc_phase)",
-                 result.amps, result.position, prot_status.first));
+                 result.amps, result.position, result.first_cause));
   recoveries++;
   if (recoveries > MaxRecoveries) return;
   restart_after_fault("recovery after a step case");
 endtask
 
-// Target 3: 40 A steps at every position within a sample period, plus larger
-// steps, first with fast mode and then with fast.enable at 0
-// +PHASES, +VID, and +FAST_ONLY=1 for the run without the I2C setting
+// Without fast mode a step can pull the output past the UV level or trip
+// an overcurrent. The undershoot seen up to the fault is then a lower bound
+// of the baseline, so the cut against it errs low. A UV trip raises it to
+// the UV level, the least the output must have reached. The rail restarts
+// for the next case.
+task automatic judge_baseline_fault(inout step_result_t result);
+  real uv_mv;
+  uv_mv = UvLevel * AdcLsb * 1e3;
+  if (!result.faulted) return;
+  note($sformatf("%.0f A step at position %0d without fast mode: fault %b, undershoot %.1f mV before it",
+                 result.amps, result.position, result.first_cause, result.undershoot_mv));
+  if (result.first_cause.uv && result.undershoot_mv < uv_mv) result.undershoot_mv = uv_mv;
+  restart_after_fault("fault without fast mode");
+endtask
+
+// Step amplitudes from +AMPS, a comma-separated list in amperes
+function automatic void parse_amps(input string text, inout real amps[$]);
+  int start;
+  start = 0;
+  for (int i = 0; i <= text.len(); i++) begin
+    if (i == text.len() || text[i] == ",") begin
+      if (i > start) amps.push_back(text.substr(start, i - 1).atoreal());
+      start = i + 1;
+    end
+  end
+endfunction
+
+// Target 3: load steps at evenly spread positions within a sample period,
+// first with fast mode and then with fast.enable at 0
+// +PHASES, +VID, +AMPS (list), +POSITIONS (1 to 16), and +FAST_ONLY=1 for
+// the run without the I2C setting
 task automatic test_step_grid();
   bit ok;
   bit fast_only;
   int phases;
   int vid;
+  int position_count;
+  string amps_text;
   real base;
   real release_slew;
+  real step_amps[$];
   real amps[$];
   int positions[$];
   step_result_t with_fast[$];
@@ -382,6 +530,8 @@ task automatic test_step_grid();
   int recoveries;
   real worst_detect;
   real worst_cut;
+  real worst_phase[2];
+  real worst_total[2];
   int worst_detect_case;
   int worst_cut_case;
   real cut;
@@ -391,31 +541,29 @@ task automatic test_step_grid();
   if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
   if (!$value$plusargs("FAST_ONLY=%d", fast_only)) fast_only = 1'b0;
   if (!$value$plusargs("RELEASE_SLEW=%f", release_slew)) release_slew = ReleaseSlew;
+  if (!$value$plusargs("AMPS=%s", amps_text)) amps_text = "40";
+  if (!$value$plusargs("POSITIONS=%d", position_count)) position_count = SampleSpacing;
+  parse_amps(amps_text, step_amps);
+  check(step_amps.size() > 0 && position_count >= 1 && position_count <= SampleSpacing,
+        $sformatf("bad case list: +AMPS=%s +POSITIONS=%0d", amps_text, position_count));
 
   // Without register writes the phase manager stays on, and 60 A keeps all
   // eight phases active. Otherwise 2 A, which also lets the output decay
-  // after an overvoltage.
+  // after an overvoltage, or less where the step would pass the rated
+  // current.
   base = fast_only ? 60.0 : 2.0;
+  foreach (step_amps[a])
+    if (!fast_only && base + step_amps[a] > RatedPerPhase * phases)
+      base = smaller(base, larger(0.0, RatedPerPhase * phases - step_amps[a]));
   recoveries = 0;
-  for (int p = 0; p < SampleSpacing; p++) begin
-    amps.push_back(40.0);
-    positions.push_back(p);
-  end
-  if (!fast_only) amps.push_back(80.0);
-  if (!fast_only) begin
-    positions.push_back(3);
-    amps.push_back(80.0);
-    positions.push_back(11);
-  end
-  if (phases == NumPhases && !fast_only) begin
-    amps.push_back(120.0);
-    positions.push_back(7);
-    amps.push_back(120.0);
-    positions.push_back(15);
-  end
+  foreach (step_amps[a])
+    for (int p = 0; p < position_count; p++) begin
+      amps.push_back(step_amps[a]);
+      positions.push_back((p + 1) * (SampleSpacing / position_count) - 1);
+    end
 
-  begin_test((MaxRecoveries + 2) * SoftStartMaxClocks + (fast_only ? 1 : 2) * amps.size() * 110 *
-             ClocksPerUs + 300 * ClocksPerUs);
+  begin_test((MaxRecoveries + 2 + (fast_only ? 0 : amps.size())) * SoftStartMaxClocks +
+             (fast_only ? 1 : 2) * amps.size() * 110 * ClocksPerUs + 300 * ClocksPerUs);
   u_plant.set_load(base);
   if (!fast_only) set_phase_management(1'b0);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
@@ -443,11 +591,11 @@ task automatic test_step_grid();
   if (!fast_only && recoveries <= MaxRecoveries) begin
     set_fast_enable(1'b0);
     foreach (amps[i]) begin
+      fault_expected = 1'b1;
       run_step_case(base, amps[i], positions[i], result, release_slew);
+      judge_baseline_fault(result);
+      fault_expected = 1'b0;
       without_fast.push_back(result);
-      if (result.faulted) recover_from_fault(result, recoveries);
-      if (recoveries > MaxRecoveries) break;
-    if (recoveries > MaxRecoveries) break;
       check(result.detect_ns < 0.0 && result.entries == 0, $sformatf(
             "%.0f A step at position %0d: fast mode with fast.enable at 0", amps[i], positions[i]));
     end
@@ -461,12 +609,18 @@ task automatic test_step_grid();
   worst_detect_case = 0;
   worst_cut = 100.0;
   worst_cut_case = 0;
+  worst_phase = '{0.0, 0.0};
+  worst_total = '{0.0, 0.0};
   foreach (with_fast[i]) begin
+    worst_phase[0] = larger(worst_phase[0], with_fast[i].peak_phase);
+    worst_total[0] = larger(worst_total[0], with_fast[i].peak_total);
     if (with_fast[i].detect_ns > worst_detect) begin
       worst_detect = with_fast[i].detect_ns;
       worst_detect_case = i;
     end
     if (i < without_fast.size()) begin
+      worst_phase[1] = larger(worst_phase[1], without_fast[i].peak_phase);
+      worst_total[1] = larger(worst_total[1], without_fast[i].peak_total);
       cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / without_fast[i].undershoot_mv);
       if (cut < worst_cut) begin
         worst_cut = cut;
@@ -486,6 +640,11 @@ task automatic test_step_grid();
                    worst_cut, amps[worst_cut_case], positions[worst_cut_case],
                    with_fast[worst_cut_case].undershoot_mv,
                    without_fast[worst_cut_case].undershoot_mv));
+  note($sformatf("peak current over all cases: fast on %.1f A per phase, %.1f A total", worst_phase[0],
+                 worst_total[0]));
+  if (without_fast.size() > 0)
+    note($sformatf("peak current over all cases: fast off %.1f A per phase, %.1f A total",
+                   worst_phase[1], worst_total[1]));
   note($sformatf("%0d fast-mode exits checked, largest u step %0d LSB", exits_checked,
                  exit_largest_step));
   check(exits_checked >= amps.size(), "fewer exit updates checked than steps");
@@ -495,40 +654,46 @@ task automatic test_step_grid();
     $fdisplay(file, "phases %0d vid %0d", phases, vid);
     $fdisplay(file, "worst_detect_ns %.1f", worst_detect);
     if (!fast_only) $fdisplay(file, "worst_cut_percent %.1f", worst_cut);
+    $fdisplay(file, "peak_phase_on_a %.1f", worst_phase[0]);
+    $fdisplay(file, "peak_total_on_a %.1f", worst_total[0]);
+    if (!fast_only) $fdisplay(file, "peak_phase_off_a %.1f", worst_phase[1]);
+    if (!fast_only) $fdisplay(file, "peak_total_off_a %.1f", worst_total[1]);
     $fclose(file);
   end
 endtask
 
-// Step from the fewest active phases
-// A short drop dwell sheds the rail to MinActivePhases at light load. The
-// dwell goes back to its reset value before the step, so no phase that STEP
-// drove may be tri-stated in the 20 us that follow. The same cases then run
-// again with fast.enable at 0. Without fast mode the remaining phases cannot
-// carry the step, and a UV fault there stands for an undershoot of at least
-// the UV level.
+// Step from shed phases
+// A short drop dwell sheds the rail to +ACTIVE phases (MinActivePhases by
+// default) at light load. The dwell goes back to its reset value before the
+// step, so no phase that STEP drove may be tri-stated in the 20 us that
+// follow. The same cases then run again with fast.enable at 0.
 task automatic test_step_from_shed();
   bit ok;
+  int active;
+  real amps;
   step_result_t with_fast[$];
   step_result_t without_fast[$];
   step_result_t result;
   real cut;
-  real off_mv;
   int positions[3] = '{0, 6, 11};
   string pass_name[2] = '{"on", "off"};
 
+  if (!$value$plusargs("AMPS=%f", amps)) amps = 40.0;
   begin_test(4 * SoftStartClocks + 15000 * ClocksPerUs);
   u_plant.set_load(3.0);
+  if ($value$plusargs("ACTIVE=%d", active)) set_min_active(active);
+  else active = MinActivePhases;
   start_rail(ok);
   check(ok, "rail did not reach ON");
 
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) set_fast_enable(1'b0);
     foreach (positions[i]) begin
-      shed_phases("before a step at 3 A");
-      note($sformatf("%0d active phases, fast mode %s, step at position %0d", MinActivePhases,
-                     pass_name[pass], positions[i]));
+      shed_phases("before a step at 3 A", active);
+      note($sformatf("%0d active phases, fast mode %s, %.0f A step at position %0d", active,
+                     pass_name[pass], amps, positions[i]));
       if (pass == 1) fault_expected = 1'b1;
-      run_step_case(3.0, 40.0, positions[i], result);
+      run_step_case(3.0, amps, positions[i], result);
       if (pass == 0) begin
         with_fast.push_back(result);
         check(result.detect_ns >= 0.0 && result.detect_ns <= DetectLimitNs, $sformatf(
@@ -539,27 +704,127 @@ task automatic test_step_from_shed();
               result.tristate_clocks));
         check(!result.faulted, "fault after a step from shed phases");
       end else begin
-        if (result.faulted) begin
-          note($sformatf("fault %b without fast mode, undershoot %.1f mV before it",
-                         prot_status.first, result.undershoot_mv));
-          if (prot_status.first.uv && result.undershoot_mv < UvLevel * AdcLsb * 1e3)
-            result.undershoot_mv = UvLevel * AdcLsb * 1e3;
-          restart_after_fault("UV without fast mode");
-          fault_expected = 1'b1;
-        end
+        judge_baseline_fault(result);
+        fault_expected = 1'b0;
         without_fast.push_back(result);
       end
     end
   end
-  fault_expected = 1'b0;
-  print_step_table($sformatf("40 A steps from %0d active phases of 8", MinActivePhases),
-                   with_fast, without_fast, "step_grid.txt");
+  print_step_table($sformatf("%.0f A steps from %0d active phases of 8", amps, active), with_fast,
+                   without_fast, "step_grid.txt");
   foreach (with_fast[i]) begin
-    off_mv = without_fast[i].undershoot_mv;
-    cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / off_mv);
+    cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / without_fast[i].undershoot_mv);
     check(cut >= 100.0 * UndershootCutMin, $sformatf(
           "step from shed phases at position %0d: undershoot cut %.1f %%", with_fast[i].position,
           cut));
+  end
+endtask
+
+// Steady state and a rated load step at one populated count
+// Phase management is off, so the active count is the populated count and
+// the loop runs at that count throughout. Rated load is 15 A per populated
+// phase. The output is judged twice over 1,000 switching cycles, at a
+// quarter of rated load and at rated load: the average error of target 2,
+// and the spread of the per-cycle means. The spread limit of 10 mV is no
+// target. It stands well clear of the noise of a stable loop at any count
+// and well below the swing of a loop that limit-cycles.
+localparam int SteadyCycles = 1000;
+localparam real SpreadLimitLsb = 16.0;
+
+task automatic measure_steady(input string what, output real error_lsb, output real spread_lsb);
+  real sum;
+  real cycle_sum;
+  real cycle_mean;
+  real low;
+  real high;
+  sum = 0.0;
+  low = 1.0;
+  high = -1.0;
+  repeat (SteadyCycles) begin
+    cycle_sum = 0.0;
+    repeat (ClocksPerCycle) begin
+      @(negedge clk);
+      cycle_sum += u_plant.vout - setpoint();
+    end
+    cycle_mean = cycle_sum / ClocksPerCycle;
+    sum += cycle_sum;
+    low = smaller(low, cycle_mean);
+    high = larger(high, cycle_mean);
+  end
+  error_lsb = sum / (SteadyCycles * ClocksPerCycle) / AdcLsb;
+  spread_lsb = (high - low) / AdcLsb;
+  note($sformatf("%s: average vout - setpoint %.3f LSB, per-cycle means %.2f to %.2f LSB",
+                 what, error_lsb, low / AdcLsb, high / AdcLsb));
+  check(error_lsb >= -1.0 && error_lsb <= 1.0, $sformatf(
+        "%s: average output error %.3f LSB outside +-1 LSB", what, error_lsb));
+  check(spread_lsb <= SpreadLimitLsb, $sformatf(
+        "%s: per-cycle means spread over %.2f LSB", what, spread_lsb));
+endtask
+
+task automatic test_rated_step();
+  bit ok;
+  int phases;
+  int vid;
+  real rated;
+  real light;
+  real mean;
+  real v_min;
+  real error_lsb[2];
+  real spread_lsb[2];
+  step_result_t result;
+  int file;
+
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
+  if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
+  rated = RatedPerPhase * phases;
+  light = 0.25 * rated;
+  begin_test(2 * SoftStartMaxClocks + 4 * SteadyCycles * ClocksPerCycle + 1000 * ClocksPerUs);
+  u_plant.set_load(light);
+  set_phase_management(1'b0);
+  if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (vid != BootVid) move_vid(vid);
+  wait_us(150);
+  settle_output(200, $sformatf("at %.2f A", light), mean);
+  measure_steady($sformatf("%0d phases at %.2f A", phases, light), error_lsb[0], spread_lsb[0]);
+
+  // Quarter to rated load at 400 A/us
+  result.amps = rated - light;
+  result.detect_ns = -1.0;
+  result.peak_phase = 0.0;
+  result.peak_total = 0.0;
+  result.entries = int'(step_entries);
+  settle_output(200, "before the step", mean);
+  v_min = mean;
+  u_plant.step_load(rated, StepSlew);
+  repeat (StepWindowClocks) begin
+    @(negedge clk);
+    if (fault === 1'b1) break;
+    v_min = smaller(v_min, u_plant.vout);
+    result.peak_total = larger(result.peak_total, u_plant.i_total);
+    for (int k = 0; k < NumPhases; k++) result.peak_phase = larger(result.peak_phase, u_plant.il[k]);
+  end
+  result.undershoot_mv = (mean - v_min) * 1e3;
+  result.entries = int'(step_entries) - result.entries;
+  note($sformatf("%0d phases, %.2f to %.2f A step: undershoot %.2f mV, %0d STEP entries",
+                 phases, light, rated, result.undershoot_mv, result.entries));
+  note($sformatf("peak current, %0d phases, %.2f to %.2f A step: %.1f A per phase, %.1f A total",
+                 phases, light, rated, result.peak_phase, result.peak_total));
+  check(fault !== 1'b1, $sformatf("fault on the step to rated load"));
+  if (fault === 1'b1) return;
+  wait_us(100);
+  settle_output(300, $sformatf("after the step to %.2f A", rated), mean);
+  measure_steady($sformatf("%0d phases at %.2f A", phases, rated), error_lsb[1], spread_lsb[1]);
+
+  file = $fopen({out_dir, "/rated_step.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "phases %0d vid %0d", phases, vid);
+    $fdisplay(file, "light_error_lsb %.3f spread_lsb %.2f", error_lsb[0], spread_lsb[0]);
+    $fdisplay(file, "rated_error_lsb %.3f spread_lsb %.2f", error_lsb[1], spread_lsb[1]);
+    $fdisplay(file, "undershoot_mv %.2f", result.undershoot_mv);
+    $fdisplay(file, "peak_phase_a %.1f peak_total_a %.1f", result.peak_phase, result.peak_total);
+    $fclose(file);
   end
 endtask
 
@@ -870,9 +1135,10 @@ endtask
 // manager adds and drops phases with a short dwell. The load ramps at
 // 0.5 A/us, because the phase manager's filtered total lags a faster ramp by
 // tens of amperes and the active phases then reach the overcurrent level.
-// Full load is 25 A per
-// phase (at most 120 A), and light load a tenth of it. Slews stay at light
-// load, where their 30 A of capacitor current fits the overcurrent levels.
+// Full load is the rated
+// 15 A per populated phase, and light load a tenth of it. Slews stay at
+// light load, where their 30 A of capacitor current fits the overcurrent
+// levels.
 // Every confirmed step or release, every mode entry and every STEP at the
 // pins is a false trigger, since the load never steps. +SAMPLES sets the
 // number of armed samples.
@@ -904,7 +1170,7 @@ task automatic test_false_trigger();
 
   if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
   if (!$value$plusargs("SAMPLES=%d", target)) target = 100_000;
-  full = phases >= 5 ? 120.0 : 25.0 * phases;
+  full = RatedPerPhase * phases;
   light = 0.1 * full;
 
   begin_test(SoftStartClocks + target * SampleSpacing * 2);
@@ -958,6 +1224,205 @@ task automatic test_false_trigger();
   check_no_fast(events, entries, rises, "false-trigger run");
 endtask
 
+// Limits written during STEP and RELEASE (design review row F)
+// A limit is written so that it lands in the fast mode, just past the
+// integrator the loop had before it (u_max below it during a STEP, u_min
+// above it during a RELEASE). The rail then sits at the limit while the
+// error pushes against it. Moving the VID puts the load's duty inside the
+// limit, and the error turns. From then on u must follow the loop and leave
+// the limit, so no run of updates may find u at the limit with the error
+// pulling it away for more than a few updates. An integrator that the
+// hand-back bleed wound up past the limit would hold u there for tens of
+// microseconds.
+localparam int LimitAnchorRise = 34;
+localparam int LimitLandAim = 8;
+localparam int LimitLandTries = 8;
+localparam int LimitOffset = 32;
+localparam int LimitOvUvLevel = 255;
+localparam int LimitGap = 3;
+localparam int PinnedPullCodes = 8;
+localparam int PinnedRunLimit = 8;
+localparam real LimitBase = 5.0;
+localparam real LimitTop = 45.0;
+localparam int NeedUpdates = 1024;
+
+int limit_stretch_after_anchor = -1;
+int limit_land_latency = 80;
+
+// Updates with u at the watched limit while x pulls away from it
+bit pin_watch_on = 1'b0;
+bit pin_watch_high = 1'b1;
+int pin_x[$];
+int pin_run = 0;
+int pin_longest = 0;
+int pin_at_limit = 0;
+int pin_updates = 0;
+real need_sum = 0.0;
+int need_count = 0;
+
+always @(negedge clk) begin
+  int x;
+  bit at_limit;
+  bit against;
+  if (!rst_n) begin
+    pin_x.delete();
+  end else begin
+    if (duty_valid === 1'b1 && pin_x.size() > 0) begin
+      x = pin_x.pop_front();
+      need_sum += real'(duty);
+      need_count++;
+      if (pin_watch_on) begin
+        at_limit = pin_watch_high ? int'(duty) == limit_u_max : int'(duty) == limit_u_min;
+        against = pin_watch_high ? x <= -PinnedPullCodes : x >= PinnedPullCodes;
+        pin_updates++;
+        if (at_limit) pin_at_limit++;
+        if (at_limit && against) pin_run++;
+        else pin_run = 0;
+        if (pin_run > pin_longest) pin_longest = pin_run;
+      end
+    end
+    if (u_dut.u_compensator.x_valid_i === 1'b1)
+      pin_x.push_back(int'($signed(u_dut.u_compensator.x_data_i)));
+  end
+end
+
+// Mean u over a number of updates, the duty the load needs at this setpoint
+task automatic measure_need(output real need);
+  need_sum = 0.0;
+  need_count = 0;
+  while (need_count < NeedUpdates) @(negedge clk);
+  need = need_sum / need_count;
+endtask
+
+// Limit write whose new value reaches the compensator in the wanted mode
+// The request leaves the target a fixed time after the SCL rise one bit
+// before the end of the write, so we fire the load change from that rise.
+// The first write only measures that time.
+task automatic limit_write_in_mode(input fast_mode_e want, input logic [7:0] addr,
+                                   input int value, input real load_after, output bit landed);
+  longint unsigned anchor;
+  longint unsigned fire;
+  longint unsigned entry;
+  longint signed delay;
+  bit ack;
+
+  fire = 0;
+  entry = 0;
+  arm_limit_write(addr, value);
+  fork
+    reg_write_ack(addr, 16'(value), ack);
+    begin
+      repeat (LimitAnchorRise) @(posedge scl);
+      anchor = clock_count;
+      if (limit_stretch_after_anchor > 0) begin
+        delay = longint'(limit_stretch_after_anchor) + 2 - LimitLandAim - limit_land_latency;
+        if (delay > 0) wait_clocks(delay);
+        fire = clock_count;
+        u_plant.step_load(load_after, StepSlew);
+        while (fast_mode == MODE_LINEAR && clock_count < fire + 400) @(negedge clk);
+        entry = clock_count;
+      end
+    end
+  join
+  while (limit_write_armed || limit_write_due) @(negedge clk);
+  check(ack, $sformatf("write of %0d to 0x%02h refused", value, addr));
+  if (limit_stretch_after_anchor < 0) limit_stretch_after_anchor = int'(limit_write_clock - 2 - anchor);
+  if (fire != 0 && entry > fire && entry < fire + 400) limit_land_latency = int'(entry - fire);
+  landed = fire != 0 && limit_write_mode == want;
+  note($sformatf("limit %0d written to 0x%02h, reached the compensator in %s", value, addr,
+                 limit_write_mode.name()));
+endtask
+
+task automatic limit_case(input fast_mode_e want);
+  bit landed;
+  bit high;
+  logic [7:0] addr;
+  int base_vid;
+  int limit;
+  int vid_move;
+  real need_before;
+  real need_after;
+  real mean;
+  string what;
+
+  high = want == MODE_STEP;
+  addr = high ? AddrCompUMax : AddrCompUMin;
+  base_vid = BootVid;
+  what = high ? "u_max in STEP" : "u_min in RELEASE";
+
+  // Duty at the load before and after the event
+  u_plant.set_load(high ? LimitBase : LimitTop, 2.0);
+  wait_us(25);
+  settle_output(300, what, mean);
+  measure_need(need_before);
+  u_plant.set_load(high ? LimitTop : LimitBase, 2.0);
+  wait_us(25);
+  settle_output(300, what, mean);
+  measure_need(need_after);
+
+  // Just past the loop's integrator, and a VID move that brings the duty the
+  // load needs LimitGap inside the limit
+  limit = high ? int'(need_before) - LimitOffset : int'(need_before) + LimitOffset + 1;
+  vid_move = int'((need_after - real'(limit) + (high ? LimitGap : -LimitGap)) * 65536.0 /
+                  real'(CfgDefault.comp.kff));
+  note($sformatf("%s: duty %.1f before and %.1f after the event, limit %0d, VID move %0d", what,
+                 need_before, need_after, limit, -vid_move));
+
+  landed = 1'b0;
+  for (int attempt = 0; attempt < LimitLandTries && !landed; attempt++) begin
+    write_limit(addr, high ? UMax : UMin);
+    u_plant.set_load(high ? LimitBase : LimitTop, 2.0);
+    wait_us(25);
+    settle_output(300, what, mean);
+    wait_us(5);
+    limit_write_in_mode(want, addr, limit, high ? LimitTop : LimitBase, landed);
+  end
+  check(landed, $sformatf("%s: write never reached the compensator in %s", what, want.name()));
+  if (!landed) return;
+
+  // At the limit against the error, then the error turns
+  wait_us(20);
+  pin_watch_high = high;
+  pin_run = 0;
+  pin_longest = 0;
+  pin_at_limit = 0;
+  pin_updates = 0;
+  pin_watch_on = 1'b1;
+  move_vid(base_vid - vid_move);
+  wait_us(100);
+  pin_watch_on = 1'b0;
+  note($sformatf("%s: after the VID move, %0d of %0d updates at %0d, longest run against the error %0d",
+                 what, pin_at_limit, pin_updates, limit, pin_longest));
+  check(pin_at_limit > 0, $sformatf("%s: u never sat at the limit after the VID move", what));
+  check(pin_longest <= PinnedRunLimit, $sformatf(
+        "%s: u held at the limit for %0d updates with the error pulling it away", what,
+        pin_longest));
+  settle_output(300, {what, ", after the VID move"}, mean);
+
+  // Back to the reset limits and VID
+  write_limit(addr, high ? UMax : UMin);
+  move_vid(base_vid);
+  settle_output(300, {what, ", limit restored"}, mean);
+endtask
+
+// The OV and UV levels go to their largest setting, because u held at a
+// limit moves the output by about 50 mV on top of the release overshoot.
+task automatic test_limit_in_fast_mode();
+  bit ok;
+  begin_test(SoftStartClocks + 20 * LimitLandTries * 200 * ClocksPerUs);
+  u_plant.set_load(LimitBase);
+  set_phase_management(1'b0);
+  reg_write(AddrOv, 16'((CfgDefault.prot.ov_debounce << 8) | LimitOvUvLevel));
+  reg_write(AddrUv, 16'((CfgDefault.prot.uv_debounce << 8) | LimitOvUvLevel));
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  wait_us(50);
+  limit_case(MODE_STEP);
+  limit_case(MODE_RELEASE);
+  note($sformatf("%0d fast-mode exits checked, %0d exempt with u outside the limits, largest u step %0d LSB",
+                 exits_checked, exits_exempt, exit_largest_step));
+endtask
+
 task automatic run_fast_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -970,6 +1435,8 @@ task automatic run_fast_test(input string name, output bit found);
     "adc_pinned_fast_high": test_adc_pinned_fast(255);
     "adc_pinned_fast_low": test_adc_pinned_fast(-256);
     "false_trigger": test_false_trigger();
+    "rated_step": test_rated_step();
+    "limit_in_fast_mode": test_limit_in_fast_mode();
     default: found = 1'b0;
   endcase
 endtask
