@@ -167,7 +167,7 @@ Built units
      - top/load_line_0v6_light, top/load_line_0v6_full,
        top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
-       between the two-phase floor and eight phases:
+       between one phase (the reset floor) and eight phases:
        every rise at its slot for the count before or after the latest
        change, no skipped or doubled pulse, no stretch without a rise
        longer than one spacing of each count, no phase tri-stated above
@@ -392,10 +392,10 @@ any fault fails the test.
        fault
      - top/rated_step_1ph to top/rated_step_8ph
    * - ``u_max`` written so that it reaches the compensator during a STEP,
-       and ``u_min`` during a RELEASE, each 24 duty LSB past the duty the
+       and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
-       needs inside the limit, no more than 8 updates in a row find u at
-       the limit with the error at least 2 ADC LSB the other way
+       needs 12 LSB inside the limit, no more than 8 updates in a row find
+       u at the limit with the error at least 4 ADC LSB the other way
        (design review row F)
      - top/limit_in_fast_mode
    * - No fast mode from VID slews at the full rate, up and down, at
@@ -423,12 +423,13 @@ any fault fails the test.
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
-The figures below come from ``make test`` on this tree (the known-issue
-grids still print their tables in ``step_grid.txt`` under
-``build/tests/out/top/<test>/``) and from ``make false-triggers``. The
-phase manager never sheds below two phases, so ``step_from_shed`` steps
-from two active phases, and with one populated phase the default
-compensator oscillates, so the one-phase tests are known issues.
+The figures below were read from the logs of the tests named, run on
+this tree with the compensator gain shift and the phase floor in the RTL
+and the follow-on STEP in the specification only. The reference model does
+not yet have the gain shift, so every test that runs below five active
+phases also reports scoreboard mismatches, and the figures of those tests
+come from runs that failed on that account. ``make false-triggers`` was
+not run on this tree.
 
 .. list-table::
    :header-rows: 1
@@ -439,38 +440,52 @@ compensator oscillates, so the one-phase tests are known issues.
      - Measured
      - Test
    * - Fast mode at the pins after the start of the ramp, worst of all
-       positions, phase counts and voltages
+       positions and steps
      - 250 ns
-     - 208.3 ns at 8 phases, 221.3 ns at 4 phases
-     - top/step_positions_boot, top/step_grid_8ph_0v6,
-       top/step_grid_4ph_0v6
+     - 208.3 ns at 8 phases (40 A), 213.5 ns at 8 phases (120 A) and at
+       4 phases
+     - top/step_positions_boot, top/step_grid_*
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 54.2 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues for
-       their 80 A and 120 A cases)
-   * - Undershoot cut, 40 A, 4 phases, worst position
-     - 35 %
-     - 66.8 % at 0.6 V, 56.3 % at 1.2 V, one STEP at every position
-     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2 (known issues for
-       their 80 A cases)
+     - 54.3 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 80 A 35.0 to 58.8 % (35.0 % is below the target before
-       rounding), 120 A 10.6 to 56.6 % and a fault after each
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
-   * - Undershoot cut, 40 A from two active phases of 8
+     - 80 A 25.9 to 59.9 %, 120 A 17.4 to 59.8 %. The runs without fast
+       mode trip the total overcurrent at 120 A, and at 0.6 V the 120 A
+       release latches OV with fast mode
+     - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large (known
+       issues)
+   * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 81.6 % or more (without fast mode the two phases trip overcurrent)
-     - top/step_from_shed
-   * - False triggers at 8 phases, 0.6 and 1.2 V, light and full load
+     - 47.4 % or more at 0.6 V and 54.1 % or more at 1.2 V
+     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
+   * - Undershoot cut, 40 A from two and from one active phase of 8
+     - 35 %
+     - 87.5 % at the first position from two phases. From one phase the
+       first step undershot by 15.6 mV and its recovery latched OV. A later
+       step from two phases entered STEP six times and latched UV
+     - top/step_from_shed, top/step_from_shed_1ph (known issues)
+   * - Peak current in the recovery, largest case, fast mode on and off
+     - none
+     - 8 phases, 120 A: 30.0 A per phase and 152.7 A total on, 32.5 A and
+       161.2 A off. 4 phases, 60 A: 24.9 A and 67.5 A on, 30.9 A and
+       83.0 A off. Rated step from a quarter of rated at 8 phases: 24.4 A
+       and 141.3 A
+     - top/step_grid_*, top/rated_step_8ph
+   * - Average output error and spread of the per-cycle means at a
+       quarter of rated and at rated load
+     - 1 LSB average
+     - Averages within 0.06 LSB at every count but three, where a
+       per-phase overcurrent latches soon after soft start. Spreads of 26
+       and 21 LSB at one phase, 18 LSB at two, 9 and 12 LSB at four and
+       4.0 to 8.0 LSB at five to eight phases
+     - top/rated_step_1ph to top/rated_step_8ph
+   * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
-     - 0 in 129,468 armed samples. The full count gave 0 in 1,443,998
-       samples (below 2.07 per million at 95 %) on an earlier tree, short
-       of 3,000,000 because both runs ended in an overcurrent fault near
-       full load
-     - top/false_trigger_8ph, ``make false-triggers
-       FALSE_TRIGGER_PHASES="8 8" FALSE_TRIGGER_SAMPLES=1500000``
+     - 0 in 129,468 armed samples at 8 phases and 0 in 123,741 at one
+       phase
+     - top/false_trigger_8ph, top/false_trigger_1ph
 
 Whole block at the top level
 ----------------------------

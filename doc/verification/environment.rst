@@ -494,9 +494,9 @@ so the AVP offset moves the reference and the phase manager adds and drops
 phases. Every confirmed step or release, every entry into STEP or RELEASE
 and every STEP at the pins is a false trigger. The test counts the samples
 taken while fast mode is armed and stops after the lap in which the count
-reaches ``+SAMPLES``. With one populated phase the slews run at 5 mV/us,
-because one phase cannot carry the 30 A that charges the output capacitor
-at 20 mV/us.
+reaches ``+SAMPLES``. Where the light load sheds the rail to one phase (at
+one and four populated phases) the slews run at 5 mV/us, because one phase
+cannot carry the 30 A that charges the output capacitor at 20 mV/us.
 
 Limit writes in a fast mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,13 +511,14 @@ until the limit lands in the wanted mode. The scoreboard and the invariant
 checker take the new limit in the same clock, standing in for the register
 file.
 
-The limit lies 24 duty LSB past the duty the rail needed before the step
+The limit lies 48 duty LSB past the duty the rail needed before the step
 (below it for ``u_max``, above it for ``u_min``), so u sits at the limit
-after the exit while the error pushes against it. A VID move then puts the
-duty the load needs 3 LSB inside the limit, and the error turns. The test
-counts updates with u at the limit and the decimated error x at least 2
-ADC LSB the other way, and fails if more than 8 such updates come in a
-row. It also checks that u did sit at the limit, and restores the limit
+after the exit while the error pushes against it. The OV and UV levels are
+raised to 255 for the test, because the output then stands about 75 mV off
+the setpoint. A VID move puts the duty the load needs 12 LSB inside the
+limit, clear of the noise in u, and the error turns. The test counts
+updates with u at the limit and the decimated error x at least 4 ADC LSB
+the other way, and fails if more than 8 such updates come in a row. It also checks that u did sit at the limit, and restores the limit
 and the VID afterwards.
 
 Results

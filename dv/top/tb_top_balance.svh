@@ -522,6 +522,13 @@ task automatic set_dcr_mismatch(input real fraction);
     u_plant.dcr[k] = NominalDcr * (1.0 + ((k % 2 == 0) ? fraction : -fraction));
 endtask
 
+// Fewest active phases that drops reach
+function automatic int phase_floor();
+  int floor;
+  floor = int'(cfg_shadow.phase.min_active);
+  return floor < int'(cfg_shadow.dpwm.populated) ? floor : int'(cfg_shadow.dpwm.populated);
+endfunction
+
 // Count the phase manager settles at for a load, from the default levels
 function automatic int settled_count(input real load, input int from);
   int n;
@@ -532,7 +539,7 @@ function automatic int settled_count(input real load, input int from);
   drop_amps = real'(cfg_shadow.phase.drop_level) * PhaseLsb;
   if (!PHASE_MGMT || !cfg_shadow.phase.enable) return int'(cfg_shadow.dpwm.populated);
   while (n < int'(cfg_shadow.dpwm.populated) && load > n * add_amps) n++;
-  while (n > int'(MinActivePhases) && load < (n - 1) * drop_amps) n--;
+  while (n > phase_floor() && load < (n - 1) * drop_amps) n--;
   return n;
 endfunction
 
@@ -970,10 +977,10 @@ task automatic load_sweep(input bit expect_fixed);
     check(count_changes == 0 && count_low == populated, $sformatf(
           "active count moved (%0d changes, lowest %0d)", count_changes, count_low));
   end else begin
-    check(count_low == MinActivePhases && count_high == populated, $sformatf(
+    check(count_low == phase_floor() && count_high == populated, $sformatf(
           "sweep covered %0d to %0d phases, expected %0d to %0d", count_low, count_high,
-          MinActivePhases, populated));
-    check(count_changes >= 2 * (populated - MinActivePhases), $sformatf(
+          phase_floor(), populated));
+    check(count_changes >= 2 * (populated - phase_floor()), $sformatf(
           "only %0d count changes", count_changes));
   end
 endtask

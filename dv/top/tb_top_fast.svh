@@ -51,16 +51,14 @@ task automatic wait_active_count(input int count, input real limit_us, output bi
   ok = int'(u_dut.u_dpwm.active_count_i) == count;
 endtask
 
-// Fewest active phases the phase manager may leave (PH_MIN_ACTIVE)
-localparam logic [7:0] AddrMinActive = 8'h96;
-
+// Fewest active phases the phase manager may leave
 task automatic set_min_active(input int phases);
-  reg_write(AddrMinActive, 16'(phases));
+  reg_write(AddrPhMinActive, 16'(phases));
 endtask
 
-// Short dwell and drop time-out, so the rail sheds to its fewest active
-// phases within a few hundred microseconds at light load
-task automatic shed_phases(input string what, input int phases = MinActivePhases);
+// Short dwell and drop time-out, so the rail sheds to its floor within a few
+// hundred microseconds at light load
+task automatic shed_phases(input string what, input int phases = CfgDefault.phase.min_active);
   bit ok;
   logic [NumPhases-1:0] mask;
   mask = (NumPhases'(1) << phases) - 1;
@@ -663,7 +661,7 @@ task automatic test_step_grid();
 endtask
 
 // Step from shed phases
-// A short drop dwell sheds the rail to +ACTIVE phases (MinActivePhases by
+// A short drop dwell sheds the rail to +ACTIVE phases (the reset floor by
 // default) at light load. The dwell goes back to its reset value before the
 // step, so no phase that STEP drove may be tri-stated in the 20 us that
 // follow. The same cases then run again with fast.enable at 0.
@@ -682,7 +680,7 @@ task automatic test_step_from_shed();
   begin_test(4 * SoftStartClocks + 15000 * ClocksPerUs);
   u_plant.set_load(3.0);
   if ($value$plusargs("ACTIVE=%d", active)) set_min_active(active);
-  else active = MinActivePhases;
+  else active = CfgDefault.phase.min_active;
   start_rail(ok);
   check(ok, "rail did not reach ON");
 
@@ -703,6 +701,7 @@ task automatic test_step_from_shed();
               "step from shed phases: a phase driven in STEP was tri-stated for %0d clocks",
               result.tristate_clocks));
         check(!result.faulted, "fault after a step from shed phases");
+        if (result.faulted) restart_after_fault("recovery after a step from shed phases");
       end else begin
         judge_baseline_fault(result);
         fault_expected = 1'b0;
@@ -1138,7 +1137,9 @@ endtask
 // Full load is the rated
 // 15 A per populated phase, and light load a tenth of it. Slews stay at
 // light load, where their 30 A of capacitor current fits the overcurrent
-// levels.
+// levels as long as two phases are active. A light load below the drop
+// level of two phases sheds the rail to one, and the slews then run at the
+// one-phase rate.
 // Every confirmed step or release, every mode entry and every STEP at the
 // pins is a false trigger, since the load never steps. +SAMPLES sets the
 // number of armed samples.
@@ -1177,7 +1178,8 @@ task automatic test_false_trigger();
   log_events = 1'b1;
   u_plant.set_load(light);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
-  if (phases == 1) reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
+  if (light < real'(CfgDefault.phase.drop_level) * 0.125)
+    reg_write(AddrSlewRate, 16'(SlewRateOnePhase));
   start_rail(ok);
   check(ok, "rail did not reach ON");
   enable_load_line();
@@ -1229,18 +1231,19 @@ endtask
 // integrator the loop had before it (u_max below it during a STEP, u_min
 // above it during a RELEASE). The rail then sits at the limit while the
 // error pushes against it. Moving the VID puts the load's duty inside the
-// limit, and the error turns. From then on u must follow the loop and leave
-// the limit, so no run of updates may find u at the limit with the error
-// pulling it away for more than a few updates. An integrator that the
+// limit by 12 LSB, clear of the noise in u, and the error turns. From then
+// on u must follow the loop and leave the limit, so no run of updates may
+// find u at the limit with the error at least 4 ADC LSB the other way for
+// more than a few updates. An integrator that the
 // hand-back bleed wound up past the limit would hold u there for tens of
 // microseconds.
 localparam int LimitAnchorRise = 34;
 localparam int LimitLandAim = 8;
 localparam int LimitLandTries = 8;
-localparam int LimitOffset = 32;
+localparam int LimitOffset = 48;
 localparam int LimitOvUvLevel = 255;
-localparam int LimitGap = 3;
-localparam int PinnedPullCodes = 8;
+localparam int LimitGap = 12;
+localparam int PinnedPullCodes = 16;
 localparam int PinnedRunLimit = 8;
 localparam real LimitBase = 5.0;
 localparam real LimitTop = 45.0;
@@ -1406,7 +1409,7 @@ task automatic limit_case(input fast_mode_e want);
 endtask
 
 // The OV and UV levels go to their largest setting, because u held at a
-// limit moves the output by about 50 mV on top of the release overshoot.
+// limit moves the output by about 75 mV on top of the release overshoot.
 task automatic test_limit_in_fast_mode();
   bit ok;
   begin_test(SoftStartClocks + 20 * LimitLandTries * 200 * ClocksPerUs);
