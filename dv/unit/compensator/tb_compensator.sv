@@ -122,13 +122,6 @@ module tb_compensator;
     return 0;
   endfunction
 
-  int gain_shift = 0;
-
-  always @(posedge clk) begin
-    if (!rst_n) gain_shift <= 0;
-    else if (cycle_start) gain_shift <= expected_shift(int'(active_count));
-  end
-
   // Shared reference model, fed with the inputs of each entry clock
   compensator_model model = new();
   bit hold_since_entry;
@@ -156,7 +149,6 @@ module tb_compensator;
     in.hold_seen = hold_since_entry;
     in.bank = comp_bank;
     in.vref = int'(vref);
-    in.gain_shift = gain_shift;
     result.u_before = model.u_prev;
     out = model.update(in);
 
@@ -200,6 +192,7 @@ module tb_compensator;
         pending.push_back(predict());
         pending[$].entry_cycle = cycle;
       end
+      model.tick_gain(cycle_start, int'(active_count));
 
       if (duty_valid) begin
         if (pending.size() == 0) begin
@@ -855,7 +848,7 @@ module tb_compensator;
 
     // Each count in turn, with the cycle start in the entry clock or after it
     foreach (steps[k]) begin
-      bit changes = expected_shift(steps[k]) != gain_shift;
+      bit changes = expected_shift(steps[k]) != model.gain_shift;
       active_count = phase_count_t'(steps[k]);
       send_with_start(rand_range(-200, 200), k % 2 == 0 ? 0 : rand_range(1, 40));
       send(rand_range(-200, 200));
@@ -866,7 +859,7 @@ module tb_compensator;
     end
 
     for (int trial = 0; trial < 60; trial++) begin
-      int count = trial % 2 == 0 ? (gain_shift == 3 ? 8 : 1) : rand_range(0, 8);
+      int count = trial % 2 == 0 ? (model.gain_shift == 3 ? 8 : 1) : rand_range(0, 8);
       active_count = phase_count_t'(count);
       case (trial % 4)
         // With a bank swap on the same update
