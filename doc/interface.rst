@@ -170,8 +170,8 @@ default compensator.
      - 1440, 4
      - Total overcurrent above 180 A for 4 evaluations
    * - ``prot.ov_level``, ``prot.ov_clear_level``, ``prot.ov_debounce``
-     - 160, 80, 2
-     - Overvoltage beyond 100 mV above the setpoint for 2 samples, clear
+     - 208, 80, 2
+     - Overvoltage beyond 130 mV above the setpoint for 2 samples, clear
        below 50 mV
    * - ``prot.uv_level``, ``prot.uv_debounce``
      - 200, 8

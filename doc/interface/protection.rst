@@ -89,7 +89,8 @@ active phases past their own level, and that fault is the intended
 outcome.
 
 The default levels sit above the highest current that the recovery from a
-rated step reaches:
+rated step reaches, and the OV level above the overshoot of a rated
+release:
 
 .. list-table::
    :header-rows: 1
@@ -104,6 +105,9 @@ rated step reaches:
    * - ``prot.oc_total_level``
      - 1440
      - 180 A, 1.5 times the rated current of eight phases
+   * - ``prot.ov_level``
+     - 208
+     - 130 mV above the setpoint
 
 With six or fewer populated phases the total cannot pass 1440 unless a
 phase passes 240, so the per-phase level is the one that acts there.

@@ -129,7 +129,7 @@ Protection
    * - 0x12
      - ``OV``
      - RW
-     - 0x02A0
+     - 0x02D0
      - [7:0] ``prot.ov_level``, [11:8] ``prot.ov_debounce``
    * - 0x13
      - ``OV_CLEAR``
