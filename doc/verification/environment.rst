@@ -512,9 +512,8 @@ reaches the compensator two clocks after its register request, and the
 request leaves the I2C target in the clock in which SCL starts its one
 stretch of the write. That clock is a fixed time after the SCL rise one
 bit earlier, so the test fires the load change from that rise and retries
-until the limit lands in the wanted mode. The scoreboard and the invariant
-checker take the new limit in the same clock, standing in for the register
-file.
+until the limit lands in the wanted mode. The invariant checker takes the
+new limit in the same clock.
 
 The limit lies 48 duty LSB past the duty the rail needed before the step
 (below it for ``u_max``, above it for ``u_min``), so u sits at the limit

@@ -158,8 +158,8 @@ end
 // Compensator limits written over I2C
 // A setting reaches the compensator two clocks after the register request,
 // and the request leaves the target in the clock in which SCL starts its
-// one stretch of the write. The scoreboard and the invariant checker take
-// the new limit in that same clock, standing in for the register file.
+// one stretch of the write. The invariant checker and the exit watch take
+// the new limit in that same clock.
 int limit_u_min = UMin;
 int limit_u_max = UMax;
 bit limit_write_armed = 1'b0;
@@ -175,11 +175,9 @@ always @(negedge clk) begin
     limit_write_mode = fast_mode;
     if (limit_write_addr == AddrCompUMax) begin
       limit_u_max = limit_write_value;
-      u_scoreboard.comp.cfg.u_max = duty_t'(limit_write_value);
       u_invariants.u_max = limit_write_value;
     end else begin
       limit_u_min = limit_write_value;
-      u_scoreboard.comp.cfg.u_min = duty_t'(limit_write_value);
       u_invariants.u_min = limit_write_value;
     end
     limit_write_due = 1'b0;
