@@ -424,12 +424,11 @@ any fault fails the test.
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
 The figures below were read from the logs of the tests named, run on
-this tree with the compensator gain shift and the phase floor in the RTL
-and the follow-on STEP in the specification only. The reference model does
-not yet have the gain shift, so every test that runs below five active
-phases also reports scoreboard mismatches, and the figures of those tests
-come from runs that failed on that account. ``make false-triggers`` was
-not run on this tree.
+this tree with the follow-on STEP, the compensator gain shift and the
+phase floor in the RTL. Below five phases the scoreboard and the RTL still
+disagree on the gain shift, so those tests fail on that account, and their
+figures come from the same runs. ``make false-triggers`` was not run on
+this tree.
 
 .. list-table::
    :header-rows: 1
@@ -442,36 +441,35 @@ not run on this tree.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 208.3 ns at 8 phases (40 A), 213.5 ns at 8 phases (120 A) and at
-       4 phases
+     - 208.3 ns at 8 phases, 213.5 ns at 4 phases
      - top/step_positions_boot, top/step_grid_*
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
      - 54.3 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
-   * - Undershoot cut, 80 A and 120 A, 8 phases
+   * - Undershoot cut, 80 A and 120 A, 8 phases, 1.2 V
      - 35 %
-     - 80 A 25.9 to 59.9 %, 120 A 17.4 to 59.8 %. The runs without fast
-       mode trip the total overcurrent at 120 A, and at 0.6 V the 120 A
-       release latches OV with fast mode
-     - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large (known
-       issues)
+     - 59.9 % or more at 80 A and 56.3 % or more at 120 A, two STEPs
+       (entry and follow-on) in every case. At 0.6 V the 120 A release
+       latches OV with fast mode
+     - top/step_grid_8ph_1v2_large, top/step_grid_8ph_0v6_large (known
+       issue)
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
      - 47.4 % or more at 0.6 V and 54.1 % or more at 1.2 V
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8
      - 35 %
-     - 87.5 % at the first position from two phases. From one phase the
-       first step undershot by 15.6 mV and its recovery latched OV. A later
-       step from two phases entered STEP six times and latched UV
+     - 75.4 % from two phases and 74.7 % from one at the first position.
+       The later steps entered STEP four to nine times, undershot by about
+       130 mV and latched UV
      - top/step_from_shed, top/step_from_shed_1ph (known issues)
    * - Peak current in the recovery, largest case, fast mode on and off
      - none
-     - 8 phases, 120 A: 30.0 A per phase and 152.7 A total on, 32.5 A and
-       161.2 A off. 4 phases, 60 A: 24.9 A and 67.5 A on, 30.9 A and
-       83.0 A off. Rated step from a quarter of rated at 8 phases: 24.4 A
-       and 141.3 A
+     - 8 phases, 120 A at 1.2 V: 31.1 A per phase and 138.6 A total on,
+       32.4 A and 161.5 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
+       30.9 A and 83.0 A off. Rated step from a quarter of rated at
+       8 phases: 24.4 A and 141.3 A
      - top/step_grid_*, top/rated_step_8ph
    * - Average output error and spread of the per-cycle means at a
        quarter of rated and at rated load
@@ -481,11 +479,17 @@ not run on this tree.
        and 21 LSB at one phase, 18 LSB at two, 9 and 12 LSB at four and
        4.0 to 8.0 LSB at five to eight phases
      - top/rated_step_1ph to top/rated_step_8ph
+   * - u at a limit written in a fast mode, longest run against the error
+     - 8 updates
+     - 3 for ``u_max`` in STEP and 3 for ``u_min`` in RELEASE
+     - top/limit_in_fast_mode (known issue for the scoreboard)
    * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
      - 0 in 129,468 armed samples at 8 phases and 0 in 123,741 at one
-       phase
-     - top/false_trigger_8ph, top/false_trigger_1ph
+       phase. At four phases one active phase latched a per-phase
+       overcurrent after 22,674 samples
+     - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
+       (known issue)
 
 Whole block at the top level
 ----------------------------

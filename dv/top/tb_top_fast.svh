@@ -722,9 +722,9 @@ endtask
 // the loop runs at that count throughout. Rated load is 15 A per populated
 // phase. The output is judged twice over 1,000 switching cycles, at a
 // quarter of rated load and at rated load: the average error of target 2,
-// and the spread of the per-cycle means. The spread limit of 10 mV is no
-// target. It stands well clear of the noise of a stable loop at any count
-// and well below the swing of a loop that limit-cycles.
+// and the spread of the per-cycle means. The spread limit of 10 mV is not a
+// target of the requirements. It is about three times the spread at eight
+// phases, and a loop that limit-cycles goes well past it.
 localparam int SteadyCycles = 1000;
 localparam real SpreadLimitLsb = 16.0;
 
@@ -1132,12 +1132,11 @@ endtask
 // manager adds and drops phases with a short dwell. The load ramps at
 // 0.5 A/us, because the phase manager's filtered total lags a faster ramp by
 // tens of amperes and the active phases then reach the overcurrent level.
-// Full load is the rated
-// 15 A per populated phase, and light load a tenth of it. Slews stay at
-// light load, where their 30 A of capacitor current fits the overcurrent
-// levels as long as two phases are active. A light load below the drop
-// level of two phases sheds the rail to one, and the slews then run at the
-// one-phase rate.
+// Full load is the rated 15 A per populated phase, and light load a tenth of
+// it. Slews stay at light load, where their 30 A of capacitor current fits
+// the overcurrent levels as long as two phases are active. A light load
+// below the drop level of two phases sheds the rail to one, and the slews
+// then run at the one-phase rate.
 // Every confirmed step or release, every mode entry and every STEP at the
 // pins is a false trigger, since the load never steps. +SAMPLES sets the
 // number of armed samples.
