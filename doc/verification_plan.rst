@@ -462,7 +462,7 @@ this tree.
      - 35 %
      - 75.4 % from two phases and 74.7 % from one at the first position.
        The later steps entered STEP four to nine times, undershot by about
-       130 mV and latched UV
+       130 mV, past the UV level, and latched a fault
      - top/step_from_shed, top/step_from_shed_1ph (known issues)
    * - Peak current in the recovery, largest case, fast mode on and off
      - none

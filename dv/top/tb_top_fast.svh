@@ -698,7 +698,8 @@ task automatic test_step_from_shed();
         check(result.tristate_clocks == 0, $sformatf(
               "step from shed phases: a phase driven in STEP was tri-stated for %0d clocks",
               result.tristate_clocks));
-        check(!result.faulted, "fault after a step from shed phases");
+        check(!result.faulted, $sformatf("fault %b after a step from shed phases",
+                                         result.first_cause));
         if (result.faulted) restart_after_fault("recovery after a step from shed phases");
       end else begin
         judge_baseline_fault(result);
