@@ -167,7 +167,7 @@ Built units
      - top/load_line_0v6_light, top/load_line_0v6_full,
        top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
-       between the two-phase floor and eight phases:
+       between one phase (the reset floor) and eight phases:
        every rise at its slot for the count before or after the latest
        change, no skipped or doubled pulse, no stretch without a rise
        longer than one spacing of each count, no phase tri-stated above
@@ -350,10 +350,18 @@ I2C pins, and read only the pins and the listed observation points. A STEP
 counts as seen when every populated phase is high at the pins in one
 clock, timed from the first clock that carries the new load. Every step
 case measures the peak undershoot against the mean output of the
-switching period before it. The grids run every case twice, first with
-fast mode and then with ``fast.enable`` written to 0, with the default
+switching period before it, and the peak current of one phase and of all
+phases in the 20 us after the step. The grids run every case twice, first
+with fast mode and then with ``fast.enable`` written to 0, with the default
 compensator in both runs and phase management off so that the populated
-count is the active count.
+count is the active count. Every step stays inside the rated range of the
+protection section (0 A to 15 A per populated phase).
+
+A run with fast mode off may end in a fault, which the specification
+allows. Its undershoot up to the fault is then a lower bound of the
+baseline, so the cut computed against it errs low. When the fault is UV,
+the baseline is taken as at least the UV level (125 mV). With fast mode on
+any fault fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -361,16 +369,35 @@ count is the active count.
 
    * - Feature or rule
      - Tests
-   * - Fast mode within 250 ns of a 40 A step at 400 A/us, at each of
-       the 16 clock positions within a sample period, undershoot cut of
-       35 % or more (target 3)
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
-       top/step_grid_4ph_1v2 (also 80 A, and 120 A at 8 phases),
+   * - Fast mode within 250 ns of a step at 400 A/us and an undershoot cut
+       of 35 % or more (target 3): at 8 phases 40 A at each of the 16
+       clock positions within a sample period, 80 A and 120 A at 4
+       positions, at 4 phases 40 A and 60 A (the rated maximum) at 4
+       positions, each at 0.6 and 1.2 V, with the peak phase and total
+       currents of every case printed for fast mode on and off
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2,
+       top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large,
+       top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
        top/step_positions_boot (reset settings, 60 A base, fast mode only)
-   * - Step from the fewest active phases (two, because the phase
-       manager never sheds to one): every populated phase driven, none
-       tri-stated in the 20 us after, target 3 from that state
-     - top/step_from_shed
+   * - Step of 40 A from one and from two active phases of eight with
+       shedding on: every populated phase driven, none tri-stated in the
+       20 us after, target 3 from that state
+     - top/step_from_shed_1ph, top/step_from_shed_2ph, top/step_from_shed
+       (the phase manager's default floor)
+   * - Closed-loop steady state at every populated count from 1 to 8 with
+       phase management off: over 1,000 switching cycles at a quarter of
+       rated load and at rated load, the average within 1 LSB of the
+       setpoint and the means of single switching periods within 8 LSB of
+       each other, and the step between the two loads at 400 A/us with no
+       fault
+     - top/rated_step_1ph to top/rated_step_8ph
+   * - ``u_max`` written so that it reaches the compensator during a STEP,
+       and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
+       rail needed before the event. Once a VID move puts the duty the load
+       needs 12 LSB inside the limit, no more than 8 updates in a row find
+       u at the limit with the error at least 4 ADC LSB the other way
+       (design review row F)
+     - top/limit_in_fast_mode
    * - No fast mode from VID slews at the full rate, up and down, at
        light and heavy load
      - top/slew_no_trigger_1ph, top/slew_no_trigger_4ph,
@@ -386,21 +413,22 @@ count is the active count.
        growth of the surplus current
      - top/repetitive_steps_0v6, top/repetitive_steps_1v2
    * - Fewer than one false trigger per million samples (target 4), at
-       1, 4 and 8 phases, 0.6 and 1.2 V, light and full load, with VID
-       slews, AVP moves and phase-count changes
+       1, 4 and 8 populated phases with shedding on, 0.6 and 1.2 V, a tenth
+       of rated and rated load, with VID slews, AVP moves and phase-count
+       changes
      - top/false_trigger_1ph, top/false_trigger_4ph, top/false_trigger_8ph
        (100,000 armed samples each), and ``make false-triggers``
-       (1,000,000 each)
+       (1,000,000 at each count, 3,000,000 in all)
    * - Error ADC pinned at full scale with fast mode armed: one entry at
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
-The figures below come from ``make test`` on this tree (the known-issue
-grids still print their tables in ``step_grid.txt`` under
-``build/tests/out/top/<test>/``) and from ``make false-triggers``. The
-phase manager never sheds below two phases, so ``step_from_shed`` steps
-from two active phases, and with one populated phase the default
-compensator oscillates, so the one-phase tests are known issues.
+The figures below were read from the logs of the tests named, run on
+this tree with the follow-on STEP, the compensator gain shift and the
+phase floor in the RTL. Below five phases the scoreboard and the RTL still
+disagree on the gain shift, so those tests fail on that account, and their
+figures come from the same runs. ``make false-triggers`` was not run on
+this tree.
 
 .. list-table::
    :header-rows: 1
@@ -411,38 +439,57 @@ compensator oscillates, so the one-phase tests are known issues.
      - Measured
      - Test
    * - Fast mode at the pins after the start of the ramp, worst of all
-       positions, phase counts and voltages
+       positions and steps
      - 250 ns
-     - 208.3 ns at 8 phases, 221.3 ns at 4 phases
-     - top/step_positions_boot, top/step_grid_8ph_0v6,
-       top/step_grid_4ph_0v6
+     - 208.3 ns at 8 phases, 213.5 ns at 4 phases
+     - top/step_positions_boot, top/step_grid_*
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 54.2 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues for
-       their 80 A and 120 A cases)
-   * - Undershoot cut, 40 A, 4 phases, worst position
+     - 54.3 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
+   * - Undershoot cut, 80 A and 120 A, 8 phases, 1.2 V
      - 35 %
-     - 66.8 % at 0.6 V, 56.3 % at 1.2 V, one STEP at every position
-     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2 (known issues for
-       their 80 A cases)
-   * - Undershoot cut, 80 A and 120 A, 8 phases
+     - 59.9 % or more at 80 A and 56.3 % or more at 120 A, two STEPs
+       (entry and follow-on) in every case. At 0.6 V the 120 A release
+       latches OV with fast mode
+     - top/step_grid_8ph_1v2_large, top/step_grid_8ph_0v6_large (known
+       issue)
+   * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 80 A 35.0 to 58.8 % (35.0 % is below the target before
-       rounding), 120 A 10.6 to 56.6 % and a fault after each
-     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2 (known issues)
-   * - Undershoot cut, 40 A from two active phases of 8
+     - 47.4 % or more at 0.6 V and 54.1 % or more at 1.2 V
+     - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
+   * - Undershoot cut, 40 A from two and from one active phase of 8
      - 35 %
-     - 81.6 % or more (without fast mode the two phases trip overcurrent)
-     - top/step_from_shed
-   * - False triggers at 8 phases, 0.6 and 1.2 V, light and full load
+     - 75.4 % from two phases and 74.7 % from one at the first position.
+       The later steps entered STEP four to nine times, undershot by about
+       130 mV, past the UV level, and latched a fault
+     - top/step_from_shed, top/step_from_shed_1ph (known issues)
+   * - Peak current in the recovery, largest case, fast mode on and off
+     - none
+     - 8 phases, 120 A at 1.2 V: 31.1 A per phase and 138.6 A total on,
+       32.4 A and 161.5 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
+       30.9 A and 83.0 A off. Rated step from a quarter of rated at
+       8 phases: 24.4 A and 141.3 A
+     - top/step_grid_*, top/rated_step_8ph
+   * - Average output error and spread of the per-cycle means at a
+       quarter of rated and at rated load
+     - 1 LSB average
+     - Averages within 0.06 LSB at every count but three, where a
+       per-phase overcurrent latches soon after soft start. Spreads of 26
+       and 21 LSB at one phase, 18 LSB at two, 9 and 12 LSB at four and
+       4.0 to 8.0 LSB at five to eight phases
+     - top/rated_step_1ph to top/rated_step_8ph
+   * - u at a limit written in a fast mode, longest run against the error
+     - 8 updates
+     - 3 for ``u_max`` in STEP and 3 for ``u_min`` in RELEASE
+     - top/limit_in_fast_mode (known issue for the scoreboard)
+   * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
-     - 0 in 129,468 armed samples. The full count gave 0 in 1,443,998
-       samples (below 2.07 per million at 95 %) on an earlier tree, short
-       of 3,000,000 because both runs ended in an overcurrent fault near
-       full load
-     - top/false_trigger_8ph, ``make false-triggers
-       FALSE_TRIGGER_PHASES="8 8" FALSE_TRIGGER_SAMPLES=1500000``
+     - 0 in 129,468 armed samples at 8 phases and 0 in 123,741 at one
+       phase. At four phases one active phase latched a per-phase
+       overcurrent after 22,674 samples
+     - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
+       (known issue)
 
 Whole block at the top level
 ----------------------------
