@@ -92,15 +92,16 @@ Kf = 32768, gives P = 98304, dI = 1638, D = 480 (30 duty LSB) and u = 577.
 The gain shift scales Kp, Ki and Kd by 2^g and clamps each at 65535,
 while Kf is used as the bank holds it. The scaled Kp also sets the P of a
 preload, so a swap preload after a count change puts I where the new g
-gives the previous u. A normal update whose S_new lies past a limit while
-the bleed moves I towards it keeps I, refuses dI and clears O. The model
-flags such an update in ``offset_dropped`` for the tests. Every exit and
-swap preload aims at the previous u clamped to the limits of its own
-update. For example, with the default design and kff = 65535, a start at
-vref 821 puts I at 820 LSB. When u_max drops to 700 during the hold, the
-exit at x = 80 (P = 25 LSB) gives I = 675 and O = -145 LSB, and the
-next update at x = 80 would reach 736 with B = -36.25 LSB, so it keeps
-I = 675, clears O and gives u = 700. At x = -8 after that, u = 386.
+gives the previous u. A normal update whose loop integrator I - O lies
+past a limit while the bleed moves I towards it sets B and O to 0 and
+goes on as usual. The model flags such an update in ``offset_dropped``
+for the tests. Every exit and swap preload aims at the previous u clamped
+to the limits of its own update. For example, with the default design and
+kff = 65535, a start at vref 821 puts I at 820 LSB. When u_max drops to
+700 during the hold, the exit at x = 80 (P = 25 LSB) gives I = 675 and
+O = -145 LSB. The next update at x = 80 finds I - O = 820 above 700 with
+B = -36.25 LSB, so it clears O, adds only dI (29500) and gives u = 700.
+At x = -8 after that, u = 386.
 
 Note that the integrator clamp at plus or minus 2^30 cannot be reached.
 With 13-bit limits, conditional integration always stops I first (S is
@@ -136,9 +137,7 @@ the clocks the STEP lasted. While it is armed, a relock sample in LINEAR
 without ``step_return`` is a probe, sized unclamped against the reference
 of the STEP that ended. Its result is queued for three clocks, and a
 probe above Q plus the scaled ``follow_margin`` enters STEP in that clock
-if the follow-on is still armed at the start of it. The model keeps
-``follow_margin`` in a member of its own (reset 12) until ``fast_cfg_t``
-carries it, and the scoreboard sets it from the register shadow. With
+if the follow-on is still armed at the start of it. With
 ``step_gain`` 64, no slope gain and eight phases, the size is the jump
 itself and the margin is 12 clocks, so a STEP entered at a jump of 20 and
 resized to 28 by the next sample lasts 28 clocks, and a probe that sizes
@@ -150,9 +149,8 @@ Phase manager model
 
 ``phase_mgr_model`` (package ``bvr_balance_model_pkg``) follows the rule
 table of the phase manager clock by clock. The floor L is the smaller of
-``phase.min_active`` and ``dpwm.populated``. Until ``phase_cfg_t`` carries
-the minimum count, the model holds it in its member ``min_active`` (reset
-1), which a testbench sets. For example, with eight populated phases,
+``phase.min_active`` and ``dpwm.populated``, both read from the inputs of
+the clock. For example, with eight populated phases,
 N = 2 and the floor raised to 4, the next two cycle starts take N to 3 and
 4 by rule 6 and restart the dwell each time, and a drop in progress when
 the floor reaches N is cancelled by rule 5.
@@ -193,9 +191,8 @@ the observation points of the specification.
      - ``u_compensator.duty_valid_o``, ``duty_o``
    * - ``cycle_start_i``, ``active_count_i``
      - 1, 4
-     - Cycle start and active count as the compensator reads them for its
-       gain shift. Until they are observation points, ``tb_top`` ties them
-       to 0 and 8, which keeps g at 0
+     - ``u_compensator.cycle_start_i``, ``active_count_i``, from which the
+       scoreboard keeps the gain shift g
    * - ``scl_i``, ``sda_i``, ``scl_oe_i``
      - 1, 1, 1
      - I2C lines (wired-AND levels) and the target's ``scl_oe_o`` pin

@@ -41,12 +41,7 @@ package bvr_balance_model_pkg;
 
   // Phase manager, one call of tick() per clock out of reset
   // After tick() the fields hold the registers of the next clock.
-  localparam int MinActiveDefault = 1;
-
   class phase_mgr_model;
-    // phase.min_active, kept apart from the settings until they carry it
-    int min_active;
-
     int n;
     bit dropping;
     int dwell;
@@ -62,7 +57,6 @@ package bvr_balance_model_pkg;
     bit drop_cancelled;
 
     function new();
-      min_active = MinActiveDefault;
       reset();
     endfunction
 
@@ -100,7 +94,7 @@ package bvr_balance_model_pkg;
       int floor;
 
       ip = filtered();
-      floor = min_active < in.populated ? min_active : in.populated;
+      floor = int'(in.cfg.min_active) < in.populated ? int'(in.cfg.min_active) : in.populated;
       next_n = n;
       next_dropping = dropping;
       restart = 0;

@@ -218,14 +218,14 @@ package bvr_ref_model_pkg;
       return 0;
     endfunction
 
-    // Call once per clock after that clock's update, because an update in
-    // the cycle-start clock still uses the old shift
+    // The g register. Call once per clock after that clock's update, because
+    // an update in the cycle-start clock still uses the old shift.
     function void tick_gain(bit cycle_start, int active_count);
       if (cycle_start) gain_shift = gain_shift_of(active_count);
     endfunction
 
-    function longint scaled(coef_t value);
-      return sat(longint'(value) <<< gain_shift, 0, 65535);
+    static function longint scaled(coef_t value, int shift);
+      return sat(longint'(value) <<< shift, 0, 65535);
     endfunction
 
     function void set_coef(bit bank, coef_sel_e sel, coef_t value);
@@ -266,12 +266,11 @@ package bvr_ref_model_pkg;
       longint s_new;
       longint u_target;
       longint integ_preload;
-      bit high;
-      bit low;
+      longint loop_u;
 
-      kp = scaled(bank_coef[in.bank].kp);
-      ki = scaled(bank_coef[in.bank].ki);
-      kd = scaled(bank_coef[in.bank].kd);
+      kp = scaled(bank_coef[in.bank].kp, gain_shift);
+      ki = scaled(bank_coef[in.bank].ki, gain_shift);
+      kd = scaled(bank_coef[in.bank].kd, gain_shift);
       kf = longint'(bank_coef[in.bank].kf);
       x = longint'(in.x);
       p = (kp * x) <<< 2;
@@ -318,26 +317,26 @@ package bvr_ref_model_pkg;
               DerivMin,
               DerivMax
           );
-          // The hand-back offset of the last exit bleeds out a quarter at a time
+          // The hand-back offset of the last exit bleeds out a quarter at a time,
+          // unless the loop's own integrator I - O already lies past the limit
+          // that the bleed moves I towards
           bleed = offset >>> 2;
+          loop_u = (integ - offset) >>> AccFracW;
+          if ((loop_u > u_max() && bleed < 0) || (loop_u < u_min() && bleed > 0)) begin
+            bleed = 0;
+            offset = 0;
+            offset_dropped = 1'b1;
+          end
           integ_bled = integ - bleed;
           integ_new = sat(integ_bled + d_int, AccMin, AccMax);
           s_new = p + integ_new + (deriv <<< 12);
-          high = (s_new >>> AccFracW) > u_max();
-          low = (s_new >>> AccFracW) < u_min();
 
-          // A bleed towards a limit that S is already past drops the offset,
-          // so that I - O beyond a limit written during a fast mode cannot wind I up
-          if ((high && bleed < 0) || (low && bleed > 0)) begin
-            integ_new = integ;
-            offset = 0;
-            offset_dropped = 1'b1;
-          end else begin
-            if ((high && d_int > 0) || (low && d_int < 0)) begin
-              integ_new = sat(integ_bled, AccMin, AccMax);
-            end
-            offset = offset - bleed;
+          // Conditional integration
+          if (((s_new >>> AccFracW) > u_max() && d_int > 0) ||
+              ((s_new >>> AccFracW) < u_min() && d_int < 0)) begin
+            integ_new = sat(integ_bled, AccMin, AccMax);
           end
+          offset = offset - bleed;
 
           out.s = p + integ_new + (deriv <<< 12);
           out.u = sat(out.s >>> AccFracW, u_min(), u_max());
@@ -727,8 +726,6 @@ package bvr_ref_model_pkg;
     EXIT_DISARM
   } exit_reason_e;
 
-  localparam int FollowMarginDefault = 12;
-
   typedef struct {
     longint land;
     bit     qualifies;
@@ -741,9 +738,6 @@ package bvr_ref_model_pkg;
   class fast_seq_model;
     fast_cfg_t    cfg;
     int           populated;
-
-    // fast.follow_margin, kept apart from cfg until the settings carry it
-    int           follow_margin;
 
     fast_mode_e   mode;
     int           elapsed;
@@ -779,7 +773,6 @@ package bvr_ref_model_pkg;
     function new();
       cfg = CfgDefault.fast;
       populated = NumPhases;
-      follow_margin = FollowMarginDefault;
       reset();
     endfunction
 
@@ -848,7 +841,8 @@ package bvr_ref_model_pkg;
       probe_t probe;
 
       probe.land = clock + SizeLandClocks;
-      probe.qualifies = size_of(flags.sum) > longint'(follow_length) + scaled_gain(follow_margin);
+      probe.qualifies = size_of(flags.sum) >
+          longint'(follow_length) + scaled_gain(int'(cfg.follow_margin));
       probe.sum = flags.sum;
       probe.past = flags.past;
       probe.slope = flags.slope;

@@ -3,12 +3,6 @@ package bvr_reg_model_pkg;
 
   import bvr_pkg::*;
 
-  // Registers that bvr_pkg does not name yet
-  localparam reg_addr_t RegFastFollow = 8'h55;
-  localparam reg_addr_t RegPhMinActive = 8'h96;
-  localparam int FollowMarginReset = 12;
-  localparam int MinActiveReset = 1;
-
   typedef enum int {
     WRITE_REFUSED,
     WRITE_SETTING,
@@ -21,8 +15,6 @@ package bvr_reg_model_pkg;
   class reg_file_model;
     bvr_cfg_t  cfg;
     pid_coef_t bank_coef[2];
-    int        follow_margin;
-    int        min_active;
 
     function new();
       reset();
@@ -32,8 +24,6 @@ package bvr_reg_model_pkg;
       cfg = CfgDefault;
       bank_coef[0] = PidCoefDefault;
       bank_coef[1] = PidCoefDefault;
-      follow_margin = FollowMarginReset;
-      min_active = MinActiveReset;
     endfunction
 
     static function bit is_coef(reg_addr_t addr);
@@ -88,7 +78,7 @@ package bvr_reg_model_pkg;
         AddrFastReleaseMax:  legal = data[15:10] == '0 && data[9:0] != '0;
         AddrFastLockout:     legal = data[15:10] == '0;
         AddrFastGain:        legal = 1'b1;
-        RegFastFollow:       legal = data[15:8] == '0;
+        AddrFastFollow:      legal = data[15:8] == '0;
         AddrDpwmTonMin,
         AddrDpwmToffMin:     legal = data <= 127;
         AddrDpwmDither:      legal = data[15:1] == '0;
@@ -103,7 +93,7 @@ package bvr_reg_model_pkg;
         AddrPhDwell:         legal = data != '0;
         AddrPhDropTimeout:   legal = data[15:8] == '0 && data[7:0] != '0;
         AddrPhZeroLevel:     legal = data[15:8] == '0;
-        RegPhMinActive:      legal = data >= 1 && data <= 8;
+        AddrPhMinActive:     legal = data >= 1 && data <= 8;
         AddrTelemConfig:     legal = data[15:4] == '0;
         default:             legal = 1'b0;
       endcase
@@ -177,6 +167,7 @@ package bvr_reg_model_pkg;
           cfg.fast.step_gain = data[7:0];
           cfg.fast.slope_gain = data[15:8];
         end
+        AddrFastFollow: cfg.fast.follow_margin = data[7:0];
         AddrDpwmTonMin: cfg.dpwm.ton_min = data[8:0];
         AddrDpwmToffMin: cfg.dpwm.toff_min = data[8:0];
         AddrDpwmDither: cfg.dpwm.dither_en = data[0];
@@ -198,8 +189,7 @@ package bvr_reg_model_pkg;
         AddrPhDwell: cfg.phase.dwell_cycles = data;
         AddrPhDropTimeout: cfg.phase.drop_timeout_cycles = data[7:0];
         AddrPhZeroLevel: cfg.phase.zero_level = data[7:0];
-        RegPhMinActive: min_active = int'(data[3:0]);
-        RegFastFollow: follow_margin = int'(data[7:0]);
+        AddrPhMinActive: cfg.phase.min_active = data[3:0];
         AddrTelemConfig: cfg.telemetry.average_shift = data[3:0];
         default: ;
       endcase

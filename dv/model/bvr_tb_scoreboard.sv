@@ -68,6 +68,7 @@ module bvr_tb_scoreboard
   typedef struct {
     longint      due;
     longint      entry_clock;
+    int          gain_shift;
     update_in_t  stimulus;
     update_out_t result;
   } expect_duty_t;
@@ -229,7 +230,7 @@ module bvr_tb_scoreboard
 
   function automatic string describe_update(expect_duty_t entry);
     return $sformatf(
-        "update at clock %0d (x %0d run %0d hold %0d hold_seen %0d bank %0d vref %0d, %s)",
+        "update at clock %0d (x %0d run %0d hold %0d hold_seen %0d bank %0d vref %0d g %0d, %s)",
         entry.entry_clock,
         entry.stimulus.x,
         entry.stimulus.run,
@@ -237,6 +238,7 @@ module bvr_tb_scoreboard
         entry.stimulus.hold_seen,
         entry.stimulus.bank,
         entry.stimulus.vref,
+        entry.gain_shift,
         kind_name(
             entry.result.kind
         )
@@ -449,6 +451,7 @@ module bvr_tb_scoreboard
     entry.stimulus.hold_seen = hold_since_entry;
     entry.stimulus.bank = bank_i;
     entry.stimulus.vref = int'(vref_i);
+    entry.gain_shift = comp.gain_shift;
     entry.result = comp.update(entry.stimulus);
     duty_queue.push_back(entry);
     hold_since_entry = 1'b0;
@@ -539,7 +542,6 @@ module bvr_tb_scoreboard
     front_end.cfg = regs.cfg.front_end;
     detector.cfg = regs.cfg.detect;
     fast_seq.cfg = regs.cfg.fast;
-    fast_seq.follow_margin = regs.follow_margin;
     fast_seq.populated = int'(regs.cfg.dpwm.populated);
 
     differ = detect_cfg_i !== regs.cfg.detect || fast_cfg_i !== regs.cfg.fast ||

@@ -171,7 +171,7 @@ function automatic void define_register_map();
   spec_register('h10, "OC_PHASE", REG_RW, 'h03F0);
   spec_field('h10, 0, 8);
   spec_field('h10, 8, 4);
-  spec_register('h11, "OC_TOTAL", REG_RW, 'h44B0);
+  spec_register('h11, "OC_TOTAL", REG_RW, 'h45A0);
   spec_field('h11, 0, 11);
   spec_field('h11, 12, 4);
   spec_register('h12, "OV", REG_RW, 'h02A0);
@@ -258,6 +258,8 @@ function automatic void define_register_map();
   spec_register('h54, "FAST_GAIN", REG_RW, 'h0E15);
   spec_field('h54, 0, 8);
   spec_field('h54, 8, 8);
+  spec_register('h55, "FAST_FOLLOW", REG_RW, 'h000C);
+  spec_field('h55, 0, 8);
   spec_register('h58, "FAST_STATUS", REG_RO);
   spec_register('h59, "FAST_STEP_COUNT", REG_RO);
   spec_register('h5A, "FAST_RELEASE_COUNT", REG_RO);
@@ -301,6 +303,8 @@ function automatic void define_register_map();
   spec_field('h94, 0, 8, 1);
   spec_register('h95, "PH_ZERO_LEVEL", REG_RW, 'h0008);
   spec_field('h95, 0, 8);
+  spec_register('h96, "PH_MIN_ACTIVE", REG_RW, 'h0001);
+  spec_field('h96, 0, 4, 1, 8);
   spec_register('h98, "PH_STATUS", REG_RO, 'h0008);
 
   // Telemetry

@@ -468,11 +468,12 @@ task automatic random_setting();
       addr  = AddrLlConfig;
       value = int'(random_range(1)) | (random_between(5, 7) << 4);
     end
-    // The DPWM clamp already gives the minimum pulse below 128, so u_min
-    // stays under it, and u_max keeps room for the recovery of a full step
+    // A u_min of 16 or more makes every cycle a minimum pulse, which holds
+    // the output near 0.19 V and trips OV early in a soft start, so u_min
+    // stays below it. u_max keeps room for the recovery of a full step.
     11: begin
       addr  = AddrCompUMin;
-      value = random_between(0, 120);
+      value = random_between(0, 15);
     end
     12: begin
       addr  = AddrCompUMax;
@@ -521,7 +522,7 @@ endtask
 task automatic random_populated();
   int phases;
   real limit;
-  phases = random_between(MinActivePhases, NumPhases);
+  phases = random_between(2, NumPhases);
   limit  = PhaseBudget * real'(phases);
   if (whole_load > limit) begin
     whole_load = limit * 0.75;
@@ -581,7 +582,7 @@ task automatic whole_overload();
   real target;
 
   rises  = fault_rises;
-  target = 155.0 + real'(random_range(20));
+  target = 185.0 + real'(random_range(20));
   note($sformatf("overload to %.0f A from %.1f A at %0d populated phases", target, whole_load,
                  whole_populated));
   u_plant.set_load(target, OverloadSlew);

@@ -275,10 +275,10 @@ module tb_model;
     step(model, "normal after exit", 4, 1, 0, 0, 0, 1600, UPDATE_NORMAL, 0, -72090);
     expect_equal("normal after exit O", model.offset, -73728);
 
-    // Bleeding away from the limit that S is past still goes on under
-    // conditional integration, and a held update keeps O. At u_max 548 an exit
-    // at x = -40 (P = -15 LSB) gives O = 983040, and the next update at x = 40
-    // reaches 1172 with B = 245760, so I = 36765696 - 245760 only.
+    // Conditional integration still bleeds while I - O lies inside the
+    // limits, and a held update keeps O. At u_max 548 an exit at x = -40
+    // (P = -15 LSB) gives O = 983040, and the next update at x = 40 reaches
+    // 1172 with B = 245760 and I - O at 546, so I = 36765696 - 245760 only.
     model = hand_model();
     model.cfg.u_max = 13'd548;
     step(model, "start below u_max", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
@@ -302,8 +302,9 @@ module tb_model;
     // A limit lowered during a hold, with the default design. The start at
     // vref 821 and kff 65535 puts I at 820 LSB, and u_max drops to 700 before
     // the exit at x = 80 (P = 25 LSB), which preloads I = 675 and O = -145 LSB.
-    // The next update reaches 736 with B = -36.25 LSB towards u_max, so it
-    // keeps I and drops O. Once the error turns negative u leaves the limit.
+    // The next update finds I - O = 820 above 700 with B = -36.25 LSB, so it
+    // drops O and adds only dI = 29500. Once the error turns negative u
+    // leaves the limit.
     model = new();
     model.cfg.kff = 16'd65535;
     step(model, "start at 820", 0, 1, 0, 0, 0, 821, UPDATE_START, 820, 53739520);
@@ -311,11 +312,11 @@ module tb_model;
     model.cfg.u_max = 13'd700;
     step(model, "exit under u_max 700", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 700, 44236800);
     expect_equal("exit under u_max 700 O", model.offset, -9502720);
-    step(model, "offset dropped", 80, 1, 0, 0, 0, 0, UPDATE_NORMAL, 700, 44236800);
+    step(model, "offset dropped", 80, 1, 0, 0, 0, 0, UPDATE_NORMAL, 700, 44266300);
     expect_equal("offset dropped O", model.offset, 0);
     expect_equal("offset dropped flag", model.offset_dropped, 1);
     expect_equal("offset dropped sat_high", model.sat_high, 0);
-    step(model, "error turns negative", -8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 386, 44233850);
+    step(model, "error turns negative", -8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 386, 44263350);
     check_deriv(model, "error turns negative", -4576);
 
     // The same limit written between two updates with no held one between
@@ -397,13 +398,13 @@ module tb_model;
     expect_equal("fault clear 1", reg_file_model::classify(AddrFaultClear, 16'd1),
                  WRITE_FAULT_CLEAR);
     expect_equal("coefficient", reg_file_model::classify(AddrCoef1Kf, 16'd0), WRITE_COEF);
-    expect_equal("follow margin 255", reg_file_model::classify(RegFastFollow, 16'd255),
+    expect_equal("follow margin 255", reg_file_model::classify(AddrFastFollow, 16'd255),
                  WRITE_SETTING);
-    expect_equal("follow margin bit 8", reg_file_model::classify(RegFastFollow, 16'h0100),
+    expect_equal("follow margin bit 8", reg_file_model::classify(AddrFastFollow, 16'h0100),
                  WRITE_REFUSED);
-    expect_equal("minimum count 0", reg_file_model::classify(RegPhMinActive, 16'd0), WRITE_REFUSED);
-    expect_equal("minimum count 9", reg_file_model::classify(RegPhMinActive, 16'd9), WRITE_REFUSED);
-    expect_equal("minimum count 8", reg_file_model::classify(RegPhMinActive, 16'd8), WRITE_SETTING);
+    expect_equal("minimum count 0", reg_file_model::classify(AddrPhMinActive, 16'd0), WRITE_REFUSED);
+    expect_equal("minimum count 9", reg_file_model::classify(AddrPhMinActive, 16'd9), WRITE_REFUSED);
+    expect_equal("minimum count 8", reg_file_model::classify(AddrPhMinActive, 16'd8), WRITE_SETTING);
 
     // Fields land in the settings the models read
     regs = new();
@@ -428,15 +429,14 @@ module tb_model;
     expect_equal("bank 1 Ki", regs.bank_coef[1].ki, 1234);
     expect_equal("bank 1 Kp untouched", regs.bank_coef[1].kp, PidCoefDefault.kp);
     expect_equal("bank 0 Kf", regs.bank_coef[0].kf, 40000);
-    expect_equal("follow margin at reset", regs.follow_margin, 12);
-    expect_equal("minimum count at reset", regs.min_active, 1);
-    regs.apply(RegFastFollow, 16'd20);
-    regs.apply(RegPhMinActive, 16'd3);
-    expect_equal("follow margin", regs.follow_margin, 20);
-    expect_equal("minimum count", regs.min_active, 3);
+    expect_equal("follow margin at reset", regs.cfg.fast.follow_margin, 12);
+    expect_equal("minimum count at reset", regs.cfg.phase.min_active, 1);
+    regs.apply(AddrFastFollow, 16'd20);
+    regs.apply(AddrPhMinActive, 16'd3);
+    expect_equal("follow margin", regs.cfg.fast.follow_margin, 20);
+    expect_equal("minimum count", regs.cfg.phase.min_active, 3);
     regs.reset();
-    if (regs.cfg != CfgDefault || regs.bank_coef[1] != PidCoefDefault || regs.follow_margin != 12)
-      fail("reset kept a write");
+    if (regs.cfg != CfgDefault || regs.bank_coef[1] != PidCoefDefault) fail("reset kept a write");
   endtask
 
   // Bus waveforms, one level per clock. The lines are the wired-AND levels,
@@ -1420,7 +1420,7 @@ module tb_model;
   task automatic test_fast_seq_follow();
     fast_seq_model model;
 
-    expect_equal("follow margin after new", (new_fast_seq()).follow_margin, 12);
+    expect_equal("follow margin at reset", CfgDefault.fast.follow_margin, 12);
 
     // A probe at clock 37 sizing 41 > 28 + 12 enters in clock 40. Its own
     // entering size against past 45 is 6, so it lasts 8 clocks and arms nothing.
@@ -1494,13 +1494,6 @@ module tb_model;
     seq_idle_until(model, 57);
     expect_mode(model, "probe at N = 4 over the margin", MODE_STEP);
   endtask
-
-  function automatic fast_seq_model new_fast_seq();
-    fast_seq_model model;
-
-    model = new();
-    return model;
-  endfunction
 
   task automatic test_fast_seq_populated();
     fast_seq_model model;
@@ -1591,14 +1584,14 @@ module tb_model;
     bvr_balance_model_pkg::phase_in_t in;
 
     model = new();
-    expect_equal("floor after new", model.min_active, 1);
+    expect_equal("floor at reset", CfgDefault.phase.min_active, 1);
 
     // A floor written above N raises N by one per cycle start, with no
     // dwell and no load, and stops at the floor
     in = phase_idle();
     model.n = 2;
     expect_equal("floor 1 at N = 2", phase_cycle(model, in), 9);
-    model.min_active = 4;
+    in.cfg.min_active = 4'd4;
     expect_equal("first add to the floor", phase_cycle(model, in), 6);
     expect_equal("N after the first add", model.n, 3);
     expect_equal("dwell restarted", model.dwell, 0);
@@ -1633,7 +1626,7 @@ module tb_model;
     in.cfg.dwell_cycles = 16'd1;
     model.n = 3;
     expect_equal("drop from 3 starts", phase_cycle(model, in), 8);
-    model.min_active = 3;
+    in.cfg.min_active = 4'd3;
     expect_equal("drop cancelled at the floor", phase_cycle(model, in), 5);
     expect_equal("N kept", model.n, 3);
     expect_equal("dropping cleared", model.dropping, 0);
@@ -1642,7 +1635,7 @@ module tb_model;
     model = new();
     in = phase_idle();
     in.populated = 5;
-    model.min_active = 8;
+    in.cfg.min_active = 4'd8;
     model.n = 4;
     expect_equal("add towards P", phase_cycle(model, in), 6);
     expect_equal("N at P", model.n, 5);
@@ -2059,17 +2052,17 @@ module tb_model;
             floor_div(kd * (x - x_last) + 32, 64);
         next_derivative = limit(next_derivative, -32768, 32767);
         drained = floor_div(handback, 4);
+        if ((floor_div(integral - handback, 65536) > high && drained < 0) ||
+            (floor_div(integral - handback, 65536) < low && drained > 0)) begin
+          drained = 0;
+          handback = 0;
+        end
         next_integral = limit(integral - drained + increment, -1073741824, 1073741823);
         total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
-        if ((total > high && drained < 0) || (total < low && drained > 0)) begin
-          next_integral = integral;
-          handback = 0;
-        end else begin
-          if ((total > high && increment > 0) || (total < low && increment < 0)) begin
-            next_integral = limit(integral - drained, -1073741824, 1073741823);
-          end
-          handback -= drained;
+        if ((total > high && increment > 0) || (total < low && increment < 0)) begin
+          next_integral = limit(integral - drained, -1073741824, 1073741823);
         end
+        handback -= drained;
         total = floor_div(proportional + next_integral + next_derivative * 4096, 65536);
         u = limit(total, low, high);
         integral = next_integral;
