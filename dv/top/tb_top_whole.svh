@@ -468,12 +468,10 @@ task automatic random_setting();
       addr  = AddrLlConfig;
       value = int'(random_range(1)) | (random_between(5, 7) << 4);
     end
-    // A u_min of 16 or more makes every cycle a minimum pulse, which holds
-    // the output near 0.19 V and trips OV early in a soft start, so u_min
-    // stays below it. u_max keeps room for the recovery of a full step.
+    // u_max keeps room for the recovery of a full step
     11: begin
       addr  = AddrCompUMin;
-      value = random_between(0, 15);
+      value = random_between(0, 120);
     end
     12: begin
       addr  = AddrCompUMax;
@@ -575,6 +573,13 @@ task automatic clear_over_i2c(input bit expect_grant, input string what);
           "%s: fault_o %b and FAULT_STATUS 0x%04h after a refused clear", what, fault, status));
 endtask
 
+// A u_min above 0 gives minimum pulses from the first update of a soft
+// start, which hold the output near 0.19 V while the reference is still
+// below 0.09 V and latch OV. Every restart therefore goes back to u_min 0.
+task automatic lower_u_min();
+  if (reg_shadow[AddrCompUMin] != 0) expect_written(int'(AddrCompUMin), 0);
+endtask
+
 // Overload beyond the overcurrent levels, then a clear once the phases are off
 task automatic whole_overload();
   bit ok;
@@ -604,6 +609,7 @@ task automatic whole_overload();
   wait_us(20);
   whole_load = random_load();
   u_plant.set_load(whole_load);
+  lower_u_min();
   if (fault === 1'b1) clear_over_i2c(1'b1, "overcurrent with the phases off");
 endtask
 
@@ -627,6 +633,7 @@ task automatic whole_adc_stall();
   u_adc.strobes_stopped = 1'b0;
   wait_accepted_strobe(last_strobe);
   wait_clocks(4);
+  lower_u_min();
   if (ok) clear_over_i2c(1'b1, "ADC back");
 endtask
 
@@ -653,6 +660,7 @@ task automatic whole_enable_toggle();
   note($sformatf("en low for %0d clocks at vout %.3f V", low_clocks, u_plant.vout));
   set_enable(1'b0);
   wait_clocks(low_clocks);
+  lower_u_min();
   if (fault !== 1'b1) send_stale_codes();
   set_enable(1'b1);
   wait_rail_or_fault(RailLimit, ok);
@@ -673,6 +681,7 @@ task automatic whole_recover();
     u_plant.set_load(whole_load);
   end
   wait_clocks(TonMin + 8);
+  lower_u_min();
   ack = 1'b0;
   for (int attempt = 0; attempt < ClearTries && !ack; attempt++) begin
     reg_write_ack(AddrFaultClear, 16'h0001, ack);
