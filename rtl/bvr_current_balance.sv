@@ -1,10 +1,11 @@
 // Current balance. At every cycle start we snapshot the latest current code
 // of each active phase and sum them, and in ON a pass then moves every trim
 // accumulator by its share error w_k*S - W*I_k minus the mean of the
-// accumulators. The share errors sum to zero exactly, so only saturation and
-// the drop boost can shift the common mode, and the mean removal takes that
-// back out on the next pass. The pass walks down an eight-clock pipeline with
-// one multiply or one wide add per stage.
+// accumulators. One datapath serves the phases in turn, one phase per clock,
+// and writes each accumulator in place while the trim register holds, so all
+// trims still move together when the last phase is written. A clear or a
+// count change cancels the pass in flight, which keeps the accumulators
+// steady for the whole pass and lets the mean be summed serially too.
 module bvr_current_balance
   import bvr_pkg::*;
 (
@@ -32,7 +33,22 @@ module bvr_current_balance
 
   localparam int unsigned NumPairs = NumPhases / 2;
   localparam int unsigned NumQuads = NumPhases / 4;
-  localparam int unsigned Stages = 6;
+  localparam int unsigned PhaseIndexW = $clog2(NumPhases);
+
+  // Pass schedule, in clocks after the cycle start
+  localparam int unsigned StepW = 5;
+  localparam int unsigned StepPair = 1;
+  localparam int unsigned StepQuad = 2;
+  localparam int unsigned StepTotal = 3;
+  localparam int unsigned StepTotalValid = 4;
+  localparam int unsigned StepLeaveTerm = 4;
+  localparam int unsigned StepEmptyTerm = 5;
+  localparam int unsigned StepMeanFirst = 1;
+  localparam int unsigned StepMeanMultiply = StepMeanFirst + NumPhases;
+  localparam int unsigned StepErrorFirst = StepMeanMultiply;
+  localparam int unsigned StepShiftFirst = StepErrorFirst + 1;
+  localparam int unsigned StepWriteFirst = StepShiftFirst + 1;
+  localparam int unsigned StepWriteLast = StepWriteFirst + NumPhases - 1;
 
   // Accumulator format, duty LSB with 22 fraction bits
   localparam int unsigned TrimAccW = 32;
@@ -42,14 +58,13 @@ module bvr_current_balance
   // Share weights, 8 for a full share
   localparam int unsigned WeightW = 4;
   localparam int unsigned FullWeight = 8;
+  localparam int unsigned FullWeightShift = 3;
   localparam int unsigned TotalWeightW = 7;
   localparam int unsigned ProductW = TotalWeightW + IsenseW;
   localparam int unsigned ShareErrW = ProductW + 1;
   localparam int unsigned UnseenNegativeCode = 8;
 
   // Mean removal, top 16 bits of the sum times round(2^15 / N)
-  localparam int unsigned AccPairW = TrimAccW + 1;
-  localparam int unsigned AccQuadW = TrimAccW + 2;
   localparam int unsigned AccSumW = TrimAccW + 3;
   localparam int unsigned MeanDropW = 19;
   localparam int unsigned MeanTopW = AccSumW - MeanDropW;
@@ -65,6 +80,8 @@ module bvr_current_balance
 
   localparam logic signed [TrimAccW-1:0] AccMax = ((1 <<< TrimLimitW) - 1) <<< TrimFracW;
 
+  typedef logic [StepW-1:0] step_t;
+  typedef logic [PhaseIndexW-1:0] phase_index_t;
   typedef logic [IsenseW:0] pair_sum_t;
   typedef logic [IsenseW+1:0] quad_sum_t;
   typedef logic [WeightW-1:0] weight_t;
@@ -72,8 +89,6 @@ module bvr_current_balance
   typedef logic [ProductW-1:0] product_t;
   typedef logic signed [ShareErrW-1:0] share_err_t;
   typedef logic signed [TrimAccW-1:0] trim_acc_t;
-  typedef logic signed [AccPairW-1:0] acc_pair_t;
-  typedef logic signed [AccQuadW-1:0] acc_quad_t;
   typedef logic signed [AccSumW-1:0] acc_sum_t;
   typedef logic signed [MeanTopW-1:0] mean_top_t;
   typedef logic [RecipW-1:0] recip_t;
@@ -100,23 +115,14 @@ module bvr_current_balance
   // Latest code per phase
   isense_array_t latest_q, latest_d;
 
-  // Sample path
+  // Snapshot and total
   isense_array_t snap_q, snap_d;
   pair_sum_t [NumPairs-1:0] pair_q, pair_d;
   quad_sum_t [NumQuads-1:0] quad_q, quad_d;
   isense_sum_t total_q, total_d;
-  product_t [NumPhases-1:0] product_q, product_d;
-  share_err_t [NumPhases-1:0] share_err_q, share_err_d;
-  delta_t [NumPhases-1:0] delta_q, delta_d;
-
-  // Mean path
-  acc_pair_t [NumPairs-1:0] acc_pair_q, acc_pair_d;
-  acc_quad_t [NumQuads-1:0] acc_quad_q, acc_quad_d;
-  acc_sum_t acc_sum_q, acc_sum_d;
-  mean_t mean_q, mean_d;
 
   // Pass control, captured at the cycle start
-  logic [Stages-1:0] stage_q;
+  step_t step_q, step_d;
   logic pass_q, pass_d;
   phase_count_t pass_count_q, pass_count_d;
   shift_t pass_gain_q, pass_gain_d;
@@ -126,6 +132,17 @@ module bvr_current_balance
   weight_t weight_q, weight_d;
   phase_count_t count_prev_q;
 
+  // Per-pass terms
+  acc_sum_t acc_sum_q, acc_sum_d;
+  mean_t mean_q, mean_d;
+  product_t leave_term_q, leave_term_d;
+  share_err_t empty_term_q, empty_term_d;
+
+  // Serial datapath, one phase per clock
+  share_err_t share_err_q, share_err_d;
+  logic share_leaving_q, share_leaving_d;
+  delta_t delta_q, delta_d;
+
   trim_acc_t [NumPhases-1:0] acc_q, acc_d;
   trim_array_t trim_q, trim_d;
   half_trim_t [NumPhases-1:0] half_trim;
@@ -134,13 +151,26 @@ module bvr_current_balance
   logic clear_all;
   logic pass_start;
   logic count_changed;
+  logic trim_hold;
   phase_mask_t active_mask;
-  phase_mask_t pass_mask;
   total_weight_t total_weight;
   trim_acc_t limit_high;
+  trim_acc_t limit_low;
   shift_t base_shift;
   shift_t boost_shift;
-  trim_acc_t limit_low;
+
+  phase_index_t mean_index;
+  phase_index_t error_index;
+  phase_index_t write_index;
+  phase_index_t read_index;
+  trim_acc_t acc_read;
+  logic mean_step;
+  logic error_step;
+  logic shift_step;
+  logic write_step;
+  logic write_active;
+  trim_sum_t write_sum;
+  trim_acc_t write_value;
 
   assign running = seq_state_i == SEQ_ON;
   assign clear_all = !cfg_i.enable || !(seq_state_i inside {SEQ_ON, SEQ_SOFT_STOP});
@@ -150,7 +180,6 @@ module bvr_current_balance
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       active_mask[k] = phase_count_t'(k) < active_count_i;
-      pass_mask[k]   = phase_count_t'(k) < pass_count_q;
     end
   end
 
@@ -176,6 +205,27 @@ module bvr_current_balance
     if (count_changed || !running) weight_d = weight_t'(FullWeight);
   end
 
+  // Pass schedule
+  always_comb begin
+    step_d = '0;
+    if (cycle_start_i) step_d = step_t'(1);
+    else if (step_q != '0 && step_q != step_t'(StepWriteLast)) step_d = step_q + 1'b1;
+  end
+
+  assign mean_step = step_q >= step_t'(StepMeanFirst) && step_q < step_t'(StepMeanMultiply);
+  assign error_step = step_q >= step_t'(StepErrorFirst) &&
+      step_q < step_t'(StepErrorFirst + NumPhases);
+  assign shift_step = step_q >= step_t'(StepShiftFirst) &&
+      step_q < step_t'(StepShiftFirst + NumPhases);
+  assign write_step = step_q >= step_t'(StepWriteFirst) && step_q <= step_t'(StepWriteLast);
+  assign mean_index = phase_index_t'(step_q - step_t'(StepMeanFirst));
+  assign error_index = phase_index_t'(step_q - step_t'(StepErrorFirst));
+  assign write_index = phase_index_t'(step_q - step_t'(StepWriteFirst));
+
+  // The mean sum and the write take turns on one read port
+  assign read_index = mean_step ? mean_index : write_index;
+  assign acc_read = acc_q[read_index];
+
   // Snapshot and pass settings
   always_comb begin
     snap_d = snap_q;
@@ -193,9 +243,11 @@ module bvr_current_balance
       pass_gain_d = cfg_i.gain_shift;
       pass_limit_d = cfg_i.trim_limit[TrimW-1] ? '0 : cfg_i.trim_limit[TrimLimitW-1:0];
       pass_boost_d = dropping_i;
+    end else if (step_q == step_t'(StepWriteLast)) begin
+      pass_d = 1'b0;
     end
-    // A count change moves every sampling point, so a pass that saw the old count is dropped
-    if (count_changed) pass_d = 1'b0;
+    // A clear or a count change cancels the pass, so the accumulators never change under it
+    if (clear_all || count_changed) pass_d = 1'b0;
   end
 
   // Total, three-stage adder tree
@@ -203,108 +255,104 @@ module bvr_current_balance
     pair_d  = pair_q;
     quad_d  = quad_q;
     total_d = total_q;
-    if (stage_q[0]) begin
+    if (step_q == step_t'(StepPair)) begin
       for (int i = 0; i < NumPairs; i++) begin
         pair_d[i] = pair_sum_t'(snap_q[2*i]) + pair_sum_t'(snap_q[2*i+1]);
       end
     end
-    if (stage_q[1]) begin
+    if (step_q == step_t'(StepQuad)) begin
       for (int j = 0; j < NumQuads; j++) begin
         quad_d[j] = quad_sum_t'(pair_q[2*j]) + quad_sum_t'(pair_q[2*j+1]);
       end
     end
-    if (stage_q[2]) total_d = isense_sum_t'(quad_q[0]) + isense_sum_t'(quad_q[1]);
+    if (step_q == step_t'(StepTotal)) total_d = isense_sum_t'(quad_q[0]) + isense_sum_t'(quad_q[1]);
   end
 
-  // Weighted samples W * I_k
+  // Weights and the terms of the leaving phase
   assign total_weight = (pass_count_q == '0) ? '0 :
-      ((total_weight_t'(pass_count_q) - total_weight_t'(1)) << 3) + total_weight_t'(pass_weight_q);
+      ((total_weight_t'(pass_count_q) - total_weight_t'(1)) << FullWeightShift) +
+      total_weight_t'(pass_weight_q);
 
   always_comb begin
-    product_d = product_q;
-    if (stage_q[0]) begin
-      for (int k = 0; k < NumPhases; k++) begin
-        product_d[k] = product_t'(total_weight) * product_t'(snap_q[k]);
-      end
+    leave_term_d = leave_term_q;
+    empty_term_d = empty_term_q;
+    if (step_q == step_t'(StepLeaveTerm)) leave_term_d = product_t'(pass_weight_q) * product_t'(total_q);
+    if (step_q == step_t'(StepEmptyTerm)) begin
+      empty_term_d = share_err_t'({1'b0, leave_term_q}) +
+          share_err_t'({1'b0, product_t'(total_weight) * product_t'(UnseenNegativeCode)});
     end
   end
 
-  // Share errors w_k * S - W * I_k, positive for a phase below its share.
-  // The sense cannot show a negative current, so a leaving phase that reads 0 may be sinking
-  // current after the boosted steering overshot. We count it as -1 A to steer it back up.
+  // Mean of the accumulators, summed serially from the cycle start
   always_comb begin
-    share_err_d = share_err_q;
-    if (stage_q[3]) begin
-      for (int k = 0; k < NumPhases; k++) begin
-        if (phase_count_t'(k + 1) == pass_count_q && pass_boost_q && snap_q[k] == '0) begin
-          share_err_d[k] = share_err_t'({1'b0, product_t'(pass_weight_q) * product_t'(total_q)}) +
-              share_err_t'({1'b0, product_t'(total_weight) * product_t'(UnseenNegativeCode)});
-        end else if (phase_count_t'(k + 1) == pass_count_q) begin
-          share_err_d[k] = share_err_t'({1'b0, product_t'(pass_weight_q) * product_t'(total_q)}) -
-              share_err_t'({1'b0, product_q[k]});
-        end else begin
-          share_err_d[k] = share_err_t'({1'b0, product_t'(total_q) << 3}) -
-              share_err_t'({1'b0, product_q[k]});
-        end
-      end
-    end
-  end
-
-  // Mean of the accumulators as they stand at the cycle start
-  always_comb begin
-    acc_pair_d = acc_pair_q;
-    acc_quad_d = acc_quad_q;
     acc_sum_d = acc_sum_q;
     mean_d = mean_q;
-    if (cycle_start_i) begin
-      for (int i = 0; i < NumPairs; i++) begin
-        acc_pair_d[i] = (active_mask[2*i] ? acc_pair_t'(acc_q[2*i]) : '0) +
-            (active_mask[2*i+1] ? acc_pair_t'(acc_q[2*i+1]) : '0);
-      end
+    if (mean_step) begin
+      acc_sum_d = ((mean_index == '0) ? '0 : acc_sum_q) +
+          ((phase_count_t'(mean_index) < pass_count_q) ? acc_sum_t'(acc_read) : '0);
     end
-    if (stage_q[0]) begin
-      for (int j = 0; j < NumQuads; j++) begin
-        acc_quad_d[j] = acc_quad_t'(acc_pair_q[2*j]) + acc_quad_t'(acc_pair_q[2*j+1]);
-      end
-    end
-    if (stage_q[1]) acc_sum_d = acc_sum_t'(acc_quad_q[0]) + acc_sum_t'(acc_quad_q[1]);
-    if (stage_q[2]) begin
+    if (step_q == step_t'(StepMeanMultiply)) begin
       mean_d = mean_t'(mean_top_t'(acc_sum_q >>> MeanDropW)) *
           mean_t'({1'b0, reciprocal(pass_count_q)});
     end
   end
 
-  // Increments minus the mean
+  // Share error w_k * S - W * I_k, positive for a phase below its share.
+  // The sense cannot show a negative current, so a leaving phase that reads 0 may be sinking
+  // current after the boosted steering overshot. We count it as -1 A to steer it back up.
+  always_comb begin
+    isense_t sample;
+    logic leaving;
+    product_t weighted;
+    sample = snap_q[error_index];
+    leaving = phase_count_t'(error_index) + phase_count_t'(1) == pass_count_q;
+    weighted = product_t'(total_weight) * product_t'(sample);
+    share_err_d = share_err_q;
+    share_leaving_d = share_leaving_q;
+    if (error_step) begin
+      share_leaving_d = leaving;
+      if (leaving && pass_boost_q && sample == '0) begin
+        share_err_d = empty_term_q;
+      end else if (leaving) begin
+        share_err_d = share_err_t'({1'b0, leave_term_q}) - share_err_t'({1'b0, weighted});
+      end else begin
+        share_err_d = share_err_t'({1'b0, product_t'(total_q) << FullWeightShift}) -
+            share_err_t'({1'b0, weighted});
+      end
+    end
+  end
+
+  // Increment minus the mean
   always_comb begin
     base_shift = shift_t'(BaseShift) - pass_gain_q;
     boost_shift = (pass_gain_q < shift_t'(BoostShift)) ? shift_t'(BaseShift) :
         base_shift + shift_t'(BoostShift);
     delta_d = delta_q;
-    if (stage_q[4]) begin
-      for (int k = 0; k < NumPhases; k++) begin
-        if (pass_boost_q && (phase_count_t'(k + 1) == pass_count_q)) begin
-          delta_d[k] = (delta_t'(share_err_q[k]) <<< boost_shift) - (delta_t'(mean_q) <<< MeanShift);
-        end else begin
-          delta_d[k] = (delta_t'(share_err_q[k]) <<< base_shift) - (delta_t'(mean_q) <<< MeanShift);
-        end
+    if (shift_step) begin
+      if (pass_boost_q && share_leaving_q) begin
+        delta_d = (delta_t'(share_err_q) <<< boost_shift) - (delta_t'(mean_q) <<< MeanShift);
+      end else begin
+        delta_d = (delta_t'(share_err_q) <<< base_shift) - (delta_t'(mean_q) <<< MeanShift);
       end
     end
   end
 
-  // Accumulators
+  // Accumulator write, one phase per clock
   assign limit_high = trim_acc_t'({1'b0, pass_limit_q}) <<< TrimFracW;
-  assign limit_low  = -limit_high;
+  assign limit_low = -limit_high;
+  assign write_active = write_step && pass_q && phase_count_t'(write_index) < pass_count_q;
+  assign write_sum = trim_sum_t'(acc_read) + trim_sum_t'(delta_q);
 
   always_comb begin
-    trim_sum_t sum;
+    if (write_sum > trim_sum_t'(limit_high)) write_value = limit_high;
+    else if (write_sum < trim_sum_t'(limit_low)) write_value = limit_low;
+    else write_value = trim_acc_t'(write_sum);
+  end
+
+  always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       acc_d[k] = acc_q[k];
-      sum = trim_sum_t'(acc_q[k]) + trim_sum_t'(delta_q[k]);
-      if (stage_q[5] && pass_q && pass_mask[k]) begin
-        if (sum > trim_sum_t'(limit_high)) acc_d[k] = limit_high;
-        else if (sum < trim_sum_t'(limit_low)) acc_d[k] = limit_low;
-        else acc_d[k] = trim_acc_t'(sum);
-      end
+      if (write_active && write_index == phase_index_t'(k)) acc_d[k] = write_value;
       if (clear_all || count_changed || !active_mask[k]) acc_d[k] = '0;
     end
   end
@@ -316,14 +364,7 @@ module bvr_current_balance
       pair_q <= '0;
       quad_q <= '0;
       total_q <= '0;
-      product_q <= '0;
-      share_err_q <= '0;
-      delta_q <= '0;
-      acc_pair_q <= '0;
-      acc_quad_q <= '0;
-      acc_sum_q <= '0;
-      mean_q <= '0;
-      stage_q <= '0;
+      step_q <= '0;
       pass_q <= 1'b0;
       pass_count_q <= '0;
       pass_gain_q <= '0;
@@ -332,6 +373,13 @@ module bvr_current_balance
       pass_weight_q <= weight_t'(FullWeight);
       weight_q <= weight_t'(FullWeight);
       count_prev_q <= '0;
+      acc_sum_q <= '0;
+      mean_q <= '0;
+      leave_term_q <= '0;
+      empty_term_q <= '0;
+      share_err_q <= '0;
+      share_leaving_q <= 1'b0;
+      delta_q <= '0;
       acc_q <= '0;
     end else begin
       latest_q <= latest_d;
@@ -339,14 +387,7 @@ module bvr_current_balance
       pair_q <= pair_d;
       quad_q <= quad_d;
       total_q <= total_d;
-      product_q <= product_d;
-      share_err_q <= share_err_d;
-      delta_q <= delta_d;
-      acc_pair_q <= acc_pair_d;
-      acc_quad_q <= acc_quad_d;
-      acc_sum_q <= acc_sum_d;
-      mean_q <= mean_d;
-      stage_q <= {stage_q[Stages-2:0], cycle_start_i};
+      step_q <= step_d;
       pass_q <= pass_d;
       pass_count_q <= pass_count_d;
       pass_gain_q <= pass_gain_d;
@@ -355,15 +396,25 @@ module bvr_current_balance
       if (cycle_start_i) pass_weight_q <= weight_d;
       weight_q <= weight_d;
       count_prev_q <= active_count_i;
+      acc_sum_q <= acc_sum_d;
+      mean_q <= mean_d;
+      leave_term_q <= leave_term_d;
+      empty_term_q <= empty_term_d;
+      share_err_q <= share_err_d;
+      share_leaving_q <= share_leaving_d;
+      delta_q <= delta_d;
       acc_q <= acc_d;
     end
   end
 
-  // Trims rounded to nearest, so a small negative accumulator does not give -1
+  // Trims rounded to nearest, so a small negative accumulator does not give -1.
+  // The register holds while the pass is part written, so every trim moves in one clock.
+  assign trim_hold = pass_q && step_q > step_t'(StepWriteFirst) && step_q <= step_t'(StepWriteLast);
+
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       half_trim[k] = half_trim_t'(acc_q[k][TrimAccW-1:TrimFracW-1]) + half_trim_t'(1);
-      trim_d[k] = trim_t'(half_trim[k] >>> 1);
+      trim_d[k] = trim_hold ? trim_q[k] : trim_t'(half_trim[k] >>> 1);
     end
   end
 
@@ -375,7 +426,7 @@ module bvr_current_balance
   assign trims_o = trim_q;
   assign isense_latest_o = latest_q;
   assign total_o = total_q;
-  assign total_valid_o = stage_q[3];
+  assign total_valid_o = step_q == step_t'(StepTotalValid);
   assign status_o = '{trims: trims_o, total: total_q};
 
   logic acc_in_range;
@@ -388,19 +439,22 @@ module bvr_current_balance
 
   for (genvar k = 0; k < NumPhases; k++) begin : g_inactive
     `BVR_ASSERT(a_inactive_cleared, !active_mask[k] |=> acc_q[k] == '0)
-    // Saturation at the trim limit of the pass, never a wrap
-    `BVR_ASSERT(
-        a_pass_saturates,
-        stage_q[5] && pass_q && pass_mask[k] |=> acc_q[k] <= limit_high && acc_q[k] >= limit_low)
   end
 
-  // Cycle starts are 512 clocks apart, so two passes never share the pipeline
-  `BVR_ASSERT(a_pass_alone, cycle_start_i |-> stage_q == '0)
+  // Saturation at the trim limit of the pass, never a wrap
+  `BVR_ASSERT(a_write_saturates, write_active |-> write_value <= limit_high &&
+                                 write_value >= limit_low)
+  `BVR_ASSERT(a_acc_in_range, acc_in_range)
+
+  // Cycle starts are 512 clocks apart, so a pass ends before the next one starts
+  `BVR_ASSERT(a_pass_alone, cycle_start_i |-> step_q == '0)
+  `BVR_ASSERT(a_pass_ends, cycle_start_i |-> ##(StepWriteLast + 1) step_q == '0 && !pass_q)
+  `BVR_ASSERT(a_step_in_range, step_q <= step_t'(StepWriteLast))
   `BVR_ASSERT(a_count_change_clears, count_changed |=> acc_q == '0 && !pass_q)
+  `BVR_ASSERT(a_clear_cancels, clear_all |=> !pass_q)
   `BVR_ASSERT(a_count_in_range, active_count_i <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_total_in_range, total_valid_o |-> total_o <= isense_sum_t'(NumPhases * 255))
   `BVR_ASSERT(a_weight_in_range, weight_q <= weight_t'(FullWeight))
-  `BVR_ASSERT(a_acc_in_range, acc_in_range)
   `BVR_ASSERT_KNOWN(a_trims_known, trims_o)
   `BVR_ASSERT_KNOWN(a_total_known, {total_valid_o, total_o})
   `BVR_ASSERT_KNOWN(a_inputs_known, {cycle_start_i, freeze_i, dropping_i, active_count_i})
