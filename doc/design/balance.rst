@@ -67,43 +67,63 @@ while the phase is not driven, exactly as the protection unit does. At each
 master cycle start it copies the codes of the active phases into
 ``snap_q`` and captures the pass settings (count, gain shift, trim limit,
 boost, leave weight), so a pass never mixes two cycles' inputs or
-settings. A six-bit shift register ``stage_q`` then walks the pass down
-the pipeline:
+settings. A step counter ``step_q`` then runs the pass. The total still
+comes from a three-stage adder tree, because the load line, the phase
+manager and telemetry want it early, but everything per phase goes
+through one datapath that serves one phase per clock:
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 43 43
+   :widths: 16 42 42
 
    * - Clock
-     - Sample path
-     - Mean path
+     - Total and per-pass terms
+     - Per phase k
    * - t
      - Snapshot into ``snap_q``
-     - Pair sums of the accumulators of clock t
-   * - t + 1
-     - Pair sums, W x I_k into ``product_q``
-     - Quad sums
-   * - t + 2
-     - Quad sums
-     - Sum A of the active accumulators
-   * - t + 3
-     - Total S
-     - (A >>> 19) x R_N into ``mean_q``
+     -
+   * - t + 1 to t + 3
+     - Pair sums, quad sums, total S
+     - Sum A of the accumulators, phase k in clock t + 1 + k
    * - t + 4
-     - Share errors w_k S - W I_k, ``total_valid_o``
+     - ``total_valid_o``, w S into ``leave_term_q``
      -
    * - t + 5
-     - Shift each error by h_k and subtract the mean
+     - w S + 8 W into ``empty_term_q``
      -
-   * - t + 6
-     - Add to the accumulators and saturate
+   * - t + 9
+     - (A >>> 19) x R_N into ``mean_q``
+     - Share error of phase k in clock t + 9 + k
+   * - t + 10 to t + 17
      -
-   * - t + 7
+     - Shift by h_k and subtract the mean in clock t + 10 + k
+   * - t + 11 to t + 18
+     -
+     - Add to accumulator k and saturate in clock t + 11 + k
+   * - t + 19
      - Round the accumulators into ``trim_q``
      -
 
-The trims then reach the DPWM at t + 8, and each channel takes its own at
-its next sampling point.
+The trims then reach the DPWM at t + 20. The earliest sampling point after
+a cycle start belongs to phase 1 at eight phases (clock t + 60), so every
+phase still takes the trims of the pass of its own cycle, exactly as with
+the old eight-clock pipeline.
+
+Each accumulator is written in place in its own clock, so the register
+that feeds ``trims_o`` holds from t + 12 to t + 19 and every trim still
+moves in one clock. One read port serves both the mean sum (clocks t + 1
+to t + 8) and the write (clocks t + 11 to t + 18). This only works if the
+accumulators cannot change while a pass is in flight, so a clear of every
+accumulator now cancels the pass, just as a count change always did.
+Outside the block the difference cannot be seen, because a clear comes
+from a state or enable change that lasts far longer than a pass. The
+cycle starts come 512 clocks apart, so a pass always ends long before the
+next one starts, and ``a_pass_alone`` and ``a_pass_ends`` check it.
+
+The per-phase datapath is one 7 x 8 multiply and a 16-bit subtract for
+the share error, one variable left shift and a 36-bit subtract, and one
+37-bit add with the clamp against the trim limit, each in its own stage.
+Before this the eight phases had one copy each, about 18,000 cells in all.
 
 The reason for the weighted form is R4 of the design review. Any error
 that uses a truncated or reciprocal-scaled mean current sums to a small
@@ -234,8 +254,11 @@ Verification
 
 ``dv/unit/current_balance`` runs both the balance and the load line against a
 cycle model written from the specification. It compares every latest
-code, accumulator (with its fraction bits), trim, total strobe and AVP
-offset on every clock.
+code, trim, total strobe and AVP offset at the ports on every clock. The
+testbench moves the write clock of each pass in the model to the latency
+of the specification, so it keeps working once the model carries that
+latency itself. Its cycles are at least 24 clocks long, so that one pass
+ends before the next cycle start.
 
 .. list-table::
    :header-rows: 1
@@ -260,9 +283,10 @@ offset on every clock.
      - 100 A at 1 mOhm gives code 160
 
 Saturation is asserted on every accumulator of the three units, next to
-the logic. The trim accumulators stay inside the limit of their pass
-(``a_pass_saturates``) and the 511 duty LSB bound (``a_acc_in_range``) and
-are zero after a count change (``a_count_change_clears``). Both filters of
+the logic. Every accumulator write stays inside the limit of its pass
+(``a_write_saturates``), the accumulators stay inside the 511 duty LSB
+bound (``a_acc_in_range``) and are zero after a count change
+(``a_count_change_clears``). Both filters of
 the total stay below 2040 codes (``a_filter_in_range`` in the load line
 and the phase manager), the held AVP code does not move inside its band
 (``a_held_in_band``), and the dwell and drop time-out counts only rise

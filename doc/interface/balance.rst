@@ -49,9 +49,11 @@ is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
 t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
 T = ``balance.trim_limit``, negative values acting as 0) and, for the
 mean, the accumulators of clock t. The increments and the mean are added
-to the accumulators as they stand in clock t + 6 (the same values unless
-a clear came between), so the new accumulators hold from clock t + 7 and
-the new trims show in clock t + 8.
+to the accumulators of clock t, the new accumulators hold from clock
+t + 19 and the new trims show in clock t + 20. Every trim changes in that
+one clock. A pass that has started writes nothing if a clear of every
+accumulator or a count change (below) comes in any clock from t + 1 to
+t + 18, so the accumulators cannot change under a pass.
 
 .. code-block:: text
 
@@ -125,7 +127,8 @@ populated count, so every accumulator is cleared then). In ON between
 passes (and while
 ``freeze_i`` is high) they hold too. A pass does not start in a clock in
 which N differs from N of the previous clock, and a pass that has started
-writes nothing if such a clock comes before its write clock t + 6.
+writes nothing if such a clock, or a clock with every accumulator cleared,
+comes before its write clock t + 18.
 
 Every trim restarts from 0 at a count change because what the trims
 cancel belongs to the old interleave. Part of every static offset is the
