@@ -870,6 +870,25 @@ package bvr_pkg;
     isense_array_t iphase;
   } telemetry_t;
 
+  // Telemetry channels of the shared averaging datapath, in service order
+  localparam int unsigned TelemChannelCount = 3 + NumPhases;
+  localparam int unsigned TelemChannelW = $clog2(TelemChannelCount);
+  localparam int unsigned TelemValueW = DutyW;
+  typedef logic [TelemChannelW-1:0] telem_channel_t;
+  typedef logic [TelemValueW-1:0] telem_value_t;
+  typedef telem_value_t [TelemChannelCount-1:0] telem_value_array_t;
+  localparam telem_channel_t TelemChannelVout = telem_channel_t'(0);
+  localparam telem_channel_t TelemChannelDuty = telem_channel_t'(1);
+  localparam telem_channel_t TelemChannelIout = telem_channel_t'(2);
+  localparam telem_channel_t TelemChannelIphase = telem_channel_t'(3);
+
+  function automatic int unsigned telem_width(int unsigned channel);
+    if (channel == int'(TelemChannelVout)) return VrefW;
+    if (channel == int'(TelemChannelDuty)) return DutyW;
+    if (channel == int'(TelemChannelIout)) return IsenseSumW;
+    return IsenseW;
+  endfunction
+
   // STEP length factor 8 / N for N populated phases, 5 fraction bits. The sizing gains are set
   // for eight phases, and N phases need 8 / N times as many clocks of all-on slew.
   function automatic slew_scale_t slew_scale(phase_count_t populated);

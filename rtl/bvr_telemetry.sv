@@ -1,10 +1,9 @@
-// Telemetry: output voltage, currents and duty, averaged over 2^k samples
-//
-// Each source strobe loads a sample register, and one channel per value
-// averages those samples in blocks. The phase currents and the total share
-// the balance unit's total strobe, so they always come from the same
-// moments, and one block counter per source serves all of its channels.
-// With Average = 0 every channel keeps its latest sample instead.
+// Telemetry: output voltage, currents and duty, averaged over 2^k samples.
+// Each source strobe loads a sample register and one block counter per
+// source says which sample opens or closes a block. The samples then wait
+// their turn at one shared datapath, which adds one sample per clock, output
+// voltage first, then duty, then the total and the eight phase currents.
+// With Average = 0 every register keeps its latest sample instead.
 module bvr_telemetry
   import bvr_pkg::*;
 #(
@@ -99,34 +98,31 @@ module bvr_telemetry
   // Block control
   logic [NumSources-1:0] strobe;
   logic [NumSources-1:0] first;
-  logic [NumSources-1:0] done_q;
-  block_count_t round_half;
+  logic [NumSources-1:0] last;
 
   assign strobe = {duty_valid_q, current_valid_q, vout_valid_q};
 
-  if (Average) begin : g_block
+  if (Average) begin : g_average
     block_count_t count_q[NumSources];
     block_count_t count_d[NumSources];
-    logic [NumSources-1:0] done_d;
     block_count_t block_last;
     logic restart;
 
     // A shift change drops the blocks in progress
     assign restart = cfg_i.average_shift != shift_q;
     assign block_last = block_count_t'((1 << shift_q) - 1);
-    assign round_half = (shift_q == '0) ? '0 : block_count_t'(1) << (shift_q - 1'b1);
 
     always_comb begin
       for (int source = 0; source < NumSources; source++) begin
         first[source]   = count_q[source] == '0;
+        last[source]    = 1'b0;
         count_d[source] = count_q[source];
-        done_d[source]  = 1'b0;
         if (restart) begin
           count_d[source] = '0;
         end else if (strobe[source]) begin
           if (count_q[source] == block_last) begin
             count_d[source] = '0;
-            done_d[source]  = 1'b1;
+            last[source]    = 1'b1;
           end else begin
             count_d[source] = count_q[source] + 1'b1;
           end
@@ -137,10 +133,8 @@ module bvr_telemetry
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         for (int source = 0; source < NumSources; source++) count_q[source] <= '0;
-        done_q <= '0;
       end else begin
         for (int source = 0; source < NumSources; source++) count_q[source] <= count_d[source];
-        done_q <= done_d;
       end
     end
 
@@ -148,78 +142,138 @@ module bvr_telemetry
       `BVR_ASSERT(a_count_in_block, count_q[source] <= block_last)
     end
 
-  end else begin : g_no_block
+    // Waiting samples, served one per clock: output voltage, duty, then the current channels
+    typedef struct packed {
+      logic   first;
+      logic   last;
+      shift_t shift;
+    } block_tag_t;
 
-    assign first = '0;
-    assign done_q = '0;
-    assign round_half = '0;
+    block_tag_t duty_tag_q, duty_tag_d;
+    block_tag_t current_tag_q, current_tag_d;
+    logic duty_wait_q, duty_wait_d;
+    logic current_wait_q, current_wait_d;
+    telem_channel_t current_next_q, current_next_d;
 
-    logic unused_strobe;
-    assign unused_strobe = ^strobe;
+    block_tag_t vout_tag;
+    block_tag_t duty_tag;
+    block_tag_t current_tag;
+    telem_channel_t current_channel;
+    logic duty_ready;
+    logic current_ready;
 
-  end
+    logic serve_valid;
+    telem_channel_t serve_channel;
+    telem_value_t serve_sample;
+    block_tag_t serve_tag;
+    telem_value_array_t values;
 
-  // Channels
-  bvr_telemetry_channel #(
-      .Width  (VrefW),
-      .Average(Average)
-  ) u_vout (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .shift_i       (shift_q),
-      .round_half_i  (round_half),
-      .sample_valid_i(vout_valid_q),
-      .first_i       (first[SourceVout]),
-      .sample_i      (vout_q),
-      .done_i        (done_q[SourceVout]),
-      .value_o       (telemetry_o.vout)
-  );
+    assign vout_tag = '{first: first[SourceVout], last: last[SourceVout], shift: shift_q};
+    assign duty_tag = duty_valid_q ?
+        '{first: first[SourceDuty], last: last[SourceDuty], shift: shift_q} : duty_tag_q;
+    assign current_tag = current_valid_q ?
+        '{first: first[SourceCurrent], last: last[SourceCurrent], shift: shift_q} : current_tag_q;
+    assign current_channel = current_valid_q ? TelemChannelIout : current_next_q;
+    assign duty_ready = duty_valid_q || duty_wait_q;
+    assign current_ready = current_valid_q || current_wait_q;
 
-  bvr_telemetry_channel #(
-      .Width  (IsenseSumW),
-      .Average(Average)
-  ) u_iout (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .shift_i       (shift_q),
-      .round_half_i  (round_half),
-      .sample_valid_i(current_valid_q),
-      .first_i       (first[SourceCurrent]),
-      .sample_i      (total_q),
-      .done_i        (done_q[SourceCurrent]),
-      .value_o       (telemetry_o.iout)
-  );
+    always_comb begin
+      serve_valid = 1'b1;
+      serve_channel = current_channel;
+      serve_tag = current_tag;
+      duty_wait_d = duty_ready;
+      current_wait_d = current_ready;
+      current_next_d = current_channel;
+      if (vout_valid_q) begin
+        serve_channel = TelemChannelVout;
+        serve_tag = vout_tag;
+      end else if (duty_ready) begin
+        serve_channel = TelemChannelDuty;
+        serve_tag = duty_tag;
+        duty_wait_d = 1'b0;
+      end else if (current_ready) begin
+        current_wait_d = current_channel != telem_channel_t'(TelemChannelCount - 1);
+        current_next_d = current_wait_d ? current_channel + 1'b1 : TelemChannelIout;
+      end else begin
+        serve_valid = 1'b0;
+      end
+    end
 
-  bvr_telemetry_channel #(
-      .Width  (DutyW),
-      .Average(Average)
-  ) u_duty (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .shift_i       (shift_q),
-      .round_half_i  (round_half),
-      .sample_valid_i(duty_valid_q),
-      .first_i       (first[SourceDuty]),
-      .sample_i      (duty_q),
-      .done_i        (done_q[SourceDuty]),
-      .value_o       (telemetry_o.duty)
-  );
+    always_comb begin
+      serve_sample = telem_value_t'(iphase_q[serve_channel-TelemChannelIphase]);
+      if (serve_channel == TelemChannelVout) serve_sample = telem_value_t'(vout_q);
+      if (serve_channel == TelemChannelDuty) serve_sample = telem_value_t'(duty_q);
+      if (serve_channel == TelemChannelIout) serve_sample = telem_value_t'(total_q);
+    end
 
-  for (genvar phase = 0; phase < NumPhases; phase++) begin : g_iphase
-    bvr_telemetry_channel #(
-        .Width  (IsenseW),
-        .Average(Average)
-    ) u_iphase (
+    assign duty_tag_d = duty_tag;
+    assign current_tag_d = current_tag;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        duty_tag_q <= '0;
+        current_tag_q <= '0;
+        duty_wait_q <= 1'b0;
+        current_wait_q <= 1'b0;
+        current_next_q <= TelemChannelIout;
+      end else begin
+        duty_tag_q <= duty_tag_d;
+        current_tag_q <= current_tag_d;
+        duty_wait_q <= duty_wait_d;
+        current_wait_q <= current_wait_d;
+        current_next_q <= current_next_d;
+      end
+    end
+
+    bvr_telemetry_channel u_channel (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
-        .shift_i       (shift_q),
-        .round_half_i  (round_half),
-        .sample_valid_i(current_valid_q),
-        .first_i       (first[SourceCurrent]),
-        .sample_i      (iphase_q[phase]),
-        .done_i        (done_q[SourceCurrent]),
-        .value_o       (telemetry_o.iphase[phase])
+        .sample_valid_i(serve_valid),
+        .channel_i     (serve_channel),
+        .sample_i      (serve_sample),
+        .first_i       (serve_tag.first),
+        .last_i        (serve_tag.last),
+        .shift_i       (serve_tag.shift),
+        .value_o       (values)
     );
+
+    assign telemetry_o.vout = vref_t'(values[TelemChannelVout]);
+    assign telemetry_o.duty = duty_t'(values[TelemChannelDuty]);
+    assign telemetry_o.iout = isense_sum_t'(values[TelemChannelIout]);
+    for (genvar phase = 0; phase < NumPhases; phase++) begin : g_iphase
+      assign telemetry_o.iphase[phase] = isense_t'(values[TelemChannelIphase+phase]);
+    end
+
+    // Sources are far enough apart that no sample is overwritten while it waits
+    `BVR_ASSERT(a_duty_not_lost, duty_valid_q |-> !duty_wait_q)
+    `BVR_ASSERT(a_current_not_lost, current_valid_q |-> !current_wait_q)
+    `BVR_ASSERT(a_vout_alone, vout_valid_q |=> !vout_valid_q)
+
+  end else begin : g_latest
+
+    assign first = '0;
+    assign last  = '0;
+
+    telemetry_t latest_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        latest_q <= '0;
+      end else begin
+        if (vout_valid_q) latest_q.vout <= vout_q;
+        if (duty_valid_q) latest_q.duty <= duty_q;
+        if (current_valid_q) begin
+          latest_q.iout   <= total_q;
+          latest_q.iphase <= iphase_q;
+        end
+      end
+    end
+
+    assign telemetry_o = latest_q;
+
+    logic unused_block;
+    assign unused_block = ^{strobe, first, last, cfg_i.average_shift, shift_q};
+
   end
 
   `BVR_ASSERT_KNOWN(a_strobes_known, {raw_valid_i, total_valid_i, duty_valid_i})

@@ -1,90 +1,111 @@
-// One telemetry channel: a 2^k-sample block average, or the latest sample
-//
-// The block control in bvr_telemetry says which sample starts a block and
-// when a block has finished, and it handles a shift change on its own. The
-// first sample of a block is added to half an output LSB, so the shift at
-// the end of the block rounds to nearest without a second add. The finished
-// sum stays in the accumulator for the clock in which it is shifted into the
-// register, because the next block starts from the rounding constant and not
-// from the accumulator.
+// Shared telemetry datapath. It adds one sample per clock into the block
+// sum of its channel, and one clock after the last sample of a block it
+// shifts the finished sum into the channel's register. The first sample of
+// a block is added to half an output LSB instead of the old sum, so the
+// shift rounds to nearest without a second add.
 module bvr_telemetry_channel
   import bvr_pkg::*;
-#(
-    parameter int unsigned Width = 8,
-    parameter bit Average = 1'b1,
-    localparam int unsigned MaxShift = (1 << ShiftW) - 1
-) (
-    input  logic                  clk_i,
+(
+    input  logic               clk_i,
     /* verilator lint_off SYNCASYNCNET */  // disable iff of the assertion macros
-    input  logic                  rst_ni,
+    input  logic               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  shift_t                shift_i,
-    input  logic   [MaxShift-1:0] round_half_i,
-    input  logic                  sample_valid_i,
-    input  logic                  first_i,
-    input  logic   [   Width-1:0] sample_i,
-    input  logic                  done_i,
-    output logic   [   Width-1:0] value_o
+    input  logic               sample_valid_i,
+    input  telem_channel_t     channel_i,
+    input  telem_value_t       sample_i,
+    input  logic               first_i,
+    input  logic               last_i,
+    input  shift_t             shift_i,
+    output telem_value_array_t value_o
 );
 
   `include "bvr_assert.svh"
 
-  localparam int unsigned SumW = Width + MaxShift;
+  localparam int unsigned MaxShift = (1 << ShiftW) - 1;
+  localparam int unsigned SumW = TelemValueW + MaxShift;
 
-  typedef logic [Width-1:0] value_t;
+  typedef logic [SumW-1:0] sum_t;
+  typedef logic [MaxShift-1:0] half_t;
 
-  value_t value_q;
+  half_t round_half;
+  sum_t [TelemChannelCount-1:0] stored;
+  sum_t base;
+  logic [SumW:0] sum;
 
-  if (Average) begin : g_average
-    typedef logic [SumW-1:0] acc_t;
+  logic finish_q;
+  telem_channel_t finish_channel_q;
+  shift_t finish_shift_q;
+  sum_t finish_sum_q;
+  sum_t mean;
 
-    acc_t acc_q, acc_d;
-    value_t value_d;
-    acc_t base;
-    logic [SumW:0] sum;
+  // Block sum
+  assign round_half = (shift_i == '0) ? '0 : half_t'(1) << (shift_i - 1'b1);
+  assign base = first_i ? sum_t'(round_half) : stored[channel_i];
+  assign sum = {1'b0, base} + (SumW + 1)'(sample_i);
 
-    // Block sum
-    assign base = first_i ? acc_t'(round_half_i) : acc_q;
-    assign sum = {1'b0, base} + (SumW + 1)'(sample_i);
-    assign acc_d = sample_valid_i ? acc_t'(sum) : acc_q;
+  // Sum register array, each entry only as wide as its channel needs
+  for (genvar channel = 0; channel < TelemChannelCount; channel++) begin : g_sum
+    localparam int unsigned ChannelSumW = telem_width(channel) + MaxShift;
 
-    // Mean of the finished block
-    assign value_d = done_i ? value_t'(acc_q >> shift_i) : value_q;
+    logic [ChannelSumW-1:0] sum_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        acc_q   <= '0;
-        value_q <= '0;
-      end else begin
-        acc_q   <= acc_d;
-        value_q <= value_d;
+      if (!rst_ni) sum_q <= '0;
+      else if (sample_valid_i && channel_i == telem_channel_t'(channel)) begin
+        sum_q <= sum[ChannelSumW-1:0];
       end
     end
 
-    // A block of 2^15 full-scale samples plus the rounding constant fits
-    // SumW bits exactly, so the carry out of the sum must stay clear.
-    `BVR_ASSERT(a_sum_no_wrap, sample_valid_i |-> !sum[SumW])
-    `BVR_ASSERT(a_mean_in_range, done_i |-> (acc_q >> shift_i) <= acc_t'(value_t'('1)))
+    assign stored[channel] = sum_t'(sum_q);
 
-  end else begin : g_latest
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        value_q <= '0;
-      end else if (sample_valid_i) begin
-        value_q <= sample_i;
-      end
-    end
-
-    logic unused_block;
-    assign unused_block = ^{shift_i, round_half_i, first_i, done_i};
-
+    // A block of 2^15 full-scale samples plus the rounding constant fits exactly
+    `BVR_ASSERT(a_sum_no_wrap, sample_valid_i && channel_i == telem_channel_t'(channel) |->
+                sum >> ChannelSumW == '0)
   end
 
-  assign value_o = value_q;
+  // Mean of the finished block, one clock later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finish_q <= 1'b0;
+      finish_channel_q <= '0;
+      finish_shift_q <= '0;
+      finish_sum_q <= '0;
+    end else begin
+      finish_q <= sample_valid_i && last_i;
+      if (sample_valid_i && last_i) begin
+        finish_channel_q <= channel_i;
+        finish_shift_q <= shift_i;
+        finish_sum_q <= sum_t'(sum);
+      end
+    end
+  end
+
+  assign mean = finish_sum_q >> finish_shift_q;
+
+  for (genvar channel = 0; channel < TelemChannelCount; channel++) begin : g_value
+    localparam int unsigned ChannelW = telem_width(channel);
+
+    logic [ChannelW-1:0] value_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) value_q <= '0;
+      else if (finish_q && finish_channel_q == telem_channel_t'(channel)) begin
+        value_q <= mean[ChannelW-1:0];
+      end
+    end
+
+    assign value_o[channel] = telem_value_t'(value_q);
+
+    // The mean of samples in range is in range, so no clamp follows the shift
+    `BVR_ASSERT(a_mean_in_range, finish_q && finish_channel_q == telem_channel_t'(channel) |->
+                mean >> ChannelW == '0)
+  end
 
   `BVR_ASSERT_KNOWN(a_valid_known, sample_valid_i)
-  `BVR_ASSERT(a_sample_known, sample_valid_i |-> !$isunknown(sample_i))
+  `BVR_ASSERT(a_sample_known, sample_valid_i |-> !$isunknown({channel_i, sample_i, first_i, last_i,
+                                                              shift_i}))
+  `BVR_ASSERT(a_channel_in_range, sample_valid_i |-> channel_i < telem_channel_t'(TelemChannelCount))
+  `BVR_ASSERT(a_sample_in_range, sample_valid_i |-> sample_i >> telem_width(int'(channel_i)) == '0)
   `BVR_ASSERT_KNOWN(a_value_known, value_o)
 
 endmodule

@@ -10,9 +10,9 @@ decoder sits in front of the first flop, which keeps the 8-bit compare
 chains and the 16-bit read multiplexer out of the I2C target's timing.
 
 ``bvr_telemetry`` turns the running samples of the block into slow
-readable values. It has one ``bvr_telemetry_channel`` per value (output
-voltage, total current, duty and the eight phase currents), each a block
-average over 2^k samples.
+readable values (output voltage, total current, duty and the eight phase
+currents), each a block average over 2^k samples. One shared adder and
+shifter in ``bvr_telemetry_channel`` serve all eleven values.
 
 Ports of the register file
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -120,30 +120,45 @@ strobe, and a phase outside the active count is sampled as 0.
 
 Samples are counted per source, not per channel. ``bvr_telemetry`` keeps
 one block counter for each of the three strobes (output voltage, currents
-and duty), and the nine current channels share one. The counter tells its
-channels which sample opens a block and, one clock after the last sample,
-that the block is finished.
+and duty), and the nine current channels share one. When a strobe reaches
+the counter, the counter tags the sample with two flags (first of a block,
+last of a block) and with the shift in force.
 
-A channel adds each sample into a (width + 15)-bit accumulator. The first
-sample of a block is added to half an output LSB instead of the old sum,
-which makes the final shift round to nearest with no extra adder. With
-k = 0 that half is 0. The finished sum stays in the accumulator for one
-clock, and in that clock it is shifted by k into the output register. It
-is safe to leave it there because the next block starts from the half
-rather than from the accumulator, even if its first sample came in that
-same clock. The largest block (k = 15) of full-scale duty codes sums to
-8191 x 32768 plus the half, which fits the 28-bit accumulator, and its mean
-is 8191. The mean of samples in range is always in range, so no clamp is
-needed after the shift. Assertions check that the sum never carries out of
-the accumulator and that the mean fits the register.
+The eleven channels share one datapath, ``bvr_telemetry_channel``. It
+takes one tagged sample per clock and adds it into the block sum of its
+channel, kept in a small register array with each entry (width + 15) bits
+wide. The output voltage goes first, then a duty sample, then the nine
+current samples of a total strobe, one per clock. The voltage strobes come
+at least 16 clocks apart and the duty strobes at least 64, so a duty
+sample waits at most one clock and a current batch at most two extra
+clocks. Nothing is lost while it waits, because the next total strobe is a
+whole switching cycle away, and assertions check that no sample register
+is reloaded while its sample still waits. The samples stay in the sample
+registers until they are served, so the waiting costs only the tags.
 
-The counters and channels work on the shift that was in force one clock
-earlier. When ``average_shift`` changes, every counter restarts and drops
-the sample of that clock, so no block ever mixes two shifts. A sum that
-finished in the clock before is still shifted into its register, because
-the shift it sees in the restart clock is still the old one. With ``TELEMETRY_AVG`` = 0 the generate branches
-leave out the counters, accumulators and shifters, and the output register
-loads every sample.
+The first sample of a block is added to half an output LSB instead of the
+old sum, which makes the final shift round to nearest with no extra adder.
+With k = 0 that half is 0. A sum that closes its block is also copied into
+one finish register with its channel and shift, and in the next clock the
+one shifter moves it into the channel's output register. The largest block
+(k = 15) of full-scale duty codes sums to 8191 x 32768 plus the half, which
+fits the 28-bit entry, and its mean is 8191. The mean of samples in range
+is always in range, so no clamp is needed after the shift. Assertions
+check that the sum never carries out of its entry and that the mean fits
+the register.
+
+For example, a total strobe in clock t with no voltage or duty strobe near
+it gives ``TELEM_IOUT`` its new mean in clock t + 3 and ``TELEM_IPHASE7``
+in clock t + 11. A voltage strobe in clock t + 4 pushes phases 3 to 7 one
+clock later.
+
+The counters work on the shift that was in force one clock earlier. When
+``average_shift`` changes, every counter restarts and drops the sample of
+that clock, so no block ever mixes two shifts. A sample that was tagged
+before the change keeps its old shift, so a block that it closes is still
+shifted correctly even when it waits. With ``TELEMETRY_AVG`` = 0 the
+generate branches leave out the counters and the shared datapath, and each
+output register loads every sample of its channel.
 
 Verification
 ^^^^^^^^^^^^

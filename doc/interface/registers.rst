@@ -617,9 +617,19 @@ Each telemetry channel takes one sample per strobe of its source:
 
 In the default build each channel adds its samples in blocks of 2^k,
 counted from reset. When a block is complete, the register takes the
-block's mean rounded to the nearest code (halves round up) in the third
-clock after the strobe of the block's last sample, and the next block
-starts with the next sample. The register
+block's mean rounded to the nearest code (halves round up), and the next
+block starts with the next sample. With the strobe of the block's last
+sample in clock t, the register shows the mean from clock t + 3 + d, where
+d is the number of clocks that the sample waited for the shared adder.
+The adder takes one sample per clock from clock t + 1 on, and the waiting
+samples go in this order: output voltage, duty, then the total current and
+phases 0 to 7 of one total strobe. So d is 0 for ``TELEM_VOUT``, 1 for
+``TELEM_DUTY`` when an output voltage strobe came in the same clock and 0
+otherwise, and for the current registers it is their place in the batch
+(0 for ``TELEM_IOUT``, k + 1 for ``TELEM_IPHASEk``) plus the output
+voltage and duty samples served ahead of them. For example, with no other
+strobe nearby ``TELEM_IPHASE7`` shows its mean from clock t + 11. The
+register
 keeps its value between blocks and is 0 until the first block of a channel
 completes. The mean of samples that all lie in the register's range is in
 that range, so an average never wraps, and it saturates at the range

@@ -543,7 +543,7 @@ module tb_regfile;
     total_valid = 1'b0;
     isense_latest = isense_array_t'({next_random(), next_random()});
     active_count = phase_count_t'(next_random());
-    tick(2);
+    tick(12);
   endtask
 
   task automatic duty_sample(int value);

@@ -497,7 +497,6 @@ task automatic test_telemetry_timing();
   isense_array_t latest;
 
   shift = TELEMETRY_AVG ? TelemTimingShift : 0;
-  update_delay = TELEMETRY_AVG ? 2 : 1;
   partial = (1 << shift) - 1;
   write_reg(8'hA0, 16'(TelemTimingShift), error);
   clear_telemetry_model();
@@ -506,6 +505,8 @@ task automatic test_telemetry_timing();
 
   for (int channel = 0; channel < 4; channel++) begin
     name = channel == 0 ? "vout" : channel == 1 ? "iout" : channel == 2 ? "duty" : "iphase 3";
+    // Phase 3 is the fifth of the nine current channels through the shared adder
+    update_delay = TELEMETRY_AVG ? (channel == 3 ? 6 : 2) : 1;
     for (int delay = update_delay - 1; delay <= update_delay; delay++) begin
       old_value = channel_expected(channel, shift);
       value = 20 + int'(random_below(80));
