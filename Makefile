@@ -21,7 +21,7 @@ PARAMS_stripped := PHASE_MGMT=0 TELEMETRY_AVG=0
 JOBS ?=
 JOBS_ARG := $(if $(JOBS),-j $(JOBS))
 
-.PHONY: ci lint elab test mutants test-mutants synth clean false-triggers
+.PHONY: ci lint elab test mutants test-mutants synth synth-units clean false-triggers
 
 # Every CI target runs even after an earlier one fails, so one run reports all of them.
 # Lint and elaboration take one core each and run beside the simulations, and
@@ -123,6 +123,15 @@ synth:
 	LIB_FILES="$$($(MAKE) --no-print-directory -s $(FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	NETLIST=$(SYN_RESULTS)/1_2_yosys.v SDC_FILE=syn/constraint.sdc TOP=$(TOP) \
 	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | tee $(BUILD)/syn/synth_timing.rpt
+
+# Cells per unit, from the same synthesis with every module kept as its own hierarchy
+UNIT_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(BUILD)/syn_units SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=0
+
+synth-units:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(UNIT_FLOW_ARGS) synth
+	python3 syn/unit_cells.py $(BUILD)/syn_units/reports/asap7/$(TOP)/base/synth_stat.txt
 
 clean:
 	rm -rf $(BUILD)

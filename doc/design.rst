@@ -71,6 +71,77 @@ Fixed-point formats
      - unsigned 13, 4 fraction bits
      - Reference LSB, compared with the held code plus the hysteresis
 
+Cells per unit
+--------------
+
+``make synth-units`` runs the synthesis of ``make synth`` with every module
+kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
+(``syn/unit_cells.py`` reads the statistics). The flat synthesis of
+``make synth`` optimizes across the unit boundaries, so its total is
+smaller than the sum here. The first column is the design before the
+balance and telemetry datapaths were shared, the second is the present
+design. Units that were not changed move by a few cells between runs
+because the synthesis of the whole design is not fully repeatable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Cells before
+     - Cells now
+   * - ``u_compensator``
+     - 14,441
+     - 14,441
+   * - ``u_dpwm``
+     - 9,103
+     - 9,103
+   * - ``u_current_balance``
+     - 18,045
+     - 7,822
+   * - ``u_fast_seq``
+     - 4,815
+     - 4,815
+   * - ``u_step_detector``
+     - 4,291
+     - 4,313
+   * - ``u_telemetry``
+     - 6,187
+     - 3,832
+   * - ``u_regfile``
+     - 3,617
+     - 3,478
+   * - ``u_load_line``
+     - 2,933
+     - 2,810
+   * - ``u_phase_mgr``
+     - 1,617
+     - 1,617
+   * - ``u_protection``
+     - 1,575
+     - 1,575
+   * - ``u_ref_gen``
+     - 1,408
+     - 1,400
+   * - ``u_coef_bank``
+     - 596
+     - 596
+   * - ``u_i2c_target``
+     - 588
+     - 588
+   * - ``u_front_end``
+     - 390
+     - 390
+   * - ``u_power_seq``
+     - 164
+     - 164
+   * - ``bvr_top`` and the synchronizers
+     - 42
+     - 42
+   * - Total
+     - 69,812
+     - 56,986
+
 Units
 -----
 
