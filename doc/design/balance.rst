@@ -256,8 +256,9 @@ Verification
 cycle model written from the specification. It compares every latest
 code, trim, total strobe and AVP offset at the ports on every clock. The
 testbench moves the write clock of each pass in the model to the latency
-of the specification, so it keeps working once the model carries that
-latency itself. Its cycles are at least 24 clocks long, so that one pass
+of the specification and drops the model's passes in flight at a clear,
+as the specification now says. Both steps do nothing once the model
+follows the specification itself. Its cycles are at least 24 clocks long, so that one pass
 ends before the next cycle start.
 
 .. list-table::
@@ -277,6 +278,9 @@ ends before the next cycle start.
    * - ``reset_mid``
      - Reset in the middle of a pass, every output cleared, and the
        model restarted from reset
+   * - ``clear_in_pass``
+     - A clear of one clock at 1, 5, 12 and 18 clocks into a pass, by the
+       enable and by the state, cancels the pass
    * - ``load_line_random``
      - Random totals, resistances, filter shifts and enables
    * - ``load_line_example``

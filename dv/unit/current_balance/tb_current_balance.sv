@@ -11,6 +11,7 @@ module tb_current_balance;
   // New trims show 20 clocks after the cycle start, and a pass must end before the next one
   localparam int PassLatency = 19;
   localparam int unsigned CycleMin = 24;
+  localparam int unsigned ClearDelays[4] = '{1, 5, 12, 18};
 
   logic clk = 1'b0;
   logic rst_pin_n = 1'b0;
@@ -113,6 +114,10 @@ module tb_current_balance;
         if (balance_ref.pass_saturated) saturations_seen++;
         if (balance_ref.pass_boosted && in.n > 0) boosts_seen++;
         if (balance_ref.last_mean != 0) mean_passes++;
+      end
+      // A clear cancels the passes in flight
+      if (!in.cfg.enable || in.state inside {SEQ_OFF, SEQ_SOFT_START, SEQ_FAULT}) begin
+        balance_ref.passes.delete();
       end
     end
     clock_count++;
@@ -314,6 +319,33 @@ module tb_current_balance;
     run_cycles(8, 16, 6, 40);
   endtask
 
+  // A clear in the middle of a pass cancels it, in the mean sum and in the writes
+  task automatic clear_in_pass(input int unsigned delay, input bit use_state);
+    cycle_start = 1'b1;
+    step();
+    cycle_start = 1'b0;
+    step(delay - 1);
+    if (use_state) seq_state = SEQ_FAULT;
+    else balance_cfg.enable = 1'b0;
+    step();
+    seq_state = SEQ_ON;
+    balance_cfg.enable = 1'b1;
+    step(PassLatency + 2 - delay);
+    check(trims == '0, $sformatf("a pass wrote after a clear %0d clocks into it", delay));
+  endtask
+
+  task automatic test_clear_in_pass();
+    balance_cfg.gain_shift = 4'd2;
+    active_count = 4'd6;
+    start_on();
+    foreach (ClearDelays[i]) begin
+      run_cycles(20, 24, 6, 40);
+      check(trims != '0, "no trim moved before the clear");
+      clear_in_pass(ClearDelays[i], i % 2 == 1);
+    end
+    run_cycles(20, 24, 6, 40);
+  endtask
+
   // Hysteresis of the load line on the unrounded offset, f = 0 and R = 64
   task automatic line_total(input int total_code, input int expected, input string what);
     for (int c = 0; c < 2; c++) begin
@@ -380,6 +412,7 @@ module tb_current_balance;
       "load_line_random": test_load_line_random();
       "load_line_example": test_load_line_example();
       "count_change": test_count_change();
+      "clear_in_pass": test_clear_in_pass();
       "load_line_hysteresis": test_load_line_hysteresis();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
