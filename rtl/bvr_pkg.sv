@@ -877,6 +877,13 @@ package bvr_pkg;
   typedef logic [TelemChannelW-1:0] telem_channel_t;
   typedef logic [TelemValueW-1:0] telem_value_t;
   typedef telem_value_t [TelemChannelCount-1:0] telem_value_array_t;
+
+  // Block position and shift of a sample waiting for the shared adder
+  typedef struct packed {
+    logic   first;
+    logic   last;
+    shift_t shift;
+  } telem_tag_t;
   localparam telem_channel_t TelemChannelVout = telem_channel_t'(0);
   localparam telem_channel_t TelemChannelDuty = telem_channel_t'(1);
   localparam telem_channel_t TelemChannelIout = telem_channel_t'(2);

@@ -143,21 +143,15 @@ module bvr_telemetry
     end
 
     // Waiting samples, served one per clock: output voltage, duty, then the current channels
-    typedef struct packed {
-      logic   first;
-      logic   last;
-      shift_t shift;
-    } block_tag_t;
-
-    block_tag_t duty_tag_q, duty_tag_d;
-    block_tag_t current_tag_q, current_tag_d;
+    telem_tag_t duty_tag_q, duty_tag_d;
+    telem_tag_t current_tag_q, current_tag_d;
     logic duty_wait_q, duty_wait_d;
     logic current_wait_q, current_wait_d;
     telem_channel_t current_next_q, current_next_d;
 
-    block_tag_t vout_tag;
-    block_tag_t duty_tag;
-    block_tag_t current_tag;
+    telem_tag_t vout_tag;
+    telem_tag_t duty_tag;
+    telem_tag_t current_tag;
     telem_channel_t current_channel;
     logic duty_ready;
     logic current_ready;
@@ -165,7 +159,7 @@ module bvr_telemetry
     logic serve_valid;
     telem_channel_t serve_channel;
     telem_value_t serve_sample;
-    block_tag_t serve_tag;
+    telem_tag_t serve_tag;
     telem_value_array_t values;
 
     assign vout_tag = '{first: first[SourceVout], last: last[SourceVout], shift: shift_q};
