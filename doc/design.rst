@@ -104,10 +104,10 @@ because the synthesis of the whole design is not fully repeatable.
      - 4,815
    * - ``u_step_detector``
      - 4,291
-     - 4,313
+     - 4,307
    * - ``u_telemetry``
      - 6,187
-     - 3,832
+     - 3,845
    * - ``u_regfile``
      - 3,617
      - 3,478
@@ -140,7 +140,7 @@ because the synthesis of the whole design is not fully repeatable.
      - 42
    * - Total
      - 69,812
-     - 56,986
+     - 56,993
 
 Units
 -----

@@ -877,6 +877,7 @@ package bvr_pkg;
   typedef logic [TelemChannelW-1:0] telem_channel_t;
   typedef logic [TelemValueW-1:0] telem_value_t;
   typedef telem_value_t [TelemChannelCount-1:0] telem_value_array_t;
+  typedef logic [TelemChannelCount-1:0] telem_mask_t;
 
   // Block position and shift of a sample waiting for the shared adder
   typedef struct packed {

@@ -219,6 +219,35 @@ module bvr_telemetry
       end
     end
 
+    // With k = 0 a block is one sample, so every register loads it two clocks after its strobe
+    // and none waits for the adder. The queued copy later writes the same value again.
+    telem_mask_t bypass_q, bypass_d;
+    telem_value_array_t bypass_value;
+
+    always_comb begin
+      bypass_d = '0;
+      bypass_d[TelemChannelVout] = vout_valid_q && vout_tag.last && vout_tag.shift == '0;
+      bypass_d[TelemChannelDuty] = duty_valid_q && duty_tag.last && duty_tag.shift == '0;
+      for (int channel = int'(TelemChannelIout); channel < TelemChannelCount; channel++) begin
+        bypass_d[channel] = current_valid_q && current_tag.last && current_tag.shift == '0;
+      end
+    end
+
+    always_comb begin
+      bypass_value = '0;
+      bypass_value[TelemChannelVout] = telem_value_t'(vout_q);
+      bypass_value[TelemChannelDuty] = telem_value_t'(duty_q);
+      bypass_value[TelemChannelIout] = telem_value_t'(total_q);
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        bypass_value[int'(TelemChannelIphase)+phase] = telem_value_t'(iphase_q[phase]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) bypass_q <= '0;
+      else bypass_q <= bypass_d;
+    end
+
     bvr_telemetry_channel u_channel (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -228,6 +257,8 @@ module bvr_telemetry
         .first_i       (serve_tag.first),
         .last_i        (serve_tag.last),
         .shift_i       (serve_tag.shift),
+        .bypass_i      (bypass_q),
+        .bypass_value_i(bypass_value),
         .value_o       (values)
     );
 

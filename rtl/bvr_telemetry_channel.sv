@@ -2,7 +2,8 @@
 // sum of its channel, and one clock after the last sample of a block it
 // shifts the finished sum into the channel's register. The first sample of
 // a block is added to half an output LSB instead of the old sum, so the
-// shift rounds to nearest without a second add.
+// shift rounds to nearest without a second add. Blocks of one sample skip
+// the queue and load their register directly.
 module bvr_telemetry_channel
   import bvr_pkg::*;
 (
@@ -16,6 +17,8 @@ module bvr_telemetry_channel
     input  logic               first_i,
     input  logic               last_i,
     input  shift_t             shift_i,
+    input  telem_mask_t        bypass_i,
+    input  telem_value_array_t bypass_value_i,
     output telem_value_array_t value_o
 );
 
@@ -89,6 +92,7 @@ module bvr_telemetry_channel
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) value_q <= '0;
+      else if (bypass_i[channel]) value_q <= bypass_value_i[channel][ChannelW-1:0];
       else if (finish_q && finish_channel_q == telem_channel_t'(channel)) begin
         value_q <= mean[ChannelW-1:0];
       end

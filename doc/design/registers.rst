@@ -150,7 +150,10 @@ the register.
 For example, a total strobe in clock t with no voltage or duty strobe near
 it gives ``TELEM_IOUT`` its new mean in clock t + 3 and ``TELEM_IPHASE7``
 in clock t + 11. A voltage strobe in clock t + 4 pushes phases 3 to 7 one
-clock later.
+clock later. With k = 0 a block is its one sample, so every register also
+loads its sample straight from the sample register two clocks after the
+strobe, and all of them update in clock t + 3 as before. The queued copy
+writes the same value again later.
 
 The counters work on the shift that was in force one clock earlier. When
 ``average_shift`` changes, every counter restarts and drops the sample of

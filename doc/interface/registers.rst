@@ -628,7 +628,8 @@ phases 0 to 7 of one total strobe. So d is 0 for ``TELEM_VOUT``, 1 for
 otherwise, and for the current registers it is their place in the batch
 (0 for ``TELEM_IOUT``, k + 1 for ``TELEM_IPHASEk``) plus the output
 voltage and duty samples served ahead of them. For example, with no other
-strobe nearby ``TELEM_IPHASE7`` shows its mean from clock t + 11. The
+strobe nearby ``TELEM_IPHASE7`` shows its mean from clock t + 11. With
+k = 0 every block is one sample and d is 0 for every register. The
 register
 keeps its value between blocks and is 0 until the first block of a channel
 completes. The mean of samples that all lie in the register's range is in
