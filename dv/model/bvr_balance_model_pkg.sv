@@ -9,7 +9,7 @@ package bvr_balance_model_pkg;
   localparam int DwellMax = 65535;
   localparam int DropCountMax = 255;
   localparam int TotalLatency = 4;
-  localparam int PassLatency = 7;
+  localparam int PassLatency = 19;
   localparam int AvpLatency = 5;
   localparam int LeaveWeightMax = 8;
   localparam longint ReciprocalTable[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
@@ -195,10 +195,9 @@ package bvr_balance_model_pkg;
 
   // Current balance, one call of tick() per clock out of reset
   // After tick() the fields hold the registers of the next clock. A pass is
-  // computed in its cycle-start clock and its increments are added six clocks
-  // later to the accumulators of that clock, so a clear in between counts.
-  // The clears of the write clock still win, and the trims show the rounding
-  // one clock after that. pass_saturated is judged on the accumulators of
+  // computed in its cycle-start clock t and its increments are written in
+  // clock t + 18, unless a clear of every trim or a count change came in
+  // between, and the trims show the rounding one clock after that. pass_saturated is judged on the accumulators of
   // the pass clock.
   class balance_model;
     int latest[NumPhases];
@@ -337,10 +336,10 @@ package bvr_balance_model_pkg;
       end
 
       // Accumulator registers
-      // A count change clears every trim and cancels a pass in flight.
+      // A count change or a clear of every trim cancels a pass in flight.
       clear_all = in.state == SEQ_OFF || in.state == SEQ_SOFT_START || in.state == SEQ_FAULT ||
           !in.cfg.enable || count_change;
-      if (count_change) passes.delete();
+      if (clear_all) passes.delete();
       foreach (next_acc[k]) next_acc[k] = acc[k];
       pass_written = 0;
       if (passes.size() > 0 && passes[0].clock + PassLatency - 1 == now) begin

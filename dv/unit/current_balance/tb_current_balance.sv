@@ -108,16 +108,10 @@ module tb_current_balance;
       passes_before = balance_ref.passes_done;
       balance_ref.tick(in);
       if (balance_ref.passes_done != passes_before) begin
-        // Write clock of the design's pass, a no-op once the model has the same latency
-        balance_ref.passes[$].clock += PassLatency - bvr_balance_model_pkg::PassLatency;
         passes_seen++;
         if (balance_ref.pass_saturated) saturations_seen++;
         if (balance_ref.pass_boosted && in.n > 0) boosts_seen++;
         if (balance_ref.last_mean != 0) mean_passes++;
-      end
-      // A clear cancels the passes in flight
-      if (!in.cfg.enable || in.state inside {SEQ_OFF, SEQ_SOFT_START, SEQ_FAULT}) begin
-        balance_ref.passes.delete();
       end
     end
     clock_count++;
