@@ -392,7 +392,7 @@ package bvr_pkg;
           oc_phase_debounce: 4'd3,
           oc_total_level: 11'd1440,
           oc_total_debounce: 4'd4,
-          ov_level: 8'd160,
+          ov_level: 8'd208,
           ov_clear_level: 8'd80,
           ov_debounce: 4'd2,
           uv_level: 8'd200,

@@ -164,8 +164,8 @@ The latch ORs in every cause as it trips. ``first_q`` takes the causes of
 the clock in which the latch goes from empty to set, so two causes that
 trip together are both recorded. ``hold_low_q`` is set in the clock in
 which OV latches and released in the clock after the first raw sample with
--e below the OV clear level. With the defaults (OV level 160, clear level
-80), an output 110 mV high (e = -176) latches OV after two samples and the
+-e below the OV clear level. With the defaults (OV level 208, clear level
+80), an output 140 mV high (e = -224) latches OV after two samples and the
 phases are held low. A later sample of e = -80 keeps the hold, and e = -79
 releases it and the phases go tri-state.
 

@@ -497,7 +497,7 @@ task automatic test_random();
       cfg.zero_level = isense_t'(random_below(20));
       cfg.drop_timeout_cycles = timeout_t'(random_below(40));
       if (floor_on)
-        cfg.min_active = phase_count_t'((random_below(2) == 0) ? 1 : 1 + random_below(NumPhases));
+        cfg.min_active = phase_count_t'((random_below(4) == 0) ? 1 + random_below(NumPhases) : 1);
       wait_clocks(random_below(2 * cycle_clocks));
     end else if (pick < 74) begin
       seq_state = seq_state_e'(random_below(5));

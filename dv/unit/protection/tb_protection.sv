@@ -331,14 +331,14 @@ module tb_protection;
     repeat (4) raw(-256);
     check(!fault, "OV disarmed");
     ov_arm = 1'b1;
-    repeat (4) raw(-160);
+    repeat (4) raw(-208);
     check(!fault, "OV exactly at the level");
-    raw(-161);
-    raw(-159);
-    raw(-161);
+    raw(-209);
+    raw(-207);
+    raw(-209);
     check(!fault, "OV one below the debounce");
     raw_valid = 1'b1;
-    raw_data  = -161;
+    raw_data  = -209;
     tick();
     check(fault && status.latched.ov && hold_low, "OV latched and hold low");
     tick(15);
@@ -349,8 +349,8 @@ module tb_protection;
     tick();
     check(!hold_low, "hold low released after the first sample inside the clear level");
     tick(15);
-    raw(-200);
-    raw(-200);
+    raw(-230);
+    raw(-230);
     check(!hold_low && fault, "released hold low stays released");
   endtask
 
@@ -391,7 +391,7 @@ module tb_protection;
     cfg.ov_debounce = '0;
     driven = 8'h01;
     ov_arm = 1'b1;
-    raw(-161);
+    raw(-209);
     check(fault && status.latched.ov, "OV debounce 0 acts as 1");
     driven = '0;
     raw(-10);
@@ -403,8 +403,8 @@ module tb_protection;
 
   task automatic test_ov_clear();
     ov_arm = 1'b1;
-    raw(-170);
-    raw(-170);
+    raw(-220);
+    raw(-220);
     check(fault && hold_low, "OV latched");
     clear_req = 1'b1;
     raw(-120);
@@ -454,8 +454,8 @@ module tb_protection;
 
   task automatic test_i2c_clear();
     ov_arm = 1'b1;
-    raw(-200);
-    raw(-200);
+    raw(-230);
+    raw(-230);
     check(fault, "OV latched");
     ov_arm = 1'b0;
     clear_cmd = 1'b1;
@@ -478,8 +478,8 @@ module tb_protection;
     ov_arm = 1'b1;
     repeat (3) isense(1, 250);
     check(status.first == causes(.oc_phase(1'b1)), "OC first");
-    raw(-170);
-    raw(-170);
+    raw(-220);
+    raw(-220);
     adc_lost = 1'b1;
     tick();
     adc_lost = 1'b0;
@@ -505,7 +505,7 @@ module tb_protection;
   task automatic test_reset_mid();
     ov_arm = 1'b1;
     driven = 8'hff;
-    raw(-170);
+    raw(-220);
     isense_all(8'hff, 250, 1);
     isense_all(8'hff, 250, 1);
     // reset in the middle of a clock, with the total pipeline in flight
@@ -516,12 +516,12 @@ module tb_protection;
     rst_n = 1'b1;
     // a sample in the first clock after reset counts from zero
     raw_valid = 1'b1;
-    raw_data = -170;
+    raw_data = -220;
     tick();
     check(!fault, "first sample after reset is one of two");
     tick(15);
     raw_valid = 1'b1;
-    raw_data  = -170;
+    raw_data  = -220;
     tick();
     check(fault && status.first == causes(.ov(1'b1)), "second sample after reset latches OV");
     driven = '0;
@@ -584,7 +584,15 @@ module tb_protection;
       last_hold = hold_low;
       seen_first |= status.first;
       // error level wanders, so both voltage causes see runs of samples
-      if ($urandom_range(255) == 0) base = $urandom_range(480) - 240;
+      // Some wanders go just past the OV or the UV level, because the OV level sits near the
+      // edge of the error range and a uniform pick seldom reaches it
+      if ($urandom_range(255) == 0) begin
+        case ($urandom_range(7))
+          0: base = -(int'(CfgDefault.prot.ov_level) + 10);
+          1: base = int'(CfgDefault.prot.uv_level) + 20;
+          default: base = $urandom_range(480) - 240;
+        endcase
+      end
       if ($urandom_range(15) == 0) raw_valid = 1'b1;
       raw_data = err_t'(base + $urandom_range(30) - 15);
       for (int k = 0; k < NumPhases; k++) begin
