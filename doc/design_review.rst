@@ -404,3 +404,21 @@ test listed as a known issue in the README runs in
        level would avoid it and is left for a later rule change.
      - No directed test. The random phase manager tests reach it against
        the model.
+   * - R
+     - A 2 A to 120 A step at 1.2 V with fast mode on, 8 phases. The
+       surplus after STEP does not split evenly, one phase reaches 30 A
+       while the mean is 19 A, and one grid run latched ``oc_phase``.
+     - high
+     - None in this release. The sample saturates at 31.875 A, so the
+       level can hardly rise. A longer per-phase debounce or an even split
+       of the STEP surplus is needed, and the case stands as a known
+       issue.
+     - top/step_grid_8ph_1v2 (known issue)
+   * - S
+     - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
+       down at 4 A/us each, the output overshoots by 102.4 mV and OV
+       latches at the old level of 100 mV.
+     - high
+     - The default OV level is 208 (130 mV).
+     - top/step_grid_8ph_0v6 (known issue), protection/ov
+

@@ -144,13 +144,27 @@ stayed above it for the four evaluations of the debounce, so both latched
 1440 (180 A), which leaves 22.5 A (14 %) over the worst measured peak and
 still trips a steady overload of 1.5 times the rated current.
 
-The per-phase level stays at 240 (30 A). STEP turns every populated phase
-on with the same duty, so the surplus splits evenly and the worst 120 A
-case puts about 157.5 / 8 = 19.7 A on each phase. The balance keeps the
-phases within about 2 A of each other in steady state, so the worst phase
-stays near 22 A, 8 A below the level. The top code of the 8-bit sample
-is 255 (31.875 A), so the level cannot go much higher without losing the
-per-phase check altogether.
+The per-phase level stays at 240 (30 A) for now, and it is short of
+headroom. We expected STEP to split the surplus evenly, about
+157.5 / 8 = 19.7 A a phase in the worst 120 A case. It does not. The
+phases sit at different points of their carriers when STEP starts and
+ends, and a probe of the sensed codes in a scratch copy of the 1.2 V grid
+(not part of ``make test``) saw one phase reach code 228 (28.5 A) while the
+mean was 19 A. The top-level tests report 30.0 A on one phase with fast
+mode on and 32.5 A without, and one 1.2 V grid run latched ``oc_phase``
+at 120 A. The level cannot move far, because the 8-bit sample saturates at
+255 (31.875 A), and a level of 255 would turn the check off. The two ways
+out are a longer per-phase debounce, so that a phase must stay past the
+level for several switching cycles, or a STEP that spreads the surplus
+evenly. Neither is in this release.
+
+A rated release at 0.6 V is the other case. After a 118 A release the
+phases must ramp down at Vout / L, only 4 A/us each with the low side on,
+and an averaged estimate puts the overshoot at about 120 mV even with
+every high side blanked from the start of the ramp. The grid measured
+98.9 and 102.4 mV, and the second case latched OV at the old level of
+160 (100 mV). We raise the OV level to 208 (130 mV), 27.6 mV above the
+worst measured case and still 30 mV inside the ADC window (160 mV).
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The

@@ -109,6 +109,55 @@ release:
      - 208
      - 130 mV above the setpoint
 
+The largest recovery currents measured at the top level, and the headroom
+that the defaults leave over them, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 15 15 15
+
+   * - Rated step
+     - Fast mode
+     - Peak per phase (A)
+     - Headroom to 30 A
+     - Peak total (A)
+     - Headroom to 180 A
+   * - 2 to 120 A, 8 phases
+     - on
+     - 30.0
+     - 0.0
+     - 152.7
+     - 27.3
+   * - 2 to 120 A, 8 phases
+     - off
+     - 32.5
+     - -2.5
+     - 161.2
+     - 18.8
+   * - 2 to 60 A, 4 phases
+     - on
+     - 24.9
+     - 5.1
+     - 67.5
+     - 112.5
+   * - 2 to 60 A, 4 phases
+     - off
+     - 30.9
+     - -0.9
+     - 83.0
+     - 97.0
+   * - 30 to 120 A, 8 phases
+     - on
+     - 24.4
+     - 5.6
+     - 141.3
+     - 38.7
+
+The figures are the largest that the step grids at 0.6 and 1.2 V
+(``top/step_grid_*``) and ``top/rated_step_8ph`` report in ``make test``. The per-phase level has no
+headroom left in the largest step with fast mode on, so the rule above is
+not yet met there (see the known issues).
+
 With six or fewer populated phases the total cannot pass 1440 unless a
 phase passes 240, so the per-phase level is the one that acts there.
 Software that wants a total limit at a lower count writes
