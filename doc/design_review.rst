@@ -10,7 +10,7 @@ the units ran at the top level (STEP sizing scaled by the populated count,
 the hand-back offset bleed, trims cleared at a count change and the
 load-line hysteresis). Rows J to M come from working concrete cases through
 the compensator's gain shift with the active count and the limit rules at a
-fast-mode exit. Rows N to Q come from case work on the settable phase floor
+fast-mode exit. Rows N to S come from case work on the settable phase floor
 and the overcurrent defaults, done by the author of those rules, and the
 independent review of these two changes is still to be done. A covering
 test listed as a known issue in the README runs in
