@@ -218,10 +218,11 @@ package bvr_ref_model_pkg;
       return 0;
     endfunction
 
-    // The g register. Call once per clock after that clock's update, because
-    // an update in the cycle-start clock still uses the old shift.
-    function void tick_gain(bit cycle_start, int active_count);
-      if (cycle_start) gain_shift = gain_shift_of(active_count);
+    // The g register, loaded in a cycle-start clock and in every hold clock.
+    // Call once per clock after that clock's update, because an update in a
+    // loading clock still uses the old shift.
+    function void tick_gain(bit load, int active_count);
+      if (load) gain_shift = gain_shift_of(active_count);
     endfunction
 
     static function longint scaled(coef_t value, int shift);
@@ -305,7 +306,7 @@ package bvr_ref_model_pkg;
           if (!prev_held) u_hold = integ_output();
           prev_held = 1'b1;
           start_pending = 1'b0;
-          out.u = u_hold;
+          out.u = sat(u_hold, u_min(), u_max());
           out.s = u_hold <<< AccFracW;
         end
 
@@ -730,8 +731,6 @@ package bvr_ref_model_pkg;
     longint land;
     bit     qualifies;
     int     sum;
-    int     past;
-    int     slope;
   } probe_t;
 
   // One clock per tick(); afterwards the members show the outputs of the next clock
@@ -791,7 +790,7 @@ package bvr_ref_model_pkg;
       follow_armed = 1'b0;
       follow_length = 0;
       probes.delete();
-      latest_probe = '{0, 1'b0, 0, 0, 0};
+      latest_probe = '{0, 1'b0, 0};
       size_land = 0;
       size_value = 0;
       sum_ref = 0;
@@ -836,7 +835,7 @@ package bvr_ref_model_pkg;
               scaled_gain(int'(cfg.slope_gain)) * longint'(slope_ref) + 32) >>> 6;
     endfunction
 
-    // A probe sizes against the reference of the STEP that ended, unclamped
+    // A probe sizes against the reference held for the chain, unclamped
     function void start_probe(detect_flags_t flags);
       probe_t probe;
 
@@ -844,8 +843,6 @@ package bvr_ref_model_pkg;
       probe.qualifies = size_of(flags.sum) >
           longint'(follow_length) + scaled_gain(int'(cfg.follow_margin));
       probe.sum = flags.sum;
-      probe.past = flags.past;
-      probe.slope = flags.slope;
       probes.push_back(probe);
       latest_probe = probe;
       probe_taken = 1'b1;
@@ -955,11 +952,11 @@ package bvr_ref_model_pkg;
         length_later = size_later;
         size_pending = 1'b0;
       end
+      // A follow-on keeps the reference of the STEP that started the chain,
+      // and its entering length can end it like the length of a later sample
       if (follow_entry) begin
-        sum_ref = latest_probe.past;
-        slope_ref = latest_probe.slope;
         length_ends = 1'b0;
-        start_size(latest_probe.sum, 1'b1);
+        start_size(latest_probe.sum, 1'b0);
       end else if (enter_step) begin
         sum_ref = flags.past;
         slope_ref = flags.slope;

@@ -598,7 +598,7 @@ module bvr_tb_scoreboard
 
     if (hold_i) hold_since_entry = 1'b1;
     if (x_valid_i) enter_update();
-    comp.tick_gain(cycle_start_i === 1'b1, int'(active_count_i));
+    comp.tick_gain(cycle_start_i === 1'b1 || hold_i === 1'b1, int'(active_count_i));
     check_duty();
 
     check_detector();

@@ -319,6 +319,21 @@ module tb_model;
     step(model, "error turns negative", -8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 386, 44263350);
     check_deriv(model, "error turns negative", -4576);
 
+    // The same limit written while held updates follow reaches u through
+    // them, and raising it again gives u_hold back. The exit then moves u by 0.
+    model = new();
+    model.cfg.kff = 16'd65535;
+    step(model, "start for held limits", 0, 1, 0, 0, 0, 821, UPDATE_START, 820, 53739520);
+    step(model, "first held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
+    model.cfg.u_max = 13'd700;
+    step(model, "held under u_max 700", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 53739520);
+    model.cfg.u_max = 13'd2047;
+    step(model, "held with u_max restored", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
+    model.cfg.u_max = 13'd700;
+    step(model, "held under u_max 700 again", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 53739520);
+    step(model, "exit after held limits", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 700, 44236800);
+    expect_equal("exit after held limits O", model.offset, -9502720);
+
     // The same limit written between two updates with no held one between
     // them still clamps the exit target
     model = new();
@@ -1422,8 +1437,9 @@ module tb_model;
 
     expect_equal("follow margin at reset", CfgDefault.fast.follow_margin, 12);
 
-    // A probe at clock 37 sizing 41 > 28 + 12 enters in clock 40. Its own
-    // entering size against past 45 is 6, so it lasts 8 clocks and arms nothing.
+    // A probe at clock 37 sizing 41 > 28 + 12 enters in clock 40. It keeps
+    // the reference 10 of the first STEP, so its entering length is 41 and
+    // ends it in clock 81, which arms the next follow-on with Q = 41.
     model = follow_model();
     seq_sample_at(model, 37, flags_of(.relock(1), .sum(51), .past(45), .slope(3)));
     expect_equal("probe taken", model.probe_taken, 1);
@@ -1436,13 +1452,14 @@ module tb_model;
     expect_equal("follow-on disarmed by its entry", model.follow_armed, 0);
     expect_equal("lockout ended", model.lockout(), 0);
     expect_equal("follow-on not counted", model.step_count, 1);
-    expect_equal("follow-on reference", model.sum_ref, 45);
-    expect_equal("follow-on entering size", model.last_size, 6);
-    seq_idle_until(model, 48);
+    expect_equal("follow-on reference", model.sum_ref, 10);
+    expect_equal("follow-on entering size", model.last_size, 41);
+    seq_idle_until(model, 81);
     expect_mode(model, "last clock of the follow-on STEP", MODE_STEP);
     model.tick(1'b1, 1'b0, no_flags());
     expect_equal("follow-on ends by its entering size", model.exit_reason, EXIT_SIZE);
-    expect_equal("entering size arms nothing", model.follow_armed, 0);
+    expect_equal("follow-on entering size arms the next", model.follow_armed, 1);
+    expect_equal("Q of the next follow-on", model.follow_length, 41);
 
     // A probe at exactly Q + margin does not qualify and the follow-on stays
     // armed for the next one
@@ -1664,9 +1681,9 @@ module tb_model;
   endfunction
 
   // Pass at N = 2, g = 10 with codes 10 and 20: S = 30, W = 16, e = 240 - 160 = 80
-  // and -80, m = 0, h = 5, so the increments are 2560 and -2560. A clear between
-  // the pass clock and the write clock counts, because the increments are added
-  // to the accumulators of the write clock.
+  // and -80, m = 0, h = 5, so the increments are 2560 and -2560. A pass in
+  // clock t is written in clock t + 18, and a clear of every trim in between
+  // cancels it.
   task automatic test_balance_pass_clear();
     bvr_balance_model_pkg::balance_model model;
     bvr_balance_model_pkg::balance_in_t in;
@@ -1681,35 +1698,35 @@ module tb_model;
     model.tick(in);
     expect_equal("first pass taken", model.passes_done, 1);
     in = balance_idle(2);
-    balance_until(model, 6, in);
-    expect_equal("not written before clock 6", model.acc[0], 0);
+    balance_until(model, 18, in);
+    expect_equal("not written before clock 18", model.acc[0], 0);
     model.tick(in);
     expect_equal("phase 0 after the first pass", model.acc[0], 2560);
     expect_equal("phase 1 after the first pass", model.acc[1], -2560);
     expect_equal("phase 2 untouched", model.acc[2], 0);
 
-    // Second pass in clock 20 on A = 0, enable low in clock 23 only
-    balance_until(model, 20, in);
-    in.cycle_start = 1'b1;
-    model.tick(in);
-    in.cycle_start = 1'b0;
-    balance_until(model, 23, in);
-    in.cfg.enable = 1'b0;
-    model.tick(in);
-    in.cfg.enable = 1'b1;
-    expect_equal("cleared in clock 23", model.acc[0], 0);
-    balance_until(model, 27, in);
-    expect_equal("phase 0 after a clear in mid-pass", model.acc[0], 2560);
-    expect_equal("phase 1 after a clear in mid-pass", model.acc[1], -2560);
-
-    // Third pass without a clear adds to what is there: 5120 and -5120
+    // Second pass in clock 40, enable low in clock 43 only
     balance_until(model, 40, in);
     in.cycle_start = 1'b1;
     model.tick(in);
     in.cycle_start = 1'b0;
-    balance_until(model, 47, in);
-    expect_equal("phase 0 after the third pass", model.acc[0], 5120);
-    expect_equal("phase 1 after the third pass", model.acc[1], -5120);
+    balance_until(model, 43, in);
+    in.cfg.enable = 1'b0;
+    model.tick(in);
+    in.cfg.enable = 1'b1;
+    expect_equal("cleared in clock 43", model.acc[0], 0);
+    balance_until(model, 60, in);
+    expect_equal("phase 0 after a clear in mid-pass", model.acc[0], 0);
+    expect_equal("phase 1 after a clear in mid-pass", model.acc[1], 0);
+
+    // Third pass in clock 80 starts from the cleared trims
+    balance_until(model, 80, in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 99, in);
+    expect_equal("phase 0 after the third pass", model.acc[0], 2560);
+    expect_equal("phase 1 after the third pass", model.acc[1], -2560);
     expect_equal("trim rounds to 0", model.trims[0], 0);
   endtask
 
@@ -1730,41 +1747,41 @@ module tb_model;
     model.tick(in);
     in.isense_valid = '0;
 
-    // Pass at N = 2 in clock 1, written in clock 7
+    // Pass at N = 2 in clock 1, written in clock 19
     in.cycle_start = 1'b1;
     model.tick(in);
     in.cycle_start = 1'b0;
-    balance_until(model, 8, in);
+    balance_until(model, 20, in);
     expect_equal("phase 0 at N = 2", model.acc[0], 2560);
 
-    // N = 3 in clock 10 clears every accumulator
-    balance_until(model, 10, in);
+    // N = 3 in clock 22 clears every accumulator
+    balance_until(model, 22, in);
     in.n = 3;
     model.tick(in);
     expect_equal("phase 0 cleared by the count change", model.acc[0], 0);
     expect_equal("phase 1 cleared by the count change", model.acc[1], 0);
     expect_equal("leave weight back at 8", model.weight, 8);
 
-    // Pass at N = 3 in clock 20
-    balance_until(model, 20, in);
+    // Pass at N = 3 in clock 40
+    balance_until(model, 40, in);
     in.cycle_start = 1'b1;
     model.tick(in);
     in.cycle_start = 1'b0;
-    balance_until(model, 27, in);
+    balance_until(model, 59, in);
     expect_equal("phase 0 at N = 3", model.acc[0], 7680);
     expect_equal("phase 1 at N = 3", model.acc[1], 0);
     expect_equal("phase 2 at N = 3", model.acc[2], -7680);
 
-    // Pass in clock 30, count change in clock 33: nothing is written in clock 36
-    balance_until(model, 30, in);
+    // Pass in clock 70, count change in clock 73: nothing is written in clock 88
+    balance_until(model, 70, in);
     in.cycle_start = 1'b1;
     model.tick(in);
     in.cycle_start = 1'b0;
-    expect_equal("pass in clock 30 taken", model.passes_done, 3);
-    balance_until(model, 33, in);
+    expect_equal("pass in clock 70 taken", model.passes_done, 3);
+    balance_until(model, 73, in);
     in.n = 2;
     model.tick(in);
-    balance_until(model, 40, in);
+    balance_until(model, 90, in);
     expect_equal("cancelled pass, phase 0", model.acc[0], 0);
     expect_equal("cancelled pass, phase 1", model.acc[1], 0);
 
@@ -1774,7 +1791,7 @@ module tb_model;
     model.tick(in);
     in.cycle_start = 1'b0;
     expect_equal("no pass in a count-change clock", model.passes_done, 3);
-    balance_until(model, 50, in);
+    balance_until(model, 110, in);
     expect_equal("nothing written after it", model.acc[0], 0);
   endtask
 
@@ -2023,7 +2040,7 @@ module tb_model;
         start_due = 1'b1;
       end else if (in.hold) begin
         if (!held_last) u_held = limit(floor_div(integral, 65536), low, high);
-        u = u_held;
+        u = limit(u_held, low, high);
         held_last = 1'b1;
         start_due = 1'b0;
       end else if (held_last || in.hold_seen || start_due || in.bank != bank_last) begin

@@ -192,7 +192,7 @@ module tb_compensator;
         pending.push_back(predict());
         pending[$].entry_cycle = cycle;
       end
-      model.tick_gain(cycle_start, int'(active_count));
+      model.tick_gain(cycle_start || hold, int'(active_count));
 
       if (duty_valid) begin
         if (pending.size() == 0) begin
