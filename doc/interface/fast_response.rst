@@ -354,54 +354,60 @@ Follow-on STEP
 
 A STEP exit is *sized* when the row of the landed L decides it (so no
 sample with ``step_return`` is valid in that clock) and that L came from a
-sample after the entering one (an L clamped to ``step_max_clocks`` is
-still an L). A sized exit arms a *follow-on*, with Q the
-length of the STEP that ended (t + 1 in its exit clock). An exit whose L
-came from the entering sample, an exit on the return and an exit at the
+sample after the entering one, or from the entry of a follow-on (an L
+clamped to ``step_max_clocks`` is still an L). A sized exit arms a
+*follow-on*, with Q the length of the STEP that ended (t + 1 in its exit
+clock). An exit whose L came from the entering sample of a STEP entered
+by ``step_event`` or ``relock``, an exit on the return and an exit at the
 maximum arm nothing. The follow-on is disarmed by any entry, by a sample
 with ``step_return`` and in any clock in which the sequencer is not
 active, so it only exists while the re-entry block is set.
 
 While the follow-on is armed, a sample whose decision clock c is in LINEAR,
 with ``relock`` and without ``step_return``, and in which no entry is
-decided, is a *probe*. Its size is computed as in STEP sizing against S_ref
-and g_ref of the STEP that ended, with ``populated_i``, ``step_gain`` and
-``slope_gain`` of clock c, and it is not clamped. With F the scale of N in
-clock c:
+decided, is a *probe*. Its size is computed as in STEP sizing against the
+S_ref and g_ref held by the sequencer (those of the STEP that ended), with
+``populated_i``, ``step_gain`` and ``slope_gain`` of clock c, and it is
+not clamped. With F the scale of N in clock c:
 
 .. code-block:: text
 
    Gm        = (follow_margin * F) >> 5
    qualifies = size > Q + Gm
 
-The sequencer keeps the ``sum``, ``past`` and ``slope`` of the latest
-probe. The probe result is known in clock c + 3. If the probe qualifies,
-the mode is LINEAR and the sequencer is active in clock c + 3, and the
-follow-on is still armed at the start of that clock (a sample in clock
-c + 3 itself does not disarm it in time), the decision in clock c + 3 is a
-follow-on entry, so STEP shows on ``mode_o`` from clock c + 4. The
-follow-on entry comes before every other row, and a sample in its clock
-then only counts toward the event counts. A probe that does not
-qualify, or whose result comes in any other state, has no effect, and the
-follow-on stays armed for the next probe.
+The sequencer keeps the ``sum`` of the latest probe. The probe result is
+known in clock c + 3. If the probe qualifies, the mode is LINEAR and the
+sequencer is active in clock c + 3, and the follow-on is still armed at the
+start of that clock (a sample in clock c + 3 itself does not disarm it in
+time), the decision in clock c + 3 is a follow-on entry, so STEP shows on
+``mode_o`` from clock c + 4. The follow-on entry comes before every other
+row, and a sample in its clock then only counts toward the event counts. A
+probe that does not qualify, or whose result comes in any other state, has
+no effect, and the follow-on stays armed for the next probe.
 
 A follow-on entry is a STEP entry for every other rule: t starts at 0, any
-lockout ends and the re-entry block stays set. It takes S_ref = ``past``
-and g_ref = ``slope`` of the latest probe, and its entering size is
-computed as for an entering sample from that probe's ``sum``, ``past`` and
-``slope``, with ``populated_i`` and the settings of clock c + 3. That L
-takes part in the exit test from clock c + 7 on. A follow-on STEP that
-ends by the L of a later sample arms the next follow-on with its own Q. A
-follow-on entry is not counted in ``step_count``.
+lockout ends and the re-entry block stays set. It keeps S_ref and g_ref,
+so every STEP of a chain of follow-ons is sized against the reference
+captured by the STEP that started the chain (by ``step_event`` or
+``relock``). Its size at entry is computed as for a later sample, with
+jump = ``sum`` of the latest probe - S_ref, and with ``populated_i`` and
+the settings of clock c + 3. That L takes part in the exit test from
+clock c + 7 on, and it ends the follow-on as soon as t + 1 >= L, like the
+L of any later sample, which replaces it. A follow-on STEP that ends by
+its size (from its entry or a later sample) arms the next follow-on with
+its own Q. A follow-on entry is not counted in ``step_count``.
 
 For example, at eight phases with the defaults (``follow_margin`` 12), a
 STEP that ended after 28 clocks is followed by another when a relock sample
 after it, and before any sample with ``step_return``, sizes above 40
-clocks against the same reference. The growth of the size from the sample
-that ended the STEP to the probe is the deficit that the newer samples
-still show, so a load that is still ramping qualifies, and a step whose
-ramp had ended before the STEP does not. At four phases the same deficit
-is twice as many clocks, and so is Gm.
+clocks against the same reference. If the probe sizes 43, the follow-on
+lasts 43 clocks unless a later sample sizes it again, and a later sample
+that sizes 50 makes it last 50 clocks, counted from its own entry.
+
+The growth of the size from the sample that ended the STEP to the probe is
+the deficit that the newer samples still show, so a load that is still
+ramping qualifies, and a step whose ramp had ended before the STEP does
+not. At four phases the same deficit is twice as many clocks, and so is Gm.
 
 STEP sizing
 ~~~~~~~~~~~
@@ -409,7 +415,8 @@ STEP sizing
 The length of a STEP is estimated from the current deficit, in clocks of
 all-on slew. The estimate is made at entry and again for every later
 sample whose decision clock keeps the STEP going. At entry the sequencer
-captures S_ref = ``past`` and g_ref = ``slope`` of the entering sample.
+captures S_ref = ``past`` and g_ref = ``slope`` of the entering sample
+(a follow-on entry keeps them, see Follow-on STEP).
 For the entering or later sample m, with N the value of ``populated_i``:
 
 .. code-block:: text
@@ -450,6 +457,8 @@ minimum lasts max(L, 4) clocks, and any other STEP lasts at least until the
 L of its second sample lands, unless a return or the maximum ends it first.
 For example, with strobes 16 clocks apart the second L lands in the clock
 with t = 19, so such a STEP is on ``mode_o`` for at least 20 clocks.
+The L at the entry of a follow-on comes from a probe, which is a later
+sample of the chain, so it ends the follow-on like any later L.
 
 Outputs and status
 ~~~~~~~~~~~~~~~~~~
