@@ -4,7 +4,8 @@
 // opposite mode. A STEP is sized from the deficit estimate in a short
 // multiply pipeline beside the mode logic and is re-sized on every sample.
 // When a STEP ends by its size while later samples still show a growing
-// deficit, a follow-on STEP starts at once, so a long ramp is served whole.
+// deficit, a follow-on STEP starts at once and is sized against the same
+// reference, so a long ramp is served whole.
 module bvr_fast_seq
   import bvr_pkg::*;
 (
@@ -82,8 +83,6 @@ module bvr_fast_seq
   logic follow_ready;
   logic enter_follow;
   sum_t probe_sum_q, probe_sum_d;
-  sum_t probe_past_q, probe_past_d;
-  slope_t probe_slope_q, probe_slope_d;
 
   // Sizing pipeline
   sum_t ref_sum_q, ref_sum_d;
@@ -185,8 +184,6 @@ module bvr_fast_seq
     follow_d = follow_q;
     served_d = served_q;
     probe_sum_d = probe_sum_q;
-    probe_past_d = probe_past_q;
-    probe_slope_d = probe_slope_q;
 
     if (!active) begin
       mode_d = MODE_LINEAR;
@@ -212,8 +209,10 @@ module bvr_fast_seq
 
     if (active && enter_step) begin
       block_d = 1'b1;
-      ref_sum_d = enter_follow ? probe_past_q : sample_i.past;
-      ref_slope_d = enter_follow ? probe_slope_q : sample_i.slope;
+      if (!enter_follow) begin
+        ref_sum_d   = sample_i.past;
+        ref_slope_d = sample_i.slope;
+      end
     end else if (active && sample_valid_i && sample_i.step_return) begin
       block_d = 1'b0;
     end
@@ -226,9 +225,7 @@ module bvr_fast_seq
       served_d = elapsed_t'(elapsed_next);
     end
     if (probe) begin
-      probe_sum_d   = sample_i.sum;
-      probe_past_d  = sample_i.past;
-      probe_slope_d = sample_i.slope;
+      probe_sum_d = sample_i.sum;
     end
   end
 
@@ -245,7 +242,7 @@ module bvr_fast_seq
       || (mode_q == MODE_STEP && sample_valid_i && !exit_step));
   always_comb begin
     if (enter_follow) begin
-      jump = jump_t'(probe_sum_q) - jump_t'(probe_past_q);
+      jump = jump_t'(probe_sum_q) - jump_t'(ref_sum_q);
     end else if (enter_step) begin
       jump = jump_t'(sample_i.sum) - jump_t'(sample_i.past);
     end else begin
@@ -303,11 +300,11 @@ module bvr_fast_seq
     end else begin
       s1_valid_q <= resize;
       if (resize) begin
-        s1_entry_q      <= enter_step;
+        s1_entry_q      <= enter_step && !enter_follow;
         s1_jump_q       <= jump;
         s1_probe_q      <= probe;
         s1_margin_q     <= scaled_gain_t'(margin_product >> SlewScaleFracW);
-        s1_slope_q      <= enter_follow ? probe_slope_q : enter_step ? sample_i.slope : ref_slope_q;
+        s1_slope_q      <= enter_step && !enter_follow ? sample_i.slope : ref_slope_q;
         s1_step_gain_q  <= scaled_gain_t'(step_gain_product >> SlewScaleFracW);
         s1_slope_gain_q <= scaled_gain_t'(slope_gain_product >> SlewScaleFracW);
         s1_min_q        <= cfg_i.step_min_clocks;
@@ -363,8 +360,6 @@ module bvr_fast_seq
       follow_q        <= 1'b0;
       served_q        <= '0;
       probe_sum_q     <= '0;
-      probe_past_q    <= '0;
-      probe_slope_q   <= '0;
       step_count_q    <= '0;
       release_count_q <= '0;
     end else begin
@@ -381,8 +376,6 @@ module bvr_fast_seq
       follow_q        <= follow_d;
       served_q        <= served_d;
       probe_sum_q     <= probe_sum_d;
-      probe_past_q    <= probe_past_d;
-      probe_slope_q   <= probe_slope_d;
       step_count_q    <= step_count_d;
       release_count_q <= release_count_d;
     end

@@ -606,8 +606,9 @@ module tb_fast_seq;
   // the defaults, closed through the design's mode. Outside fast mode the
   // linear loop is taken as pinned at u_max while the output is low, and the
   // ADC delivers each conversion one sample period after taking it.
-  task automatic ramp_run(input bit enable, output real undershoot, output int step_entries,
-                          output int step_clocks, output real peak);
+  task automatic ramp_run(input real base, input real amount, input bit enable,
+                          output real undershoot, output int step_entries, output int step_clocks,
+                          output real peak);
     detector_model detector;
     real load;
     real inductor;
@@ -620,8 +621,8 @@ module tb_fast_seq;
     cfg.enable = enable;
     detector = new();
     detector.cfg.predict_en = 1'b0;
-    load = 0.0;
-    inductor = 0.0;
+    load = base;
+    inductor = base;
     capacitor = 0.0;
     converted = 0;
     undershoot = 0.0;
@@ -635,8 +636,8 @@ module tb_fast_seq;
       detect_result_t result;
 
       // Load ramp from clock 200, inductors slew all-on while STEP is shown
-      if (clock >= 200) load = 120.0 < (clock - 200) * ClockSeconds * 400.0e6 ?
-          120.0 : (clock - 200) * ClockSeconds * 400.0e6;
+      if (clock >= 200) load = base + (amount < (clock - 200) * ClockSeconds * 400.0e6 ?
+          amount : (clock - 200) * ClockSeconds * 400.0e6);
       if (mode == MODE_STEP) inductor += AllOnSlew * ClockSeconds;
       if (mode == MODE_RELEASE) inductor -= 8.0 * 0.8 / 150.0e-9 * ClockSeconds;
       if (mode == MODE_LINEAR && error > 0.0 && inductor < load) inductor += LinearSlew * ClockSeconds;
@@ -678,10 +679,10 @@ module tb_fast_seq;
     int ignored_clocks;
     real ignored_peak;
 
-    ramp_run(1'b1, undershoot_on, step_entries, step_clocks, peak);
+    ramp_run(0.0, 120.0, 1'b1, undershoot_on, step_entries, step_clocks, peak);
     events = model.step_count;
     apply_reset();
-    ramp_run(1'b0, undershoot_off, ignored_entries, ignored_clocks, ignored_peak);
+    ramp_run(0.0, 120.0, 1'b0, undershoot_off, ignored_entries, ignored_clocks, ignored_peak);
     cut = 100.0 * (1.0 - undershoot_on / undershoot_off);
     $display("120 A ramp: %0d STEP entries, %0d clocks of STEP, inductors peak at %.1f A",
              step_entries, step_clocks, peak);
@@ -692,6 +693,25 @@ module tb_fast_seq;
           "%0d STEP entries for one slow ramp", step_entries));
     check(cut >= 35.0, $sformatf("undershoot cut %.1f %%", cut));
     check(peak < 1.2 * 120.0, $sformatf("inductors peaked at %.1f A for a 120 A load", peak));
+  endtask
+
+  // A ramp from 2 A by the given amount, of which the STEP chain must deliver
+  // at least 75 % at all-on slew without a surplus above 20 % of the load
+  task automatic ramp_served(input real amount);
+    real undershoot;
+    real peak;
+    real served;
+    int step_entries;
+    int step_clocks;
+
+    ramp_run(2.0, amount, 1'b1, undershoot, step_entries, step_clocks, peak);
+    served = step_clocks * AllOnSlew * ClockSeconds;
+    $display("2 to %.0f A ramp: %0d STEP entries, %0d clocks of STEP (%.1f A), peak %.1f A",
+             2.0 + amount, step_entries, step_clocks, served, peak);
+    check(model.step_count == 1, $sformatf("%0d confirmed steps for one ramp", model.step_count));
+    check(served >= 0.75 * amount, $sformatf("STEP delivered %.1f A of a %.0f A step", served,
+                                             amount));
+    check(peak < 1.2 * (2.0 + amount), $sformatf("inductors peaked at %.1f A", peak));
   endtask
 
   // Follow-on STEP after a sized exit, from a relock sample that sizes above Q + minimum
@@ -717,14 +737,14 @@ module tb_fast_seq;
     check(mode == MODE_STEP && entries[MODE_STEP] == 2, "follow-on not entered");
     check(model.step_count == 1, "follow-on counted as a step");
 
-    // Its entering size is 43 - 33 = 10, above the minimum, and the next sample
-    // sizes 53 - 33 = 20 against the probe's past, which lands at t = 16
+    // Its entering size is 43 against the first reference, not the probe's past.
+    // The next sample sizes 30, which lands at t = 16 and ends it at t = 29.
     tick(Spacing - 4);
-    send(make_sample(.sum(53), .past(-99)));
-    send_quiet(1, 53);
-    check(last_step() == 20, $sformatf("follow-on lasted %0d, expected 20", last_step()));
+    send(make_sample(.sum(30), .past(-99)));
+    send_quiet(1, 30);
+    check(last_step() == 30, $sformatf("follow-on lasted %0d, expected 30", last_step()));
 
-    // The follow-on re-arms with Q = 20, and a return disarms it
+    // The follow-on re-arms with Q = 30, and a return disarms it
     send(make_sample(.step_return(1), .sum(60), .past(0)));
     send(make_sample(.relock(1), .sum(90), .past(0)));
     check(entries[MODE_STEP] == 2, "follow-on after a return");
@@ -762,6 +782,28 @@ module tb_fast_seq;
     check(entries[MODE_STEP] == 6, "follow-on armed again after a disarm");
     steps = entries[MODE_STEP];
     check(steps == 6, "six STEP entries");
+  endtask
+
+  // A follow-on keeps the reference of the STEP that started the chain. At the
+  // defaults and eight phases the first STEP is sized 27 from a sum of 78, a
+  // probe at 92 sizes 32 (not above 27 + 12) and one at 120 sizes 41. The
+  // follow-on takes 41 at entry and 48 from a sum of 141, all against S_ref = 0.
+  task automatic test_follow_on_chain();
+    cfg = CfgDefault.fast;
+    send(make_sample(.step(1), .relock(1), .sum(41), .past(0), .slope(7)));
+    send(make_sample(.relock(1), .sum(78), .past(23), .slope(7)));
+    send(make_sample(.relock(1), .sum(92), .past(41), .slope(7)));
+    check(last_step() == 27 && entries[MODE_STEP] == 1, $sformatf(
+          "first STEP lasted %0d, expected 27", last_step()));
+    send(make_sample(.relock(1), .sum(120), .past(78), .slope(7)));
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2, "follow-on not entered");
+    repeat (3) send(make_sample(.relock(1), .sum(141), .past(92), .slope(7)));
+    check(last_step() == 48, $sformatf("follow-on lasted %0d, expected 48", last_step()));
+
+    // The next probe at the same size is below the new Q + margin
+    send(make_sample(.relock(1), .sum(141), .past(120), .slope(7)));
+    send(make_sample(.step_return(1), .sum(141), .past(141)));
+    check(entries[MODE_STEP] == 2 && model.step_count == 1, "chain did not end after one follow-on");
   endtask
 
   // Random flags, settings, arming and resets
@@ -836,6 +878,9 @@ module tb_fast_seq;
       "reset":        test_reset();
       "slow_ramp":    test_slow_ramp();
       "follow_on":    test_follow_on();
+      "follow_on_chain": test_follow_on_chain();
+      "ramp_122a":    ramp_served(120.0);
+      "ramp_82a":     ramp_served(80.0);
       "random":       test_random(3000);
       default:        fail({"unknown test ", test_name});
     endcase
