@@ -15,9 +15,11 @@ and the overcurrent defaults, done by the author of those rules, and the
 independent review of these two changes is still to be done. Rows S to W
 come from case work on the follow-on STEP, done against the requirements
 and the changed sections of the specification before its RTL by the author
-of the rule, and its independent review is also still to be done. A covering
-test listed as a known issue in the README runs in
-``make test`` but does not pass yet. Test names are written as area/test.
+of the rule. Rows X and Y come from the independent review of the follow-on
+rule, which worked cases through an integer copy of the detector and the
+sequencer with an averaged plant. A covering test listed as a known issue
+in the README runs in ``make test`` but does not pass yet. Test names are
+written as area/test.
 
 .. list-table::
    :header-rows: 1
@@ -449,9 +451,9 @@ test listed as a known issue in the README runs in
        and a chain of STEPs of up to 96 clocks each can follow while d
        stays above the relock level.
      - low
-     - None. Each follow-on needs a deficit that grew by more than the
-       margin against its own reference, so the chain ends as soon as the
-       inductors catch up. A pinned ADC gives d = 0 six samples after the pin, so
+     - None. Each follow-on needs a probe that sizes more than the margin
+       above the length of the STEP before it, against the same reference,
+       so the chain ends as soon as the inductors catch up. A pinned ADC gives d = 0 six samples after the pin, so
        it makes no probe. Overcurrent protection bounds the current.
      - top/adc_pinned_fast_high, fast_seq/random
    * - W
@@ -464,3 +466,38 @@ test listed as a known issue in the README runs in
        clock that is not active disarm it.
      - fast_seq/follow_on (disarm with a probe in flight),
        fast_seq/random
+   * - X
+     - A 2 to 122 A ramp at 400 A/us at eight phases and 1.2 V. The first
+       STEP ends by its size with 40 A in the inductors, and the follow-on
+       starts 26 clocks later against a 65 A deficit.
+       It took S_ref from the past of its probe, which already contains
+       that deficit, so it was sized only to the growth since the probe
+       (22 clocks). The chain ended with 49 A, about 40 % of the step, left
+       to the linear loop (46 A at 0.6 V).
+     - high
+     - A follow-on keeps S_ref and g_ref of the STEP that started the
+       chain, and its entering L, taken from the probe against that
+       reference, ends it like any later L. With the samples of the example
+       the follow-on lasts 48 clocks and the chain ends there.
+     - fast_seq/follow_on_chain, fast_seq/ramp_122a (the chain delivers at
+       least 75 % of the step), fast_seq/follow_on, top/step_grid_8ph_0v6
+       and top/step_grid_8ph_1v2 (80 and 120 A cases)
+   * - Y
+     - A 2 to 82 A ramp at eight phases and 1.2 V. The first STEP ends by
+       its size after 25 clocks with 42 A still missing. The two probes
+       size 32 and 36, not above Q + 12 = 37, because a probe made after
+       the STEP already shows only the deficit that is left, and comparing
+       it with Q counts the delivered current twice. d then stays between
+       9 and 19, so neither a probe nor a return comes, and 52 % of the
+       step is left to the linear loop.
+     - medium
+     - None in this release. Qualifying the probe against the margin
+       after taking off the sag since the reference (its size less
+       Gs * (past - S_ref) / 64) started follow-ons from 70 to 100 A that
+       left a surplus of 20 to 36 A in the plant of the sequencer
+       testbench, because the follow-on is still sized against the sagged
+       reference. Clearing the re-entry block on a sample at
+       ``step_level`` does not help either, because the step run of the
+       detector has not ended and raises no new ``step_event``. The 60 to
+       80 A steps keep one STEP and the linear loop.
+     - fast_seq/ramp_82a (known issue, the STEP delivers 38.9 A of 80 A)
