@@ -196,15 +196,34 @@ samples after such a STEP sized 13 to 17 clocks against an 8-clock STEP in
 periods. And the probe needs the relock level, so it only fires while the
 output is still falling fast.
 
-The follow-on is an ordinary entry for the rest of the sequencer. It takes
-the probe's ``past`` and slope as its reference and is sized from the
-probe like an entering sample, so its own later samples can re-arm the
-next follow-on. The probe's size goes through the same three sizing stages
-as any other sample, and the entry is decided in the clock the size comes
-out, three clocks after the probe, so the decision sees one 13-bit compare
-more than before. Samples are 16 clocks apart, so at most one probe is in
-flight and one register set (sum, past and slope of the latest probe)
-serves the entry.
+The follow-on is an ordinary entry for the rest of the sequencer, except
+that it keeps the reference of the STEP that started the chain. Its first
+L is the probe's size against that reference, and that L can end it like
+any later one, so its own later samples can re-arm the next follow-on. We
+first took the probe's ``past`` and slope as the new reference. The probe
+comes one or two samples after the STEP, so its ``past`` already holds the
+sag of the deficit that is left, and the follow-on was sized only to the
+growth since the probe. On a 2 to 122 A ramp that left about 40 % of the
+step to the linear loop. Against the first reference, the same samples
+give one follow-on of 48 clocks (fast_seq/follow_on_chain).
+
+The probe's size goes through the same three sizing stages as any other
+sample, and the entry is decided in the clock the size comes out, three
+clocks after the probe, so the decision sees one 13-bit compare more than
+before. At entry the kept ``sum`` of the probe goes through the stages
+again against the held reference. Samples are 16 clocks apart, so at most
+one probe is in flight and one register serves the entry.
+
+Steps of 60 to 80 A can still fall between the two rules. A probe made
+after the STEP shows only the deficit that is left, yet it is compared
+with Q + Gm, which counts the delivered current twice. On a 2 to 82 A ramp
+the probes sized 32 and 36 against Q + Gm = 37, and d then settled between
+9 and 19, so no further probe and no return came. Comparing the probe
+with Gm alone, after taking off the sag since the reference, started
+follow-ons on 70 to 100 A ramps that overshot by 20 to 36 A in the plant
+of the sequencer testbench, because the follow-on itself is still sized
+against the sagged reference. We left the rule as it is for now, and
+fast_seq/ramp_82a stays as a known issue.
 
 With the follow-on, the step grids of ``make test`` (top/step_grid_8ph_0v6
 and top/step_grid_8ph_1v2) gave these undershoot cuts against the same
