@@ -225,13 +225,17 @@ of the sequencer testbench, because the follow-on itself is still sized
 against the sagged reference. We left the rule as it is for now, and
 fast_seq/ramp_82a stays as a known issue.
 
-With the follow-on, the step grids of ``make test`` (top/step_grid_8ph_0v6
-and top/step_grid_8ph_1v2) gave these undershoot cuts against the same
-build with ``fast.enable`` at 0:
+With the follow-on sized against the first reference, the step grids of
+``make test`` (top/step_grid_8ph_0v6 and top/step_grid_8ph_1v2) gave these
+undershoot cuts against the same build with ``fast.enable`` at 0. The
+figures in parentheses are those of the earlier rule, in which the
+follow-on took the probe's ``past`` as its reference. The run was made
+before the reference model followed the change, so its scoreboard
+reported mismatches in the follow-on STEPs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 42
+   :widths: 12 10 17 17 44
 
    * - Step
      - Position
@@ -240,31 +244,37 @@ build with ``fast.enable`` at 0:
      - STEP entries and clocks (0.6 V, 1.2 V)
    * - 80 A
      - 3
-     - 64.5 %
-     - 63.5 %
-     - 2 and 45, 2 and 51
+     - 64.4 % (64.5)
+     - 63.3 % (63.5)
+     - 2 and 54, 2 and 57
    * - 80 A
      - 11
-     - 59.1 %
-     - 59.4 %
-     - 2 and 50, 2 and 53
+     - 59.0 % (59.1)
+     - 68.7 % (59.4)
+     - 2 and 48, 2 and 66
    * - 120 A
      - 7
-     - 65.5 %
-     - 57.6 %
-     - 3 and 69, 2 and 58
+     - 67.5 % (65.5)
+     - 74.5 % (57.6)
+     - 2 and 83, 2 and 81
    * - 120 A
      - 15
-     - 69.7 %
-     - 67.3 %
-     - 2 and 62, 2 and 67
+     - not measured
+     - not measured
+     - 2 and 88, 2 and 89
 
-The 120 A figures at position 15 come from a run of the same grids with a
-debug print in the sequencer, which gave the same undershoot with fast
-mode. In the committed run, the overvoltage fault that follows the 120 A
-case at position 7 (also seen with the rule before the follow-on) left the
-rail unsettled for the case without fast mode. Every
-40 A step kept one STEP of 20 to 27 clocks at eight phases.
+At position 15 the case without fast mode follows an overvoltage fault
+after the 120 A case at position 7, so it has no undershoot to compare
+with. With fast mode that step dipped 32.8 mV at 0.6 V and 29.2 mV at
+1.2 V (32.5 and 35.9 mV with the earlier rule). The same faults come in
+both rules, and at 0.6 V a fault also follows the fast-mode half of the
+grid, so the 40 A case at position 0 without fast mode is lost too. The
+earlier rule also latched a phase overcurrent in the 120 A case at
+position 7 at 1.2 V, which the new one did not. The inductors now peak
+higher on the longest ramps (146.5 A against 134.0 A for 120 A at
+position 15 at 0.6 V), because the later samples of a follow-on still see
+the sag since the first reference. Every 40 A step kept one STEP of 20 to
+27 clocks at eight phases, and detection took at most 208.3 ns.
 
 Before this rule we tried two other ways, in top-level runs with the
 scoreboard comparison off. Adding half the clocks elapsed at a later
