@@ -196,23 +196,46 @@ samples after such a STEP sized 13 to 17 clocks against an 8-clock STEP in
 periods. And the probe needs the relock level, so it only fires while the
 output is still falling fast.
 
-The follow-on is an ordinary entry for the rest of the sequencer. It takes
-the probe's ``past`` and slope as its reference and is sized from the
-probe like an entering sample, so its own later samples can re-arm the
-next follow-on. The probe's size goes through the same three sizing stages
-as any other sample, and the entry is decided in the clock the size comes
-out, three clocks after the probe, so the decision sees one 13-bit compare
-more than before. Samples are 16 clocks apart, so at most one probe is in
-flight and one register set (sum, past and slope of the latest probe)
-serves the entry.
+The follow-on is an ordinary entry for the rest of the sequencer, except
+that it keeps the reference of the STEP that started the chain. Its first
+L is the probe's size against that reference, and that L can end it like
+any later one, so its own later samples can re-arm the next follow-on. We
+first took the probe's ``past`` and slope as the new reference. The probe
+comes one or two samples after the STEP, so its ``past`` already holds the
+sag of the deficit that is left, and the follow-on was sized only to the
+growth since the probe. On a 2 to 122 A ramp that left about 40 % of the
+step to the linear loop. Against the first reference, the same samples
+give one follow-on of 48 clocks (fast_seq/follow_on_chain).
 
-With the follow-on, the step grids of ``make test`` (top/step_grid_8ph_0v6
-and top/step_grid_8ph_1v2) gave these undershoot cuts against the same
-build with ``fast.enable`` at 0:
+The probe's size goes through the same three sizing stages as any other
+sample, and the entry is decided in the clock the size comes out, three
+clocks after the probe, so the decision sees one 13-bit compare more than
+before. At entry the kept ``sum`` of the probe goes through the stages
+again against the held reference. Samples are 16 clocks apart, so at most
+one probe is in flight and one register serves the entry.
+
+Steps of 60 to 80 A can still fall between the two rules. A probe made
+after the STEP shows only the deficit that is left, yet it is compared
+with Q + Gm, which counts the delivered current twice. On a 2 to 82 A ramp
+the probes sized 32 and 36 against Q + Gm = 37, and d then settled between
+9 and 19, so no further probe and no return came. Comparing the probe
+with Gm alone, after taking off the sag since the reference, started
+follow-ons on 70 to 100 A ramps that overshot by 20 to 36 A in the plant
+of the sequencer testbench, because the follow-on itself is still sized
+against the sagged reference. We left the rule as it is for now, and
+fast_seq/ramp_82a stays as a known issue.
+
+With the follow-on sized against the first reference, the step grids of
+``make test`` (top/step_grid_8ph_0v6 and top/step_grid_8ph_1v2) gave these
+undershoot cuts against the same build with ``fast.enable`` at 0. The
+figures in parentheses are those of the earlier rule, in which the
+follow-on took the probe's ``past`` as its reference. The run was made
+before the reference model followed the change, so its scoreboard
+reported mismatches in the follow-on STEPs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 42
+   :widths: 12 10 17 17 44
 
    * - Step
      - Position
@@ -221,31 +244,37 @@ build with ``fast.enable`` at 0:
      - STEP entries and clocks (0.6 V, 1.2 V)
    * - 80 A
      - 3
-     - 64.5 %
-     - 63.5 %
-     - 2 and 45, 2 and 51
+     - 64.4 % (64.5)
+     - 63.3 % (63.5)
+     - 2 and 54, 2 and 57
    * - 80 A
      - 11
-     - 59.1 %
-     - 59.4 %
-     - 2 and 50, 2 and 53
+     - 59.0 % (59.1)
+     - 68.7 % (59.4)
+     - 2 and 48, 2 and 66
    * - 120 A
      - 7
-     - 65.5 %
-     - 57.6 %
-     - 3 and 69, 2 and 58
+     - 67.5 % (65.5)
+     - 74.5 % (57.6)
+     - 2 and 83, 2 and 81
    * - 120 A
      - 15
-     - 69.7 %
-     - 67.3 %
-     - 2 and 62, 2 and 67
+     - not measured
+     - not measured
+     - 2 and 88, 2 and 89
 
-The 120 A figures at position 15 come from a run of the same grids with a
-debug print in the sequencer, which gave the same undershoot with fast
-mode. In the committed run, the overvoltage fault that follows the 120 A
-case at position 7 (also seen with the rule before the follow-on) left the
-rail unsettled for the case without fast mode. Every
-40 A step kept one STEP of 20 to 27 clocks at eight phases.
+At position 15 the case without fast mode follows an overvoltage fault
+after the 120 A case at position 7, so it has no undershoot to compare
+with. With fast mode that step dipped 32.8 mV at 0.6 V and 29.2 mV at
+1.2 V (32.5 and 35.9 mV with the earlier rule). The same faults come in
+both rules, and at 0.6 V a fault also follows the fast-mode half of the
+grid, so the 40 A case at position 0 without fast mode is lost too. The
+earlier rule also latched a phase overcurrent in the 120 A case at
+position 7 at 1.2 V, which the new one did not. The inductors now peak
+higher on the longest ramps (146.5 A against 134.0 A for 120 A at
+position 15 at 0.6 V), because the later samples of a follow-on still see
+the sag since the first reference. Every 40 A step kept one STEP of 20 to
+27 clocks at eight phases, and detection took at most 208.3 ns.
 
 Before this rule we tried two other ways, in top-level runs with the
 scoreboard comparison off. Adding half the clocks elapsed at a later
