@@ -108,8 +108,7 @@ I = 675 and O = -145. The first normal update finds T = 820 above 700 with
 B = -36.25 and drops the offset, so u stays at 700 while the error is
 positive and follows the loop as soon as it turns negative, instead of
 waiting for the integrator to come down from 820. The exit update itself
-is not affected, so with unchanged limits the hand-back stays within
-1 LSB.
+is not affected, so the hand-back stays within 1 LSB.
 
 Update kinds
 ~~~~~~~~~~~~
@@ -128,8 +127,11 @@ in this order:
    and the next update with ``run_i`` 1 is the start update. The update
    does not count as held for rule 3.
 2. ``hold_i`` is 1 (held): on the first held update u_hold =
-   sat(I >>> 16, u_min, u_max) is captured. u = u_hold, and I, O, D_prev
-   and x_prev are unchanged.
+   sat(I >>> 16, u_min, u_max) is captured. Every held update gives u =
+   sat(u_hold, u_min, u_max) with the limits of its own entry clock, and
+   I, O, D_prev and x_prev are unchanged. u_hold itself keeps the captured
+   value, so a limit that is lowered and raised again during one hold
+   gives u_hold back.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
    with u_target = sat(u_prev, u_min, u_max), where u_prev is the previous
    update's u. That is u_hold when the previous update was held. When the hold fell between two entries, no
@@ -163,12 +165,23 @@ The target of an exit or swap preload is clamped to the limits of the
 update. A limit written during a fast mode would otherwise be preloaded
 into I as a windup of u_prev minus the limit, and u would sit at the
 limit until the integrator had worked it off. An exit or swap preload
-therefore moves u by at most 1 LSB from the previous output (exactly 0
-with these formats, as long as u_prev lies between u_min and u_max of this
-update, which a limit written during a hold can break), and the derivative
-restarts from the preload sample. The previous bank and gain shift for
-rule 5 are those of the previous update of any kind, and before the first
-update after reset they are bank 0 and g = 0.
+moves u by at most 1 LSB from the previous output (exactly 0 with these
+formats) whenever u_prev lies between u_min and u_max of the update, and
+the derivative restarts from the preload sample.
+
+A limit written during a hold therefore reaches u through the held
+updates that follow it, where the DPWM ignores u, and not at the exit.
+For example, with u_hold = 820 and u_max lowered to 700 during a STEP, the
+held updates after the write give u = 700, and the exit preloads I = 700 -
+P and gives u = 700 again. A limit written after the entry clock of the
+last held update (or during a hold that falls between two entries, with
+no held update at all) is seen first by the exit update. That update
+clamps u to the new limit as any update does after a limit write, and it
+is the only case in which an exit moves u by more than 1 LSB.
+
+The previous bank and gain shift for rule 5 are those of the previous
+update of any kind, and before the first update after reset they are
+bank 0 and g = 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
 exactly 9 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
@@ -218,10 +231,10 @@ active count N so that N x 2^g lies between 5 and 8:
    * - 5 to 8
      - 0
 
-g is a register. In every clock with ``cycle_start_i`` high it takes the
-value for ``active_count_i`` of that clock, and the new value is used from
-the next clock on, so an update whose entry clock is the cycle-start clock
-still uses the old g. Between cycle starts g holds, whatever the count
+g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high
+it takes the value for ``active_count_i`` of that clock, and the new value
+is used from the next clock on, so an update whose entry clock is such a
+clock still uses the old g. In other clocks g holds, whatever the count
 does. The first update after a change of g is a swap preload (rule 5), so
 u moves by at most 1 LSB at a count change (exactly 0 when the previous u
 lies between u_min and u_max of the update), the derivative restarts from
@@ -239,18 +252,22 @@ that the scoreboard can follow g.
 The STEP set-all raises the active count to the populated count in the
 clock after the STEP begins, in the middle of a cycle, and the count stays
 there after the STEP until the phase manager drops phases again. g follows
-at the next cycle start. Every update in the STEP is held and uses no
-coefficients, so a STEP that spans a cycle start ends with an exit preload
-under the new g and no swap follows. A STEP shorter than that, which
-begins and ends between two cycle starts, ends with an exit preload under
-the old g. The next cycle start then changes g and the update after it is
-a swap preload, so for at most one carrier period (512 clocks, eight
-updates) the normal updates run the gain of the old, smaller count on
-more phases. For example, a 300-clock STEP with one phase active and four
-populated leaves g = 3 on four phases for up to 512 clocks, twice the
-loop gain of the design and within its gain margin. With eight phases
-populated it is eight times the gain, beyond the margin, but only for
-those eight updates, and no count change moves u by more than 1 LSB.
+in the next clock, because ``hold_i`` is high through the STEP. Every
+update in a hold is held and uses no coefficients, so the exit preload
+runs under the new g with u exact, and no swap preload follows. This also
+holds for a short STEP that begins and ends between two cycle starts. For
+example, with one phase active and eight populated, a 40-clock STEP that
+begins 100 clocks after a cycle start ends with an exit preload under
+g = 0, and the cycle start after it leaves g at 0. A RELEASE leaves the
+count alone, so g keeps its value through it, and a count change that
+does fall in a RELEASE (a phase drop ending in it) is taken in the same
+way as in a STEP.
+
+When the count changes in the first clock after the hold (``hold_i`` low
+and no cycle start), g keeps the value of the last hold clock. The exit
+preload uses that g, and the change reaches g at the next cycle start,
+where the next update is a swap preload as usual. A count change in the
+last clock of the hold is taken by g and absorbed by the exit preload.
 
 Coefficient banks
 ~~~~~~~~~~~~~~~~~
