@@ -10,7 +10,9 @@ the units ran at the top level (STEP sizing scaled by the populated count,
 the hand-back offset bleed, trims cleared at a count change and the
 load-line hysteresis). Rows J to M come from working concrete cases through
 the compensator's gain shift with the active count and the limit rules at a
-fast-mode exit. Rows N to Q come from case work on the settable phase floor
+fast-mode exit. An independent second pass over the same rules
+reopened row M and added row X, and row Y is the case that the row X fix
+leaves open. Rows N to Q come from case work on the settable phase floor
 and the overcurrent defaults, done by the author of those rules, and the
 independent review of these two changes is still to be done. Rows S to W
 come from case work on the follow-on STEP, done against the requirements
@@ -356,16 +358,21 @@ test listed as a known issue in the README runs in
        for, so no transient of P or D drops the offset.
      - compensator/swap_handback
    * - M
-     - A STEP of 300 clocks with one phase active and eight populated
+     - A STEP of 40 clocks with one phase active and eight populated
        begins and ends between two cycle starts. The exit preload still
-       uses g = 3, and until the next cycle start the loop runs eight times
-       its design gain on eight phases, beyond the 16.4 dB gain margin.
-     - low
-     - None. g changes only at a cycle start, as the bank does, and the
-       next cycle start comes within 512 clocks (eight updates), when a
-       swap preload hands over to g = 0 without a step of u.
-     - compensator/count_change (a count change inside a hold and on the
-       exit update); the top-level case is not yet run
+       uses g = 3, and until the next cycle start (up to eight updates)
+       the loop runs eight times its design gain on eight phases (18.1 dB,
+       loop gain 1.21 at -180 degrees), beyond the 16.4 dB gain margin and
+       with the largest error of the transient.
+     - medium
+     - g also loads from the active count in every clock with ``hold_i``
+       high. The set-all raises the count in the clock after the STEP
+       begins, every update in the hold is held, and the exit preload runs
+       under g = 0 with u exact and no swap preload after it. A count
+       change in the clock after the hold waits for the next cycle start
+       and its swap preload.
+     - compensator/short_step, compensator/hold_count_edge,
+       compensator/count_change; the top-level case is not run
    * - N
      - A 120 A step from 2 A at 1.2 V with fast mode on, 8 phases. The
        inductor total peaks at 150.6 A and 157.5 A in the two cases, the
@@ -464,3 +471,23 @@ test listed as a known issue in the README runs in
        clock that is not active disarm it.
      - fast_seq/follow_on (disarm with a probe in flight),
        fast_seq/random
+   * - X
+     - u_hold = 820 and u_max is lowered to 700 during a STEP. The exit
+       target is sat(820) = 700, so the exit moves u by 120 LSB, against
+       the invariant that u steps by at most 1 LSB when fast mode exits.
+     - low
+     - Every held update outputs sat(u_hold, u_min, u_max) with the limits
+       of its own entry clock, so u reaches 700 inside the hold, where the
+       DPWM ignores it, and the exit moves u by 0. Rows F and K stand.
+     - compensator/limit_write_step, compensator/limit_write_release,
+       assertion ``a_exit_step``
+   * - Y
+     - As row X, but u_max is written after the entry clock of the last
+       held update, or during a STEP that falls between two entries and
+       has no held update. The exit is the first update to see the limit
+       and moves u to it.
+     - low
+     - None. The step is the limit write itself, which moves u at the next
+       update in any mode, and honoring the new limit comes first. The
+       window is at most one update period (64 clocks) per fast mode.
+     - compensator/limit_change_exit

@@ -9,8 +9,9 @@
 // An exit preload records how far it moved the integrator, and normal updates
 // bleed a quarter of that hand-back offset out again, so repeated fast modes
 // cannot walk the integrator away. Kp, Ki and Kd are scaled by a power of two
-// taken from the active phase count at each cycle start, and a change of that
-// shift is handed over with a preload like a bank swap.
+// taken from the active phase count at each cycle start and through every
+// hold, and a change of that shift is handed over with a preload like a bank
+// swap.
 module bvr_compensator
   import bvr_pkg::*;
 (
@@ -131,11 +132,13 @@ module bvr_compensator
   gain_shift_t gain_shift_q;
   gain_shift_t prev_shift_q, prev_shift_d;
 
-  // Gain shift, taken at each cycle start
+  // Gain shift
+  // Also loaded while held, so the count raised by the STEP set-all reaches the exit preload
+  // even when the STEP falls between two cycle starts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain_shift_q <= '0;
-    end else if (cycle_start_i) begin
+    end else if (cycle_start_i || hold_i) begin
       gain_shift_q <= comp_gain_shift(active_count_i);
     end
   end
@@ -761,7 +764,9 @@ module bvr_compensator
       sat_high = 1'b0;
       sat_low = 1'b0;
     end else if (s8_kind_q == UPDATE_HELD) begin
-      u = s8_held_duty_q;
+      // Clamped again with this update's limits, so a limit written during the hold is
+      // already in u when the exit preload starts from it
+      u = sat_duty(int_t'({1'b0, s8_held_duty_q}), s8_limits_q.u_min, s8_limits_q.u_max);
       sat_high = 1'b0;
       sat_low = 1'b0;
     end
@@ -857,25 +862,29 @@ module bvr_compensator
   end
 
   // Preload step check
-  limits_t limits_prev_q;
-  logic    step_checked;
-  duty_t   step_size;
+  limits_t      limits_prev_q;
+  update_kind_e kind_prev_q;
+  logic         step_checked;
+  duty_t        step_size;
+  logic         limits_ordered;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limits_prev_q <= '0;
+      kind_prev_q   <= UPDATE_STOPPED;
     end else if (s8_valid_q) begin
       limits_prev_q <= s8_limits_q;
+      kind_prev_q   <= s8_kind_q;
     end
   end
 
-  // A limit write between two updates lets a preload clamp u, and so can a held u_hold that
-  // predates a write made during the hold, or inverted limits. We only check the step when the
-  // limits match the previous update's and its u lies inside them.
+  // A limit write between two updates lets a preload clamp u, and so do inverted limits. We only
+  // check the step when the limits match the previous update's and its u lies inside them.
   assign step_checked = (s8_kind_q == UPDATE_EXIT || s8_kind_q == UPDATE_SWAP) &&
       s8_limits_q == limits_prev_q &&
       u_prev_q >= s8_limits_q.u_min && u_prev_q <= s8_limits_q.u_max;
   assign step_size = u >= u_prev_q ? u - u_prev_q : u_prev_q - u;
+  assign limits_ordered = s8_limits_q.u_min <= s8_limits_q.u_max;
 
   // Exact sums, to show that the 32-bit ones never wrap
   logic signed [WideW-1:0] pi_new_exact;
@@ -931,6 +940,13 @@ module bvr_compensator
               s3_valid_q |-> integral_sum_unbled == WideW'(acc_t'(integral_sum_unbled)))
   `BVR_ASSERT(a_preload_sum_fits, s6_valid_q |-> sum_preload_exact == WideW'(sum_preload))
   `BVR_ASSERT(a_preload_step, s8_valid_q && step_checked |-> step_size <= duty_t'(1))
+  `BVR_ASSERT(a_exit_step, s8_valid_q && s8_kind_q == UPDATE_EXIT && limits_ordered &&
+              s8_limits_q == limits_prev_q && kind_prev_q != UPDATE_STOPPED
+              |-> step_size <= duty_t'(1))
+  `BVR_ASSERT(a_held_in_limits, s8_valid_q && s8_kind_q == UPDATE_HELD && limits_ordered
+              |-> u >= s8_limits_q.u_min && u <= s8_limits_q.u_max)
+  `BVR_ASSERT(a_hold_loads_shift,
+              hold_i |=> gain_shift_q == comp_gain_shift($past(active_count_i)))
   `BVR_ASSERT(a_latency, duty_valid_o == (since_entry_q == SinceW'(CompLatency - 1)))
   `BVR_ASSERT(a_x_spacing, x_valid_i |-> since_entry_q >= SinceW'(SampleSpacing - 1))
 

@@ -82,7 +82,8 @@ compute both candidates side by side and pick one later.
    * - 7
      - Conditional integration picks S and I
    * - 8
-     - Output limits, saturation flags, kind mux, state write-back
+     - Output limits (also on u_hold for a held update), saturation flags,
+       kind mux, state write-back
    * - 9
      - Output register
 
@@ -135,7 +136,8 @@ flags are updated at entry too, and the arithmetic state at stage 8.
      - Bank of the previous update
    * - ``gain_shift_q``
      - 0
-     - Gain shift g, loaded at every cycle start from the active count
+     - Gain shift g, loaded from the active count at every cycle start
+       and in every clock with ``hold_i`` high
    * - ``prev_shift_q``
      - 0
      - g of the previous update
@@ -193,17 +195,28 @@ plus or minus 16384 therefore can't be reached by any input or setting,
 and we keep it only as the guard that the specification asks for. The
 ``integ_extreme`` test drives both ends and reaches -4092 to 12286.
 
+A held update outputs u_hold clamped again to its own limits, while
+``u_hold_q`` keeps the value captured on the first held update. A limit
+written during a hold therefore shows in u at the next held update, where
+the DPWM ignores it, and the exit starts from a u that already honors the
+limit. For example, with u_hold = 1500 captured at u_max = 2047 and u_max
+written to 1000 during a STEP, the held updates after the write report
+1000 and the exit gives 1000 again. The clamp sits in stage 8 beside the
+output clamp of the other kinds, on a 13-bit value, and costs no stage.
+
 The step assertion ``a_preload_step`` checks that an exit or swap preload
 moves u by at most 1 LSB, which covers every count change, since
 ``a_shift_change_preloads`` shows that no normal update ever runs with a
-new g. It only checks an update whose u_min and u_max
-equal those of the previous update and whose previous u lies inside them.
-A limit write between two updates lets the preload clamp u, and so does a
-held update after a write made during the hold, because it still outputs
-the u_hold captured under the old limits. For example, with u_hold = 1500
-captured at u_max = 2047 and u_max written to 1000 during the hold, the
-next held update reports 1500 at u_max = 1000 and the exit gives 1000.
-Inverted limits also move u at every preload.
+new g. It only checks an update whose u_min and u_max equal those of the
+previous update and whose previous u lies inside them. ``a_exit_step``
+checks every exit whose limits are ordered and equal to the previous
+update's and whose previous update was not stopped (a stopped update gives
+u = 0 whatever the limits), and ``a_held_in_limits`` shows that a held update never leaves
+its limits, so together they cover a limit written during a hold before
+the last held update. A write after the entry of the last held update, or
+during a hold that falls between two entries, reaches u first at the exit,
+which then clamps u like any update after a limit write. Inverted limits
+also move u at every preload.
 
 Gain shift
 ^^^^^^^^^^
@@ -220,13 +233,26 @@ beside the bank mux, so the latency stays at 9 clocks. The price is a
 loop gain between 5/8 and 1 of the design at three, five, six and seven
 phases, where the crossover drops to 52.6 kHz at worst.
 
-``gain_shift_q`` loads at every cycle start, like the active bank, and an
-update whose g differs from ``prev_shift_q`` becomes a swap preload. The
+``gain_shift_q`` loads at every cycle start, like the active bank, and in
+every clock with ``hold_i`` high. An update whose g differs from
+``prev_shift_q`` becomes a swap preload. The
 preload keeps u, resets the derivative and leaves the hand-back offset
 alone, exactly as a bank swap does, so the new gain only acts on the error
 from that update on. For example, when the phase manager sheds from two
 phases to one at x = 8 (2 ADC LSB) with u = 410, P goes from 10 to 20 duty
 LSB and the preload sets I = 390 so that u stays at 410.
+
+Loading g during a hold matters for the STEP from one active phase. The
+set-all raises the count to the populated count in the clock after the
+STEP begins, and a STEP lasts 8 to 96 clocks at one phase, so it mostly
+begins and ends between two cycle starts. With g loaded only at cycle
+starts, the exit preload and up to eight updates after it ran g = 3 on
+eight phases, eight times the design gain (18.1 dB) and past its 16.4 dB
+gain margin, with the largest error of the transient. Every update in a hold is held,
+so the new g reaches the exit preload and no swap preload follows. The
+assertion ``a_hold_loads_shift`` checks the load. A count change in the
+first clock after the hold is not taken until the next cycle start, where
+it gives a swap preload as usual.
 
 Coefficient banks
 ^^^^^^^^^^^^^^^^^
@@ -444,9 +470,19 @@ assertion checks.
      - Limits written during a hold, between the last held update and the
        exit, and before a swap
    * - ``limit_write_step``, ``limit_write_release``
-     - u_max and u_min written in the middle of a STEP or RELEASE hold, then
-       an error that asks the loop to leave the new limit. u must lie
-       inside the limits eight updates later
+     - u_max and u_min written in the middle of a STEP or RELEASE hold.
+       The held updates after the write give the limit, the exit moves u
+       by at most 1 LSB, and after an error that asks the loop to leave
+       the limit u must lie inside the limits eight updates later
+   * - ``short_step``
+     - STEP from one active phase with eight populated, between two cycle
+       starts, with and without a held update. The exit keeps u = 820,
+       the next update at x = 40 is checked by hand against g = 0, and the
+       cycle start after it gives no swap preload
+   * - ``hold_count_edge``
+     - Count change in the last clock of a hold (taken by the exit) and in
+       the clock after it (swap preload at the next cycle start), and
+       RELEASE holds with the count unchanged
    * - ``count_change``
      - Every count in turn with the cycle start in and after the entry
        clock, count changes together with a swap, inside a hold, on the

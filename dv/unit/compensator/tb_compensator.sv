@@ -192,7 +192,7 @@ module tb_compensator;
         pending.push_back(predict());
         pending[$].entry_cycle = cycle;
       end
-      model.tick_gain(cycle_start, int'(active_count));
+      model.tick_gain(cycle_start || hold, int'(active_count));
 
       if (duty_valid) begin
         if (pending.size() == 0) begin
@@ -774,7 +774,7 @@ module tb_compensator;
       run = 1'b1;
       for (int k = 0; k < 3; k++) send(0);
 
-      // Variant 1 writes the limits during the hold
+      // Variant 1 writes the limits during the hold, and the held update after it clamps u
       hold = 1'b1;
       send(rand_range(-1024, 1023));
       if (variant == 1) begin
@@ -784,7 +784,9 @@ module tb_compensator;
       send(rand_range(-1024, 1023));
       drain();
       check_kind(UPDATE_HELD, "hold");
-      if (outputs[$] != held) fail($sformatf("held u %0d, expected %0d", outputs[$], held));
+      if (outputs[$] != (variant == 1 ? expected : held)) begin
+        fail($sformatf("held u %0d, expected %0d", outputs[$], variant == 1 ? expected : held));
+      end
 
       // Variant 3 exits at the old limits and writes them before a swap
       if (variant == 3) begin
@@ -951,12 +953,18 @@ module tb_compensator;
     if (write_max) cfg.u_max = duty_t'(limit);
     else cfg.u_min = duty_t'(limit);
     repeat (2) send(x_fast);
+    drain();
+    if (outputs[$] != limit)
+      fail($sformatf("%s: held u %0d after the write, expected the limit", what, outputs[$]));
     hold = 1'b0;
     send(x_fast);
     drain();
     check_kind(UPDATE_EXIT, what);
     if (outputs[$] != limit)
       fail($sformatf("%s: exit u %0d, expected the limit", what, outputs[$]));
+    if (outputs[$] - outputs[$-1] > 1 || outputs[$-1] - outputs[$] > 1) begin
+      fail($sformatf("%s: exit moved u from %0d to %0d", what, outputs[$-1], outputs[$]));
+    end
 
     repeat (5) send(x_fast);
     repeat (8) send(x_inside);
@@ -964,6 +972,142 @@ module tb_compensator;
     if (outputs[$] <= longint'(cfg.u_min) || outputs[$] >= longint'(cfg.u_max)) begin
       fail($sformatf(
            "%s: u %0d still at the limit eight updates after the error turned", what, outputs[$]));
+    end
+  endtask
+
+  // Hand-computed u of a normal update at x after a preload at x = 0 that left I = u_start and O = 0
+  function automatic longint normal_after_preload(int x, int shift, longint u_start);
+    longint kp = PidCoefDefault.kp << shift;
+    longint ki = PidCoefDefault.ki << shift;
+    longint kd = PidCoefDefault.kd << shift;
+    longint p, integ_step, deriv;
+    if (kp > 65535) kp = 65535;
+    if (ki > 65535) ki = 65535;
+    if (kd > 65535) kd = 65535;
+    p = (kp * x) <<< 2;
+    integ_step = (ki * x + 2) >>> 2;
+    deriv = sat((kd * x + 32) >>> 6, -32768, 32767);
+    return (p + (u_start <<< 16) + integ_step + (deriv <<< 12)) >>> 16;
+  endfunction
+
+  // Start preload to u = 820 with I = 820 and O = 0, then x = 0 keeps it there
+  task automatic start_at_820();
+    cfg = CfgDefault.comp;
+    cfg.u_min = 13'd820;
+    cfg.u_max = 13'd820;
+    run = 1'b0;
+    send(0);
+    run = 1'b1;
+    send(0);
+    cfg.u_min = 13'd0;
+    cfg.u_max = 13'd2047;
+    repeat (3) send(0);
+  endtask
+
+  // STEP from one active phase with eight populated, between two cycle starts. The set-all
+  // raises the count in the clock after the hold rises, and no cycle start comes until the
+  // update after the exit has been checked against g = 0 by hand.
+  task automatic short_step_case(bit held_update, string what);
+    longint u_exit;
+    longint expected;
+    active_count = 4'd1;
+    pulse_cycle_start();
+    start_at_820();
+    if (model.gain_shift != 3) fail($sformatf("%s: g %0d before the STEP", what, model.gain_shift));
+
+    clocks(rand_range(2, 30));
+    hold = 1'b1;
+    @(negedge clk);
+    active_count = 4'd8;
+    if (held_update) begin
+      send(rand_range(200, 600));
+      clocks(rand_range(0, 20));
+    end else begin
+      clocks(rand_range(3, 20));
+    end
+    hold = 1'b0;
+
+    send(0);
+    drain();
+    check_kind(UPDATE_EXIT, what);
+    u_exit = outputs[$];
+    if (u_exit != 820) fail($sformatf("%s: exit u %0d, expected 820", what, u_exit));
+
+    send(40);
+    drain();
+    check_kind(UPDATE_NORMAL, {what, ", update after the exit"});
+    expected = normal_after_preload(40, 0, 820);
+    if (expected == normal_after_preload(40, 3, 820)) fail({what, ": x does not tell g apart"});
+    if (outputs[$] != expected) begin
+      fail($sformatf("%s: u %0d after the exit, %0d expected with g = 0", what, outputs[$],
+                     expected));
+    end
+
+    pulse_cycle_start();
+    send(rand_range(-100, 100));
+    drain();
+    check_kind(UPDATE_NORMAL, {what, ", update after the next cycle start"});
+    settle_random(4, 100);
+  endtask
+
+  task automatic test_short_step();
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    for (int trial = 0; trial < 8; trial++) begin
+      short_step_case(trial % 2 == 0, trial % 2 == 0 ? "STEP with a held update" :
+                                                        "STEP between two entries");
+    end
+  endtask
+
+  // Count changes at the end of a hold. A change in the last hold clock is taken by g and
+  // absorbed by the exit, and one in the first clock after it waits for the next cycle start.
+  task automatic hold_edge_case(bit last_hold_clock, int count, string what);
+    bit changes;
+    hold = 1'b1;
+    send(rand_range(-300, 300));
+    clocks(rand_range(0, 20));
+    changes = expected_shift(count) != model.gain_shift;
+    active_count = phase_count_t'(count);
+    if (last_hold_clock) @(negedge clk);
+    hold = 1'b0;
+    send(rand_range(-100, 100));
+    drain();
+    check_kind(UPDATE_EXIT, what);
+    send(rand_range(-100, 100));
+    drain();
+    check_kind(UPDATE_NORMAL, {what, ", update after the exit"});
+    pulse_cycle_start();
+    send(rand_range(-100, 100));
+    drain();
+    check_kind(!last_hold_clock && changes ? UPDATE_SWAP : UPDATE_NORMAL,
+               {what, ", update after the next cycle start"});
+    settle_random(3, 100);
+  endtask
+
+  task automatic test_hold_count_edge();
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    start_at_820();
+    for (int trial = 0; trial < 8; trial++) begin
+      int count = model.gain_shift == 0 ? rand_range(1, 2) : 8;
+      hold_edge_case(1'b1, count, "count change in the last hold clock");
+      count = model.gain_shift == 0 ? rand_range(1, 4) : 8;
+      hold_edge_case(1'b0, count, "count change in the clock after the hold");
+    end
+
+    // RELEASE with the count unchanged
+    for (int trial = 0; trial < 4; trial++) begin
+      int shift_then = model.gain_shift;
+      hold = 1'b1;
+      repeat (2) send(rand_range(-600, -100));
+      hold = 1'b0;
+      send(rand_range(-100, 100));
+      drain();
+      check_kind(UPDATE_EXIT, "RELEASE exit");
+      if (model.gain_shift != shift_then) fail("RELEASE changed g with the count unchanged");
+      send(rand_range(-100, 100));
+      pulse_cycle_start();
+      send(rand_range(-100, 100));
+      drain();
+      check_kind(UPDATE_NORMAL, "update after a RELEASE and a cycle start");
     end
   endtask
 
@@ -1403,6 +1547,8 @@ module tb_compensator;
       "count_change": test_count_change();
       "limit_write_step": test_limit_write(1'b0);
       "limit_write_release": test_limit_write(1'b1);
+      "short_step": test_short_step();
+      "hold_count_edge": test_hold_count_edge();
       default: fail({"unknown test ", test_name});
     endcase
     drain();
