@@ -358,16 +358,21 @@ written as area/test.
        for, so no transient of P or D drops the offset.
      - compensator/swap_handback
    * - M
-     - A STEP of 300 clocks with one phase active and eight populated
+     - A STEP of 40 clocks with one phase active and eight populated
        begins and ends between two cycle starts. The exit preload still
-       uses g = 3, and until the next cycle start the loop runs eight times
-       its design gain on eight phases, beyond the 16.4 dB gain margin.
-     - low
-     - None. g changes only at a cycle start, as the bank does, and the
-       next cycle start comes within 512 clocks (eight updates), when a
-       swap preload hands over to g = 0 without a step of u.
-     - compensator/count_change (a count change inside a hold and on the
-       exit update); the top-level case is not yet run
+       uses g = 3, and until the next cycle start (up to eight updates)
+       the loop runs eight times its design gain on eight phases (18.1 dB,
+       loop gain 1.21 at -180 degrees), beyond the 16.4 dB gain margin and
+       with the largest error of the transient.
+     - medium
+     - g also loads from the active count in every clock with ``hold_i``
+       high. The set-all raises the count in the clock after the STEP
+       begins, every update in the hold is held, and the exit preload runs
+       under g = 0 with u exact and no swap preload after it. A count
+       change in the clock after the hold waits for the next cycle start
+       and its swap preload.
+     - compensator/short_step, compensator/hold_count_edge,
+       compensator/count_change; the top-level case is not run
    * - N
      - A 120 A step from 2 A at 1.2 V with fast mode on, 8 phases. The
        inductor total peaks at 150.6 A and 157.5 A in the two cases, the
@@ -484,7 +489,7 @@ written as area/test.
        clock that is not active disarm it.
      - fast_seq/follow_on (disarm with a probe in flight),
        fast_seq/random
-   * - X
+   * - Y
      - A 2 to 122 A ramp at 400 A/us at eight phases and 1.2 V. The first
        STEP ends by its size with 40 A in the inductors, and the follow-on
        starts 26 clocks later against a 65 A deficit.
@@ -500,7 +505,7 @@ written as area/test.
      - fast_seq/follow_on_chain, fast_seq/ramp_122a (the chain delivers at
        least 75 % of the step), fast_seq/follow_on, top/step_grid_8ph_0v6
        and top/step_grid_8ph_1v2 (80 and 120 A cases)
-   * - Y
+   * - Z
      - A 2 to 82 A ramp at eight phases and 1.2 V. The first STEP ends by
        its size after 25 clocks with 42 A still missing. The two probes
        size 32 and 36, not above Q + 12 = 37, because a probe made after
@@ -519,3 +524,23 @@ written as area/test.
        detector has not ended and raises no new ``step_event``. The 60 to
        80 A steps keep one STEP and the linear loop.
      - fast_seq/ramp_82a (known issue, the STEP delivers 38.9 A of 80 A)
+   * - AA
+     - u_hold = 820 and u_max is lowered to 700 during a STEP. The exit
+       target is sat(820) = 700, so the exit moves u by 120 LSB, against
+       the invariant that u steps by at most 1 LSB when fast mode exits.
+     - low
+     - Every held update outputs sat(u_hold, u_min, u_max) with the limits
+       of its own entry clock, so u reaches 700 inside the hold, where the
+       DPWM ignores it, and the exit moves u by 0. Rows F and K stand.
+     - compensator/limit_write_step, compensator/limit_write_release,
+       assertion ``a_exit_step``
+   * - AB
+     - As row AA, but u_max is written after the entry clock of the last
+       held update, or during a STEP that falls between two entries and
+       has no held update. The exit is the first update to see the limit
+       and moves u to it.
+     - low
+     - None. The step is the limit write itself, which moves u at the next
+       update in any mode, and honoring the new limit comes first. The
+       window is at most one update period (64 clocks) per fast mode.
+     - compensator/limit_change_exit
