@@ -164,14 +164,14 @@ default compensator.
      - 3
      - Error strobes skipped after SOFT_START entry
    * - ``prot.oc_phase_level``, ``prot.oc_phase_debounce``
-     - 240, 3
-     - Per-phase overcurrent above 30 A for 3 samples
+     - 250, 6
+     - Per-phase overcurrent above 31.25 A for 6 samples
    * - ``prot.oc_total_level``, ``prot.oc_total_debounce``
      - 1440, 4
      - Total overcurrent above 180 A for 4 evaluations
    * - ``prot.ov_level``, ``prot.ov_clear_level``, ``prot.ov_debounce``
-     - 208, 80, 2
-     - Overvoltage beyond 130 mV above the setpoint for 2 samples, clear
+     - 250, 80, 2
+     - Overvoltage beyond 156.25 mV above the setpoint for 2 samples, clear
        below 50 mV
    * - ``prot.uv_level``, ``prot.uv_debounce``
      - 200, 8

@@ -312,7 +312,7 @@ shows in the next clock.
    * - 6
      - cycle start, not dropping, N < P, and either S > N x ``add_level``
        or N < L
-     - N = N + 1, dwell restarts
+     - N = min(P, max(N + 1, M)), dwell restarts
    * - 7
      - cycle start, dropping, and the leaving phase is ready
      - N = N - 1, dropping cleared, dwell restarts
@@ -326,7 +326,12 @@ shows in the next clock.
 
 S here is the latest total, from the clock after its strobe, because the
 filter lags a load ramp of 2 A/us by about 40 A and an add must not wait
-for it. Drops use the filtered I_p. The products use N and the settings
+for it. M is the smallest count from 1 to 8 with S <= M x ``add_level``,
+and 8 if there is none, so an add brings the count at once to where no
+active phase carries more than ``add_level``. For example, at N = 1 with
+S = 300 (37.5 A) and the reset level of 96, M is 4 and N goes from 1 to 4
+at one cycle start. Under the floor alone (S not above N x ``add_level``)
+M is at most N and the count rises by one. Drops use the filtered I_p. The products use N and the settings
 of the same clock. The levels are per
 phase: a phase is added when the active phases carry more than
 ``add_level`` each, and one is dropped when the phases that stay would
@@ -370,9 +375,9 @@ the count already reached ends it at the next cycle start. The count
 saturates at 255. The phase is then removed at that cycle start and
 the DPWM finishes its pulse and tri-states it at its own next cycle start.
 
-A phase is added at a cycle start, and the DPWM starts it at its first
-cycle start under the new offsets. Adds take one phase per cycle start
-with no dwell, drops at most one per dwell, and there is never a drop and
+Phases are added at a cycle start, and the DPWM starts them at its first
+cycle start under the new offsets. An add can take several phases at one
+cycle start with no dwell, drops take at most one per dwell, and there is never a drop and
 an add in the same clock. ``set_all_i`` is high in every clock in which
 the fast response is in STEP, so every populated phase is active from the
 clock after STEP begins and stays active afterwards until a drop takes it
@@ -424,9 +429,12 @@ gives these total currents (filtered):
 
 So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
 one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
-From one phase, a load that rises past 12 A adds the second phase at the
-next cycle start, and each further add follows at a cycle start as soon as
-the latest total exceeds N x 12 A. A single phase must be stable with the
+From one phase, the first cycle start that sees a latest total above
+12 A adds as many phases as that total needs at 12 A each, and each
+further add follows in the same way. Because the total is snapshotted one
+switching cycle before the cycle start that uses it, the first add comes
+1.33 to 2.67 us after the load passes 12 A. A ramp of 15 A/us from one
+phase therefore reaches up to 52 A on that phase before help arrives. A single phase must be stable with the
 compensator in force (see Compensator). Software that runs a compensator
 which is not stable at low counts can raise ``phase.min_active``.
 
@@ -484,8 +492,9 @@ Settings
        1 A) ends the drop
    * - ``phase.min_active``
      - 1
-     - Fewest active phases that drops reach, 1 to 8. The floor is the
-       smaller of this value and ``dpwm.populated``.
+     - Fewest active phases that drops reach, 1 to 8 (a write of 0 is
+       refused). The floor is the smaller of this value and
+       ``dpwm.populated``.
 
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears

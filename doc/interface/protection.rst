@@ -100,14 +100,17 @@ release:
      - Reset value
      - Level
    * - ``prot.oc_phase_level``
-     - 240
-     - 30 A per phase, twice the rated phase current
+     - 250
+     - 31.25 A per phase
+   * - ``prot.oc_phase_debounce``
+     - 6
+     - Six samples of one phase in a row, six switching cycles
    * - ``prot.oc_total_level``
      - 1440
      - 180 A, 1.5 times the rated current of eight phases
    * - ``prot.ov_level``
-     - 208
-     - 130 mV above the setpoint
+     - 250
+     - 156.25 mV above the setpoint
 
 The largest recovery currents measured at the top level, and the headroom
 that the defaults leave over them, are:
@@ -119,51 +122,89 @@ that the defaults leave over them, are:
    * - Rated step
      - Fast mode
      - Peak per phase (A)
-     - Headroom to 30 A
+     - Headroom to 31.25 A
      - Peak total (A)
      - Headroom to 180 A
    * - 2 to 120 A, 8 phases
      - on
      - 30.0
-     - 0.0
+     - 1.25
      - 152.7
      - 27.3
    * - 2 to 120 A, 8 phases
      - off
      - 32.5
-     - -2.5
+     - -1.25
      - 161.2
      - 18.8
    * - 2 to 60 A, 4 phases
      - on
      - 24.9
-     - 5.1
+     - 6.35
      - 67.5
      - 112.5
    * - 2 to 60 A, 4 phases
      - off
      - 30.9
-     - -0.9
+     - 0.35
      - 83.0
      - 97.0
    * - 30 to 120 A, 8 phases
      - on
      - 24.4
-     - 5.6
+     - 6.85
      - 141.3
      - 38.7
 
 The figures are the largest that the step grids at 0.6 and 1.2 V
-(``top/step_grid_*``) and ``top/rated_step_8ph`` report in ``make test``. The per-phase level has no
-headroom left in the largest step with fast mode on, so the rule above is
-not yet met there (see the known issues).
+(``top/step_grid_*``) and ``top/rated_step_8ph`` report in ``make test``.
+They were measured with the earlier defaults (240 with a debounce of 3,
+and an OV level of 208) and have not been measured again.
+
+The sense saturates at 255 (31.875 A), so the per-phase level cannot rise
+much further, and the margin comes mostly from the debounce. With the
+earlier defaults one grid run of the largest step latched ``oc_phase``,
+so one phase was beyond 240 in three samples in a row. The new defaults
+ask for six samples in a row beyond 250, twice that time and 1.25 A
+higher. An overload that keeps a phase above 31.25 A still trips within
+six switching cycles (8 us), and a saturated sample of 255 is beyond the
+level, so a sense that saturates still trips. The cycle-by-cycle limit of
+the power stage covers anything faster.
+
+A rated release ends with the surplus charge of the inductors on the
+output capacitors. The worst case is a release of 120 A at 0.6 V with
+eight phases, where RELEASE lets the inductor total fall at only
+8 x 0.6 V / 150 nH = 32 A/us. If the whole 120 A falls at that rate, the
+surplus is about 120 A x 3.75 us / 2 = 225 uC, which raises 1.5 mF by
+150 mV. The detection delay adds to that charge and the linear loop, which
+cuts the duty before detection, takes from it, and the averaged
+estimate of the design review (row Y) peaks at 133 mV. The OV level of
+156.25 mV sits above both, while a pinned ADC (an error code of -256) is
+still beyond it. The measured release overshoots are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 24 24
+
+   * - Rated release
+     - Fast mode
+     - Peak overshoot (mV)
+     - Headroom to 156.25 mV
+   * - 120 to 2 A, 8 phases, 0.6 V
+     - on
+     - 102.4
+     - 53.8
+
+The figure is the largest that ``top/step_grid_8ph_0v6`` reports in
+``make test``. The other corners (1.2 V, and four phases) were not
+measured against the new level. The same charge estimate gives about
+75 mV for them.
 
 With six or fewer populated phases the total cannot pass 1440 unless a
-phase passes 240, so the per-phase level is the one that acts there.
+phase passes 250, so the per-phase level is the one that acts there.
 Software that wants a total limit at a lower count writes
 ``prot.oc_total_level`` itself, for example 12 codes per rated ampere
-(720 for 60 A at four phases). A saturated sample of 255 (31.875 A) is
-beyond the per-phase level, so a sense that saturates still trips.
+(720 for 60 A at four phases).
 
 Latch and pins
 ~~~~~~~~~~~~~~

@@ -119,7 +119,7 @@ Protection
    * - 0x10
      - ``OC_PHASE``
      - RW
-     - 0x03F0
+     - 0x06FA
      - [7:0] ``prot.oc_phase_level``, [11:8] ``prot.oc_phase_debounce``
    * - 0x11
      - ``OC_TOTAL``
@@ -129,7 +129,7 @@ Protection
    * - 0x12
      - ``OV``
      - RW
-     - 0x02D0
+     - 0x02FA
      - [7:0] ``prot.ov_level``, [11:8] ``prot.ov_debounce``
    * - 0x13
      - ``OV_CLEAR``
@@ -561,7 +561,9 @@ checked one register at a time, so a drop level at or above the add level
 is accepted. The phase manager needs the drop level below the add level,
 and software must keep that order when it moves both. ``PH_MIN_ACTIVE``
 is checked against its own range only, so a floor above ``DPWM_POPULATED``
-is accepted and acts as the populated count.
+is accepted and acts as the populated count. A write of 0 is refused and
+the floor in force stays, because a floor of 0 would let a drop take the
+last active phase.
 
 Telemetry
 ~~~~~~~~~
