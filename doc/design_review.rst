@@ -11,11 +11,12 @@ the hand-back offset bleed, trims cleared at a count change and the
 load-line hysteresis). Rows J to M come from working concrete cases through
 the compensator's gain shift with the active count and the limit rules at a
 fast-mode exit. Rows N to S come from case work on the settable phase floor
-and the overcurrent defaults, done by the author of those rules, and the
-independent review of these two changes is still to be done. Rows T to X
+and the overcurrent defaults, done by the author of those rules. Rows T to X
 come from case work on the follow-on STEP, done against the requirements
 and the changed sections of the specification before its RTL by the author
-of the rule, and its independent review is also still to be done. A covering
+of the rule, and its independent review is also still to be done. Rows Y
+to AA come from an independent review of the phase floor and the
+protection defaults that worked cases through those rules. A covering
 test listed as a known issue in the README runs in
 ``make test`` but does not pass yet. Test names are written as area/test.
 
@@ -410,19 +411,23 @@ test listed as a known issue in the README runs in
    * - R
      - A 2 A to 120 A step at 1.2 V with fast mode on, 8 phases. The
        surplus after STEP does not split evenly, one phase reaches 30 A
-       while the mean is 19 A, and one grid run latched ``oc_phase``.
+       while the mean is 19 A, and one grid run latched ``oc_phase`` at
+       the old level of 240 with a debounce of 3.
      - high
-     - None in this release. The sample saturates at 31.875 A, so the
-       level can hardly rise. A longer per-phase debounce or an even split
-       of the STEP surplus is needed, and the case stands as a known
-       issue.
-     - top/step_grid_8ph_1v2 (known issue)
+     - The per-phase defaults are 250 (31.25 A) and a debounce of 6, so a
+       phase must stay past the level for six switching cycles (8 us).
+       The sample saturates at 255, which is still beyond 250. The run
+       that latched was three samples in a row past 240. The step grids
+       have not been run again with the new defaults.
+     - top/step_grid_8ph_1v2 (known issue until run again),
+       protection/oc_phase
    * - S
      - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
        down at 4 A/us each, the output overshoots by 102.4 mV and OV
        latches at the old level of 100 mV.
      - high
-     - The default OV level is 208 (130 mV).
+     - The default OV level was raised to 208 (130 mV), and then to 250
+       by row Y.
      - top/step_grid_8ph_0v6 (known issue), protection/ov
 
    * - T
@@ -482,3 +487,42 @@ test listed as a known issue in the README runs in
        clock that is not active disarm it.
      - fast_seq/follow_on (disarm with a probe in flight),
        fast_seq/random
+   * - Y
+     - A rated release of 120 A to 0 A at 400 A/us, 8 phases, 0.6 V.
+       RELEASE lets the inductors fall at only 8 x 0.6 V / 150 nH =
+       32 A/us and ends at ``release_max_clocks`` with about 35 A still
+       flowing. The surplus is about 224 uC, 149 mV on 1.5 mF, and an
+       averaged estimate peaks at 132.6 mV with 26 samples in a row at
+       -e = 209 to 212, beyond the OV level of 208. The other corners
+       estimate 77 mV (1.2 V, 8 phases), 76 mV (0.6 V, 4 phases) and
+       46 mV (1.2 V, 4 phases).
+     - high
+     - The default OV level is 250 (156.25 mV), above the physical bound
+       of about 150 mV, and an error code of -256 is still beyond it. The
+       specification states the release peaks and the bound.
+     - protection/ov (150 mV held without a fault), top/step_grid_8ph_0v6
+       (not yet run with the new level)
+   * - Z
+     - A ramp of 5 to 60 A at 15 A/us from one active phase of four
+       populated. An add uses the total snapshotted one switching cycle
+       before, so the first add comes 1.33 to 2.67 us after the load
+       passes 12 A, and adds of one phase per cycle start fall behind a
+       ramp of 20 A per cycle. The one phase passes 30 A 1.2 us after the
+       crossing and carries up to 52 A before help arrives. The detector
+       stays below its step level, so no STEP sets every phase.
+     - medium
+     - An add now takes the count to the smallest M with S <= M x
+       ``add_level``, at least N + 1 and at most the populated count, so
+       one cycle start serves any ramp within one period. The delay of
+       the first add stays, and the added phases start from 0 A, so the
+       one phase keeps its surplus until the balance moves it. That part
+       is open and stays a known issue.
+     - phase_mgr/add_jump, top/false_trigger_4ph (known issue)
+   * - AA
+     - ``phase.min_active`` written to 0. The floor would be
+       min(0, P) = 0 and a drop in ON would take N from 1 to 0.
+     - low
+     - The register file refuses a write of 0 (NACK), and the floor in
+       force stays. The range 1 to 8 is stated with the setting and the
+       register.
+     - regfile/min_active_zero, regfile/map_write

@@ -1,11 +1,11 @@
-// Phase manager. It filters the total current and, in ON, adds a phase at a
-// cycle start when the active phases carry more than the add level each or
-// the count is below its floor, or starts a drop after the dwell when the
-// phases that stay would carry less than the drop level each. A drop keeps
-// the leaving phase active while the balance steers its current away, and
-// removes it once a sample shows it near zero or the time-out runs out.
-// STEP sets every populated phase at once, and a fast mode or lockout holds
-// the count and restarts the dwell.
+// Phase manager. It filters the total current and, in ON, adds phases at a
+// cycle start when the active phases carry more than the add level each (as
+// many at once as the latest total needs) or the count is below its floor,
+// or starts a drop after the dwell when the phases that stay would carry
+// less than the drop level each. A drop keeps the leaving phase active while
+// the balance steers its current away, and removes it once a sample shows it
+// near zero or the time-out runs out. STEP sets every populated phase at
+// once, and a fast mode or lockout holds the count and restarts the dwell.
 module bvr_phase_mgr
   import bvr_pkg::*;
 (
@@ -65,6 +65,9 @@ module bvr_phase_mgr
   phase_count_t floor_count;
   logic below_floor;
   logic at_floor;
+  phase_count_t needed_count;
+  phase_count_t raised_count;
+  phase_count_t add_count;
 
   // Total current filter
   assign filter_diff = filter_diff_t'({total_i, {FilterFracW{1'b0}}}) -
@@ -84,6 +87,20 @@ module bvr_phase_mgr
   // Adds use the latest total, because the filter lags a fast ramp by tens of amperes
   assign add_wanted = level_t'(total_q) > add_level;
   assign drop_wanted = !at_floor && (current < drop_level);
+
+  // Smallest count that carries the latest total at the add level or less.
+  // The levels only rise with the count, so counting the ones exceeded is enough.
+  always_comb begin
+    needed_count = phase_count_t'(1);
+    for (int unsigned count = 1; count < NumPhases; count++) begin
+      if (level_t'(total_q) > level_t'(count) * level_t'(cfg_i.add_level)) begin
+        needed_count = phase_count_t'(count + 1);
+      end
+    end
+  end
+
+  assign raised_count = (needed_count > count_q + 1'b1) ? needed_count : count_q + 1'b1;
+  assign add_count = (raised_count < populated_i) ? raised_count : populated_i;
 
   // Dwell and time-out count this cycle start too
   assign dwell_passed = (17'(dwell_q) + 17'd1) >= 17'(cfg_i.dwell_cycles);
@@ -118,7 +135,7 @@ module bvr_phase_mgr
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
     end else if (cycle_start_i && (add_wanted || below_floor) && count_q < populated_i) begin
-      count_d = count_q + 1'b1;
+      count_d = add_count;
       dwell_restart = 1'b1;
     end else if (cycle_start_i && dropping_q && ready) begin
       count_d = count_q - 1'b1;
@@ -166,8 +183,9 @@ module bvr_phase_mgr
   `BVR_ASSERT(a_drop_above_floor,
               cycle_start_i && !dropping_q && dropping_d |-> count_q > floor_count)
   `BVR_ASSERT(
-      a_one_step,
-      (count_d == count_q) || set_all_i || !running || (count_q > populated_i) || (count_d == count_q + 1'b1) || (count_d == count_q - 1'b1))
+      a_one_drop,
+      (count_d >= count_q) || set_all_i || !running || (count_q > populated_i) || (count_d == count_q - 1'b1))
+  `BVR_ASSERT(a_add_within_populated, (count_d > count_q) |-> count_d <= populated_i)
   `BVR_ASSERT(
       a_changes_at_cycle_start,
       (count_d != count_q) |-> cycle_start_i || set_all_i || !running || (count_q > populated_i))

@@ -144,27 +144,40 @@ stayed above it for the four evaluations of the debounce, so both latched
 1440 (180 A), which leaves 22.5 A (14 %) over the worst measured peak and
 still trips a steady overload of 1.5 times the rated current.
 
-The per-phase level stays at 240 (30 A) for now, and it is short of
-headroom. We expected STEP to split the surplus evenly, about
+The per-phase level was 240 (30 A) with a debounce of 3, and it was short
+of headroom. We expected STEP to split the surplus evenly, about
 157.5 / 8 = 19.7 A a phase in the worst 120 A case. It does not. The
 phases sit at different points of their carriers when STEP starts and
 ends, and a probe of the sensed codes in a scratch copy of the 1.2 V grid
 (not part of ``make test``) saw one phase reach code 228 (28.5 A) while the
 mean was 19 A. The top-level tests report 30.0 A on one phase with fast
 mode on and 32.5 A without, and one 1.2 V grid run latched ``oc_phase``
-at 120 A. The level cannot move far, because the 8-bit sample saturates at
-255 (31.875 A), and a level of 255 would turn the check off. The two ways
-out are a longer per-phase debounce, so that a phase must stay past the
-level for several switching cycles, or a STEP that spreads the surplus
-evenly. Neither is in this release.
+at 120 A, so one phase stayed past 240 for three samples in a row.
 
-A rated release at 0.6 V is the other case. After a 118 A release the
+The level cannot move far, because the 8-bit sample saturates at 255
+(31.875 A) and a level of 255 would turn the check off. We take 250
+(31.25 A), so a saturated sample still counts, and we double the debounce
+to 6. A phase must now be past 31.25 A at mid on-time for six switching
+cycles in a row (8 us) before ``oc_phase`` latches. The run that latched
+before was three samples past a level 1.25 A lower, half the new
+debounce. A real overload keeps a phase high for far longer than 8 us
+and still trips, and anything faster is the power stage's own
+cycle-by-cycle limit. The new default has not yet been run through the
+step grids, so the headroom figures of the specification still come from
+the old defaults.
+
+A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,
-and an averaged estimate puts the overshoot at about 120 mV even with
-every high side blanked from the start of the ramp. The grid measured
-98.9 and 102.4 mV, and the second case latched OV at the old level of
-160 (100 mV). We raise the OV level to 208 (130 mV), 27.6 mV above the
-worst measured case and still 30 mV inside the ADC window (160 mV).
+32 A/us for eight phases. The grid measured 98.9 and 102.4 mV, and the
+second case latched OV at the old level of 160 (100 mV). We first raised
+the level to 208 (130 mV), but the case work of the design review (row Y)
+put the worst rated release above that. The full 120 A falling at 32 A/us
+leaves about 225 uC on 1.5 mF, 150 mV, and an averaged estimate with the
+detection delay and the loop included peaks at 133 mV with 26 samples
+beyond 208 in a row. The OV level is therefore 250 (156.25 mV), above
+that physical bound. The window of the error ADC ends at 160 mV, so OV
+now acts mostly on a rail that is driven high from outside or an ADC
+pinned at -256, which is still beyond the level.
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The
@@ -178,8 +191,8 @@ The latch ORs in every cause as it trips. ``first_q`` takes the causes of
 the clock in which the latch goes from empty to set, so two causes that
 trip together are both recorded. ``hold_low_q`` is set in the clock in
 which OV latches and released in the clock after the first raw sample with
--e below the OV clear level. With the defaults (OV level 208, clear level
-80), an output 140 mV high (e = -224) latches OV after two samples and the
+-e below the OV clear level. With the defaults (OV level 250, clear level
+80), an output 158 mV high (e = -253) latches OV after two samples and the
 phases are held low. A later sample of e = -80 keeps the hold, and e = -79
 releases it and the phases go tri-state.
 
@@ -207,8 +220,10 @@ clock.
    * - Test
      - What it shows
    * - ``oc_phase``
-     - Two samples over the level, then one at the level, no fault; three
-       over latches the clock after the third, only that phase marked
+     - The defaults (250 with a debounce of 6, OV 250). Five samples over
+       the level, then one at the level, no fault, 30 A held for 20
+       samples, no fault, and six over latches the clock after the sixth,
+       only that phase marked
    * - ``oc_total``
      - Total at the default level (1440) on six driven phases with the
        tri-stated ones reporting, and on seven phases none of which is past
@@ -216,7 +231,8 @@ clock.
        stops being driven, latch exactly four clocks after the strobe
    * - ``ov``, ``uv``
      - Disarmed, at the level, one below the debounce, then at the
-       debounce; OV hold kept at the clear level and released below it
+       debounce, and for OV 150 mV (-240) held without a fault. OV hold
+       kept at the clear level and released below it
    * - ``adc_lost``
      - Latches at once, clear refused while asserted, granted when it drops
    * - ``debounce_zero``

@@ -434,7 +434,10 @@ From one phase, the first cycle start that sees a latest total above
 further add follows in the same way. Because the total is snapshotted one
 switching cycle before the cycle start that uses it, the first add comes
 1.33 to 2.67 us after the load passes 12 A. A ramp of 15 A/us from one
-phase therefore reaches up to 52 A on that phase before help arrives. A single phase must be stable with the
+phase therefore reaches up to 52 A on that phase before help arrives. The
+added phases start from 0 A with the same duty, so that phase keeps its
+surplus until the balance moves it, and such a ramp can trip ``oc_phase``
+(a known issue). A single phase must be stable with the
 compensator in force (see Compensator). Software that runs a compensator
 which is not stable at low counts can raise ``phase.min_active``.
 

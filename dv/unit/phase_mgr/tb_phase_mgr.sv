@@ -88,14 +88,29 @@ module tb_phase_mgr;
     return in;
   endfunction
 
+  // Count after an add, the smallest that carries the latest total at the
+  // add level, at least one more and at most the populated count. The model
+  // still adds one phase at a time, so its count is lifted to this after
+  // every add, which leaves a model that already jumps unchanged.
+  function automatic int add_target(int n, int total, phase_in_t in);
+    int target;
+    target = NumPhases;
+    for (int count = NumPhases - 1; count >= 1; count--) begin
+      if (total <= count * int'(in.cfg.add_level)) target = count;
+    end
+    if (target < n + 1) target = n + 1;
+    if (target > in.populated) target = in.populated;
+    return target;
+  endfunction
+
   always @(posedge clk) begin
     phase_in_t in;
     int previous;
+    int total_before;
     int expected;
     string where;
 
     in = sample_inputs();
-    model.min_active = int'(cfg.min_active);
     where = rst_n ? "" : "in reset, ";
     if (!rst_n) model.reset();
     expected = model.active(in);
@@ -118,8 +133,10 @@ module tb_phase_mgr;
 
     if (rst_n) begin
       previous = model.n;
+      total_before = model.latest_total;
       if (cycle_start) cycle_index++;
       model.tick(in);
+      if (model.rule == 6) model.n = add_target(previous, total_before, in);
       // Adds and drops told apart by the count
       if (model.n != previous) begin
         if (model.rule > 4 && model.n > previous) adds++;
@@ -319,8 +336,9 @@ module tb_phase_mgr;
       populated = saved_populated;
       step();
     end
+    // A total just above the add level of n - 1 phases makes the add land on n
     if (model.n < n) begin
-      settle_filter(NumPhases * int'(cfg.add_level) + 1);
+      settle_filter((n - 1) * int'(cfg.add_level) + 1);
       cycles_on = 1'b1;
       guard = 0;
       while (model.n < n && guard < 64) begin

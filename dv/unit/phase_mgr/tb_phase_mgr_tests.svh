@@ -617,6 +617,52 @@ task automatic test_min_active();
   expect_state(3, 0, "second cycle start after freeze");
 endtask
 
+// A load ramp of 15 A/us from one phase, seen once per switching cycle
+task automatic test_add_jump();
+  cfg.dwell_cycles = 16'd750;
+  restart();
+  populated = 4'd4;
+  step();
+  reach_count(1);
+
+  // 10 A, then 30 A in the next snapshot, 20 A further on each time
+  settle_filter(80);
+  single_cycle_start();
+  expect_state(1, 0, "10 A on one phase");
+  settle_filter(240);
+  single_cycle_start();
+  expect_state(3, 0, "30 A from one phase, two added at once");
+  settle_filter(400);
+  single_cycle_start();
+  expect_state(4, 0, "50 A from three phases, bounded by four populated");
+
+  // Eight populated, 70 A from four phases
+  populated = 4'd8;
+  step();
+  settle_filter(560);
+  single_cycle_start();
+  expect_state(6, 0, "70 A from four phases, two added at once");
+
+  // Exactly at the add level of seven phases the jump stops at seven
+  settle_filter(7 * int'(cfg.add_level));
+  single_cycle_start();
+  expect_state(7, 0, "at the add level of seven phases");
+  settle_filter(2040);
+  single_cycle_start();
+  expect_state(8, 0, "full scale total");
+
+  // From one phase straight to eight, and an add level of 0
+  reach_count(1);
+  settle_filter(7 * int'(cfg.add_level) + 1);
+  single_cycle_start();
+  expect_state(8, 0, "one code above the add level of seven phases, from one");
+  cfg.add_level = '0;
+  reach_count(1);
+  settle_filter(1);
+  single_cycle_start();
+  expect_state(8, 0, "any load above an add level of 0 adds every phase");
+endtask
+
 // Test dispatch
 // Every group runs in a process of its own and so becomes a C++ function
 // of its own. Verilator inlines every helper call, and one process for all
@@ -626,6 +672,7 @@ task automatic run_level_test(input string name, output bit found);
   found = 1'b1;
   case (name)
     "add_drop_levels": test_add_drop_levels();
+    "add_jump": test_add_jump();
     default: found = 1'b0;
   endcase
 endtask

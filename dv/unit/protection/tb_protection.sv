@@ -262,21 +262,25 @@ module tb_protection;
 
   // Tests
   task automatic test_oc_phase();
+    check(cfg.oc_phase_level == 8'd250 && cfg.oc_phase_debounce == 4'd6 && cfg.ov_level == 8'd250,
+          "per-phase OC and OV defaults");
     driven = 8'b0000_0100;
     // one below the debounce, then the level itself resets the count
-    isense(2, 241);
+    repeat (5) isense(2, 251);
     isense(5, 255);
-    isense(2, 241);
-    check(!fault, "two samples over the level, debounce 3");
-    isense(2, 240);
-    isense(2, 241);
-    isense(2, 241);
+    check(!fault, "five samples over the level, debounce 6");
+    isense(2, 250);
+    repeat (5) isense(2, 255);
     check(!fault, "sample at the level resets the count");
+    // the recovery peak of the largest rated step is inside the level
+    repeat (20) isense(2, 240);
+    check(!fault, "30 A held on one phase");
+    repeat (5) isense(2, 251);
     // at the debounce, one clock after the strobe
-    isense_data[2]  = 8'd250;
+    isense_data[2]  = 8'd251;
     isense_valid[2] = 1'b1;
     tick();
-    check(fault && status.latched.oc_phase, "per-phase OC latched the clock after the third");
+    check(fault && status.latched.oc_phase, "per-phase OC latched the clock after the sixth");
     check(status.oc_phases == 8'b0000_0100, "only phase 2 marked");
     check(status.first == causes(.oc_phase(1'b1)), "first is oc_phase");
   endtask
@@ -331,14 +335,16 @@ module tb_protection;
     repeat (4) raw(-256);
     check(!fault, "OV disarmed");
     ov_arm = 1'b1;
-    repeat (4) raw(-208);
+    repeat (4) raw(-250);
     check(!fault, "OV exactly at the level");
-    raw(-209);
-    raw(-207);
-    raw(-209);
+    repeat (4) raw(-240);
+    check(!fault, "150 mV overshoot of a rated release");
+    raw(-251);
+    raw(-249);
+    raw(-251);
     check(!fault, "OV one below the debounce");
     raw_valid = 1'b1;
-    raw_data  = -209;
+    raw_data  = -251;
     tick();
     check(fault && status.latched.ov && hold_low, "OV latched and hold low");
     tick(15);
@@ -349,8 +355,8 @@ module tb_protection;
     tick();
     check(!hold_low, "hold low released after the first sample inside the clear level");
     tick(15);
-    raw(-230);
-    raw(-230);
+    raw(-256);
+    raw(-256);
     check(!hold_low && fault, "released hold low stays released");
   endtask
 
@@ -391,20 +397,20 @@ module tb_protection;
     cfg.ov_debounce = '0;
     driven = 8'h01;
     ov_arm = 1'b1;
-    raw(-209);
+    raw(-251);
     check(fault && status.latched.ov, "OV debounce 0 acts as 1");
     driven = '0;
     raw(-10);
     clear_all_by_request();
     driven = 8'h01;
-    isense(7, 241);
+    isense(7, 251);
     check(fault && status.oc_phases == 8'h80, "OC debounce 0 acts as 1");
   endtask
 
   task automatic test_ov_clear();
     ov_arm = 1'b1;
-    raw(-220);
-    raw(-220);
+    raw(-255);
+    raw(-255);
     check(fault && hold_low, "OV latched");
     clear_req = 1'b1;
     raw(-120);
@@ -421,7 +427,7 @@ module tb_protection;
 
   task automatic test_oc_uv_clear();
     driven = 8'b1000_0001;
-    repeat (3) isense(0, 255);
+    repeat (6) isense(0, 255);
     check(fault && status.latched.oc_phase, "OC latched");
     clear_req = 1'b1;
     tick(20);
@@ -454,8 +460,8 @@ module tb_protection;
 
   task automatic test_i2c_clear();
     ov_arm = 1'b1;
-    raw(-230);
-    raw(-230);
+    raw(-256);
+    raw(-256);
     check(fault, "OV latched");
     ov_arm = 1'b0;
     clear_cmd = 1'b1;
@@ -476,10 +482,10 @@ module tb_protection;
   task automatic test_multi_cause();
     driven = 8'h03;
     ov_arm = 1'b1;
-    repeat (3) isense(1, 250);
+    repeat (6) isense(1, 251);
     check(status.first == causes(.oc_phase(1'b1)), "OC first");
-    raw(-220);
-    raw(-220);
+    raw(-251);
+    raw(-251);
     adc_lost = 1'b1;
     tick();
     adc_lost = 1'b0;
@@ -493,9 +499,9 @@ module tb_protection;
 
     // two causes in the same clock are both first
     driven = 8'h01;
-    repeat (2) isense(0, 250);
+    repeat (5) isense(0, 251);
     isense_valid[0] = 1'b1;
-    isense_data[0] = 8'd250;
+    isense_data[0] = 8'd251;
     adc_lost = 1'b1;
     tick();
     adc_lost = 1'b0;
@@ -504,10 +510,9 @@ module tb_protection;
 
   task automatic test_reset_mid();
     ov_arm = 1'b1;
-    driven = 8'hff;
-    raw(-220);
-    isense_all(8'hff, 250, 1);
-    isense_all(8'hff, 250, 1);
+    driven = 8'h01;
+    raw(-251);
+    repeat (5) isense_all(8'hff, 251, 1);
     // reset in the middle of a clock, with the total pipeline in flight
     #2;
     rst_n = 1'b0;
@@ -516,18 +521,17 @@ module tb_protection;
     rst_n = 1'b1;
     // a sample in the first clock after reset counts from zero
     raw_valid = 1'b1;
-    raw_data = -220;
+    raw_data = -251;
     tick();
     check(!fault, "first sample after reset is one of two");
     tick(15);
     raw_valid = 1'b1;
-    raw_data  = -220;
+    raw_data  = -251;
     tick();
     check(fault && status.first == causes(.ov(1'b1)), "second sample after reset latches OV");
     driven = '0;
     apply_reset();
-    isense_all(8'hff, 250, 1);
-    isense_all(8'hff, 250, 1);
+    repeat (5) isense_all(8'hff, 251, 1);
     tick(10);
     check(!fault, "per-phase counts restart after reset");
   endtask
@@ -564,6 +568,7 @@ module tb_protection;
     bit last_refused;
     bit last_hold;
     int base;
+    int level;
     clocks = 40_000;
     last_fault = 0;
     last_refused = 0;
@@ -594,7 +599,8 @@ module tb_protection;
         endcase
       end
       if ($urandom_range(15) == 0) raw_valid = 1'b1;
-      raw_data = err_t'(base + $urandom_range(30) - 15);
+      level = base + $urandom_range(30) - 15;
+      raw_data = err_t'((level < -256) ? -256 : ((level > 255) ? 255 : level));
       for (int k = 0; k < NumPhases; k++) begin
         if ($urandom_range(7) == 0) begin
           isense_valid[k] = 1'b1;

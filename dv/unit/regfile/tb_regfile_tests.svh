@@ -537,10 +537,27 @@ task automatic test_telemetry_timing();
   check_telemetry(shift, "after a shift change with every channel in mid-block");
 endtask
 
+// A floor of 0 is refused whatever floor is in force
+task automatic test_min_active_zero();
+  int floors[3] = '{1, 5, 8};
+  bit error;
+  foreach (floors[k]) begin
+    check_setting_write(8'h96, reg_data_t'(floors[k]));
+    write_reg(8'h96, 16'h0000, error);
+    tick(1);
+    if (!error) fail("floor of 0 accepted");
+    if (cfg.phase.min_active !== 4'(floors[k])) fail("floor changed by a refused write of 0");
+    expect_read(8'h96, reg_data_t'(floors[k]), "floor after a refused write of 0");
+  end
+  check_setting_write(8'h96, 16'h0000);
+  if (cfg !== expected_cfg) fail("settings changed by a refused floor");
+endtask
+
 task automatic run_test(string name);
   case (name)
     "map_reset": test_map_reset();
     "map_write": test_map_write();
+    "min_active_zero": test_min_active_zero();
     "status": test_status();
     "read_timing": test_read_timing();
     "coef": test_coef();
