@@ -13,6 +13,7 @@ import subprocess
 import sys
 import threading
 import time
+import zlib
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -31,6 +32,9 @@ VERILATOR_FLAGS = [
     "unique",
     "-Irtl",
 ]
+# Line, branch and cover-property counts, each test writing its own data file
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED)")
@@ -58,6 +62,7 @@ class Build:
     params: tuple
     directory: Path
     root: Path
+    coverage: bool = False
     ok: bool = False
     reason: str = ""
     objects: list = field(default_factory=list)
@@ -96,7 +101,12 @@ def build_label(params):
     return "_".join(p[2:].replace("=", "-") for p in params)
 
 
-def parse_tests(root, errors):
+def initial_state_seed(test):
+    """Fixed seed of the random initial state, from the test name alone, never 0."""
+    return zlib.crc32(test.full_name.encode()) % 2_000_000_000 + 1
+
+
+def parse_tests(root, errors, coverage=False):
     builds = {}
     tests = []
     areas = {}
@@ -144,7 +154,7 @@ def parse_tests(root, errors):
             key = (area, tuple(sorted(params)))
             if key not in builds:
                 directory = root / "build" / "tests" / area / build_label(key[1])
-                builds[key] = Build(area, folder, f"tb_{area}", key[1], directory, root)
+                builds[key] = Build(area, folder, f"tb_{area}", key[1], directory, root, coverage)
             test = Test(area, name, plusargs, builds[key], known_issue, timeout, post)
             if any(t.full_name == test.full_name for t in tests):
                 errors.append(f"{listing}:{number}: test {name} listed twice")
@@ -343,6 +353,8 @@ class Runner:
         (build.directory / "build.log").write_text("")
         tb_list = (build.folder / "tb.f").relative_to(build.root)
         command = ["verilator", *VERILATOR_FLAGS, "-f", tb_list, "--top-module", build.top]
+        if build.coverage:
+            command += COVERAGE_FLAGS
         command += [*build.params, "--Mdir", build.directory, "-o", "sim"]
         if not self.step(build, command, "verilator"):
             return
@@ -456,10 +468,17 @@ def do_test(root, test):
 def run_test(root, test):
     test.outdir.mkdir(parents=True, exist_ok=True)
     log = test.outdir / "test.log"
+    data = test.outdir / COVERAGE_FILE
+    data.unlink(missing_ok=True)
     start = time.monotonic()
-    command = [test.build.directory / "sim", "+verilator+rand+reset+2", *test.plusargs]
+    seed = initial_state_seed(test)
+    log.write_text(f"random initial state, seed {seed}\n")
+    command = [test.build.directory / "sim", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    command += test.plusargs
     command.append(f"+OUTDIR={test.outdir.relative_to(root)}")
-    code = run_logged(command, log, root, test.timeout, "w", "test")
+    if test.build.coverage:
+        command.append(f"+verilator+coverage+file+{data.relative_to(root)}")
+    code = run_logged(command, log, root, test.timeout, "a", "test")
     verdict = last_result(log)
 
     if code is None:
@@ -470,6 +489,8 @@ def run_test(root, test):
         test.status, test.reason = "fail", verdict
     elif code != 0:
         test.status, test.reason = "fail", f"TEST PASSED printed but exit code {code}"
+    elif test.build.coverage and not data.is_file():
+        test.status, test.reason = "fail", f"no coverage data in {data.relative_to(root)}"
     else:
         test.status = "pass"
 
@@ -518,11 +539,14 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--root", default=Path(__file__).resolve().parent.parent, type=Path)
     parser.add_argument("--results", type=Path, help="write per-test results as JSON")
+    parser.add_argument(
+        "--no-coverage", action="store_true", help="build without coverage, write no data files"
+    )
     args = parser.parse_args()
     root = args.root.resolve()
 
     errors = []
-    builds, tests = parse_tests(root, errors)
+    builds, tests = parse_tests(root, errors, not args.no_coverage)
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [t for t in tests if pattern.search(t.full_name)]

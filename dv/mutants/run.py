@@ -71,9 +71,9 @@ def copy_tree(target):
     shutil.copytree(ROOT / "include", target / "include", ignore=ignore)
 
 
-def suite(copy, pattern, errors=None):
+def suite(copy, pattern, errors=None, coverage=False):
     """Builds and tests of a copy whose names match the pattern."""
-    builds, tests = run_tests.parse_tests(copy, [] if errors is None else errors)
+    builds, tests = run_tests.parse_tests(copy, [] if errors is None else errors, coverage)
     regex = re.compile(pattern)
     tests = [test for test in tests if regex.search(test.full_name)]
     builds = [build for build in builds if any(test.build is build for test in tests)]
@@ -227,7 +227,8 @@ def main():
     catching = sorted({row["test"] for row in selected})
     suite_errors = []
     if args.with_tests:
-        root_builds, root_tests = suite(ROOT, "", suite_errors)
+        # Only the working tree's builds collect coverage, the copies run plain
+        root_builds, root_tests = suite(ROOT, "", suite_errors, coverage=True)
         for error in suite_errors:
             print(f"ERROR {error}")
         if not root_tests:
