@@ -21,17 +21,19 @@ PARAMS_stripped := PHASE_MGMT=0 TELEMETRY_AVG=0
 JOBS ?=
 JOBS_ARG := $(if $(JOBS),-j $(JOBS))
 
-.PHONY: ci lint elab test mutants test-mutants synth clean false-triggers
+.PHONY: ci lint elab test mutants test-mutants coverage synth clean false-triggers
 
 # Every CI target runs even after an earlier one fails, so one run reports all of them.
 # Lint and elaboration take one core each and run beside the simulations, and
-# their logs are printed after them.
+# their logs are printed after them. Coverage reads the data files that the
+# tests of test-mutants wrote.
 ci:
 	@mkdir -p $(BUILD); \
 	$(MAKE) --no-print-directory lint > $(BUILD)/lint.log 2>&1 & lint=$$!; \
 	$(MAKE) --no-print-directory elab > $(BUILD)/elab.log 2>&1 & elab=$$!; \
 	status=0; \
 	$(MAKE) --no-print-directory test-mutants || { echo "make test-mutants FAILED"; status=1; }; \
+	$(MAKE) --no-print-directory coverage || { echo "make coverage FAILED"; status=1; }; \
 	lint_status=0; wait $$lint || lint_status=$$?; \
 	elab_status=0; wait $$elab || elab_status=$$?; \
 	cat $(BUILD)/lint.log $(BUILD)/elab.log; \
@@ -80,6 +82,10 @@ mutants:
 test-mutants:
 	python3 dv/mutants/run.py --with-tests $(JOBS_ARG)
 
+# Merged line, branch and cover-point figures of the last test run
+coverage:
+	python3 dv/coverage/report.py
+
 # Full false-trigger count of target 4, outside CI
 # The CI tests build the testbench and run a short count first. Then every
 # entry of FALSE_TRIGGER_PHASES (a phase count, repeated for more runs) runs
@@ -95,8 +101,9 @@ false-triggers:
 	printf '%s\n' $(FALSE_TRIGGER_PHASES) | awk '{ print NR, $$1 }' | \
 	  xargs -P $(if $(JOBS),$(JOBS),3) -L 1 sh -c ' \
 	    out=$(FALSE_TRIGGER_DIR)/run_$$0; mkdir -p $$out && \
-	    $(BUILD)/tests/top/default/sim +verilator+rand+reset+2 +TEST=false_trigger \
+	    $(BUILD)/tests/top/default/sim +verilator+rand+reset+2 +verilator+seed+$$0$$1 +TEST=false_trigger \
 	      +PHASES=$$1 +SAMPLES=$(FALSE_TRIGGER_SAMPLES) +SEED=$$0$$1 +OUTDIR=$$out \
+	      +verilator+coverage+file+$$out/coverage.dat \
 	      > $$out/test.log 2>&1' || status=1; \
 	for log in $(FALSE_TRIGGER_DIR)/run_*/test.log; do \
 	  grep -q '^TEST PASSED' $$log || status=1; \

@@ -1,4 +1,15 @@
 -f rtl/bvr.f
+dv/coverage/bvr_cov_coef_bank.sv
+dv/coverage/bvr_cov_protection.sv
+dv/coverage/bvr_cov_dpwm_channel.sv
+dv/coverage/bvr_cov_phase_mgr.sv
+dv/coverage/bvr_cov_step_detector.sv
+dv/coverage/bvr_cov_fast_seq.sv
+dv/coverage/bvr_cov_i2c_target.sv
+dv/coverage/bvr_cov_regfile.sv
+dv/coverage/bvr_cov_front_end.sv
+dv/coverage/bvr_cov_power_seq.sv
+dv/coverage/bvr_cov_ref_gen.sv
 +incdir+dv/top
 dv/model/bvr_ref_model_pkg.sv
 dv/model/bvr_balance_model_pkg.sv

@@ -4,5 +4,6 @@
 rtl/bvr_pkg.sv
 rtl/bvr_dpwm_channel.sv
 rtl/bvr_dpwm.sv
+dv/coverage/bvr_cov_dpwm_channel.sv
 dv/unit/dpwm/tb_dpwm_model.sv
 dv/unit/dpwm/tb_dpwm.sv

@@ -4,5 +4,6 @@ rtl/bvr_pkg.sv
 rtl/bvr_sync.sv
 rtl/bvr_i2c_filter.sv
 rtl/bvr_i2c_target.sv
+dv/coverage/bvr_cov_i2c_target.sv
 dv/common/bvr_tb_i2c_ctrl.sv
 dv/unit/i2c_target/tb_i2c_target.sv

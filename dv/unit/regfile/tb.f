@@ -7,4 +7,7 @@ rtl/bvr_protection.sv
 rtl/bvr_telemetry_channel.sv
 rtl/bvr_telemetry.sv
 rtl/bvr_regfile.sv
+dv/coverage/bvr_cov_coef_bank.sv
+dv/coverage/bvr_cov_protection.sv
+dv/coverage/bvr_cov_regfile.sv
 dv/unit/regfile/tb_regfile.sv

@@ -1,0 +1,30 @@
+// Cover points of the reference generator
+module bvr_cov_ref_gen
+  import bvr_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input ref_cmd_e    cmd_i,
+    input ref_status_t status_o
+);
+
+  // Each goal reached
+  c_soft_start_reached : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(status_o.at_target) && status_o.at_target && cmd_i == REF_SOFT_START);
+  c_track_reached : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(status_o.at_target) && status_o.at_target && cmd_i == REF_TRACK);
+  c_soft_stop_reached : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(status_o.vref) != '0 && status_o.vref == '0 && cmd_i == REF_SOFT_STOP);
+  c_hold : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_i == REF_HOLD && status_o.moving == 1'b0);
+  c_vid_out_of_range : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    status_o.vid_range_error);
+
+endmodule
+
+bind bvr_ref_gen bvr_cov_ref_gen u_cov_ref_gen (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .cmd_i   (cmd_i),
+    .status_o(status_o)
+);
