@@ -7,7 +7,8 @@ Everything is driven from the root ``Makefile``. The test command is::
 
 It runs ``lint`` and ``elab`` in the background and ``test-mutants`` in the
 foreground, which runs every test and every mutant from one queue (the
-checks of ``test`` and ``mutants`` together). The logs of lint and
+checks of ``test`` and ``mutants`` together), and then ``coverage``, which
+merges the coverage data that those tests wrote. The logs of lint and
 elaboration are printed after the simulations. Each target runs even when
 another has failed, so one CI run reports every failure, and ``make ci``
 exits nonzero if any of them failed. A missing tool, file or report is a
@@ -29,6 +30,9 @@ Tools
    * - Verilator
      - 5.052
      - ``lint``, ``test``, ``mutants``
+   * - ``verilator_coverage``
+     - with Verilator 5.052
+     - ``coverage``
    * - slang
      - 11.0
      - ``lint``
@@ -98,6 +102,12 @@ Targets
      - ``python3 dv/mutants/run.py --with-tests``, every test and every mutant
        in one queue
      - anything ``test`` or ``mutants`` fails on
+   * - ``coverage``
+     - ``python3 dv/coverage/report.py`` on the data of the last test run
+       (below)
+     - line or branch coverage of ``rtl/`` below 90 %, a cover point never
+       hit, a test without its data file, an unparsed line or a stale
+       exclusion
    * - ``synth``
      - the OpenROAD flow through synthesis, then ``syn/synth_timing.tcl`` in
        OpenSTA
@@ -124,7 +134,13 @@ share. It gave 294 tests passed and 8 known issues failed, and 48 mutants
 killed and 3 proved equivalent.
 
 Even with every core busy that work needs about 15 minutes, so the aim is
-missed. The earlier flow took 25 minutes for less work. It compiled the
+missed. That run had no coverage. Coverage now adds its instrumentation
+to the builds and tests of the working tree (not to the mutant copies) and
+a merge of a few seconds. With the slowdowns measured above (between 1.3
+and 4.6 times, see Coverage), the 2,570 CPU seconds of tests may grow to
+5,000 to 8,000, which would add 5 to 11 minutes on eight cores and bring
+``make ci`` to roughly 21 to 27 minutes before ``formal``. This is an
+estimate, not a measured CI run. The earlier flow took 25 minutes for less work. It compiled the
 top-level test process as one 6 MB file (373 CPU seconds for the default
 build against 229 now), compiled Verilator's library in every build and
 every mutant copy, rebuilt every unchanged file of each mutant and ran the
@@ -169,8 +185,12 @@ parameters of an area is built once. Verilator writes the C++ model with::
    verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique -Irtl -f <tb.f> --top-module tb_<area>
 
-The runner then compiles the precompiled headers, each object file and the
-link as separate jobs, through the makefile Verilator wrote.
+and, in the working tree, ``--coverage-line --coverage-user`` for the line,
+branch and cover-property counts. The mutant copies are built without
+coverage. ``--no-coverage`` builds the working tree without it too, and no
+data files are written then. The runner then compiles the precompiled
+headers, each object file and the link as separate jobs, through the
+makefile Verilator wrote.
 
 In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
 without the precompiled header (whose flags must match), while every other
@@ -202,12 +222,23 @@ the whole run), and tests by their
 expected length (top-level tests and those with a longer ``timeout=``
 first). These estimates only set the order, never a verdict.
 
-Each test runs from the repository root with ``+verilator+rand+reset+2``,
-its plusargs and ``+OUTDIR=build/tests/out/<area>/<test>``. Its log is
+Each test runs from the repository root with ``+verilator+rand+reset+2``
+and ``+verilator+seed+N``, its plusargs and
+``+OUTDIR=build/tests/out/<area>/<test>``, and in a coverage build with
+``+verilator+coverage+file+`` pointing at ``coverage.dat`` in that folder.
+Every register and memory that reset does not set starts from random values.
+The seed ``N`` is the CRC-32 of ``area/test`` folded into 1 to 2,000,000,000,
+so it never changes with the order of the run, and the mutant copies use
+the same seed as the test they run. A failure is replayed with the command
+that the first lines of the log give, for example
+``random initial state, seed 202067401`` for ``front_end/adc_lost``. Without
+a seed Verilator would draw a new one on every run. Its log is
 ``test.log`` in that folder, and the build log is ``build.log`` in
 ``build/tests/<area>/<build>/``. A test passes when it exits with 0 and the
 last line that reports a result is exactly ``TEST PASSED``. A ``post=``
-script then runs as ``python3 SCRIPT <outdir>`` and must exit with 0 too.
+script then runs as ``python3 SCRIPT <outdir>`` and must exit with 0 too. In a
+coverage build a test that passes without writing its ``coverage.dat``
+fails.
 The wall-clock limit is 600 s per test unless ``timeout=`` sets another,
 and a test that reaches it fails. A build has 2400 s, and a build that
 fails or runs out of time fails every test of that build.
@@ -226,6 +257,8 @@ fails or runs out of time fails every test of that build.
      - print the selected tests and exit
    * - ``--results FILE``
      - write every test's result as JSON
+   * - ``--no-coverage``
+     - build without coverage and write no data files
 
 The runner prints one line per test (``PASS``, ``FAIL``,
 ``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of
@@ -317,6 +350,95 @@ ones fill the gaps. A finished copy keeps only its logs.
        hit the wall-clock time-out
 
 The run fails on any survivor without a waiver and on any error.
+
+Coverage
+--------
+
+Coverage is collected by the same test run that checks the design, so no
+model is built twice. In the working tree every test model is built with
+``--coverage-line --coverage-user``, and each test writes its counts to
+``build/tests/out/<area>/<test>/coverage.dat``. ``make coverage`` then runs
+``dv/coverage/report.py``, which reads the test list from the
+``tests.txt`` files, merges the data of every test with
+``verilator_coverage --write`` into ``build/coverage/merged.dat``, and
+converts it with ``--write-info`` into ``build/coverage/merged.info``. The
+tests of every shipped build contribute, since the top-level test list
+holds tests of all four.
+
+Line and branch coverage are the line (``DA``) and branch (``BRDA``) records
+of that file for the files under ``rtl/``. Verilator gives a line record to
+every statement line of a block it reaches and a branch record to each arm
+of an ``if``, ``case`` or ``?:``. Testbench, model and bind files are left
+out. The report prints both figures per RTL file and in total, and lists
+the uncovered lines and branches of each file.
+
+Every exclusion is one row of ``dv/coverage/exclusions.txt``, with four
+tab-separated fields: the RTL file, the kind, the exact text of the source
+line (without its indentation) and the reason. The kind ``line`` removes
+the line and every branch on it, ``branch`` only the branches on it, and
+``branch:NAME`` only the branch of that name (``else``, ``cond_else`` and
+so on). Rows match by text rather than line number, so they survive edits
+above them. A row that matches no coverage point fails the report, so a
+stale exclusion cannot stay.
+
+The cover points are the ``cover property`` statements of the bind modules
+in ``dv/coverage/`` (the plan lists them). The report sums each point over
+all tests and prints its count.
+
+``make coverage`` fails when line or branch coverage of ``rtl/`` is below
+90 %, when a cover point was never hit or is missing from the data, when a
+test that is not a known issue has no data file, when a line of the data
+cannot be parsed, and when an exclusion is malformed or matches nothing.
+A known-issue test that failed before writing its data is named and left
+out. ``make coverage`` only reads data, so it must follow ``make test`` (or
+``make test-mutants``) on the same tree, and a test run with a filter
+leaves the other tests' data files from earlier runs in place.
+
+The figures below come from ``dv/coverage/report.py`` over the data of
+every unit test and six top-level tests of the default build
+(``soft_start``, ``prot_oc_phase``, ``prot_ov``, ``prot_uv``,
+``prot_adc_lost`` and ``step_from_shed``). The rest of the top-level suite
+and the other three shipped builds were not run for them, so the report
+failed on the missing data files and the full figures are still to be
+taken from a CI run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - RTL file
+     - Lines
+     - Branches
+   * - ``bvr_compensator.sv``
+     - 375 of 381 (98.4 %)
+     - 406 of 414 (98.1 %)
+   * - ``bvr_current_balance.sv``
+     - 161 of 170 (94.7 %)
+     - 203 of 212 (95.8 %)
+   * - ``bvr_step_detector.sv``
+     - 170 of 170
+     - 198 of 202 (98.0 %)
+   * - ``bvr_protection.sv``
+     - 94 of 94
+     - 120 of 122 (98.4 %)
+   * - the other 17 files
+     - 1,321 of 1,321
+     - 1,493 of 1,496
+   * - total
+     - 2,121 of 2,136 (99.3 %)
+     - 2,420 of 2,446 (98.9 %)
+
+Every one of the 275 cover points was hit at least once in that run. The
+one exclusion is the ``default`` arm of the bit-count case of the I2C
+target, which only the unused state code 7 could reach.
+
+Coverage slows the simulation, and the DPWM most, because its eight
+channels run their line counters and cover properties on every clock. On
+the same seeds, the 14 ``dpwm`` tests took 107 CPU seconds with coverage
+against 23 without (4.6 times), and four ``i2c_target`` tests
+(``random``, ``spikes_100k``, ``pulse_width_100k``,
+``write_burst_100k``) took 97 against 74 (1.3 times). The top-level tests
+were not measured without coverage.
 
 Synthesis
 ---------

@@ -678,8 +678,23 @@ model/scoreboard_fast_inject, model/scoreboard_dump).
 Cover points
 ------------
 
-These are collected once coverage runs in CI. Line and branch coverage
-must reach 90 %, with every exclusion given a reason.
+The cover points are SystemVerilog ``cover property`` statements in bind
+modules, one per unit, in ``dv/coverage/bvr_cov_<unit>.sv``. Each is bound
+into its unit by a ``bind`` statement at the end of its file and is listed in
+the ``tb.f`` of every testbench that holds the unit, so the same point counts
+in the unit test and at the top level. The bind modules read the unit's ports
+and keep what little state they need themselves (the request in flight, the
+clocks spent in STEP, whether the leaving phase was seen near zero), so a
+renamed internal signal does not break them. The DPWM channel is the one
+exception, because its clamp and dither stages have no port. Its bind module
+reads ``cycle_end``, ``count_raw_q``, ``limit_q`` and ``dither_cycle_q`` and
+the local parameters ``LengthW`` and ``DitherW``.
+
+``make coverage`` sums every point over all tests and fails if one of them
+was never hit. Line and branch coverage of the RTL must reach 90 % each, with
+every exclusion given a reason in ``dv/coverage/exclusions.txt``. Points in a
+generate loop are named by their loop index, for example
+``g_count[3].c_count`` for the fourth phase count.
 
 .. list-table::
    :header-rows: 1
@@ -688,31 +703,54 @@ must reach 90 %, with every exclusion given a reason.
    * - Unit
      - Cover points
    * - Front end
-     - Strobe at a spacing of 15 and of 16, spacing count at 255,
-       ADC lost asserted and dropped again, a group cut by reset
-   * - Compensator
-     - Each update kind, hold falling between two entries, swap on the
-       exit update, sat_high and sat_low, conditional integration on both
-       sides, derivative clamp at both ends, start at ``vref`` 0 and 1920.
-       The integrator clamp cannot be reached with 13-bit limits, so its
-       cover point must stay empty.
-   * - DPWM
-     - Each clamp branch, each dither position, transition cycle with a
-       positive and a negative offset change, fast-mode entry on a high
-       and on a low pin, fault during a pulse shorter than ``ton_min``
+     - A strobe 15 clocks after the last one and one 16 clocks after it,
+       the spacing-error count at 255, ADC lost asserted and dropped again
+   * - Power sequencer
+     - Each state transition (OFF to SOFT_START, SOFT_START to ON, OFF and
+       SOFT_STOP, ON to SOFT_STOP, SOFT_STOP to OFF and SOFT_START, FAULT
+       from SOFT_START, ON and SOFT_STOP, FAULT to OFF), switch-on below
+       the target and at it, OV armed before switch-on
+   * - Reference generator
+     - The soft-start, tracking and soft-stop goals reached, HOLD with the
+       reference still, VID out of range
+   * - Fast-response sequencer
+     - Each mode change (LINEAR to STEP, LINEAR to RELEASE, STEP to LINEAR,
+       RELEASE to LINEAR, and relock from RELEASE to STEP), disarming in a
+       fast mode, each STEP exit reason (derivative return, sized length,
+       maximum time), lockout after STEP and after RELEASE, lockout
+       expiry, a step event held off by the lockout, relock during the
+       lockout
+   * - Load-step detector
+     - Step and release confirmed at confirmation setting 0 and at 7, step
+       return, release return, relock, fill restart
+   * - Phase manager
+     - Every active count from 1 to 8, every add from 2 up to 8 phases and
+       every drop from 8 down to 2, a drop started, a drop ended by a
+       near-zero sample of the leaving phase and one ended by the time-out,
+       a drop cancelled by an add and one cancelled by a fast mode
    * - Protection
-     - Each cause latched, a second cause while latched, clear refused,
-       clear granted, OV hold-low followed by tri-state
-   * - Sequencer and reference
-     - Each state transition, switch-on by e >= 0 and at target, OV
-       armed before switch-on, each goal reached, VID out of range
-   * - Detector and fast response
-     - Step and release confirmed at each confirmation setting, fill
-       restart, each STEP exit reason (sized time, derivative, maximum),
-       relock during RELEASE, lockout after STEP
-   * - Balance, load line, phase management
-     - Re-centring at a count change, trim at its limit, phase added,
-       dropped and timed out, deferral during fast mode
-   * - I2C and registers
-     - Repeated START, clock stretching on read and write, NACK of each
-       refused write kind, each register read and written
+     - Each of the five causes latched, each latched as a second cause,
+       clear granted, clear refused, clear requested with no fault, OV
+       hold-low asserted and released to tri-state
+   * - Coefficient banks
+     - Bank 0 and bank 1 active, a swap to each bank, a swap request still
+       waiting for its cycle boundary, a write to the inactive bank, a write
+       done, a write refused
+   * - Register file
+     - Every setting read and written, every status and block register
+       read, every coefficient read and written, bank swap and fault clear
+       written, and a refused write of each kind (unmapped address,
+       read-only register, illegal setting value, wrong command value,
+       clear refused by the protection, coefficient write refused), and a
+       read of an unmapped address
+   * - I2C target
+     - START, repeated START, STOP, clock stretching on a write and on a
+       read, a refused write and a refused read
+   * - DPWM channel
+     - Each clamp branch of the on-count (zero, ``ton_min``, ``toff_min``,
+       within limits), each of the 16 dither positions while switching,
+       STEP entry on a high and on a low pin, a fault on a high pin
+
+The compensator, the balance and the load line have no cover properties
+yet, and their behaviour is measured by line and branch coverage only. The
+integrator clamp of the compensator cannot be reached with 13-bit limits.
