@@ -220,7 +220,11 @@ def main():
     for build, count in sorted(per_build.items()):
         print(f"  {build}: {count} tests")
 
-    merged, info = merge(files, errors) if files else (None, None)
+    try:
+        merged, info = merge(files, errors) if files else (None, None)
+    except OSError as error:
+        errors.append(f"cannot run verilator_coverage: {error}")
+        merged, info = None, None
     status = 0
     if info:
         records = read_info(info, errors)
