@@ -232,7 +232,8 @@ so it never changes with the order of the run, and the mutant copies use
 the same seed as the test they run. A failure is replayed with the command
 that the first lines of the log give, for example
 ``random initial state, seed 202067401`` for ``front_end/adc_lost``. Without
-a seed Verilator would draw a new one on every run. Its log is
+a seed Verilator takes seed 0, and every test would start from the same
+pattern. Its log is
 ``test.log`` in that folder, and the build log is ``build.log`` in
 ``build/tests/<area>/<build>/``. A test passes when it exits with 0 and the
 last line that reports a result is exactly ``TEST PASSED``. A ``post=``
