@@ -724,8 +724,9 @@ generate loop are named by their loop index, for example
      - Step and release confirmed at confirmation setting 0 and at 7, step
        return, release return, relock, fill restart
    * - Phase manager
-     - Every active count from 1 to 8, every add from 2 up to 8 phases and
-       every drop from 8 down to 2, a drop started, a drop ended by a
+     - Every active count from 1 to 8, every add of one phase (2 to 3 up to
+       7 to 8) and every drop of one phase (8 to 7 down to 3 to 2), a drop
+       started, a drop ended by a
        near-zero sample of the leaving phase and one ended by the time-out,
        a drop cancelled by an add and one cancelled by a fast mode
    * - Protection
