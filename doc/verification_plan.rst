@@ -692,9 +692,12 @@ the local parameters ``LengthW`` and ``DitherW``.
 
 ``make coverage`` sums every point over all tests and fails if one of them
 was never hit. Line and branch coverage of the RTL must reach 90 % each, with
-every exclusion given a reason in ``dv/coverage/exclusions.txt``. Points in a
-generate loop are named by their loop index, for example
-``g_count[3].c_count`` for the fourth phase count.
+every exclusion given a reason in ``dv/coverage/exclusions.txt``. Verilator adds up
+the counts of one source line over the iterations of a generate loop, so a
+family of points (every phase count, every register) is written with a
+small macro, one call per line, and each point is named by its argument,
+for example ``c_count_3`` or ``c_written_Vid``. The counts of the eight
+DPWM channels are added up on purpose.
 
 .. list-table::
    :header-rows: 1
