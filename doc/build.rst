@@ -136,11 +136,14 @@ killed and 3 proved equivalent.
 Even with every core busy that work needs about 15 minutes, so the aim is
 missed. That run had no coverage. Coverage now adds its instrumentation
 to the builds and tests of the working tree (not to the mutant copies) and
-a merge of a few seconds. With the slowdowns measured above (between 1.3
-and 4.6 times, see Coverage), the 2,570 CPU seconds of tests may grow to
-5,000 to 8,000, which would add 5 to 11 minutes on eight cores and bring
-``make ci`` to roughly 21 to 27 minutes before ``formal``. This is an
-estimate, not a measured CI run. The earlier flow took 25 minutes for less work. It compiled the
+a merge of a few seconds. Most of the 2,570 CPU seconds of tests are
+top-level tests, and with the slowdown measured above (about 5 times, see
+Coverage) they may grow to about 11,000, which would add about 18 minutes
+on eight cores and bring ``make ci`` to roughly 35 minutes before
+``formal``, past the aim of half an hour. This is an estimate from a few
+tests, not a measured CI run. Collecting only line coverage, or only in
+the units' own testbenches, are the ways to win that time back, but both
+have not been measured. The earlier flow took 25 minutes for less work. It compiled the
 top-level test process as one 6 MB file (373 CPU seconds for the default
 build against 229 now), compiled Verilator's library in every build and
 every mutant copy, rebuilt every unchanged file of each mutant and ran the
@@ -438,8 +441,11 @@ channels run their line counters and cover properties on every clock. On
 the same seeds, the 14 ``dpwm`` tests took 107 CPU seconds with coverage
 against 23 without (4.6 times), and four ``i2c_target`` tests
 (``random``, ``spikes_100k``, ``pulse_width_100k``,
-``write_burst_100k``) took 97 against 74 (1.3 times). The top-level tests
-were not measured without coverage.
+``write_burst_100k``) took 97 against 74 (1.3 times). At the top level,
+where the eight DPWM channels run on every clock, ``soft_start`` took 19.0
+CPU seconds against 4.0 (4.8 times), and ``release_then_step`` and
+``regs_bank_swap``, which stop at their first check, 11.5 against 2.1 and
+32.5 against 5.6. The builds were not compared.
 
 Synthesis
 ---------
