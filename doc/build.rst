@@ -143,7 +143,9 @@ on eight cores and bring ``make ci`` to roughly 35 minutes before
 ``formal``, past the aim of half an hour. This is an estimate from a few
 tests, not a measured CI run. Collecting only line coverage, or only in
 the units' own testbenches, would win that time back, but neither
-have not been measured. The earlier flow took 25 minutes for less work. It compiled the
+has been measured.
+
+The earlier flow took 25 minutes for less work. It compiled the
 top-level test process as one 6 MB file (373 CPU seconds for the default
 build against 229 now), compiled Verilator's library in every build and
 every mutant copy, rebuilt every unchanged file of each mutant and ran the
