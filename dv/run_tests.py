@@ -81,6 +81,7 @@ class Test:
     known_issue: bool = False
     timeout: int = DEFAULT_TIMEOUT
     post: str = ""
+    tagged: bool = False
     status: str = "not run"
     reason: str = ""
     seconds: float = 0.0
@@ -107,6 +108,8 @@ def initial_state_seed(test):
 
 
 def parse_tests(root, errors, coverage=False):
+    """Builds and tests of every tests.txt. In an area that tags any test
+    `coverage`, only the tagged tests get a coverage build, its own one."""
     builds = {}
     tests = []
     areas = {}
@@ -121,6 +124,7 @@ def parse_tests(root, errors, coverage=False):
             errors.append(f"{listing}: no tb.f beside it")
             continue
 
+        entries = []
         for number, raw in enumerate(listing.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
@@ -128,7 +132,7 @@ def parse_tests(root, errors, coverage=False):
             tokens = line.split()
             name = tokens[0]
             plusargs, params = [], []
-            known_issue, timeout, post = False, DEFAULT_TIMEOUT, ""
+            known_issue, tagged, timeout, post = False, False, DEFAULT_TIMEOUT, ""
             bad = None
             for token in tokens[1:]:
                 if token.startswith("+"):
@@ -137,6 +141,8 @@ def parse_tests(root, errors, coverage=False):
                     params.append(token)
                 elif token == "known_issue":
                     known_issue = True
+                elif token == "coverage":
+                    tagged = True
                 elif token.startswith("timeout=") and token[8:].isdigit():
                     timeout = int(token[8:])
                 elif token.startswith("post="):
@@ -150,12 +156,18 @@ def parse_tests(root, errors, coverage=False):
             # A line without its own +TEST= selects the test of its name
             if not any(p.startswith("+TEST=") for p in plusargs):
                 plusargs.insert(0, f"+TEST={name}")
+            entries.append((number, name, plusargs, tuple(sorted(params)), known_issue, tagged,
+                            timeout, post))
 
-            key = (area, tuple(sorted(params)))
+        selective = any(entry[5] for entry in entries)
+        for number, name, plusargs, params, known_issue, tagged, timeout, post in entries:
+            covered = coverage and (tagged or not selective)
+            key = (area, params, covered)
             if key not in builds:
-                directory = root / "build" / "tests" / area / build_label(key[1])
-                builds[key] = Build(area, folder, f"tb_{area}", key[1], directory, root, coverage)
-            test = Test(area, name, plusargs, builds[key], known_issue, timeout, post)
+                label = build_label(params) + ("_coverage" if covered and selective else "")
+                directory = root / "build" / "tests" / area / label
+                builds[key] = Build(area, folder, f"tb_{area}", params, directory, root, covered)
+            test = Test(area, name, plusargs, builds[key], known_issue, timeout, post, tagged)
             if any(t.full_name == test.full_name for t in tests):
                 errors.append(f"{listing}:{number}: test {name} listed twice")
                 continue
@@ -320,7 +332,7 @@ class Runner:
     def fail_build(self, build, reason):
         build.reason = reason
         if not all(self.quiet(test) for test in self.members(build)):
-            print(f"BUILD FAILED {build.area} {build_label(build.params)}: {reason}", flush=True)
+            print(f"BUILD FAILED {build.area} {build.directory.name}: {reason}", flush=True)
         for test in self.members(build):
             test.status, test.reason = "fail", reason
             self.show(test)
@@ -556,6 +568,7 @@ def main():
         for test in tests:
             flags = " ".join(test.plusargs + list(test.build.params))
             marks = " known_issue" if test.known_issue else ""
+            marks += " coverage" if test.build.coverage else ""
             print(f"{test.full_name} {flags}{marks}".rstrip())
         return 0 if not errors else 1
 

@@ -23,8 +23,9 @@ MACRO_DEFINE = re.compile(r"^`define\s+(\w+)\((\w+)[^)]*\)((?:.*\\\n)*.*)$", re.
 
 
 def data_files(errors):
-    """Coverage data file of every test, an error for each test that wrote none."""
+    """Coverage data file of every test of a coverage build, an error for each one that wrote none."""
     _, tests = run_tests.parse_tests(ROOT, errors, coverage=True)
+    tests = [test for test in tests if test.build.coverage]
     if not tests:
         errors.append("no test found")
     found, per_build = [], defaultdict(int)
@@ -32,7 +33,7 @@ def data_files(errors):
         data = ROOT / "build" / "tests" / "out" / test.area / test.name / run_tests.COVERAGE_FILE
         if data.is_file():
             found.append(data)
-            per_build[f"{test.area} {run_tests.build_label(test.build.params)}"] += 1
+            per_build[f"{test.area} {test.build.directory.name}"] += 1
         elif test.known_issue:
             print(f"no data from known-issue test {test.full_name}")
         else:
