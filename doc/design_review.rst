@@ -8,7 +8,15 @@ and the test that covers it. Rows A to C come from a second review of the
 architecture, and rows D to I from a review of four rule changes made after
 the units ran at the top level (STEP sizing scaled by the populated count,
 the hand-back offset bleed, trims cleared at a count change and the
-load-line hysteresis). A covering test listed as a known issue in the README runs in
+load-line hysteresis). Rows J to M come from working concrete cases through
+the compensator's gain shift with the active count and the limit rules at a
+fast-mode exit. Rows N to Q come from case work on the settable phase floor
+and the overcurrent defaults, done by the author of those rules, and the
+independent review of these two changes is still to be done. Rows S to W
+come from case work on the follow-on STEP, done against the requirements
+and the changed sections of the specification before its RTL by the author
+of the rule, and its independent review is also still to be done. A covering
+test listed as a known issue in the README runs in
 ``make test`` but does not pass yet. Test names are written as area/test.
 
 .. list-table::
@@ -277,10 +285,14 @@ load-line hysteresis). A covering test listed as a known issue in the README run
        811.8 after ten updates, and once the error has fallen to -4 u stays
        pinned at 700 for about 880 us instead of regulating at once.
      - low
-     - None in this release. The case needs a limit written during a fast
-       mode. The fix would hold I and O together in the conditional
-       integration branch whenever I - B lies further past the limit.
-     - None (README known issues)
+     - A normal update whose loop integrator I - O lies past a limit, with
+       the bleed moving I towards it, drops the offset (B = 0, O = 0). Here
+       the first update after the exit finds I - O = 820 above 700, keeps
+       I = 675, and u leaves 700 on the first update with the error at -4.
+       The exit update is unchanged, so the 1 LSB bound holds at every exit
+       with unchanged limits.
+     - compensator/limit_write_step, compensator/limit_write_release (u_max
+       and u_min written during each mode)
    * - G
      - With N = 2 and trims of +3 and -3, en_i falls and the sequencer
        enters SOFT_STOP. The active count returns to the populated count in
@@ -311,3 +323,144 @@ load-line hysteresis). A covering test listed as a known issue in the README run
        centre, and a wider h would cost target 2 accuracy. The AVP move is
        slewed by the reference generator.
      - top/avp_noise (code centre only, README known issues)
+   * - J
+     - With one phase the default compensator crosses over at 21.5 kHz,
+       just above the 10.6 kHz LC resonance, with -8.7 degrees of phase
+       margin at 1.2 V and no load (closed-loop pole radius 1.0006), so a
+       rail with one phase active or populated oscillates.
+     - high
+     - Kp, Ki and Kd are scaled by 2^g, with g taken from the active count
+       at each cycle start (3 for one phase, 2 for two, 1 for three or four,
+       0 above), and the first update after a change of g is a swap
+       preload. The worst phase margin over every count is 49.9 degrees.
+     - compensator/default_design (every active and populated count),
+       compensator/count_change
+   * - K
+     - u_max is written from 820 down to 700 during a STEP with u_hold =
+       820. The exit preloads I = 820 - P, so S stays above 700 and u sits
+       at the limit until the integrator has integrated 120 duty LSB away,
+       whatever the offset rule does.
+     - low
+     - The target of an exit or swap preload is clamped to the limits of
+       the update, so the exit preloads I = 700 - P.
+     - compensator/limit_write_step, compensator/limit_write_release,
+       compensator/limit_change_exit
+   * - L
+     - A first form of the row F rule dropped the offset whenever S_new lay
+       past a limit. With I = 1350, an exit that leaves O = 300 and a swap
+       at x = 1000, the next update at x = 0 has D at -2048 and S below
+       u_min = 0, and the offset was dropped, leaving I shifted by O for
+       good.
+     - medium
+     - The drop is decided on I - O, the integrator that the bleed heads
+       for, so no transient of P or D drops the offset.
+     - compensator/swap_handback
+   * - M
+     - A STEP of 300 clocks with one phase active and eight populated
+       begins and ends between two cycle starts. The exit preload still
+       uses g = 3, and until the next cycle start the loop runs eight times
+       its design gain on eight phases, beyond the 16.4 dB gain margin.
+     - low
+     - None. g changes only at a cycle start, as the bank does, and the
+       next cycle start comes within 512 clocks (eight updates), when a
+       swap preload hands over to g = 0 without a step of u.
+     - compensator/count_change (a count change inside a hold and on the
+       exit update); the top-level case is not yet run
+   * - N
+     - A 120 A step from 2 A at 1.2 V with fast mode on, 8 phases. The
+       inductor total peaks at 150.6 A and 157.5 A in the two cases, the
+       sensed total stays above 1200 for four evaluations, and
+       ``oc_total`` latches after both.
+     - high
+     - The default total level is 1440 (180 A), 22.5 A above the worst
+       measured peak. The rated current per populated count and the rule
+       that no cause latches in a rated step with fast mode on are in the
+       specification.
+     - top/step_grid_8ph_1v2, protection/oc_total
+   * - O
+     - The floor is raised to 4 while a drop from 4 is in progress and
+       the leaving phase has already shown a low sample. If the end of the
+       drop came first in the chain, N would fall to 3 at the cycle start
+       and be raised to 4 at the next one, two count changes that clear
+       every trim twice.
+     - medium
+     - The cancel of a drop at or below the floor comes ahead of the end
+       of a drop, so the phase stays.
+     - phase_mgr/min_active
+   * - P
+     - The floor is lowered from 4 to 2 long after the last count change.
+       The first text said nothing happens at once, while the dwell has
+       already passed and a drop starts at the next cycle start.
+     - low
+     - The specification says that a setting write does not restart the
+       dwell, so the first drop can start at the next cycle start.
+     - phase_mgr/min_active
+   * - Q
+     - A drop from 2 to 1 starts at 6 A and the load rises to 18 A while
+       the leaving phase steers. 18 A is below the add level of 2 phases
+       (24 A), so the drop completes, and at the next cycle start 18 A is
+       above the add level of one phase (12 A), so the phase comes back.
+       The same holds at every count.
+     - low
+     - None in this release. The phase is out for one switching cycle and
+       both changes follow the levels. Cancelling at (N - 1) times the add
+       level would avoid it and is left for a later rule change.
+     - No directed test. The random phase manager tests reach it against
+       the model.
+   * - S
+     - Repetitive 40 A steps at 1 MHz at 1.2 V. Each STEP after the first
+       enters with surplus current and ends at the minimum of 8 clocks on
+       an entering size of -3 to 6. The relock samples after it size 13 to
+       17 clocks against the same reference, above Q + 8, so a second STEP
+       started in 17 of 50 periods (and 19 of 50 at 0.6 V).
+     - high
+     - Only an exit by the L of a later sample arms a follow-on. An
+       entering size at or below the minimum means the inductors already
+       carry surplus, and the follow-on must not add to it.
+     - top/repetitive_steps_0v6, top/repetitive_steps_1v2 (one STEP per
+       period), fast_seq/follow_on
+   * - T
+     - A 40 A step at four phases and 1.2 V, position 14, detected at
+       153.6 ns. The first STEP ended after 35 clocks, and the next relock
+       sample sized 53, above 35 + 8, so the step got two STEPs. Sizes in
+       clocks double at four phases, but a margin taken from
+       ``step_min_clocks`` does not.
+     - medium
+     - The margin is its own setting (``fast.follow_margin``, 12 clocks at
+       eight phases) and is scaled by 8 / N like the gains, so it is 24 at
+       four phases. At eight phases the first probe of a 40 A step grew by
+       2 to 6 clocks and that of an 80 or 120 A ramp by 11 to 16.
+     - top/step_grid_4ph_1v2 and top/step_grid_4ph_0v6 (40 A cases, one
+       STEP each), fast_seq/follow_on
+   * - U
+     - A 120 A ramp at 400 A/us at 1.2 V, position 7. The first STEP ends
+       after 28 clocks and the first probe sizes exactly 40 = Q + 12, so it
+       does not qualify, and the undershoot keeps growing for one more
+       sample period.
+     - low
+     - None. The follow-on stays armed until a sample returns below
+       ``step_exit_level``, and the next probe (46) starts it. The cut is
+       57.6 % against the 35 % target. A lower margin would start a second
+       STEP on 40 A steps (row T).
+     - top/step_grid_8ph_1v2 (80 and 120 A cases)
+   * - V
+     - A step far above the rating, or an ADC pinned high. A STEP whose L
+       is clamped to ``step_max_clocks`` ends by that L, arms a follow-on,
+       and a chain of STEPs of up to 96 clocks each can follow while d
+       stays above the relock level.
+     - low
+     - None. Each follow-on needs a deficit that grew by more than the
+       margin against its own reference, so the chain ends as soon as the
+       inductors catch up. A pinned ADC gives d = 0 six samples after the pin, so
+       it makes no probe. Overcurrent protection bounds the current.
+     - top/adc_pinned_fast_high, fast_seq/random
+   * - W
+     - A release while a follow-on is armed, or a disarm while a probe is
+       in flight. The probe result lands three clocks later and could start
+       a STEP after RELEASE has begun or after a fault.
+     - medium
+     - A follow-on entry needs LINEAR, the sequencer active and the
+       follow-on still armed in the clock of the result. Any entry and any
+       clock that is not active disarm it.
+     - fast_seq/follow_on (disarm with a probe in flight),
+       fast_seq/random

@@ -10,8 +10,8 @@ package bvr_pkg;
   localparam int unsigned SampleSpacing = 16;
   localparam int unsigned DecimFactor = 4;
 
-  // The default compensator is unstable with one phase's 150 nH, so shedding stops at two
-  localparam int unsigned MinActivePhases = 2;
+  // Lowest floor the phase manager can be set to
+  localparam int unsigned MinActivePhases = 1;
 
   // Data widths
   localparam int unsigned ErrW = 9;
@@ -63,6 +63,7 @@ package bvr_pkg;
   localparam int unsigned DerivFracW = 4;
   localparam int unsigned CompLatency = 9;
   localparam int unsigned HandbackShift = 2;
+  localparam int unsigned GainShiftW = 2;
 
   typedef logic signed [ErrW-1:0] err_t;
   typedef logic signed [DecW-1:0] dec_t;
@@ -81,6 +82,7 @@ package bvr_pkg;
   typedef logic signed [DetectSumW-1:0] sum_t;
   typedef logic signed [DetectSlopeW-1:0] slope_t;
   typedef logic [SlewScaleW-1:0] slew_scale_t;
+  typedef logic [GainShiftW-1:0] gain_shift_t;
   typedef logic [ThreshW-1:0] thresh_t;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
@@ -233,6 +235,7 @@ package bvr_pkg;
     long_clocks_t  lockout_clocks;
     gain_t         step_gain;
     gain_t         slope_gain;
+    short_clocks_t follow_margin;
   } fast_cfg_t;
 
   typedef struct packed {
@@ -249,12 +252,13 @@ package bvr_pkg;
   } load_line_cfg_t;
 
   typedef struct packed {
-    logic        enable;
-    isense_sum_t add_level;
-    isense_sum_t drop_level;
-    dwell_t      dwell_cycles;
-    timeout_t    drop_timeout_cycles;
-    isense_t     zero_level;
+    logic         enable;
+    isense_sum_t  add_level;
+    isense_sum_t  drop_level;
+    dwell_t       dwell_cycles;
+    timeout_t     drop_timeout_cycles;
+    isense_t      zero_level;
+    phase_count_t min_active;
   } phase_cfg_t;
 
   typedef struct packed {shift_t average_shift;} telemetry_cfg_t;
@@ -387,7 +391,7 @@ package bvr_pkg;
       prot: '{
           oc_phase_level: 8'd240,
           oc_phase_debounce: 4'd3,
-          oc_total_level: 11'd1200,
+          oc_total_level: 11'd1440,
           oc_total_debounce: 4'd4,
           ov_level: 8'd160,
           ov_clear_level: 8'd80,
@@ -416,7 +420,8 @@ package bvr_pkg;
           release_max_clocks: 10'd1023,
           lockout_clocks: 10'd192,
           step_gain: 8'd21,
-          slope_gain: 8'd14
+          slope_gain: 8'd14,
+          follow_margin: 8'd12
       },
       balance: '{enable: 1'b1, gain_shift: 4'd10, trim_limit: 10'sd64},
       load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6, hysteresis: 4'd4},
@@ -426,7 +431,8 @@ package bvr_pkg;
           drop_level: 11'd64,
           dwell_cycles: 16'd750,
           drop_timeout_cycles: 8'd255,
-          zero_level: 8'd8
+          zero_level: 8'd8,
+          min_active: 4'd1
       },
       telemetry: '{average_shift: 4'd6}
   };
@@ -514,6 +520,7 @@ package bvr_pkg;
   localparam reg_addr_t AddrFastReleaseMax = 8'h52;
   localparam reg_addr_t AddrFastLockout = 8'h53;
   localparam reg_addr_t AddrFastGain = 8'h54;
+  localparam reg_addr_t AddrFastFollow = 8'h55;
   localparam reg_addr_t AddrFastStatus = 8'h58;
   localparam reg_addr_t AddrFastStepCount = 8'h59;
   localparam reg_addr_t AddrFastReleaseCount = 8'h5A;
@@ -542,6 +549,7 @@ package bvr_pkg;
   localparam reg_addr_t AddrPhDwell = 8'h93;
   localparam reg_addr_t AddrPhDropTimeout = 8'h94;
   localparam reg_addr_t AddrPhZeroLevel = 8'h95;
+  localparam reg_addr_t AddrPhMinActive = 8'h96;
   localparam reg_addr_t AddrPhStatus = 8'h98;
 
   // Telemetry, eight phase currents from AddrTelemIphase0 up
@@ -691,6 +699,8 @@ package bvr_pkg;
   localparam int unsigned FieldFastGainStepW = GainW;
   localparam int unsigned FieldFastGainSlopeLsb = 8;
   localparam int unsigned FieldFastGainSlopeW = GainW;
+  localparam int unsigned FieldFastFollowMarginLsb = 0;
+  localparam int unsigned FieldFastFollowMarginW = ShortClocksW;
   localparam int unsigned FieldFastStatusModeLsb = 0;
   localparam int unsigned FieldFastStatusModeW = 2;
   localparam int unsigned FieldFastStatusLockoutLsb = 2;
@@ -741,6 +751,8 @@ package bvr_pkg;
   localparam int unsigned FieldPhDropTimeoutW = TimeoutW;
   localparam int unsigned FieldPhZeroLevelLsb = 0;
   localparam int unsigned FieldPhZeroLevelW = IsenseW;
+  localparam int unsigned FieldPhMinActiveLsb = 0;
+  localparam int unsigned FieldPhMinActiveW = PhaseCountW;
   localparam int unsigned FieldPhStatusActiveLsb = 0;
   localparam int unsigned FieldPhStatusActiveW = PhaseCountW;
   localparam int unsigned FieldPhStatusDroppingLsb = 4;
@@ -782,6 +794,8 @@ package bvr_pkg;
   localparam int unsigned MaxPhDwell = 65535;
   localparam int unsigned MinPhDropTimeout = 1;
   localparam int unsigned MaxPhDropTimeout = 255;
+  localparam int unsigned MinPhMinActive = MinActivePhases;
+  localparam int unsigned MaxPhMinActive = NumPhases;
   localparam int unsigned CommandValue = 1;
 
   // Reset values, taken from CfgDefault and PidCoefDefault
@@ -837,6 +851,7 @@ package bvr_pkg;
   localparam reg_data_t ResetFastGain = reg_data_t'({
     CfgDefault.fast.slope_gain, CfgDefault.fast.step_gain
   });
+  localparam reg_data_t ResetFastFollow = reg_data_t'(CfgDefault.fast.follow_margin);
   localparam reg_data_t ResetDpwmTonMin = reg_data_t'(CfgDefault.dpwm.ton_min);
   localparam reg_data_t ResetDpwmToffMin = reg_data_t'(CfgDefault.dpwm.toff_min);
   localparam reg_data_t ResetDpwmDither = reg_data_t'(CfgDefault.dpwm.dither_en);
@@ -858,6 +873,7 @@ package bvr_pkg;
   localparam reg_data_t ResetPhDwell = reg_data_t'(CfgDefault.phase.dwell_cycles);
   localparam reg_data_t ResetPhDropTimeout = reg_data_t'(CfgDefault.phase.drop_timeout_cycles);
   localparam reg_data_t ResetPhZeroLevel = reg_data_t'(CfgDefault.phase.zero_level);
+  localparam reg_data_t ResetPhMinActive = reg_data_t'(CfgDefault.phase.min_active);
   localparam reg_data_t ResetTelemConfig = reg_data_t'(CfgDefault.telemetry.average_shift);
 
   /* verilator lint_on UNUSEDPARAM */
@@ -882,6 +898,17 @@ package bvr_pkg;
       4'd6: return 9'd43;
       4'd7: return 9'd37;
       default: return 9'd32;
+    endcase
+  endfunction
+
+  // Compensator gain shift for N active phases, so that N * 2^shift lies between 5 and 8. The
+  // duty-to-output gain above the LC resonance grows with N, and the default design is set for 8.
+  function automatic gain_shift_t comp_gain_shift(phase_count_t active);
+    unique case (active)
+      4'd0, 4'd1: return 2'd3;
+      4'd2: return 2'd2;
+      4'd3, 4'd4: return 2'd1;
+      default: return 2'd0;
     endcase
   endfunction
 

@@ -13,6 +13,7 @@ dv/coverage/bvr_cov_ref_gen.sv
 +incdir+dv/top
 dv/model/bvr_ref_model_pkg.sv
 dv/model/bvr_balance_model_pkg.sv
+dv/model/bvr_reg_model_pkg.sv
 dv/model/bvr_tb_scoreboard.sv
 dv/top/bvr_tb_plant.sv
 dv/top/bvr_tb_adc.sv

@@ -6,3 +6,4 @@ rtl/bvr_compensator.sv
 dv/coverage/bvr_cov_coef_bank.sv
 dv/model/bvr_ref_model_pkg.sv
 dv/unit/compensator/tb_compensator.sv
+dv/formal/bvr_compensator_props.sv

@@ -7,3 +7,4 @@ rtl/bvr_dpwm.sv
 dv/coverage/bvr_cov_dpwm_channel.sv
 dv/unit/dpwm/tb_dpwm_model.sv
 dv/unit/dpwm/tb_dpwm.sv
+dv/formal/bvr_dpwm_channel_props.sv

@@ -11,3 +11,4 @@ dv/coverage/bvr_cov_coef_bank.sv
 dv/coverage/bvr_cov_protection.sv
 dv/coverage/bvr_cov_regfile.sv
 dv/unit/regfile/tb_regfile.sv
+dv/formal/bvr_regfile_props.sv
