@@ -554,6 +554,9 @@ def main():
     parser.add_argument(
         "--no-coverage", action="store_true", help="build without coverage, write no data files"
     )
+    parser.add_argument(
+        "--coverage-only", action="store_true", help="run only the tests of coverage builds"
+    )
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -562,7 +565,9 @@ def main():
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [t for t in tests if pattern.search(t.full_name)]
-        builds = [b for b in builds if any(t.build is b for t in tests)]
+    if args.coverage_only:
+        tests = [t for t in tests if t.build.coverage]
+    builds = [b for b in builds if any(t.build is b for t in tests)]
 
     if args.list:
         for test in tests:

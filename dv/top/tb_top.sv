@@ -21,7 +21,7 @@ module tb_top
 
   // Pins
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic en = 1'b0;
   logic err_valid;
   logic signed [ErrW-1:0] err_data;

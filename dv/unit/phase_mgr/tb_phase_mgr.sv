@@ -9,7 +9,7 @@ module tb_phase_mgr;
   localparam int TotalDelay = 4;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   phase_cfg_t cfg;
   phase_count_t populated;
   seq_state_e seq_state;
