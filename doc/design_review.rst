@@ -10,9 +10,9 @@ the units ran at the top level (STEP sizing scaled by the populated count,
 the hand-back offset bleed, trims cleared at a count change and the
 load-line hysteresis). Rows J to M come from working concrete cases through
 the compensator's gain shift with the active count and the limit rules at a
-fast-mode exit. Rows N to Q come from case work on the settable phase floor
+fast-mode exit. Rows N to S come from case work on the settable phase floor
 and the overcurrent defaults, done by the author of those rules, and the
-independent review of these two changes is still to be done. Rows S to W
+independent review of these two changes is still to be done. Rows T to X
 come from case work on the follow-on STEP, done against the requirements
 and the changed sections of the specification before its RTL by the author
 of the rule, and its independent review is also still to be done. A covering
@@ -407,7 +407,25 @@ test listed as a known issue in the README runs in
        level would avoid it and is left for a later rule change.
      - No directed test. The random phase manager tests reach it against
        the model.
+   * - R
+     - A 2 A to 120 A step at 1.2 V with fast mode on, 8 phases. The
+       surplus after STEP does not split evenly, one phase reaches 30 A
+       while the mean is 19 A, and one grid run latched ``oc_phase``.
+     - high
+     - None in this release. The sample saturates at 31.875 A, so the
+       level can hardly rise. A longer per-phase debounce or an even split
+       of the STEP surplus is needed, and the case stands as a known
+       issue.
+     - top/step_grid_8ph_1v2 (known issue)
    * - S
+     - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
+       down at 4 A/us each, the output overshoots by 102.4 mV and OV
+       latches at the old level of 100 mV.
+     - high
+     - The default OV level is 208 (130 mV).
+     - top/step_grid_8ph_0v6 (known issue), protection/ov
+
+   * - T
      - Repetitive 40 A steps at 1 MHz at 1.2 V. Each STEP after the first
        enters with surplus current and ends at the minimum of 8 clocks on
        an entering size of -3 to 6. The relock samples after it size 13 to
@@ -419,7 +437,7 @@ test listed as a known issue in the README runs in
        carry surplus, and the follow-on must not add to it.
      - top/repetitive_steps_0v6, top/repetitive_steps_1v2 (one STEP per
        period), fast_seq/follow_on
-   * - T
+   * - U
      - A 40 A step at four phases and 1.2 V, position 14, detected at
        153.6 ns. The first STEP ended after 35 clocks, and the next relock
        sample sized 53, above 35 + 8, so the step got two STEPs. Sizes in
@@ -432,7 +450,7 @@ test listed as a known issue in the README runs in
        2 to 6 clocks and that of an 80 or 120 A ramp by 11 to 16.
      - top/step_grid_4ph_1v2 and top/step_grid_4ph_0v6 (40 A cases, one
        STEP each), fast_seq/follow_on
-   * - U
+   * - V
      - A 120 A ramp at 400 A/us at 1.2 V, position 7. The first STEP ends
        after 28 clocks and the first probe sizes exactly 40 = Q + 12, so it
        does not qualify, and the undershoot keeps growing for one more
@@ -441,9 +459,9 @@ test listed as a known issue in the README runs in
      - None. The follow-on stays armed until a sample returns below
        ``step_exit_level``, and the next probe (46) starts it. The cut is
        57.6 % against the 35 % target. A lower margin would start a second
-       STEP on 40 A steps (row T).
+       STEP on 40 A steps (row U).
      - top/step_grid_8ph_1v2 (80 and 120 A cases)
-   * - V
+   * - W
      - A step far above the rating, or an ADC pinned high. A STEP whose L
        is clamped to ``step_max_clocks`` ends by that L, arms a follow-on,
        and a chain of STEPs of up to 96 clocks each can follow while d
@@ -454,7 +472,7 @@ test listed as a known issue in the README runs in
        inductors catch up. A pinned ADC gives d = 0 six samples after the pin, so
        it makes no probe. Overcurrent protection bounds the current.
      - top/adc_pinned_fast_high, fast_seq/random
-   * - W
+   * - X
      - A release while a follow-on is armed, or a disarm while a probe is
        in flight. The probe result lands three clocks later and could start
        a STEP after RELEASE has begun or after a fault.
