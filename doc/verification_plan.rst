@@ -894,10 +894,12 @@ the ``tb.f`` of every testbench that holds the unit, so the same point counts
 in the unit test and at the top level. The bind modules read the unit's ports
 and keep what little state they need themselves (the request in flight, the
 clocks spent in STEP, whether the leaving phase was seen near zero), so a
-renamed internal signal does not break them. The DPWM channel is the one
-exception, because its clamp and dither stages have no port. Its bind module
+renamed internal signal does not break them. There are two exceptions. The
+DPWM channel's clamp and dither stages have no port, so its bind module
 reads ``cycle_end``, ``count_raw_q``, ``limit_q`` and ``dither_cycle_q`` and
-the local parameters ``LengthW`` and ``DitherW``.
+the local parameters ``LengthW`` and ``DitherW``. The sequencer's follow-on
+STEP is only visible inside it, so its bind module reads ``follow_q`` and
+``enter_follow``.
 
 ``make coverage`` sums every point over all tests and fails if one of them
 was never hit. Line and branch coverage of the RTL must reach 90 % each, with
@@ -931,7 +933,8 @@ DPWM channels are added up on purpose.
        fast mode, each STEP exit reason (derivative return, sized length,
        maximum time), lockout after STEP and after RELEASE, lockout
        expiry, a step event held off by the lockout, relock during the
-       lockout
+       lockout, a follow-on armed by a sized exit, a follow-on STEP
+       entered, and a follow-on dropped without its STEP
    * - Load-step detector
      - Step and release confirmed at confirmation setting 0 and at 7, step
        return, release return, relock, fill restart

@@ -9,7 +9,10 @@ module bvr_cov_fast_seq
     input logic           sample_valid_i,
     input detect_sample_t sample_i,
     input fast_mode_e     mode_o,
-    input fast_status_t   status_o
+    input fast_status_t   status_o,
+    // Internal to the sequencer
+    input logic           follow_q,
+    input logic           enter_follow
 );
 
   // Clocks spent in STEP, as the sequencer counts them for its maximum
@@ -75,6 +78,14 @@ module bvr_cov_fast_seq
     $past(status_o.lockout && sample_valid_i && sample_i.relock && !sample_i.step_event)
       && mode_o == MODE_STEP);
 
+  // Follow-on STEP after a sized exit
+  c_follow_armed : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(follow_q) && follow_q);
+  c_follow_on_step : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(enter_follow && active) && mode_o == MODE_STEP);
+  c_follow_dropped : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(follow_q && !enter_follow) && !follow_q);
+
 endmodule
 
 bind bvr_fast_seq bvr_cov_fast_seq u_cov_fast_seq (
@@ -85,5 +96,7 @@ bind bvr_fast_seq bvr_cov_fast_seq u_cov_fast_seq (
     .sample_valid_i(sample_valid_i),
     .sample_i      (sample_i),
     .mode_o        (mode_o),
-    .status_o      (status_o)
+    .status_o      (status_o),
+    .follow_q      (follow_q),
+    .enter_follow  (enter_follow)
 );

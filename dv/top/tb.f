@@ -1,5 +1,6 @@
 -f rtl/bvr.f
 dv/coverage/bvr_cov_coef_bank.sv
+dv/coverage/bvr_cov_compensator.sv
 dv/coverage/bvr_cov_protection.sv
 dv/coverage/bvr_cov_dpwm_channel.sv
 dv/coverage/bvr_cov_phase_mgr.sv

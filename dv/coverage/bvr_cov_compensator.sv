@@ -1,0 +1,43 @@
+// Cover points of the compensator
+module bvr_cov_compensator
+  import bvr_pkg::*;
+(
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        x_valid_i,
+    input logic        run_i,
+    input logic        hold_i,
+    // Internal to the compensator
+    input gain_shift_t gain_shift_q,
+    input gain_shift_t prev_shift_q
+);
+
+  // Gain shift changed between two updates, taken over with a preload
+  c_gain_shift_raised : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    x_valid_i && run_i && !hold_i && gain_shift_q > prev_shift_q);
+  c_gain_shift_lowered : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    x_valid_i && run_i && !hold_i && gain_shift_q < prev_shift_q);
+
+  // Every shift in use at an update
+`define BVR_COV_SHIFT(shift) \
+  c_gain_shift_``shift : cover property (@(posedge clk_i) disable iff (!rst_ni) \
+    x_valid_i && run_i && gain_shift_q == gain_shift_t'(shift));
+
+  `BVR_COV_SHIFT(0)
+  `BVR_COV_SHIFT(1)
+  `BVR_COV_SHIFT(2)
+  `BVR_COV_SHIFT(3)
+
+`undef BVR_COV_SHIFT
+
+endmodule
+
+bind bvr_compensator bvr_cov_compensator u_cov_compensator (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .x_valid_i   (x_valid_i),
+    .run_i       (run_i),
+    .hold_i      (hold_i),
+    .gain_shift_q(gain_shift_q),
+    .prev_shift_q(prev_shift_q)
+);
