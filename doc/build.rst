@@ -187,7 +187,7 @@ top module ``tb_<area>`` (a folder that is already named ``tb_<area>`` keeps
 its name). Each line of ``tests.txt`` is one test, and ``#`` starts a
 comment::
 
-   NAME [+plusarg ...] [-GPARAM=VALUE ...] [known_issue] [timeout=SECONDS] [post=SCRIPT]
+   NAME [+plusarg ...] [-GPARAM=VALUE ...] [known_issue] [coverage] [timeout=SECONDS] [post=SCRIPT]
 
 For example, ``decimation_random +SEED=11`` in ``dv/unit/front_end`` runs
 ``tb_front_end`` with ``+TEST=decimation_random +SEED=11``. A line without a
@@ -197,12 +197,18 @@ parameters of an area is built once. Verilator writes the C++ model with::
    verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
      --x-assign unique --x-initial unique -Irtl -f <tb.f> --top-module tb_<area>
 
-and, in the working tree, ``--coverage-line --coverage-user`` for the line,
-branch and cover-property counts. The mutant copies are built without
-coverage. ``--no-coverage`` builds the working tree without it too, and no
-data files are written then. The runner then compiles the precompiled
-headers, each object file and the link as separate jobs, through the
-makefile Verilator wrote.
+and, for a coverage build, ``--coverage-line --coverage-user`` for the
+line, branch and cover-property counts. In the working tree every test of
+the unit and model areas is built with coverage. An area whose
+``tests.txt`` tags any test ``coverage`` (today only ``dv/top``) builds only
+the tagged tests with coverage, in a build of their own for each parameter
+set (``build/tests/top/default_coverage/`` next to
+``build/tests/top/default/``), and the other tests without it. A tagged test
+runs once, in its coverage build, and is checked there like any other. The
+mutant copies are built without coverage. ``--no-coverage`` builds the
+working tree without it too, and no data files are written then. The
+runner then compiles the precompiled headers, each object file and the
+link as separate jobs, through the makefile Verilator wrote.
 
 In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
 without the precompiled header (whose flags must match), while every other
@@ -272,6 +278,9 @@ fails or runs out of time fails every test of that build.
      - write every test's result as JSON
    * - ``--no-coverage``
      - build without coverage and write no data files
+   * - ``--coverage-only``
+     - run only the tests of coverage builds, which are the tests that
+       ``make coverage`` reads
 
 The runner prints one line per test (``PASS``, ``FAIL``,
 ``KNOWN-ISSUE fail`` or ``KNOWN-ISSUE now passing``), then the number of
@@ -367,16 +376,23 @@ The run fails on any survivor without a waiver and on any error.
 Coverage
 --------
 
-Coverage is collected by the same test run that checks the design, so no
-model is built twice. In the working tree every test model is built with
-``--coverage-line --coverage-user``, and each test writes its counts to
+Coverage is collected by the same test run that checks the design. Every
+unit and model test runs with coverage, because those tests are short. At
+the top level, coverage slows the simulation about five times (below), so
+only the tests tagged ``coverage`` in ``dv/top/tests.txt`` collect it. We
+picked them to hit every cover point and to keep both figures well above
+90 %: the soft start and one ``random`` test of each shipped build, the
+register tests (``regs_write_read``, ``regs_refused``, ``regs_fault_clear``,
+``regs_bank_swap``), the five ``prot_*`` tests, ``step_positions_boot``,
+``release_then_step`` and ``random_whole_seed11``. A test added to that set
+must not be a known issue, since a known issue's missing data is only
+noted. Each test of a coverage build writes its counts to
 ``build/tests/out/<area>/<test>/coverage.dat``. ``make coverage`` then runs
 ``dv/coverage/report.py``, which reads the test list from the
-``tests.txt`` files, merges the data of every test with
+``tests.txt`` files, merges the data of every test of a coverage build with
 ``verilator_coverage --write`` into ``build/coverage/merged.dat``, and
-converts it with ``--write-info`` into ``build/coverage/merged.info``. The
-tests of every shipped build contribute, since the top-level test list
-holds tests of all four.
+converts it with ``--write-info`` into ``build/coverage/merged.info``.
+Every shipped build contributes through its tagged tests.
 
 Line and branch coverage are the line (``DA``) and branch (``BRDA``) records
 of that file for the files under ``rtl/``. Verilator gives a line record to
@@ -404,8 +420,10 @@ test that is not a known issue has no data file, when a line of the data
 cannot be parsed, and when an exclusion is malformed or matches nothing.
 A known-issue test that failed before writing its data is named and left
 out. ``make coverage`` only reads data, so it must follow ``make test`` (or
-``make test-mutants``) on the same tree, and a test run with a filter
-leaves the other tests' data files from earlier runs in place.
+``make test-mutants``) on the same tree. To get the figures without the
+rest of the suite, run ``python3 dv/run_tests.py --coverage-only -j 3``
+and then ``make coverage``. A test run with a filter leaves the other
+tests' data files from earlier runs in place.
 
 The figures below come from ``dv/coverage/report.py`` over the data of
 every unit test and six top-level tests of the default build

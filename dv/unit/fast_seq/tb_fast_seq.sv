@@ -88,7 +88,6 @@ module tb_fast_seq;
     end else begin
       model.cfg = cfg;
       model.populated = int'(populated);
-      model.follow_margin = int'(cfg.follow_margin);
       model.tick(armed, sample_valid, flags_of(sample));
       if (model.entered) entries[model.mode]++;
       if (model.relock_entry) relock_entries++;

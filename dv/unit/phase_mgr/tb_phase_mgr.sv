@@ -95,7 +95,6 @@ module tb_phase_mgr;
     string where;
 
     in = sample_inputs();
-    model.min_active = int'(cfg.min_active);
     where = rst_n ? "" : "in reset, ";
     if (!rst_n) model.reset();
     expected = model.active(in);
