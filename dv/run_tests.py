@@ -13,6 +13,7 @@ import subprocess
 import sys
 import threading
 import time
+import zlib
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -31,6 +32,9 @@ VERILATOR_FLAGS = [
     "unique",
     "-Irtl",
 ]
+# Line, branch and cover-property counts, each test writing its own data file
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED)")
@@ -58,6 +62,7 @@ class Build:
     params: tuple
     directory: Path
     root: Path
+    coverage: bool = False
     ok: bool = False
     reason: str = ""
     objects: list = field(default_factory=list)
@@ -76,6 +81,7 @@ class Test:
     known_issue: bool = False
     timeout: int = DEFAULT_TIMEOUT
     post: str = ""
+    tagged: bool = False
     status: str = "not run"
     reason: str = ""
     seconds: float = 0.0
@@ -96,7 +102,14 @@ def build_label(params):
     return "_".join(p[2:].replace("=", "-") for p in params)
 
 
-def parse_tests(root, errors):
+def initial_state_seed(test):
+    """Fixed seed of the random initial state, from the test name alone, never 0."""
+    return zlib.crc32(test.full_name.encode()) % 2_000_000_000 + 1
+
+
+def parse_tests(root, errors, coverage=False):
+    """Builds and tests of every tests.txt. In an area that tags any test
+    `coverage`, only the tagged tests get a coverage build, its own one."""
     builds = {}
     tests = []
     areas = {}
@@ -111,6 +124,7 @@ def parse_tests(root, errors):
             errors.append(f"{listing}: no tb.f beside it")
             continue
 
+        entries = []
         for number, raw in enumerate(listing.read_text().splitlines(), 1):
             line = raw.split("#", 1)[0].strip()
             if not line:
@@ -118,7 +132,7 @@ def parse_tests(root, errors):
             tokens = line.split()
             name = tokens[0]
             plusargs, params = [], []
-            known_issue, timeout, post = False, DEFAULT_TIMEOUT, ""
+            known_issue, tagged, timeout, post = False, False, DEFAULT_TIMEOUT, ""
             bad = None
             for token in tokens[1:]:
                 if token.startswith("+"):
@@ -127,6 +141,8 @@ def parse_tests(root, errors):
                     params.append(token)
                 elif token == "known_issue":
                     known_issue = True
+                elif token == "coverage":
+                    tagged = True
                 elif token.startswith("timeout=") and token[8:].isdigit():
                     timeout = int(token[8:])
                 elif token.startswith("post="):
@@ -140,12 +156,18 @@ def parse_tests(root, errors):
             # A line without its own +TEST= selects the test of its name
             if not any(p.startswith("+TEST=") for p in plusargs):
                 plusargs.insert(0, f"+TEST={name}")
+            entries.append((number, name, plusargs, tuple(sorted(params)), known_issue, tagged,
+                            timeout, post))
 
-            key = (area, tuple(sorted(params)))
+        selective = any(entry[5] for entry in entries)
+        for number, name, plusargs, params, known_issue, tagged, timeout, post in entries:
+            covered = coverage and (tagged or not selective)
+            key = (area, params, covered)
             if key not in builds:
-                directory = root / "build" / "tests" / area / build_label(key[1])
-                builds[key] = Build(area, folder, f"tb_{area}", key[1], directory, root)
-            test = Test(area, name, plusargs, builds[key], known_issue, timeout, post)
+                label = build_label(params) + ("_coverage" if covered and selective else "")
+                directory = root / "build" / "tests" / area / label
+                builds[key] = Build(area, folder, f"tb_{area}", params, directory, root, covered)
+            test = Test(area, name, plusargs, builds[key], known_issue, timeout, post, tagged)
             if any(t.full_name == test.full_name for t in tests):
                 errors.append(f"{listing}:{number}: test {name} listed twice")
                 continue
@@ -310,7 +332,7 @@ class Runner:
     def fail_build(self, build, reason):
         build.reason = reason
         if not all(self.quiet(test) for test in self.members(build)):
-            print(f"BUILD FAILED {build.area} {build_label(build.params)}: {reason}", flush=True)
+            print(f"BUILD FAILED {build.area} {build.directory.name}: {reason}", flush=True)
         for test in self.members(build):
             test.status, test.reason = "fail", reason
             self.show(test)
@@ -343,6 +365,8 @@ class Runner:
         (build.directory / "build.log").write_text("")
         tb_list = (build.folder / "tb.f").relative_to(build.root)
         command = ["verilator", *VERILATOR_FLAGS, "-f", tb_list, "--top-module", build.top]
+        if build.coverage:
+            command += COVERAGE_FLAGS
         command += [*build.params, "--Mdir", build.directory, "-o", "sim"]
         if not self.step(build, command, "verilator"):
             return
@@ -456,10 +480,17 @@ def do_test(root, test):
 def run_test(root, test):
     test.outdir.mkdir(parents=True, exist_ok=True)
     log = test.outdir / "test.log"
+    data = test.outdir / COVERAGE_FILE
+    data.unlink(missing_ok=True)
     start = time.monotonic()
-    command = [test.build.directory / "sim", "+verilator+rand+reset+2", *test.plusargs]
+    seed = initial_state_seed(test)
+    log.write_text(f"random initial state, seed {seed}\n")
+    command = [test.build.directory / "sim", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    command += test.plusargs
     command.append(f"+OUTDIR={test.outdir.relative_to(root)}")
-    code = run_logged(command, log, root, test.timeout, "w", "test")
+    if test.build.coverage:
+        command.append(f"+verilator+coverage+file+{data.relative_to(root)}")
+    code = run_logged(command, log, root, test.timeout, "a", "test")
     verdict = last_result(log)
 
     if code is None:
@@ -470,6 +501,8 @@ def run_test(root, test):
         test.status, test.reason = "fail", verdict
     elif code != 0:
         test.status, test.reason = "fail", f"TEST PASSED printed but exit code {code}"
+    elif test.build.coverage and not data.is_file():
+        test.status, test.reason = "fail", f"no coverage data in {data.relative_to(root)}"
     else:
         test.status = "pass"
 
@@ -518,20 +551,29 @@ def main():
     parser.add_argument("--list", action="store_true", help="list the tests and exit")
     parser.add_argument("--root", default=Path(__file__).resolve().parent.parent, type=Path)
     parser.add_argument("--results", type=Path, help="write per-test results as JSON")
+    parser.add_argument(
+        "--no-coverage", action="store_true", help="build without coverage, write no data files"
+    )
+    parser.add_argument(
+        "--coverage-only", action="store_true", help="run only the tests of coverage builds"
+    )
     args = parser.parse_args()
     root = args.root.resolve()
 
     errors = []
-    builds, tests = parse_tests(root, errors)
+    builds, tests = parse_tests(root, errors, not args.no_coverage)
     if args.filter:
         pattern = re.compile(args.filter)
         tests = [t for t in tests if pattern.search(t.full_name)]
-        builds = [b for b in builds if any(t.build is b for t in tests)]
+    if args.coverage_only:
+        tests = [t for t in tests if t.build.coverage]
+    builds = [b for b in builds if any(t.build is b for t in tests)]
 
     if args.list:
         for test in tests:
             flags = " ".join(test.plusargs + list(test.build.params))
             marks = " known_issue" if test.known_issue else ""
+            marks += " coverage" if test.build.coverage else ""
             print(f"{test.full_name} {flags}{marks}".rstrip())
         return 0 if not errors else 1
 
