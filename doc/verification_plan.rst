@@ -314,7 +314,10 @@ Built units
        (error sample with the reference of its clock, every compensator
        update, the total and the phases' latest codes at each balance
        total strobe with the active count of that clock), blocks counted
-       from reset and restarted at each shift change, at k = 6, 0 and 3
+       from reset and restarted at each shift change, each block's mean
+       due two clocks after its last sample enters the shared adder in
+       the register map's order (``TELEM_IPHASE7`` 11 clocks after a
+       lone total strobe), at k = 6, 0 and 3
        and during a reference ramp, with the output voltage and total
        also against the plant, in the default and the ``TELEMETRY_AVG`` =
        0 build

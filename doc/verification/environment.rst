@@ -360,10 +360,10 @@ The stripped builds (``-GPHASE_MGMT=0``, ``-GTELEMETRY_AVG=0`` and both
 together) each run ``soft_start`` and one random seed, as the tests
 ``*_no_phase_mgmt``, ``*_no_telemetry_avg`` and ``*_stripped`` with seeds
 4, 5 and 6.
-The phase manager and the telemetry unit are not built yet, so today the
-two parameters change nothing in the RTL, and the stripped-build tests run
-the same logic as the default build. They keep the builds compiling and
-will test the stripped logic once those units exist.
+With ``PHASE_MGMT`` = 0 every populated phase stays active, and with
+``TELEMETRY_AVG`` = 0 each telemetry register holds the latest sample of
+its channel. The register tests run in these builds too
+(``regs_reset_no_phase_mgmt``, ``regs_telemetry_no_avg``).
 
 A few numbers in these tests come from the design rules rather than from
 the plant. The DPWM clamp gives the same ``ton_min`` pulse for every u from
@@ -426,7 +426,7 @@ After a hold of 20 to 200 us the random test draws one event:
 
 At a random clock between 150,000 and 1,000,000 the next event is instead
 the planned fault of the run. On even seeds the load ramps at 10 A/us to
-155 to 175 A, beyond the 150 A total OC level, and the first cause must be
+190 to 210 A, beyond the 180 A total OC level, and the first cause must be
 ``oc_total`` or ``oc_phase``. On odd seeds the ADC stops long enough for a
 gap of 80 to 128 clocks, and ``fault_o`` must rise with ``adc_lost``
 exactly 66 clocks after the last strobe. After any fault the test takes
@@ -436,6 +436,21 @@ test prints the number of events, resets, stalls, injected and dropped
 strobes and faults by first cause. It fails if the planned fault did not
 happen, if no fault was judged, or if the pin copy and the scoreboard did
 not both drop exactly the injected strobes.
+
+Telemetry replay
+~~~~~~~~~~~~~~~~
+
+``regs_telemetry`` reads the telemetry registers through the pins and
+judges every read against a replay of the samples that each channel takes.
+The recorder keeps each sample with its strobe clock and also replays the
+shared adder of the averaging unit. One sample enters the adder per clock,
+from the clock after its strobe, and waiting samples go in this order:
+output voltage, duty, then the total and phases 0 to 7 of one total
+strobe. A block's mean is due two clocks after its last sample enters the
+adder. With no other strobe nearby, ``TELEM_IOUT`` therefore shows a new
+mean 3 clocks after the total strobe and ``TELEM_IPHASE7`` 11 clocks after
+it. A one-sample block (k = 0) shows 3 clocks after its strobe, and the
+``TELEMETRY_AVG`` = 0 build shows each sample 2 clocks after its strobe.
 
 Load steps
 ~~~~~~~~~~

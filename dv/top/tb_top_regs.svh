@@ -174,7 +174,7 @@ function automatic void define_register_map();
   spec_register('h11, "OC_TOTAL", REG_RW, 'h45A0);
   spec_field('h11, 0, 11);
   spec_field('h11, 12, 4);
-  spec_register('h12, "OV", REG_RW, 'h02A0);
+  spec_register('h12, "OV", REG_RW, 'h02D0);
   spec_field('h12, 0, 8);
   spec_field('h12, 8, 4);
   spec_register('h13, "OV_CLEAR", REG_RW, 'h0050);
@@ -842,9 +842,15 @@ localparam int TelemHistory = 8;
 
 typedef struct {
   longint unsigned clock;
+  longint unsigned served;
   int value;
   int other;
 } telem_sample_t;
+
+typedef struct {
+  int channel;
+  int index;
+} telem_slot_t;
 
 typedef struct {
   longint unsigned clock;
@@ -865,6 +871,11 @@ int active_ring[TelemHistory];
 bit vout_pending = 1'b0;
 telem_sample_t vout_waiting;
 int vout_error = 0;
+
+// Samples waiting for the shared adder, in its order of service
+telem_slot_t adder_vout[$];
+telem_slot_t adder_duty[$];
+telem_slot_t adder_current[$];
 
 longint unsigned scl_stretch_clock = 0;
 longint unsigned stretch_clocks[$];
@@ -940,6 +951,9 @@ always @(negedge clk) begin
   if (!rst_n || clock_count < logic_start_clock) begin
     foreach (telem_samples[i]) telem_samples[i].delete();
     telem_shifts.delete();
+    adder_vout.delete();
+    adder_duty.delete();
+    adder_current.delete();
     for (int k = 0; k < NumPhases; k++) latest_model[k] = 0;
     foreach (active_ring[i]) active_ring[i] = NumPhases;
     foreach (latest_ring[i, k]) latest_ring[i][k] = 0;
@@ -960,20 +974,24 @@ always @(negedge clk) begin
     if (vout_pending) begin
       vout_waiting.value = clamp_code(int'(vref) - vout_error, 2047);
       if (vout_waiting.value != vout_waiting.other) telem_pairing_differs++;
+      adder_vout.push_back('{TelemVout, telem_samples[TelemVout].size()});
       telem_samples[TelemVout].push_back(vout_waiting);
       vout_pending = 1'b0;
     end
     if (raw_valid === 1'b1) begin
       vout_waiting.clock = clock_count;
+      vout_waiting.served = 0;
       vout_waiting.other = clamp_code(int'(vref) - int'(raw_data), 2047);
       vout_error = int'(raw_data);
       vout_pending = 1'b1;
     end
 
+    sample.served = 0;
     if (duty_valid === 1'b1) begin
       sample.clock = clock_count;
       sample.value = int'(duty);
       sample.other = int'(duty);
+      adder_duty.push_back('{TelemDuty, telem_samples[TelemDuty].size()});
       telem_samples[TelemDuty].push_back(sample);
     end
 
@@ -988,12 +1006,29 @@ always @(negedge clk) begin
       sample.other = int'(u_dut.u_current_balance.total_o);
       telem_samples[TelemIout].push_back(sample);
       if (sample.other != total) telem_total_errors++;
+      adder_current.push_back('{TelemIout, telem_samples[TelemIout].size() - 1});
       for (int k = 0; k < NumPhases; k++) begin
         sample.value = k < active_now ? latest_model[k] : 0;
         sample.other = k < active_start ? latest_ring[start_slot][k] : 0;
         if (sample.other != sample.value) telem_snapshot_differs++;
+        adder_current.push_back('{TelemIphase + k, telem_samples[TelemIphase+k].size()});
         telem_samples[TelemIphase+k].push_back(sample);
       end
+    end
+
+    // One sample per clock enters the adder, from the clock after its strobe
+    if (adder_vout.size() > 0) begin
+      telem_samples[TelemVout][adder_vout[0].index].served = clock_count;
+      void'(adder_vout.pop_front());
+    end else if (adder_duty.size() > 0 &&
+                 telem_samples[TelemDuty][adder_duty[0].index].clock < clock_count) begin
+      telem_samples[TelemDuty][adder_duty[0].index].served = clock_count;
+      void'(adder_duty.pop_front());
+    end else if (adder_current.size() > 0 &&
+                 telem_samples[adder_current[0].channel][adder_current[0].index].clock < clock_count)
+    begin
+      telem_samples[adder_current[0].channel][adder_current[0].index].served = clock_count;
+      void'(adder_current.pop_front());
     end
 
     for (int k = 0; k < NumPhases; k++) latest_model[k] = next_code[k];
@@ -1007,7 +1042,9 @@ always @(negedge clk) begin
 end
 
 // Register value in force in clock `at`
-// Blocks are counted from reset. For a shift change requested in clock t, a
+// A completed block shows two clocks after its last sample entered the
+// adder, and a one-sample block (k = 0) skips the adder and shows three
+// clocks after its strobe. Blocks are counted from reset. For a shift change requested in clock t, a
 // sample strobed in t or earlier still counts under the old shift and a block
 // it completes is shown, a sample strobed in t + 1 is lost with its block,
 // and the new blocks start with the first sample strobed in t + 2 or later.
@@ -1044,7 +1081,9 @@ function automatic int telemetry_expected(input int channel, input longint unsig
       sum += other ? telem_samples[channel][i].other : telem_samples[channel][i].value;
       count++;
       if (count == 1 << shift) begin
-        if (clock + 3 <= at) value = int'((sum + ((longint'(1) << shift) >> 1)) >> shift);
+        if (shift == 0 ? clock + 3 <= at
+            : telem_samples[channel][i].served != 0 && telem_samples[channel][i].served + 2 <= at)
+          value = int'((sum + ((longint'(1) << shift) >> 1)) >> shift);
         sum = 0;
         count = 0;
       end

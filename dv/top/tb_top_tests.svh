@@ -761,17 +761,22 @@ task automatic test_prot_oc_total();
   bit ok;
   longint unsigned fault_clock;
   int debounce;
+  int boost;
 
+  // At 20 A each phase reads about 20 codes. The boost keeps every boosted
+  // sample just under the per-phase level, and six of them take the total
+  // past its level while five do not, so six boosted phases give three
+  // evaluations above the level and seven give four.
   debounce = CfgDefault.prot.oc_total_debounce;
+  boost = int'(CfgDefault.prot.oc_phase_level) - 21;
   begin_test(600_000);
   u_plant.set_load(20.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
   wait_us(20);
 
-  // Six boosted phases give three evaluations above 1200, seven give four
   clear_shadow_runs();
-  total_oc_wave(6, 190);
+  total_oc_wave(6, boost);
   wait_clocks(3 * ClocksPerCycle);
   note($sformatf("longest run of total above the level: %0d", shadow_total_max_run));
   check(shadow_total_max_run == debounce - 1, "stimulus did not give debounce - 1 evaluations");
@@ -779,7 +784,7 @@ task automatic test_prot_oc_total();
 
   clear_shadow_runs();
   fault_expected = 1'b1;
-  total_oc_wave(7, 190);
+  total_oc_wave(7, boost);
   wait_fault_exact(3 * ClocksPerCycle, ok, fault_clock);
   check(ok, "total OC did not latch at its debounce count");
   check(shadow_total_max_run == debounce, "stimulus did not give debounce evaluations");
@@ -1164,7 +1169,7 @@ task automatic random_fault(input bit overload, inout real load);
 
   rises = fault_rises;
   if (overload) begin
-    target = 155.0 + real'(random_range(20));
+    target = 190.0 + real'(random_range(20));
     note($sformatf("overload to %.0f A from %.1f A", target, load));
     u_plant.set_load(target, OverloadSlew);
     load = target;
