@@ -124,5 +124,62 @@ synth:
 	NETLIST=$(SYN_RESULTS)/1_2_yosys.v SDC_FILE=syn/constraint.sdc TOP=$(TOP) \
 	  sta -no_splash -exit syn/synth_timing.tcl 2>&1 | tee $(BUILD)/syn/synth_timing.rpt
 
+# Place and route of every unit, outside CI
+# The block is past 40,000 cells, so each unit of bvr_top runs alone through
+# the flow from syn/config.mk and syn/constraint.sdc. PNR_JOBS flows run at once.
+PNR_UNITS := bvr_dpwm bvr_front_end bvr_ref_gen bvr_power_seq bvr_coef_bank \
+  bvr_i2c_target bvr_step_detector bvr_load_line bvr_compensator bvr_fast_seq \
+  bvr_phase_mgr bvr_protection bvr_regfile bvr_current_balance bvr_telemetry
+PNR_JOBS ?= 2
+PNR_BUILD := $(BUILD)/pnr
+PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  BVR_DESIGN=$* WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$*
+FLOW_PRINT = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p'
+
+.PHONY: pnr pnr-units
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_BUILD)
+	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-units
+	WC_LIB_FILES="$$($(call FLOW_PRINT,WC_LIB_FILES))" \
+	BC_LIB_FILES="$$($(call FLOW_PRINT,BC_LIB_FILES))" \
+	  python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) 2>&1 | tee $(PNR_BUILD)/pnr.rpt
+
+pnr-units: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@mkdir -p $(PNR_BUILD)/$*
+	nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	  || { echo "flow of $* failed, see $(PNR_BUILD)/$*/flow.log"; exit 1; }
+
+# Gate-level checks of the synthesized netlist in Icarus, outside CI
+# The ASAP7 cell models are read from the installed flow. Their UDP flip-flops
+# start at X, so every register that reset does not reach stays X.
+GATE_TESTS := reset_x soft_start_step
+GATE_BUILD := $(BUILD)/gate
+GATE_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
+GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+
+.PHONY: gate $(addprefix gate-,$(GATE_TESTS))
+
+gate: $(addprefix gate-,$(GATE_TESTS))
+
+$(GATE_NETLIST):
+	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	$(MAKE) $(FLOW_ARGS) synth
+
+$(GATE_BUILD)/sim: dv/gate/tb_gate.sv $(GATE_NETLIST)
+	@test -n "$(GATE_CELLS)" || { echo "no ASAP7 cell models under $$FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_BUILD)
+	iverilog -g2012 -s tb_gate -o $@ dv/gate/tb_gate.sv $(GATE_NETLIST) $(GATE_CELLS) \
+	  > $(GATE_BUILD)/build.log 2>&1 || { cat $(GATE_BUILD)/build.log; exit 1; }
+
+$(addprefix gate-,$(GATE_TESTS)): gate-%: $(GATE_BUILD)/sim
+	@mkdir -p $(GATE_BUILD)/$*
+	vvp -n $(GATE_BUILD)/sim +TEST=$* 2>&1 | tee $(GATE_BUILD)/$*/test.log
+	@test "$$(grep -E '^TEST (PASSED|FAILED)' $(GATE_BUILD)/$*/test.log | tail -n 1)" = "TEST PASSED"
+
 clean:
 	rm -rf $(BUILD)
