@@ -16,7 +16,8 @@ module bvr_fast_seq_props
     // Internal state for the induction lemmas
     input logic [LongClocksW-1:0] elapsed_q,
     input logic [LongClocksW-1:0] lock_count_q,
-    input logic                   lock_kind_q
+    input logic                   lock_kind_q,
+    input logic                   follow_q
 );
 
   `include "bvr_assert.svh"
@@ -85,7 +86,7 @@ module bvr_fast_seq_props
   always_ff @(posedge clk_i) init_q <= 1'b0;
   always_comb assume (rst_ni == !init_q);
 
-  // Lemmas tying the model to the counters, so that induction closes
+  // Induction lemmas
   always @(posedge clk_i) begin
     if (!init_q) begin
       l_elapsed : assert (mode_o == MODE_LINEAR ? elapsed_q == '0 :
@@ -93,6 +94,7 @@ module bvr_fast_seq_props
                           mode_age == age_t'(elapsed_q) + age_t'(1));
       l_lock_count : assert (lock_count_q == (lockout ? lock_now : '0));
       l_lock_kind : assert (!lockout || lock_kind_q == lock_after_step);
+      l_follow : assert (!follow_q || (mode_o == MODE_LINEAR && (!lockout || lock_after_step)));
     end
   end
 
@@ -115,6 +117,11 @@ module bvr_fast_seq_props
     end
   end
 `else
+  `BVR_ASSERT(l_elapsed, mode_o == MODE_LINEAR ? elapsed_q == '0 : elapsed_q == '1 ?
+              mode_age > age_t'(elapsed_q) : mode_age == age_t'(elapsed_q) + age_t'(1))
+  `BVR_ASSERT(l_lock_count, lock_count_q == (lockout ? lock_now : '0))
+  `BVR_ASSERT(l_lock_kind, !lockout || lock_kind_q == lock_after_step)
+  `BVR_ASSERT(l_follow, follow_q |-> mode_o == MODE_LINEAR && (!lockout || lock_after_step))
   `BVR_ASSERT(p_mode_legal, mode_o inside {MODE_LINEAR, MODE_STEP, MODE_RELEASE})
   `BVR_ASSERT(p_inactive_linear, !active |=> mode_o == MODE_LINEAR)
   `BVR_ASSERT(p_no_step_to_release, mode_o == MODE_STEP |=> mode_o != MODE_RELEASE)
