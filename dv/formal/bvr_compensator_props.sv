@@ -17,7 +17,7 @@ module bvr_compensator_props
     input logic signed [DerivativeSumW-1:0] s3_filter_term_q,
     input logic signed [DerivativeSumW-1:0] s3_difference_term_q,
     input logic                             s4_valid_q,
-    input logic signed [WideW-1:0]          s4_integral_sum_q,
+    input logic signed [WideW-1:0]          integral_sum_selected,
     input logic signed [DerivativeSumW-1:0] s4_derivative_sum_q,
     input acc_t                             integral_new,
     input logic signed [DerivW-1:0]         derivative,
@@ -61,6 +61,7 @@ module bvr_compensator_props
 
   // Exact sums, two bits wider than the widest operand
   exact_t integral_sum_exact;
+  exact_t integral_sum_unbled_exact;
   exact_t derivative_sum_exact;
   exact_t derivative_aligned;
   exact_t pi_new_exact;
@@ -70,6 +71,7 @@ module bvr_compensator_props
   exact_t sum_preload_exact;
 
   assign integral_sum_exact = exact_t'(s3_integral_base_q) + exact_t'(s3_integral_step_q);
+  assign integral_sum_unbled_exact = exact_t'(integral_q) + exact_t'(s3_integral_step_q);
   assign derivative_sum_exact = exact_t'(s3_filter_term_q) + exact_t'(s3_difference_term_q);
   assign derivative_aligned = exact_t'(s6_derivative_q) <<< DerivativeShift;
   assign pi_new_exact = exact_t'(s5_proportional_q) + exact_t'(s5_integral_new_q);
@@ -88,9 +90,10 @@ module bvr_compensator_props
 
   assign integral_in_range = exact_t'(integral_q) >= IntegralMin && exact_t'(integral_q) <= IntegralMax &&
       exact_t'(offset_q) >= IntegralMin && exact_t'(offset_q) <= IntegralMax;
-  assign integral_sum_fits = !s3_valid_q || fits_acc(integral_sum_exact);
+  assign integral_sum_fits = !s3_valid_q ||
+      (fits_acc(integral_sum_exact) && fits_acc(integral_sum_unbled_exact));
   assign integral_clamped = !s4_valid_q ||
-      exact_t'(integral_new) == clamp(exact_t'(s4_integral_sum_q), IntegralMin, IntegralMax);
+      exact_t'(integral_new) == clamp(exact_t'(integral_sum_selected), IntegralMin, IntegralMax);
   assign derivative_sum_fits = !s3_valid_q ||
       (derivative_sum_exact >= DerivativeSumMin && derivative_sum_exact <= DerivativeSumMax);
   assign derivative_clamped = !s4_valid_q ||
@@ -128,7 +131,8 @@ module bvr_compensator_props
   end
 `else
   `BVR_ASSERT(p_integral_in_range, integral_in_range)
-  `BVR_ASSERT(p_integral_sum_fits, s3_valid_q |-> fits_acc(integral_sum_exact))
+  `BVR_ASSERT(p_integral_sum_fits, s3_valid_q |-> fits_acc(integral_sum_exact) &&
+              fits_acc(integral_sum_unbled_exact))
   `BVR_ASSERT(p_integral_clamped, integral_clamped)
   `BVR_ASSERT(p_derivative_sum_fits, s3_valid_q |->
               derivative_sum_exact >= DerivativeSumMin && derivative_sum_exact <= DerivativeSumMax)
