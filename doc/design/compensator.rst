@@ -226,7 +226,7 @@ number of phases in parallel, so the eight-phase design loses 18 dB of
 loop gain on one phase. Its crossover falls to 21.5 kHz, just above the
 10.6 kHz resonance of one phase, where the integrator still lags and the
 derivative does not lead yet, and the loop oscillates (phase margin
--8.7 degrees at 1.2 V, no load). We scale Kp, Ki and Kd by 2^g with g from
+-10.6 degrees at 1.2 V, no load, without winding resistance). We scale Kp, Ki and Kd by 2^g with g from
 ``comp_gain_shift`` in ``bvr_pkg``, which keeps N x 2^g between 5 and 8.
 Powers of two keep the scaling a shift and a saturation in the entry clock,
 beside the bank mux, so the latency stays at 9 clocks. The price is a
@@ -247,7 +247,7 @@ set-all raises the count to the populated count in the clock after the
 STEP begins, and a STEP lasts 8 to 96 clocks at one phase, so it mostly
 begins and ends between two cycle starts. With g loaded only at cycle
 starts, the exit preload and up to eight updates after it ran g = 3 on
-eight phases, eight times the design gain (18.1 dB) and past its 16.4 dB
+eight phases, eight times the design gain (18.1 dB) and past its 15.5 dB
 gain margin, with the largest error of the transient. Every update in a hold is held,
 so the new g reaches the exit preload and no swap preload follows. The
 assertion ``a_hold_loads_shift`` checks the load. A count change in the
@@ -271,10 +271,13 @@ Default design
 
 The default coefficients come from ``dv/scripts/comp_design.py``, which
 models the reference plant of the requirements (12 V, eight phases of
-150 nH with 0.5 mOhm DCR each, 1.5 mF with 0.3 mOhm ESR) at 0.6 V and
-1.2 V, at no load and at 120 A. The loop gain includes the duty gain
-(12 V / 8192 per duty LSB), the ADC gain (0.625 mV per LSB) and the
-sampled timing below, evaluated exactly as a discrete system at 6 MHz.
+150 nH, 1.5 mF with 0.3 mOhm ESR) at 0.6 V and 1.2 V, at no load and at
+120 A. The requirements give no winding resistance, while the testbench
+plant has 0.5 mOhm per phase. The resistance damps the LC resonance, so
+the script evaluates both and keeps the worse figure. The loop gain
+includes the duty gain (12 V / 8192 per duty LSB), the ADC gain
+(0.625 mV per LSB) and the sampled timing below, evaluated exactly as a
+discrete system at 6 MHz.
 
 .. list-table::
    :header-rows: 1
@@ -286,8 +289,8 @@ sampled timing below, evaluated exactly as a discrete system at 6 MHz.
      - 18
    * - Compensator pipeline
      - 9
-   * - Wait for the next phase cycle start
-     - 1 to 64
+   * - Wait from the duty strobe to the phase cycle start that takes it
+     - 4 to 67
    * - PWM output register
      - 1
    * - Trailing edge after the cycle start
@@ -295,11 +298,14 @@ sampled timing below, evaluated exactly as a discrete system at 6 MHz.
    * - Boxcar group delay
      - 24
 
-From the newest sample this adds up to 79 to 167 clocks (206 to 435 ns).
-Each update is latched by one phase and moves that phase's trailing edge,
-so we model the modulator as one volt-second impulse per update. The margins
-below are for the longest latch wait, as ``make test`` prints them in
-compensator/default_design. The shortest wait adds about 5 degrees.
+The DPWM takes a duty strobe at the sampling point four clocks before a
+cycle start, so the wait runs from 4 to 67 clocks with updates 64 clocks
+apart. From the newest sample the delays add up to 82 to 170 clocks
+(214 to 443 ns). Each update is latched by one phase and moves that
+phase's trailing edge, so we model the modulator as one volt-second
+impulse per update. The margins below are for the longest wait, as
+``make test`` prints them in compensator/default_design. The shortest
+wait adds about 5 degrees.
 
 .. list-table::
    :header-rows: 1
@@ -313,32 +319,33 @@ compensator/default_design. The shortest wait adds about 5 degrees.
    * - 0.6 V
      - 0 A
      - 89.2 kHz
-     - 60.6 deg
-     - 17.1 dB
+     - 60.0 deg
+     - 17.2 dB
    * - 0.6 V
      - 120 A
-     - 81.7 kHz
-     - 74.8 deg
-     - 17.7 dB
+     - 81.6 kHz
+     - 74.2 deg
+     - 17.8 dB
    * - 1.2 V
      - 0 A
-     - 89.1 kHz
-     - 58.5 deg
-     - 16.4 dB
+     - 89.3 kHz
+     - 57.9 deg
+     - 15.5 dB
    * - 1.2 V
      - 120 A
-     - 85.8 kHz
-     - 65.8 deg
-     - 16.7 dB
+     - 86.1 kHz
+     - 65.0 deg
+     - 15.9 dB
 
 With fewer phases the script scales the design by 2^g and evaluates every
 active count N against every populated count from N to 8, at 0.6 and
-1.2 V, at no load and at 15 A per populated phase, and at both latch
-waits. The table gives the worst figures for each N, as
-compensator/default_design prints them. The gain margin counts the
--180 degree crossings below the crossover as well, which occur with one and
-two phases near the LC resonance, and there it is the factor by which the
-gain may fall.
+1.2 V, at no load and at 15 A per populated phase, at both waits and
+with and without winding resistance. The table gives the worst figures
+for each N, as compensator/default_design prints them, and the test fails
+when a phase margin falls below 45 degrees, a gain margin below 6 dB or a
+pole radius reaches 1. The gain margin counts the -180 degree crossings
+below the crossover as well, which occur with one and two phases near the
+LC resonance, and there it is the factor by which the gain may fall.
 
 .. list-table::
    :header-rows: 1
@@ -353,54 +360,58 @@ gain may fall.
    * - 1
      - 3
      - 73.4 to 80.7 kHz
-     - 55.3 deg
-     - 15.2 dB
+     - 54.7 deg
+     - 14.8 dB
      - 0.9829
    * - 2
      - 2
      - 74.7 to 82.1 kHz
-     - 55.9 deg
-     - 16.4 dB
+     - 55.2 deg
+     - 15.5 dB
      - 0.9815
    * - 3
      - 1
      - 58.1 to 65.0 kHz
-     - 51.4 deg
-     - 18.9 dB
-     - 0.9808
+     - 50.7 deg
+     - 18.0 dB
+     - 0.9809
    * - 4
      - 1
-     - 77.2 to 84.7 kHz
-     - 56.8 deg
-     - 16.4 dB
+     - 77.1 to 84.6 kHz
+     - 56.2 deg
+     - 15.5 dB
      - 0.9781
    * - 5
      - 0
      - 52.6 to 59.5 kHz
-     - 49.9 deg
-     - 20.5 dB
-     - 0.9831
+     - 49.1 deg
+     - 19.6 dB
+     - 0.9832
    * - 6
      - 0
      - 62.2 to 69.3 kHz
-     - 54.0 deg
-     - 18.9 dB
-     - 0.9826
+     - 53.3 deg
+     - 18.0 dB
+     - 0.9827
    * - 7
      - 0
      - 71.9 to 79.3 kHz
-     - 56.7 deg
-     - 17.6 dB
-     - 0.9821
+     - 56.0 deg
+     - 16.7 dB
+     - 0.9822
    * - 8
      - 0
-     - 81.6 to 89.4 kHz
-     - 58.5 deg
-     - 16.4 dB
-     - 0.9817
+     - 81.6 to 89.3 kHz
+     - 57.9 deg
+     - 15.5 dB
+     - 0.9818
 
-Every closed-loop pole lies inside radius 0.982, so the rail is stable on
-the reset values alone.
+Every closed-loop pole lies inside radius 0.984, so the rail is stable on
+the reset values alone. With fewer than eight active phases a cycle
+starts only every 512 / N clocks and some updates are never latched,
+while the model still gives every update its share of the volt-seconds.
+The loop delay stays exact, but the images around multiples of
+N x 750 kHz are left out of the figures.
 
 .. list-table::
    :header-rows: 1

@@ -11,9 +11,12 @@ from scipy import linalg, signal
 VIN = 12.0
 PHASES = 8
 L_PHASE = 150e-9
-DCR_PHASE = 0.5e-3
 C_OUT = 1.5e-3
 R_ESR = 0.3e-3
+# The requirements give no winding resistance, and the testbench plant has 0.5 mOhm. Margins
+# take the worse of the two, because the resistance damps the LC resonance.
+DCR_TESTBENCH = 0.5e-3
+DCR_CORNERS = (0.0, DCR_TESTBENCH)
 LOAD_MAX = 120.0
 LOAD_PER_PHASE = 15.0
 VOUT_CORNERS = (0.6, 1.2)
@@ -36,8 +39,10 @@ T_UPDATE = UPDATE_CLOCKS * CLOCK
 SAMPLE_TO_ENTRY = SAMPLE_CLOCKS + 2
 PIPELINE = 9
 PWM_REGISTER = 1
-LATCH_WAIT_WORST = 64
-LATCH_WAIT_BEST = 1
+# A duty strobe is taken by the phase cycles that start four or more clocks after it
+LATCH_WAIT_BEST = 4
+LATCH_WAIT_WORST = LATCH_WAIT_BEST + UPDATE_CLOCKS - 1
+LATCH_WAITS = (LATCH_WAIT_BEST, LATCH_WAIT_WORST)
 
 # Design, real-valued
 KP = 1.25
@@ -59,9 +64,9 @@ PHASE_MARGIN_MIN = 45.0
 GAIN_MARGIN_MIN = 6.0
 
 
-def plant_matrices(vout, load, phases):
+def plant_matrices(vout, load, phases, dcr_phase):
     inductance = L_PHASE / phases
-    dcr = DCR_PHASE / phases
+    dcr = dcr_phase / phases
     resistance = vout / load if load > 0 else 1e6
     scale = 1 / (1 + R_ESR / resistance)
 
@@ -83,9 +88,9 @@ def add(first, second):
     return np.pad(first, (0, size - len(first))) + np.pad(second, (0, size - len(second)))
 
 
-def plant_tf(vout, load, latch_wait, phases=PHASES):
+def plant_tf(vout, load, latch_wait, phases=PHASES, dcr_phase=0.0):
     """Discrete transfer from u (duty LSB) to the mean ADC code in x."""
-    a, b, c = plant_matrices(vout, load, phases)
+    a, b, c = plant_matrices(vout, load, phases, dcr_phase)
     phi = linalg.expm(a * T_UPDATE)
     duty = vout / VIN
     edge = latch_wait + PWM_REGISTER + duty * CARRIER_CLOCKS
@@ -146,23 +151,32 @@ def closed_loop_radius(c_num, c_den, p_num, p_den):
     return np.max(1 / np.abs(roots))
 
 
+FREQ = np.logspace(2, np.log10(3e6), 20000)
+OMEGA = 2 * np.pi * FREQ * T_UPDATE
+
+
+def corner_figures(coef, vout, load, phases=PHASES):
+    """Crossover, margins and pole radius at one corner, for each latch wait and winding resistance."""
+    c_num, c_den = pid_tf(*coef)
+    controller = response(c_num, c_den, OMEGA)
+    for wait in LATCH_WAITS:
+        for dcr in DCR_CORNERS:
+            p_num, p_den = plant_tf(vout, load, wait, phases, dcr)
+            fc, pm, gm = margins(controller * response(p_num, p_den, OMEGA), FREQ)
+            radius = closed_loop_radius(c_num, c_den, p_num, p_den)
+            yield wait, dcr, fc, pm, gm, radius
+
+
 def count_figures(coef, shifts):
-    """Worst loop figures for each active count, over populated count, Vout, load and wait."""
-    freq = np.logspace(2, np.log10(3e6), 20000)
-    omega = 2 * np.pi * freq * T_UPDATE
+    """Worst loop figures for each active count, over populated count, Vout, load, wait and DCR."""
     figures = {}
     for count, shift in shifts.items():
-        c_num, c_den = pid_tf(*coef(shift))
-        controller = response(c_num, c_den, omega)
         loads = sorted({0.0} | {LOAD_PER_PHASE * populated for populated in range(count, PHASES + 1)})
         worst = {"fc": [], "pm": np.inf, "gm": np.inf, "radius": 0.0, "where": {}}
         for vout in VOUT_CORNERS:
             for load in loads:
-                for wait in (LATCH_WAIT_BEST, LATCH_WAIT_WORST):
-                    p_num, p_den = plant_tf(vout, load, wait, count)
-                    fc, pm, gm = margins(controller * response(p_num, p_den, omega), freq)
-                    radius = closed_loop_radius(c_num, c_den, p_num, p_den)
-                    corner = f"{count} phases, {vout} V, {load:.0f} A, wait {wait}"
+                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(shift), vout, load, count):
+                    corner = f"{count} phases, {vout} V, {load:.0f} A, wait {wait}, DCR {dcr * 1e3:.1f} mOhm"
                     if fc is None:
                         pm = -np.inf
                     else:
@@ -173,6 +187,16 @@ def count_figures(coef, shifts):
                             worst["where"][name] = corner
         figures[count] = worst
     return figures
+
+
+def print_corner_header():
+    print(f"{'Vout':>5} {'load':>5} {'wait':>5} {'DCR':>4} {'fc kHz':>7} {'PM deg':>7} {'GM dB':>6} {'|pole|':>7}")
+
+
+def print_corner(vout, load, wait, dcr, fc, pm, gm, radius):
+    print(
+        f"{vout:5.2f} {load:5.0f} {wait:5d} {dcr * 1e3:4.1f} {fc / 1e3:7.1f} {pm:7.1f} {gm:6.1f} {radius:7.4f}"
+    )
 
 
 def print_counts(figures, shifts):
@@ -229,28 +253,21 @@ def check(folder):
     # Limits must leave room for the steady-state duty at every corner
     for vout in VOUT_CORNERS:
         for load in LOAD_CORNERS:
-            duty = (vout + load * DCR_PHASE / PHASES) / DUTY_LSB_VOLTS
+            duty = (vout + load * DCR_TESTBENCH / PHASES) / DUTY_LSB_VOLTS
             if not settings.get("u_min", 0) <= duty <= settings.get("u_max", 0):
                 problems.append(f"steady-state duty {duty:.0f} at {vout} V, {load:.0f} A is outside the limits")
 
     # Loop figures with the package coefficients
     coef = [settings.get(n, 0) / 2 ** FORMATS[n] for n in ("kp", "ki", "kd", "kf")]
-    c_num, c_den = pid_tf(*coef)
-    freq = np.logspace(2, np.log10(3e6), 20000)
-    omega = 2 * np.pi * freq * T_UPDATE
-    controller = response(c_num, c_den, omega)
-    print(f"{'Vout':>5} {'load':>5} {'wait':>5} {'fc kHz':>7} {'PM deg':>7} {'GM dB':>6} {'|pole|':>7}")
+    print_corner_header()
     for vout in VOUT_CORNERS:
         for load in LOAD_CORNERS:
-            for wait in (LATCH_WAIT_BEST, LATCH_WAIT_WORST):
-                p_num, p_den = plant_tf(vout, load, wait)
-                fc, pm, gm = margins(controller * response(p_num, p_den, omega), freq)
-                radius = closed_loop_radius(c_num, c_den, p_num, p_den)
-                corner = f"{vout} V, {load:.0f} A, wait {wait}"
+            for wait, dcr, fc, pm, gm, radius in corner_figures(coef, vout, load):
+                corner = f"{vout} V, {load:.0f} A, wait {wait}, DCR {dcr * 1e3:.1f} mOhm"
                 if fc is None:
                     problems.append(f"no crossover at {corner}")
                     continue
-                print(f"{vout:5.2f} {load:5.0f} {wait:5d} {fc / 1e3:7.1f} {pm:7.1f} {gm:6.1f} {radius:7.4f}")
+                print_corner(vout, load, wait, dcr, fc, pm, gm, radius)
                 if not CROSSOVER_MIN <= fc <= CROSSOVER_MAX:
                     problems.append(f"crossover {fc / 1e3:.1f} kHz at {corner}")
                 if pm < PHASE_MARGIN_MIN:
@@ -269,7 +286,7 @@ def check(folder):
     shifts = {count: settings.get(f"shift{count}", 0) for count in GAIN_SHIFT}
     figures = count_figures(package_coef, shifts)
     print("worst figures for each active count N, at every populated count from N to 8, both Vout,")
-    print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, and both latch waits")
+    print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR")
     print_counts(figures, shifts)
     for count, worst in figures.items():
         if worst["pm"] < PHASE_MARGIN_MIN:
@@ -298,11 +315,6 @@ def main():
         print("usage: comp_design.py [dir with default_design.txt]")
         return 2
 
-    freq = np.logspace(2, np.log10(3e6), 20000)
-    omega = 2 * np.pi * freq * T_UPDATE
-    c_num, c_den = pid_tf(KP, KI, KD, KF)
-    controller = response(c_num, c_den, omega)
-
     print(f"design: Kp {KP}  Ki {KI}  Kd {KD}  Kf {KF}")
     print(
         "loop delay, newest sample to modulated edge: "
@@ -310,18 +322,14 @@ def main():
         f"{LATCH_WAIT_BEST}..{LATCH_WAIT_WORST} clocks + 512 D clocks; "
         f"boxcar adds {(DECIMATION - 1) * SAMPLE_CLOCKS / 2:.0f} clocks of group delay"
     )
-    print(f"{'Vout':>5} {'load':>5} {'wait':>5} {'fc kHz':>7} {'PM deg':>7} {'GM dB':>6} {'|pole|':>7}")
+    print_corner_header()
     worst_pm = np.inf
     worst_gm = np.inf
     fc_range = []
     for vout in VOUT_CORNERS:
         for load in LOAD_CORNERS:
-            for wait in (LATCH_WAIT_BEST, LATCH_WAIT_WORST):
-                p_num, p_den = plant_tf(vout, load, wait)
-                loop = controller * response(p_num, p_den, omega)
-                fc, pm, gm = margins(loop, freq)
-                radius = closed_loop_radius(c_num, c_den, p_num, p_den)
-                print(f"{vout:5.2f} {load:5.0f} {wait:5d} {fc / 1e3:7.1f} {pm:7.1f} {gm:6.1f} {radius:7.4f}")
+            for wait, dcr, fc, pm, gm, radius in corner_figures((KP, KI, KD, KF), vout, load):
+                print_corner(vout, load, wait, dcr, fc, pm, gm, radius)
                 worst_pm = min(worst_pm, pm)
                 worst_gm = min(worst_gm, gm)
                 fc_range.append(fc)
@@ -338,8 +346,9 @@ def main():
 
     registers = quantize()
     print("PidCoefDefault: " + ", ".join(f"{name} {code}" for name, code in registers.items()))
+    c_num, c_den = pid_tf(KP, KI, KD, KF)
     c_num_q, c_den_q = pid_tf(*(registers[n] / 2 ** FORMATS[n] for n in ("kp", "ki", "kd", "kf")))
-    error = response(c_num_q, c_den_q, omega) / controller
+    error = response(c_num_q, c_den_q, OMEGA) / response(c_num, c_den, OMEGA)
     print(
         "quantization error of C: "
         f"{np.max(np.abs(20 * np.log10(np.abs(error)))):.4f} dB, "
