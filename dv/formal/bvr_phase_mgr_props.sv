@@ -9,16 +9,22 @@ module bvr_phase_mgr_props
     input seq_state_e   seq_state_i,
     input logic         cycle_start_i,
     input logic         set_all_i,
+    input logic         total_valid_i,
+    input isense_sum_t  total_i,
     input phase_count_t active_count_o,
     input logic         dropping_o,
     // Internal state for the induction lemmas
     input phase_count_t count_q,
-    input timeout_t     timeout_q
+    input timeout_t     timeout_q,
+    input isense_sum_t  total_q
 );
 
   `include "bvr_assert.svh"
 
   localparam timeout_t CyclesMax = '1;
+  localparam int unsigned LevelW = IsenseSumW + PhaseCountW;
+
+  typedef logic [LevelW-1:0] level_t;
 
   logic running;
   logic running_q;
@@ -30,10 +36,26 @@ module bvr_phase_mgr_props
   timeout_t drop_cycles_q;
   logic drop_expiring;
   logic drop_expired_q;
+  isense_sum_t latest_total_q;
+  phase_count_t needed_count;
+  phase_count_t add_target;
+  phase_count_t add_target_q;
 
   assign running = seq_state_i == SEQ_ON && cfg_i.enable;
   assign drop_expiring = dropping_o && cycle_start_i &&
       9'(drop_cycles_q) + 9'd1 >= 9'(cfg_i.drop_timeout_cycles);
+
+  // Count an add must reach, from the latest total of this clock
+  always_comb begin
+    needed_count = phase_count_t'(NumPhases);
+    for (int count = NumPhases - 1; count >= 1; count--) begin
+      if (level_t'(latest_total_q) <= level_t'(count) * level_t'(cfg_i.add_level)) begin
+        needed_count = phase_count_t'(count);
+      end
+    end
+    add_target = (needed_count > active_count_o + 1'b1) ? needed_count : active_count_o + 1'b1;
+    if (add_target > populated_i) add_target = populated_i;
+  end
 
   // Cycle starts seen while dropping, not counting the one that began the drop
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -46,6 +68,8 @@ module bvr_phase_mgr_props
       populated_q <= '0;
       drop_expired_q <= 1'b0;
       drop_cycles_q <= '0;
+      latest_total_q <= '0;
+      add_target_q <= '0;
     end else begin
       running_q <= running;
       set_all_q <= set_all_i;
@@ -54,6 +78,8 @@ module bvr_phase_mgr_props
       active_q <= active_count_o;
       populated_q <= populated_i;
       drop_expired_q <= drop_expiring;
+      add_target_q <= add_target;
+      if (total_valid_i) latest_total_q <= total_i;
       if (!dropping_o) begin
         drop_cycles_q <= '0;
       end else if (cycle_start_i && drop_cycles_q != CyclesMax) begin
@@ -62,13 +88,15 @@ module bvr_phase_mgr_props
     end
   end
 
+  // A move of the count by the add and drop rules, the set-all and the bound aside
   logic count_moved;
-  logic count_rule_applies;
+  logic count_added;
+  logic count_dropped;
 
   assign count_moved = running && running_q && !set_all_q && active_q <= populated_q &&
       active_count_o != active_q;
-  assign count_rule_applies = cycle_start_q &&
-      (active_count_o == active_q + phase_count_t'(1) || active_count_o == active_q - phase_count_t'(1));
+  assign count_added = count_moved && active_count_o > active_q;
+  assign count_dropped = count_moved && active_count_o < active_q;
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -92,6 +120,7 @@ module bvr_phase_mgr_props
                               (count_q <= populated_q || populated_i != populated_q || !running_q));
       l_timeout : assert (!dropping_o || timeout_q == drop_cycles_q);
       l_dropping : assert (!dropping_o || count_q > phase_count_t'(MinActivePhases));
+      l_total : assert (latest_total_q == total_q);
     end
   end
 
@@ -99,7 +128,9 @@ module bvr_phase_mgr_props
     if (!init_q && !first_q) begin
       p_within_populated : assert ((active_count_o <= populated_i || populated_i != populated_q) &&
                                    active_count_o >= phase_count_t'(1));
-      p_count_at_cycle_start : assert (!count_moved || count_rule_applies);
+      p_count_at_cycle_start : assert (!count_moved || cycle_start_q);
+      p_drop_one : assert (!count_dropped || (dropping_q && active_count_o == active_q - 1'b1));
+      p_add_target : assert (!count_added || active_count_o == add_target_q);
       p_set_all : assert (!(set_all_q && active_count_o != populated_i && populated_i == populated_q));
       p_drop_time_out : assert (!(drop_expired_q && dropping_o));
       p_drop_at_cycle_start : assert (!(dropping_o && !dropping_q) || cycle_start_q);
@@ -108,7 +139,9 @@ module bvr_phase_mgr_props
 `else
   `BVR_ASSERT(p_within_populated, ##1 (active_count_o <= populated_i || $changed(populated_i)) &&
               active_count_o >= phase_count_t'(1))
-  `BVR_ASSERT(p_count_at_cycle_start, count_moved |-> count_rule_applies)
+  `BVR_ASSERT(p_count_at_cycle_start, count_moved |-> cycle_start_q)
+  `BVR_ASSERT(p_drop_one, count_dropped |-> dropping_q && active_count_o == active_q - 1'b1)
+  `BVR_ASSERT(p_add_target, count_added |-> active_count_o == add_target_q)
   `BVR_ASSERT(p_set_all, set_all_i ##1 $stable(populated_i) |-> active_count_o == populated_i)
   `BVR_ASSERT(p_drop_time_out, drop_expiring |=> !dropping_o)
   `BVR_ASSERT(p_drop_at_cycle_start, $rose(dropping_o) |-> $past(cycle_start_i))
