@@ -359,13 +359,11 @@ task automatic test_populated_bound();
   wait_cycles_alone(4);
   expect_state(1, 0, "populated 1 at no load");
 
-  // Raised again, adds one per cycle start
+  // Raised again, 250 A needs every phase at one cycle start
   populated = 4'd8;
   settle_filter(2000);
-  for (int n = 2; n <= NumPhases; n++) begin
-    single_cycle_start();
-    expect_state(n, 0, "add after populated raised");
-  end
+  single_cycle_start();
+  expect_state(NumPhases, 0, "add after populated raised");
 
   // Lowered in the middle of a drop
   settle_filter(0);

@@ -178,7 +178,7 @@ module tb_regfile;
   function automatic reg_kind_e spec_kind(reg_addr_t addr);
     case (addr) inside
       8'h01, 8'h02, 8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h20, 8'h21, 8'h22, 8'h23, 8'h24, 8'h30,
-      8'h31, 8'h32, 8'h40, [8'h48 : 8'h4E], 8'h50, [8'h51 : 8'h54], [8'h60 : 8'h63], 8'h70, 8'h71,
+      8'h31, 8'h32, 8'h40, [8'h48 : 8'h4E], 8'h50, [8'h51 : 8'h55], [8'h60 : 8'h63], 8'h70, 8'h71,
       8'h80, 8'h81, [8'h90 : 8'h96], 8'hA0:
       return KIND_RW;
       8'h00, 8'h03, 8'h18, 8'h19, 8'h28, 8'h29, 8'h2A, 8'h34, 8'h35, 8'h36, 8'h41, 8'h44, 8'h45,
@@ -210,7 +210,7 @@ module tb_regfile;
       8'h63, 8'h96: return 16'h000F;
       8'h70: return 16'h00F1;
       8'h80: return 16'h0FF1;
-      8'h81, 8'h94, 8'h95: return 16'h00FF;
+      8'h55, 8'h81, 8'h94, 8'h95: return 16'h00FF;
       8'h91, 8'h92: return 16'h07FF;
       8'hA0: return 16'h000F;
       default: return 16'hFFFF;
@@ -271,6 +271,7 @@ module tb_regfile;
       8'h52: return 16'(c.fast.release_max_clocks);
       8'h53: return 16'(c.fast.lockout_clocks);
       8'h54: return {c.fast.slope_gain, c.fast.step_gain};
+      8'h55: return 16'(c.fast.follow_margin);
       8'h60: return 16'(c.dpwm.ton_min);
       8'h61: return 16'(c.dpwm.toff_min);
       8'h62: return 16'(c.dpwm.dither_en);
@@ -289,6 +290,58 @@ module tb_regfile;
       8'h96: return 16'(c.phase.min_active);
       8'hA0: return 16'(c.telemetry.average_shift);
       default: return 16'h0;
+    endcase
+  endfunction
+
+  // Reset column of the register tables
+  function automatic reg_data_t spec_reset(reg_addr_t addr);
+    case (addr)
+      8'h01: return 16'h0001;
+      8'h02: return 16'h0003;
+      8'h10: return 16'h06FA;
+      8'h11: return 16'h45A0;
+      8'h12: return 16'h02FA;
+      8'h13: return 16'h0050;
+      8'h14: return 16'h08C8;
+      8'h20: return 16'h0500;
+      8'h21: return 16'h02AB;
+      8'h22: return 16'h1555;
+      8'h23: return 16'h02AB;
+      8'h24: return 16'h0000;
+      8'h30: return 16'h0000;
+      8'h31: return 16'h07FF;
+      8'h32: return 16'h6D3A;
+      8'h40: return 16'h0040;
+      8'h48: return 16'h0124;
+      8'h49: return 16'h0010;
+      8'h4A: return 16'h0006;
+      8'h4B: return 16'h0014;
+      8'h4C: return 16'h0000;
+      8'h4D: return 16'h0018;
+      8'h4E: return 16'h0125;
+      8'h50: return 16'h0001;
+      8'h51: return 16'h6008;
+      8'h52: return 16'h03FF;
+      8'h53: return 16'h00C0;
+      8'h54: return 16'h0E15;
+      8'h55: return 16'h000C;
+      8'h60: return 16'h0008;
+      8'h61: return 16'h0010;
+      8'h62: return 16'h0001;
+      8'h63: return 16'h0008;
+      8'h70: return 16'h00A1;
+      8'h71: return 16'h0040;
+      8'h80: return 16'h0460;
+      8'h81: return 16'h0040;
+      8'h90: return 16'h0001;
+      8'h91: return 16'h0060;
+      8'h92: return 16'h0040;
+      8'h93: return 16'h02EE;
+      8'h94: return 16'h00FF;
+      8'h95: return 16'h0008;
+      8'h96: return 16'h0001;
+      8'hA0: return 16'h0006;
+      default: return 16'h0000;
     endcase
   endfunction
 
@@ -324,6 +377,7 @@ module tb_regfile;
       8'h52: c.fast.release_max_clocks = v[9:0];
       8'h53: c.fast.lockout_clocks = v[9:0];
       8'h54: {c.fast.slope_gain, c.fast.step_gain} = v;
+      8'h55: c.fast.follow_margin = v[7:0];
       8'h60: c.dpwm.ton_min = v[8:0];
       8'h61: c.dpwm.toff_min = v[8:0];
       8'h62: c.dpwm.dither_en = v[0];

@@ -35,6 +35,14 @@ task automatic test_map_reset();
   end
 
   // Figures stated in the register tables
+  // The settings of the testbench start from the package defaults, so every
+  // reset value is also read against the tables to catch a default that
+  // moved in the package alone.
+  for (int addr = 0; addr < NumAddrs; addr++) begin
+    if (spec_kind(8'(addr)) == KIND_RW) begin
+      expect_read(8'(addr), spec_reset(8'(addr)), "reset value of the register table");
+    end
+  end
   expect_read(8'h00, 16'hB801, "identification");
   expect_read(8'h38, PidCoefDefault.kp, "bank 0 kp");
   expect_read(8'h3F, PidCoefDefault.kf, "bank 1 kf");
