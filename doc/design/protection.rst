@@ -111,73 +111,48 @@ Overcurrent defaults
 
 The levels have to clear the current that a rated step leaves behind, not
 just the rated current. After a step the inductors must carry the load and
-recharge the output capacitors as well, so the total overshoots the new load
-for a few microseconds. At 8 phases and 1.2 V the closed-loop grid
-(``top/step_grid_8ph_1v2``, ``make test``) measured these peaks of the
-total inductor current with fast mode on:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 20 30 30
-
-   * - Step (A)
-     - Cases
-     - Peak total (A)
-     - Surplus over the load (A)
-   * - 2 to 40
-     - 16 positions
-     - 45.3 to 48.3
-     - 5.3 to 8.3
-   * - 2 to 80
-     - 2 positions
-     - 95.3 to 100.2
-     - 15.3 to 20.2
-   * - 2 to 120
-     - 2 positions
-     - 150.6 to 157.5
-     - 30.6 to 37.5
-
-The surplus grows with the step, about 30 % of it at 120 A. The old total
-level of 1200 (150 A) sat below both 120 A cases, and the sensed total
-stayed above it for the four evaluations of the debounce, so both latched
-``oc_total`` (fault 00010 in the grid log). We raise the total level to
-1440 (180 A), which leaves 22.5 A (14 %) over the worst measured peak and
-still trips a steady overload of 1.5 times the rated current.
+recharge the output capacitors as well, so the total overshoots the new
+load for a few microseconds, by up to 19 A on a 0 to 120 A step with fast
+mode on and 40 A without. The old total level of 1200 (150 A) sat below
+the 120 A cases, and the sensed total stayed above it for the four
+evaluations of the debounce, so they latched ``oc_total``. We raised the
+total level to 1440 (180 A), 1.5 times the rated current of eight phases,
+which leaves 20 A over the highest recovery that the step grids now
+measure. The measured peaks and their headroom are tabled in the
+specification (Protection, Recovery currents).
 
 The per-phase level was 240 (30 A) with a debounce of 3, and it was short
-of headroom. We expected STEP to split the surplus evenly, about
-157.5 / 8 = 19.7 A a phase in the worst 120 A case. It does not. The
-phases sit at different points of their carriers when STEP starts and
-ends, and a probe of the sensed codes in a scratch copy of the 1.2 V grid
-(not part of ``make test``) saw one phase reach code 228 (28.5 A) while the
-mean was 19 A. The top-level tests report 30.0 A on one phase with fast
-mode on and 32.5 A without, and one 1.2 V grid run latched ``oc_phase``
-at 120 A, so one phase stayed past 240 for three samples in a row.
+of headroom. We expected STEP to split the surplus evenly, about 139 / 8 =
+17.4 A a phase in the worst 120 A case. It does not. The phases sit at
+different points of their carriers when STEP starts and ends, and at 1.2 V
+one phase reaches 34.6 A at eight phases and 36.1 A at four. With the old
+defaults one 1.2 V grid run latched ``oc_phase`` at 120 A, so one phase
+stayed past 240 for three samples in a row.
 
 The level cannot move far, because the 8-bit sample saturates at 255
 (31.875 A) and a level of 255 would turn the check off. We take 250
 (31.25 A), so a saturated sample still counts, and we double the debounce
 to 6. A phase must now be past 31.25 A at mid on-time for six switching
-cycles in a row (8 us) before ``oc_phase`` latches. The run that latched
-before was three samples past a level 1.25 A lower, half the new
-debounce. A real overload keeps a phase high for far longer than 8 us
-and still trips, and anything faster is the power stage's own
-cycle-by-cycle limit. The new default has not yet been run through the
-step grids, so the headroom figures of the specification still come from
-the old defaults.
+cycles in a row (8 us) before ``oc_phase`` latches. The step grids at 0.6
+and 1.2 V pass with these defaults and no cause latches, although the
+peaks above pass the level, so the margin is in the debounce and not in
+the level. A real overload keeps a phase high for far longer than 8 us and
+still trips, and anything faster is the power stage's own cycle-by-cycle
+limit.
 
 A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,
-32 A/us for eight phases. The grid measured 98.9 and 102.4 mV, and the
-second case latched OV at the old level of 160 (100 mV). We first raised
-the level to 208 (130 mV), but the case work of the design review (row AC)
-put the worst rated release above that. The full 120 A falling at 32 A/us
-leaves about 225 uC on 1.5 mF, 150 mV, and an averaged estimate with the
-detection delay and the loop included peaks at 133 mV with 26 samples
-beyond 208 in a row. The OV level is therefore 250 (156.25 mV), above
-that physical bound. The window of the error ADC ends at 160 mV, so OV
-now acts mostly on a rail that is driven high from outside or an ADC
-pinned at -256, which is still beyond the level.
+32 A/us for eight phases. An earlier grid that released at full speed saw
+about 100 mV and latched OV at the old level of 160 (100 mV). We first
+raised the level to 208 (130 mV), but the case work of the design review
+(row AC) put the worst rated release above that. The full 120 A falling
+at 32 A/us leaves about 225 uC on 1.5 mF, 150 mV, and an averaged estimate
+with the detection delay and the loop included peaks at 133 mV with 26
+samples beyond 208 in a row. The OV level is therefore 250 (156.25 mV),
+above that physical bound. The window of the error ADC ends at 160 mV, so
+OV now acts mostly on a rail that is driven high from outside or an ADC
+pinned at -256, which is still beyond the level. The grids now take the
+load back at 40 A/us, so no test measures a rated release.
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The

@@ -86,11 +86,7 @@ its recovery, whatever number of phases the phase manager has left active
 before it. Without fast mode there is no such rule. From fewer active
 phases a large step then undershoots past the UV level or drives the
 active phases past their own level, and that fault is the intended
-outcome.
-
-The default levels sit above the highest current that the recovery from a
-rated step reaches, and the OV level above the overshoot of a rated
-release:
+outcome. A load beyond the levels below must still latch its cause.
 
 .. list-table::
    :header-rows: 1
@@ -104,72 +100,156 @@ release:
      - 31.25 A per phase
    * - ``prot.oc_phase_debounce``
      - 6
-     - Six samples of one phase in a row, six switching cycles
+     - Six samples of one phase in a row, six switching cycles (8 us)
    * - ``prot.oc_total_level``
      - 1440
      - 180 A, 1.5 times the rated current of eight phases
+   * - ``prot.oc_total_debounce``
+     - 4
+     - Four evaluations in a row
    * - ``prot.ov_level``
      - 250
      - 156.25 mV above the setpoint
+   * - ``prot.ov_debounce``
+     - 2
+     - Two raw samples in a row
 
-The largest recovery currents measured at the top level, and the headroom
-that the defaults leave over them, are:
+Recovery currents
+~~~~~~~~~~~~~~~~~
+
+After a step the inductors carry the new load and also recharge the output
+capacitors, so the current overshoots the load for a few microseconds. The
+table gives the highest currents that the recovery reached in the step
+grids of ``make test`` with the defaults above, and the headroom that the
+levels leave over them. Each figure is the largest over every case of the
+named test. The grids step from 0 A with every populated phase active
+(phase management off) at four sample positions, to 80 and 120 A at eight
+phases and to 40 and 60 A at four, and take the load back at 40 A/us. The
+currents are the averaged inductor currents of the plant, which the sense
+samples at mid on-time.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 12 15 15 15 15
+   :widths: 22 7 7 11 11 11 11 20
 
    * - Rated step
+     - VID (V)
      - Fast mode
      - Peak per phase (A)
      - Headroom to 31.25 A
      - Peak total (A)
      - Headroom to 180 A
-   * - 2 to 120 A, 8 phases
+     - Test
+   * - 0 to 120 A, 8 phases
+     - 0.6
      - on
-     - 30.0
-     - 1.25
-     - 152.7
-     - 27.3
-   * - 2 to 120 A, 8 phases
+     - 24.6
+     - 6.65
+     - 137.2
+     - 42.8
+     - ``top/step_grid_8ph_0v6_large``
+   * - 0 to 120 A, 8 phases
+     - 0.6
      - off
-     - 32.5
-     - -1.25
-     - 161.2
-     - 18.8
-   * - 2 to 60 A, 4 phases
+     - 28.8
+     - 2.45
+     - 159.0
+     - 21.0
+     - ``top/step_grid_8ph_0v6_large``
+   * - 0 to 120 A, 8 phases
+     - 1.2
+     - on
+     - 34.6
+     - -3.35
+     - 139.0
+     - 41.0
+     - ``top/step_grid_8ph_1v2_large``
+   * - 0 to 120 A, 8 phases
+     - 1.2
+     - off
+     - 30.4
+     - 0.85
+     - 160.0
+     - 20.0
+     - ``top/step_grid_8ph_1v2_large``
+   * - 0 to 60 A, 4 phases
+     - 0.6
      - on
      - 24.9
      - 6.35
-     - 67.5
-     - 112.5
-   * - 2 to 60 A, 4 phases
+     - 67.4
+     - 112.6
+     - ``top/step_grid_4ph_0v6``
+   * - 0 to 60 A, 4 phases
+     - 0.6
      - off
-     - 30.9
-     - 0.35
-     - 83.0
-     - 97.0
-   * - 30 to 120 A, 8 phases
+     - 30.1
+     - 1.15
+     - 80.8
+     - 99.2
+     - ``top/step_grid_4ph_0v6``
+   * - 0 to 60 A, 4 phases
+     - 1.2
      - on
-     - 24.4
-     - 6.85
-     - 141.3
-     - 38.7
+     - 36.1
+     - -4.85
+     - 67.0
+     - 113.0
+     - ``top/step_grid_4ph_1v2``
+   * - 0 to 60 A, 4 phases
+     - 1.2
+     - off
+     - 31.1
+     - 0.15
+     - 82.9
+     - 97.1
+     - ``top/step_grid_4ph_1v2``
+   * - 30 to 120 A, 8 phases
+     - 0.8
+     - on
+     - 21.7
+     - 9.55
+     - 137.5
+     - 42.5
+     - ``top/rated_step_8ph``
 
-The figures are the largest that the step grids at 0.6 and 1.2 V
-(``top/step_grid_*``) and ``top/rated_step_8ph`` report in ``make test``.
-They were measured with the earlier defaults (240 with a debounce of 3,
-and an OV level of 208) and have not been measured again.
+No cause latched in any of these cases, with fast mode on or off. The
+total stays at least 20 A under its level everywhere. The per-phase peaks
+are another matter. STEP starts and ends with the phases at different
+points of their carriers, so the surplus does not split evenly, and at
+1.2 V one phase passes 31.25 A with fast mode on (34.6 A at eight phases,
+36.1 A at four) while the mean stays near 17 A. Those phases are past the
+level for fewer than six samples in a row, because ``oc_phase`` did not
+latch. The grids do not report the longest run, so how much of the
+debounce is left is not measured.
 
-The sense saturates at 255 (31.875 A), so the per-phase level cannot rise
-much further, and the margin comes mostly from the debounce. With the
-earlier defaults one grid run of the largest step latched ``oc_phase``,
-so one phase was beyond 240 in three samples in a row. The new defaults
-ask for six samples in a row beyond 250, twice that time and 1.25 A
-higher. An overload that keeps a phase above 31.25 A still trips within
-six switching cycles (8 us), and a saturated sample of 255 is beyond the
-level, so a sense that saturates still trips. The cycle-by-cycle limit of
-the power stage covers anything faster.
+We cannot buy headroom with the level, because the sense saturates at 255
+(31.875 A) and a level of 255 would turn the check off. At 250 a saturated
+sample is still beyond the level, and the margin comes from the debounce.
+A phase has to stay past 31.25 A at mid on-time for six switching cycles
+(8 us) to latch, which a recovery does not do and a real overload does.
+Anything faster than that is left to the cycle-by-cycle limit of the power
+stage. The total level of 1.5 times the rated current leaves 20 A over the
+highest total of a rated recovery and still latches a steady overload of
+that size after four evaluations. With six or fewer populated phases the
+total cannot pass 1440 unless a phase passes 250, so the per-phase level
+is the one that acts there. Software that wants a total limit at a lower
+count writes ``prot.oc_total_level`` itself, for example 12 codes per
+rated ampere (720 for 60 A at four phases).
+
+That an overload past the levels still latches is shown at the unit by
+``protection/oc_phase`` (the sixth sample of 251 latches, five do not),
+``protection/oc_total`` and ``protection/ov`` (the second sample of -251),
+and through the pins by ``top/prot_oc_phase`` and ``top/prot_oc_total``.
+
+The rule is not met everywhere yet. A step from phases that the phase
+manager has shed latches UV from two active phases and OV from one
+(``top/step_from_shed`` and ``top/step_from_shed_1ph``, known issues), and
+``top/rated_step_1ph`` to ``top/rated_step_4ph`` are known issues for
+reasons outside protection.
+
+Release overshoot
+~~~~~~~~~~~~~~~~~
 
 A rated release ends with the surplus charge of the inductors on the
 output capacitors. The worst case is a release of 120 A at 0.6 V with
@@ -177,34 +257,40 @@ eight phases, where RELEASE lets the inductor total fall at only
 8 x 0.6 V / 150 nH = 32 A/us. If the whole 120 A falls at that rate, the
 surplus is about 120 A x 3.75 us / 2 = 225 uC, which raises 1.5 mF by
 150 mV. The detection delay adds to that charge and the linear loop, which
-cuts the duty before detection, takes from it, and the averaged
-estimate of the design review (row AC) peaks at 133 mV. The OV level of
-156.25 mV sits above both, while a pinned ADC (an error code of -256) is
-still beyond it. The measured release overshoots are:
+cuts the duty before detection, takes from it. The OV level of 156.25 mV
+sits above that bound, while a pinned ADC (an error code of -256) is
+still beyond it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 12 24 24
+   :widths: 34 12 20 20
 
-   * - Rated release
-     - Fast mode
+   * - Rated release, fast mode on
+     - VID (V)
      - Peak overshoot (mV)
      - Headroom to 156.25 mV
-   * - 120 to 2 A, 8 phases, 0.6 V
-     - on
-     - 102.4
-     - 53.8
+   * - 120 to 0 A, 8 phases
+     - 0.6
+     - 133
+     - 23
+   * - 120 to 0 A, 8 phases
+     - 1.2
+     - 77
+     - 79
+   * - 60 to 0 A, 4 phases
+     - 0.6
+     - 76
+     - 80
+   * - 60 to 0 A, 4 phases
+     - 1.2
+     - 46
+     - 110
 
-The figure is the largest that ``top/step_grid_8ph_0v6`` reports in
-``make test``. The other corners (1.2 V, and four phases) were not
-measured against the new level. The same charge estimate gives about
-75 mV for them.
-
-With six or fewer populated phases the total cannot pass 1440 unless a
-phase passes 250, so the per-phase level is the one that acts there.
-Software that wants a total limit at a lower count writes
-``prot.oc_total_level`` itself, for example 12 codes per rated ampere
-(720 for 60 A at four phases).
+These overshoots are estimates from an averaged model of the detector,
+the sequencer and the plant (design review, row AC), not measurements.
+No test in ``make test`` makes a rated release at 400 A/us, because the
+step grids take the load back at 40 A/us, and the overshoot of a release
+with fast mode off is neither measured nor estimated.
 
 Latch and pins
 ~~~~~~~~~~~~~~
