@@ -227,6 +227,9 @@ clock.
    * - ``reset_mid``
      - Reset in mid-count with the total pipeline busy, and a sample in the
        first clock after reset
+   * - ``clear_counts``
+     - A UV sample in the clock of a granted I2C clear counts from the
+       emptied count, so UV latches on the eighth sample after the grant
    * - ``random``, ``random_seed2``
      - 40,000 clocks of random strobes, arming, driven phases, ADC lost,
        clears, settings and resets, every cause reached

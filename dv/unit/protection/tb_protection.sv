@@ -557,6 +557,29 @@ module tb_protection;
     check(fault && status.first == causes(.uv(1'b1)), "eighth UV sample after reset latches UV");
   endtask
 
+  // UV samples in the clock of a granted clear count from the emptied count
+  task automatic test_clear_counts();
+    driven = '0;
+    uv_arm = 1'b1;
+    repeat (5) raw(230);
+    adc_lost = 1'b1;
+    tick();
+    adc_lost = 1'b0;
+    tick();
+    check(fault && status.latched == causes(.adc_lost(1'b1)), "ADC lost latched over five UV samples");
+
+    clear_cmd = 1'b1;
+    raw_valid = 1'b1;
+    raw_data  = 9'sd230;
+    tick();
+    check(!fault, "clear granted with a UV sample in its clock");
+    tick(15);
+    repeat (6) raw(230);
+    check(!fault, "seven UV samples since the grant");
+    raw(230);
+    check(fault && status.first == causes(.uv(1'b1)), "eighth UV sample since the grant latches UV");
+  endtask
+
   task automatic test_random();
     int clocks;
     int rises;
@@ -670,6 +693,7 @@ module tb_protection;
       "multi_cause": test_multi_cause();
       "reset_mid": test_reset_mid();
       "reset_mid_uv": test_reset_mid_uv();
+      "clear_counts": test_clear_counts();
       "random": test_random();
       default: begin
         if (test_name.substr(0, 5) == "random") test_random();
