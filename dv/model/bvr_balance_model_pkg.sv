@@ -83,6 +83,19 @@ package bvr_balance_model_pkg;
       return (in.state == SEQ_ON && in.cfg.enable) ? n : in.populated;
     endfunction
 
+    // Count after an add: the smallest that carries the latest total at the
+    // add level, at least one more and at most the populated count
+    function int add_target(phase_in_t in);
+      int target;
+      target = NumPhases;
+      for (int count = NumPhases - 1; count >= 1; count--) begin
+        if (latest_total <= count * int'(in.cfg.add_level)) target = count;
+      end
+      if (target < n + 1) target = n + 1;
+      if (target > in.populated) target = in.populated;
+      return target;
+    endfunction
+
     function void tick(phase_in_t in);
       int next_n;
       bit next_dropping;
@@ -132,7 +145,7 @@ package bvr_balance_model_pkg;
       end else if (in.cycle_start && !dropping && n < in.populated &&
                    (latest_total > n * int'(in.cfg.add_level) || n < floor)) begin
         rule = 6;
-        next_n = n + 1;
+        next_n = add_target(in);
         restart = 1;
       end else if (in.cycle_start && dropping && ready) begin
         rule = 7;

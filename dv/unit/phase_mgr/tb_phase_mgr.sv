@@ -88,25 +88,9 @@ module tb_phase_mgr;
     return in;
   endfunction
 
-  // Count after an add, the smallest that carries the latest total at the
-  // add level, at least one more and at most the populated count. The model
-  // still adds one phase at a time, so its count is lifted to this after
-  // every add, which leaves a model that already jumps unchanged.
-  function automatic int add_target(int n, int total, phase_in_t in);
-    int target;
-    target = NumPhases;
-    for (int count = NumPhases - 1; count >= 1; count--) begin
-      if (total <= count * int'(in.cfg.add_level)) target = count;
-    end
-    if (target < n + 1) target = n + 1;
-    if (target > in.populated) target = in.populated;
-    return target;
-  endfunction
-
   always @(posedge clk) begin
     phase_in_t in;
     int previous;
-    int total_before;
     int expected;
     string where;
 
@@ -133,10 +117,8 @@ module tb_phase_mgr;
 
     if (rst_n) begin
       previous = model.n;
-      total_before = model.latest_total;
       if (cycle_start) cycle_index++;
       model.tick(in);
-      if (model.rule == 6) model.n = add_target(previous, total_before, in);
       // Adds and drops told apart by the count
       if (model.n != previous) begin
         if (model.rule > 4 && model.n > previous) adds++;
