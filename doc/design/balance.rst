@@ -233,10 +233,14 @@ management.
 
 Adds compare the latest total rather than the filtered one, because the
 filter lags a 2 A/us ramp by about 40 A, which at four phases is enough to
-reach the per-phase overcurrent level. Adds take one phase per cycle start
-with no dwell. A GPU load rises much
-faster than the dwell, and the STEP path covers real steps anyway by
-setting every populated phase at once. A drop needs the dwell since the
+reach the per-phase overcurrent level. An add takes the count at once to
+the smallest M that carries the latest total at ``add_level`` per phase
+(at least N + 1, at most the populated count), with no dwell. One add per
+cycle start fell behind a slow ramp from one phase (design review row
+AD). M comes from seven compares of the total against N x ``add_level``,
+formed combinationally next to the levels. A GPU load rises much faster
+than the dwell, and the STEP path covers real steps anyway by setting
+every populated phase at once. A drop needs the dwell since the
 last count change and then steers first. It ends at the first sample of
 the leaving phase from 1 to ``zero_level`` - 1 (under 1 A) or at the
 time-out. At the
