@@ -168,13 +168,13 @@ function automatic void define_register_map();
   spec_register('h03, "SEQ_STATUS", REG_RO);
 
   // Protection
-  spec_register('h10, "OC_PHASE", REG_RW, 'h03F0);
+  spec_register('h10, "OC_PHASE", REG_RW, 'h06FA);
   spec_field('h10, 0, 8);
   spec_field('h10, 8, 4);
   spec_register('h11, "OC_TOTAL", REG_RW, 'h45A0);
   spec_field('h11, 0, 11);
   spec_field('h11, 12, 4);
-  spec_register('h12, "OV", REG_RW, 'h02D0);
+  spec_register('h12, "OV", REG_RW, 'h02FA);
   spec_field('h12, 0, 8);
   spec_field('h12, 8, 4);
   spec_register('h13, "OV_CLEAR", REG_RW, 'h0050);
