@@ -488,7 +488,11 @@ task automatic judge_baseline_fault(inout step_result_t result);
   if (!result.faulted) return;
   note($sformatf("%.0f A step at position %0d without fast mode: fault %b, undershoot %.1f mV before it",
                  result.amps, result.position, result.first_cause, result.undershoot_mv));
-  if (result.first_cause.uv && result.undershoot_mv < uv_mv) result.undershoot_mv = uv_mv;
+  if (result.first_cause.uv && result.undershoot_mv < uv_mv) begin
+    result.undershoot_mv = uv_mv;
+    note($sformatf("%.0f A step at position %0d without fast mode tripped UV, baseline undershoot taken as the UV level, %.1f mV",
+                   result.amps, result.position, uv_mv));
+  end
   restart_after_fault("fault without fast mode");
 endtask
 
@@ -696,10 +700,11 @@ task automatic test_step_from_shed();
               "step from shed phases at position %0d: fast mode at %.1f ns", result.position,
               result.detect_ns));
         check(result.tristate_clocks == 0, $sformatf(
-              "step from shed phases: a phase driven in STEP was tri-stated for %0d clocks",
-              result.tristate_clocks));
-        check(!result.faulted, $sformatf("fault %b after a step from shed phases",
-                                         result.first_cause));
+              "step from shed phases at position %0d: a phase driven in STEP was tri-stated for %0d clocks",
+              result.position, result.tristate_clocks));
+        check(!result.faulted, $sformatf(
+              "%.0f A step at position %0d from shed phases: fault %b (adc_lost uv ov oc_total oc_phase)",
+              amps, result.position, result.first_cause));
         if (result.faulted) restart_after_fault("recovery after a step from shed phases");
       end else begin
         judge_baseline_fault(result);

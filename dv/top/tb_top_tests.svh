@@ -15,7 +15,12 @@ localparam int LostToFault = 2;
 task automatic begin_test(input longint unsigned limit);
   cycle_limit = limit;
   en = 1'b0;
-  rst_n = 1'b0;
+
+  // At time 0 the pin starts high and falls 1 ps later. A fall in the same
+  // time step as the initializer is not seen as an edge, and the
+  // asynchronous reset would then wait for the first clock.
+  if ($time == 0) assert_reset();
+  else rst_n = 1'b0;
   wait_clocks(8);
   release_reset();
   wait_clocks(4);
