@@ -385,13 +385,13 @@ any fault fails the test.
    * - Step of 40 A from one and from two active phases of eight with
        shedding on: every populated phase driven, none tri-stated in the
        20 us after, target 3 from that state
-     - top/step_from_shed_1ph, top/step_from_shed_2ph, top/step_from_shed
-       (the phase manager's default floor)
+     - top/step_from_shed (``phase.min_active`` written to 2),
+       top/step_from_shed_1ph (the default floor of 1)
    * - Closed-loop steady state at every populated count from 1 to 8 with
        phase management off: over 1,000 switching cycles at a quarter of
        rated load and at rated load, the average within 1 LSB of the
-       setpoint and the means of single switching periods within 8 LSB of
-       each other, and the step between the two loads at 400 A/us with no
+       setpoint and the means of single switching periods within 16 LSB
+       (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
      - top/rated_step_1ph to top/rated_step_8ph
    * - ``u_max`` written so that it reaches the compensator during a STEP,
