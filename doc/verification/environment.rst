@@ -212,7 +212,10 @@ count from ``CfgDefault``.
      - ``pwm_o`` is 0 whenever ``pwm_oe_o`` is 0
    * - Reset
      - Every output at its reset value right after ``rst_ni`` falls and
-       during reset
+       during reset. The first reset of a run falls 1 ps after time 0,
+       because Verilator does not treat a change in the same time step as
+       the pin's initial value as an edge, and the asynchronous reset would
+       then wait for the first clock
    * - Known values
      - No X or Z on any output from the third clock after ``rst_ni`` rises.
        Verilator is two-state, so this rule can only fire in a four-state

@@ -679,6 +679,7 @@ task automatic balance_run(input real load, input int phases, input string what)
 
   if (!$value$plusargs("MISMATCH=%f", mismatch)) mismatch = 0.2;
   set_dcr_mismatch(mismatch);
+  log_count_changes = 1'b1;
   rail_up(load);
   wait_count(phases, drop_clocks(NumPhases - phases), ok);
   check(ok, $sformatf("%s: %0d phases active at %.0f A, expected %0d", what, observed_active(),
@@ -716,13 +717,24 @@ endtask
 // Count changes seen by the observation point since a clock
 longint unsigned last_change_clock = 0;
 int last_active = -1;
+bit log_count_changes = 1'b0;
 
 always @(negedge clk) begin
   if (rst_n && int'(active_seen) != last_active) begin
+    if (log_count_changes)
+      note($sformatf("active count %0d to %0d, sensed total %0d, load %.1f A, phase currents %s",
+                     last_active, active_seen, total_seen, u_plant.load_source, phase_currents()));
     last_active = int'(active_seen);
     last_change_clock = clock_count;
   end
 end
+
+function automatic string phase_currents();
+  string text;
+  text = "";
+  for (int k = 0; k < NumPhases; k++) text = {text, $sformatf(" %.1f", u_plant.il[k])};
+  return text;
+endfunction
 
 function automatic int count_changes_since(input longint unsigned clock);
   return (last_change_clock > clock) ? 1 : 0;
