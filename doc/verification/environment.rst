@@ -212,10 +212,12 @@ count from ``CfgDefault``.
      - ``pwm_o`` is 0 whenever ``pwm_oe_o`` is 0
    * - Reset
      - Every output at its reset value right after ``rst_ni`` falls and
-       during reset. The first reset of a run falls 1 ps after time 0,
-       because Verilator does not treat a change in the same time step as
-       the pin's initial value as an edge, and the asynchronous reset would
-       then wait for the first clock
+       during reset. The first reset of a run falls 1 ps after the second
+       clock edge, and no check of the testbench, the monitor or the
+       scoreboard judges anything before it. The synchronized reset starts
+       from a random value, and Verilator only applies an asynchronous
+       reset on an edge, so a fall at time 0 (or onto a synchronizer that
+       already reads 0) would leave the flops random until the first clock
    * - Known values
      - No X or Z on any output from the third clock after ``rst_ni`` rises.
        Verilator is two-state, so this rule can only fire in a four-state

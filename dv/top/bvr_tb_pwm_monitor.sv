@@ -68,6 +68,11 @@ module bvr_tb_pwm_monitor
     min_gap = 1 << 30;
   end
 
+  // Nothing is judged before the first pin reset
+  bit reset_seen = 1'b0;
+
+  always @(negedge rst_ni) reset_seen = 1'b1;
+
   // Outputs take their reset values as soon as the pin reset is asserted
   always @(negedge rst_ni) begin
     #1;
@@ -85,7 +90,9 @@ module bvr_tb_pwm_monitor
     populated_mask = (NumPhases'(1) << populated) - 1;
     if (populated >= NumPhases) populated_mask = '1;
 
-    if (!rst_ni) begin
+    if (!reset_seen) begin
+      clocks_out_of_reset = 0;
+    end else if (!rst_ni) begin
       clocks_out_of_reset = 0;
       if (pwm_i !== '0 || pwm_oe_i !== '0 || vref_i !== '0 || pgood_i !== 1'b0 || fault_i !== 1'b0)
         flag("outputs not at reset values during reset");

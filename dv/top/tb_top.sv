@@ -39,6 +39,13 @@ module tb_top
 
   always #(HalfPeriodPs) clk = ~clk;
 
+  // Checks of the testbench start with the first fall of the pin reset
+  bit pin_reset_seen = 1'b0;
+  logic checked_rst_n;
+
+  always @(negedge rst_n) pin_reset_seen = 1'b1;
+  assign checked_rst_n = rst_n && pin_reset_seen;
+
   bvr_top #(
       .PHASE_MGMT(PHASE_MGMT),
       .TELEMETRY_AVG(TELEMETRY_AVG)

@@ -11,16 +11,25 @@ localparam int ErrorToFault = 3;
 localparam int TotalToFault = 5;
 localparam int LostToFault = 2;
 
+// The first reset of a run falls after two clocks with the pin high. The
+// synchronized reset starts from a random value, and only a fall from 1 is
+// an edge in Verilator, so the flops would otherwise keep their random
+// values until the first clock. Nothing is judged before this fall.
+task automatic start_reset();
+  if (pin_reset_seen) begin
+    rst_n = 1'b0;
+    return;
+  end
+  wait_clocks(2);
+  assert_reset();
+endtask
+
 // Common start: reset with en low and an idle plant
 task automatic begin_test(input longint unsigned limit);
   cycle_limit = limit;
   en = 1'b0;
 
-  // At time 0 the pin starts high and falls 1 ps later. A fall in the same
-  // time step as the initializer is not seen as an edge, and the
-  // asynchronous reset would then wait for the first clock.
-  if ($time == 0) assert_reset();
-  else rst_n = 1'b0;
+  start_reset();
   wait_clocks(8);
   release_reset();
   wait_clocks(4);
@@ -559,7 +568,7 @@ task automatic test_late_adc_start();
   cycle_limit = 300_000;
   u_adc.late_start_clocks = 5 * ClocksPerUs;
   en = 1'b1;
-  rst_n = 1'b0;
+  start_reset();
   wait_clocks(8);
   release_reset();
   release_clock = clock_count;
