@@ -421,6 +421,10 @@ always @(posedge clk) begin
            prot_status.latched,
            u_plant.vout
            ));
+    if (!fault_judged && !fault_expected)
+      note($sformatf("at the fault: phases %b over their level, %0d active, load %.1f A, inductor currents%s",
+                     prot_status.oc_phases, u_dut.u_dpwm.active_count_i, u_plant.load_source,
+                     phase_currents()));
   end
   fault_q <= fault;
 end
