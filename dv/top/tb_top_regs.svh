@@ -721,8 +721,8 @@ task automatic test_regs_fault_clear();
   wait_pgood(SoftStartClocks + 20_000, ok);
   check(ok, "rail did not restart after the clear");
 
-  // Overvoltage that the ADC keeps reporting
-  u_adc.pin(1'b1, -(OvLevel + 40));
+  // Overvoltage that the ADC keeps reporting, at most the ADC's full scale
+  u_adc.pin(1'b1, OvLevel + 40 > 256 ? -256 : -(OvLevel + 40));
   wait_fault(2000, ok);
   check(ok && prot_status.first.ov, "OV did not latch");
   reg_write_ack(8'h1A, 16'h0001, ack);

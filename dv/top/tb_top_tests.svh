@@ -1025,8 +1025,8 @@ task automatic test_reset_first_clock();
   check(fault === 1'b0 && !$isunknown({pwm, pwm_oe, vref, pgood, fault}),
         "fault or X after samples in the first clock");
 
-  // Three over-level current samples from the first clock latch per-phase OC,
-  // which shows that the first one was counted. With en low the sequencer
+  // Over-level current samples from the first clock on, as many as the
+  // debounce, latch per-phase OC, which shows that the first one was counted. With en low the sequencer
   // clears the fault at once (no phase is driven), so we look for the pulse.
   fault_expected = 1'b1;
   rises = fault_rises;
@@ -1037,7 +1037,7 @@ task automatic test_reset_first_clock();
   for (int n = 0; n < CfgDefault.prot.oc_phase_debounce; n++) begin
     @(posedge clk);
     direct_isense_valid   <= 8'h01;
-    direct_isense_data[0] <= 8'd250;
+    direct_isense_data[0] <= 8'(CfgDefault.prot.oc_phase_level + 1);
     @(posedge clk);
     direct_isense_valid <= '0;
     wait_clocks(20);
