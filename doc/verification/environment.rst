@@ -212,12 +212,13 @@ count from ``CfgDefault``.
      - ``pwm_o`` is 0 whenever ``pwm_oe_o`` is 0
    * - Reset
      - Every output at its reset value right after ``rst_ni`` falls and
-       during reset. The first reset of a run falls 1 ps after the second
-       clock edge, and no check of the testbench, the monitor or the
-       scoreboard judges anything before it. The synchronized reset starts
-       from a random value, and Verilator only applies an asynchronous
-       reset on an edge, so a fall at time 0 (or onto a synchronizer that
-       already reads 0) would leave the flops random until the first clock
+       during reset. The first reset of a run falls 1 ps after time 0,
+       and the monitor and the scoreboard see it one clock later. The
+       synchronized reset starts from a random value, and Verilator applies
+       an asynchronous reset only on an edge, so when the synchronizer
+       already reads 0 the flops keep their random values until the first
+       clock edge. Every later reset is judged from the clock in which the
+       pin falls
    * - Known values
      - No X or Z on any output from the third clock after ``rst_ni`` rises.
        Verilator is two-state, so this rule can only fire in a four-state

@@ -68,7 +68,7 @@ module bvr_tb_pwm_monitor
     min_gap = 1 << 30;
   end
 
-  // Nothing is judged before the first pin reset
+  // Nothing is judged before the first reset
   bit reset_seen = 1'b0;
 
   always @(negedge rst_ni) reset_seen = 1'b1;

@@ -39,12 +39,15 @@ module tb_top
 
   always #(HalfPeriodPs) clk = ~clk;
 
-  // Checks of the testbench start with the first fall of the pin reset
-  bit pin_reset_seen = 1'b0;
-  logic checked_rst_n;
+  // The scoreboard and the PWM monitor see the first reset of a run one clock
+  // late. From a random initial state the synchronized reset can already
+  // read 0, and Verilator applies an asynchronous reset only on an edge, so
+  // the flops then take their reset values at the first clock edge.
+  bit first_edge_seen = 1'b0;
+  logic checker_rst_n;
 
-  always @(negedge rst_n) pin_reset_seen = 1'b1;
-  assign checked_rst_n = rst_n && pin_reset_seen;
+  always @(posedge clk) first_edge_seen <= 1'b1;
+  assign checker_rst_n = rst_n || !first_edge_seen;
 
   bvr_top #(
       .PHASE_MGMT(PHASE_MGMT),
@@ -129,7 +132,7 @@ module tb_top
   // Checkers
   bvr_tb_pwm_monitor u_monitor (
       .clk_i   (clk),
-      .rst_ni  (rst_n),
+      .rst_ni  (checker_rst_n),
       .pwm_i   (pwm),
       .pwm_oe_i(pwm_oe),
       .vref_i  (vref),
@@ -142,7 +145,7 @@ module tb_top
 
   bvr_tb_scoreboard u_scoreboard (
       .clk_i       (clk),
-      .rst_ni      (rst_n),
+      .rst_ni      (checker_rst_n),
       .err_valid_i (err_valid),
       .err_data_i  (err_data),
       .raw_valid_i (u_dut.u_front_end.raw_valid_o),

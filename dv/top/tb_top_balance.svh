@@ -96,7 +96,7 @@ always @(negedge clk) begin
   int passes_before;
   trim_array_t trims_now;
 
-  if (predict_on && (!checked_rst_n || clock_count < logic_start_clock)) begin
+  if (predict_on && (!rst_n || clock_count < logic_start_clock)) begin
     balance_ref.reset();
     line_ref.reset();
     phase_ref.reset();
@@ -316,7 +316,7 @@ always @(negedge clk) begin
   // Active count as the phase manager reports it, followed in every test so
   // that a change just before the checks start is known to them
   count = observed_active();
-  if (checked_rst_n && count != count_now) begin
+  if (rst_n && count != count_now) begin
     count_before = count_now;
     count_now = count;
     count_change_clock = clock_count;
@@ -327,7 +327,7 @@ always @(negedge clk) begin
     end
   end
 
-  if (cadence_on && checked_rst_n && fault !== 1'b1) begin
+  if (cadence_on && rst_n && fault !== 1'b1) begin
 
     if (u_monitor.fast_now && !fast_q) fast_entries++;
     fast_q = u_monitor.fast_now;
@@ -720,7 +720,7 @@ int last_active = -1;
 bit log_count_changes = 1'b0;
 
 always @(negedge clk) begin
-  if (checked_rst_n && int'(active_seen) != last_active) begin
+  if (rst_n && int'(active_seen) != last_active) begin
     if (log_count_changes)
       note($sformatf("active count %0d to %0d, sensed total %0d, load %.1f A, phase currents %s",
                      last_active, active_seen, total_seen, u_plant.load_source, phase_currents()));

@@ -239,7 +239,7 @@ always @(negedge clk) begin
   arrival_conversion = strobe_accept_conversion;
   strobe_accepted_now = 1'b0;
 
-  if (!checked_rst_n || clock_count < logic_start_clock) begin
+  if (!rst_n || clock_count < logic_start_clock) begin
     strobe_watching = 1'b0;
     state_q = SEQ_OFF;
     oe_q = '0;
@@ -411,7 +411,7 @@ int unsigned fault_rises = 0;
 fault_cause_t fault_rise_first = '0;
 
 always @(posedge clk) begin
-  if (checked_rst_n && fault === 1'b1 && fault_q !== 1'b1) begin
+  if (rst_n && fault === 1'b1 && fault_q !== 1'b1) begin
     fault_rises++;
     fault_rise_first = prot_status.first;
     if (fault_judged) judge_fault();
@@ -431,7 +431,7 @@ end
 
 // Compensator output inside its limits at every update
 always @(posedge clk) begin
-  if (checked_rst_n && duty_valid === 1'b1) begin
+  if (rst_n && duty_valid === 1'b1) begin
     if ($isunknown(duty)) fail("duty_o unknown at a duty strobe");
     else if (int'(duty) < UMin || int'(duty) > UMax)
       fail($sformatf("duty_o %0d outside %0d..%0d", duty, UMin, UMax));
@@ -464,7 +464,7 @@ longint unsigned shadow_phase_trip_clock = 0;
 always @(negedge clk) begin
   int sum;
   for (int k = 0; k < NumPhases; k++) if (pwm_oe[k] !== 1'b1) shadow_code[k] = 0;
-  if (checked_rst_n && isense_valid !== '0) begin
+  if (rst_n && isense_valid !== '0) begin
     for (int k = 0; k < NumPhases; k++) begin
       if (isense_valid[k] === 1'b1) begin
         if (pwm_oe[k] === 1'b1) shadow_code[k] = int'(isense_data[k]);
@@ -628,7 +628,7 @@ always @(negedge clk) begin
   int offset;
   int sampled_duty;
 
-  if (!checked_rst_n) begin
+  if (!rst_n) begin
     foreach (cycle_open[k]) cycle_open[k] = 1'b0;
     foreach (duty_clock[i]) duty_clock[i] = 0;
   end else if (clock_count >= logic_start_clock) begin

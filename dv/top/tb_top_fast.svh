@@ -127,7 +127,7 @@ always @(posedge clk) begin
   logic [NumPhases-1:0] mask;
   bit pins_fast;
 
-  if (!checked_rst_n) begin
+  if (!rst_n) begin
     watch_mode_q = MODE_LINEAR;
     watch_pins_fast_q = 1'b0;
   end else begin
@@ -218,7 +218,7 @@ int exit_largest_step = 0;
 always @(negedge clk) begin
   int step;
 
-  if (!checked_rst_n) begin
+  if (!rst_n) begin
     exit_hold_seen = 1'b0;
     exit_previous_held = 1'b0;
     exit_due.delete();
@@ -1270,7 +1270,7 @@ always @(negedge clk) begin
   int x;
   bit at_limit;
   bit against;
-  if (!checked_rst_n) begin
+  if (!rst_n) begin
     pin_x.delete();
   end else begin
     if (duty_valid === 1'b1 && pin_x.size() > 0) begin

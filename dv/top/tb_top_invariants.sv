@@ -33,11 +33,6 @@ module tb_top_invariants
     if (error_count <= 10) $display("%t invariants: %s", $time, text);
   endfunction
 
-  // Nothing is judged before the first pin reset
-  bit reset_seen = 1'b0;
-
-  always @(negedge rst_ni) reset_seen = 1'b1;
-
   // No rising PWM edge while a fault is latched
   logic [NumPhases-1:0] pwm_q;
 
@@ -46,10 +41,10 @@ module tb_top_invariants
     else pwm_q <= pwm_i;
   end
 
-  always @(posedge clk_i) if (rst_ni && reset_seen && fault_i === 1'b1) fault_clocks++;
+  always @(posedge clk_i) if (rst_ni && fault_i === 1'b1) fault_clocks++;
 
   fault_no_rise :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) fault_i |-> (pwm_i & ~pwm_q) == '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_i |-> (pwm_i & ~pwm_q) == '0)
   else flag($sformatf("PWM rising edge while fault_o is high (pwm %b, before %b)", pwm_i, pwm_q));
 
   // Update kinds, decided from the compensator inputs at each entry clock
@@ -157,7 +152,7 @@ module tb_top_invariants
 
   // At most 1 LSB at every exit and swap preload
   preload_bumpless :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !reset_seen) judge_q |-> step_q <= 1)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) judge_q |-> step_q <= 1)
   else
     flag($sformatf(
          "%s preload moved u from %0d to %0d",
@@ -171,7 +166,7 @@ module tb_top_invariants
   longint unsigned mode_exits = 0;
 
   always @(posedge clk_i) begin
-    if (rst_ni && reset_seen && mode_q != MODE_LINEAR && mode_i == MODE_LINEAR) mode_exits++;
+    if (rst_ni && mode_q != MODE_LINEAR && mode_i == MODE_LINEAR) mode_exits++;
     mode_q <= mode_i;
   end
 

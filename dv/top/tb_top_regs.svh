@@ -755,7 +755,7 @@ int swap_worst_step = 0;
 always @(negedge clk) begin
   int step;
   bit bank;
-  if (!checked_rst_n || clock_count < logic_start_clock) begin
+  if (!rst_n || clock_count < logic_start_clock) begin
     bank_of_entry.delete();
     update_bank = 1'b0;
     update_seen = 1'b0;
@@ -948,7 +948,7 @@ always @(negedge clk) begin
   int total;
   telem_sample_t sample;
 
-  if (!checked_rst_n || clock_count < logic_start_clock) begin
+  if (!rst_n || clock_count < logic_start_clock) begin
     foreach (telem_samples[i]) telem_samples[i].delete();
     telem_shifts.delete();
     adder_vout.delete();

@@ -11,17 +11,11 @@ localparam int ErrorToFault = 3;
 localparam int TotalToFault = 5;
 localparam int LostToFault = 2;
 
-// The first reset of a run falls after two clocks with the pin high. The
-// synchronized reset starts from a random value, and only a fall from 1 is
-// an edge in Verilator, so the flops would otherwise keep their random
-// values until the first clock. Nothing is judged before this fall.
+// The pin starts high, so the first reset of a run falls 1 ps in. A fall in
+// the same time step as the initial value is no edge in Verilator.
 task automatic start_reset();
-  if (pin_reset_seen) begin
-    rst_n = 1'b0;
-    return;
-  end
-  wait_clocks(2);
-  assert_reset();
+  if ($time == 0) assert_reset();
+  else rst_n = 1'b0;
 endtask
 
 // Common start: reset with en low and an idle plant

@@ -27,7 +27,7 @@ int unsigned bank_changes = 0;
 assign active_bank = u_dut.u_compensator.active_bank_i;
 
 always @(negedge clk) begin
-  if (!checked_rst_n) begin
+  if (!rst_n) begin
     active_bank_q = 1'b0;
   end else begin
     if (active_bank !== active_bank_q) begin
@@ -244,7 +244,7 @@ bit exit_watch_held = 1'b0;
 bit exit_watch_hold_seen = 1'b0;
 
 always @(negedge clk) begin
-  if (!checked_rst_n) begin
+  if (!rst_n) begin
     exit_watch_held = 1'b0;
     exit_watch_hold_seen = 1'b0;
   end else begin
