@@ -427,11 +427,11 @@ any fault fails the test.
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
 The figures below were read from the logs of the tests named, run on
-this tree with the follow-on STEP, the compensator gain shift and the
-phase floor in the RTL. Below five phases the scoreboard and the RTL still
-disagree on the gain shift, so those tests fail on that account, and their
-figures come from the same runs. ``make false-triggers`` was not run on
-this tree.
+this tree with the follow-on STEP, the compensator gain shift, the phase
+floor, the time-shared balance and the protection levels of the
+specification (per-phase OC at 250 for six samples, OV at 250).
+``make false-triggers`` was not run on this tree, and the false-trigger
+counts come from the 100,000-sample tests.
 
 .. list-table::
    :header-rows: 1
@@ -444,35 +444,35 @@ this tree.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 208.3 ns at 8 phases, 213.5 ns at 4 phases
+     - 218.7 ns at 8 phases, 213.5 ns at 4 phases
      - top/step_positions_boot, top/step_grid_*
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
      - 54.3 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
-   * - Undershoot cut, 80 A and 120 A, 8 phases, 1.2 V
+   * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 59.9 % or more at 80 A and 56.3 % or more at 120 A, two STEPs
-       (entry and follow-on) in every case. At 0.6 V the 120 A release
-       latches OV with fast mode
-     - top/step_grid_8ph_1v2_large, top/step_grid_8ph_0v6_large (known
-       issue)
+     - 61.0 % or more at 80 A and 69.5 % or more at 120 A at 0.6 V,
+       58.7 % and 67.9 % at 1.2 V, two STEPs (entry and follow-on) in
+       every case
+     - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
      - 47.4 % or more at 0.6 V and 54.1 % or more at 1.2 V
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8
      - 35 %
-     - 75.4 % from two phases and 74.7 % from one at the first position.
-       The later steps entered STEP four to nine times, undershot by about
-       130 mV, past the UV level, and latched a fault
-     - top/step_from_shed, top/step_from_shed_1ph (known issues)
+     - 76.9 % or more from two phases. From one phase every run without
+       fast mode trips ``oc_phase`` after 57 to 66 mV, and the cuts against
+       that lower bound are 52.8 %, 13.6 % and 23.2 %, with 28.0, 49.6 and
+       51.1 mV of undershoot with fast mode
+     - top/step_from_shed, top/step_from_shed_1ph (known issue)
    * - Peak current in the recovery, largest case, fast mode on and off
      - none
-     - 8 phases, 120 A at 1.2 V: 31.1 A per phase and 138.6 A total on,
-       32.4 A and 161.5 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
+     - 8 phases, 120 A at 1.2 V: 35.1 A per phase and 138.4 A total on,
+       30.7 A and 159.6 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
        30.9 A and 83.0 A off. Rated step from a quarter of rated at
-       8 phases: 24.4 A and 141.3 A
+       8 phases: 21.7 A and 137.5 A
      - top/step_grid_*, top/rated_step_8ph
    * - Average output error and spread of the per-cycle means at a
        quarter of rated and at rated load
@@ -485,12 +485,12 @@ this tree.
    * - u at a limit written in a fast mode, longest run against the error
      - 8 updates
      - 3 for ``u_max`` in STEP and 3 for ``u_min`` in RELEASE
-     - top/limit_in_fast_mode (known issue for the scoreboard)
+     - top/limit_in_fast_mode
    * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
-     - 0 in 129,468 armed samples at 8 phases and 0 in 123,741 at one
+     - 0 in 129,468 armed samples at 8 phases and 0 in 123,744 at one
        phase. At four phases one active phase latched a per-phase
-       overcurrent after 22,674 samples
+       overcurrent after 23,218 samples
      - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
        (known issue)
 
