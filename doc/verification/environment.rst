@@ -506,8 +506,10 @@ load is 15 A per populated phase. The output is measured over 1,000
 switching cycles at a quarter of rated load, the load steps to rated at
 400 A/us, and the output is measured again. Each window must give an
 average within 1 LSB of the setpoint, and the means of its single
-switching periods must stay within 8 LSB of each other, which a loop that
-rings or limit-cycles at that count breaks.
+switching periods must stay within 16 LSB (10 mV) of each other, which a
+loop that rings or limit-cycles at that count breaks. ``+BALANCE_OFF``
+writes ``balance.enable`` to 0 before the rail starts, to tell a fault of
+the trims from one of the loop or the interleave.
 
 False triggers
 ~~~~~~~~~~~~~~

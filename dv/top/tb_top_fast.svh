@@ -785,6 +785,7 @@ task automatic test_rated_step();
   u_plant.set_load(light);
   set_phase_management(1'b0);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  if ($test$plusargs("BALANCE_OFF")) reg_write(AddrBalConfig, 16'(CfgDefault.balance.gain_shift << 4));
   start_rail(ok);
   check(ok, "rail did not reach ON");
   if (vid != BootVid) move_vid(vid);
