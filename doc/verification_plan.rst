@@ -153,7 +153,7 @@ Built units
      - top/balance_share_30a, top/balance_share_120a
    * - The same at 3, 5, 6 and 7 active phases, each count reached
        through the phase manager's own drops from eight
-     - top/balance_long_run_n3, top/balance_long_run_n5,
+     - top/balance_long_run_n3 (known issue), top/balance_long_run_n5,
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
@@ -165,7 +165,7 @@ Built units
        against 1 mOhm times the sensed total and the sensed total against
        the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light, top/load_line_1v2_full
+       top/load_line_1v2_light (known issue), top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between one phase (the reset floor) and eight phases:
        every rise at its slot for the count before or after the latest
@@ -173,7 +173,7 @@ Built units
        longer than one spacing of each count, no phase tri-stated above
        its zero level plus half its ripple, no STEP at the pins and no
        step or release event counted by the sequencer
-     - top/load_sweep
+     - top/load_sweep (known issue)
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
        constant 60 A: ``vref_o`` does not move over 2 ms, counted from
        eight load-line filter time constants after the load arrived
@@ -393,7 +393,7 @@ any fault fails the test.
        setpoint and the means of single switching periods within 16 LSB
        (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
-     - top/rated_step_1ph to top/rated_step_8ph
+     - top/rated_step_1ph to top/rated_step_8ph (1 to 3 known issues)
    * - ``u_max`` written so that it reaches the compensator during a STEP,
        and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
@@ -407,7 +407,7 @@ any fault fails the test.
        top/slew_no_trigger_8ph
    * - A 40 A step at the start, middle and end of a slew, each way,
        detected within 250 ns
-     - top/step_during_slew_shed, top/step_during_slew_4ph,
+     - top/step_during_slew_shed (known issue), top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Relock: a step during RELEASE, during its lockout and after it
      - top/release_then_step
@@ -679,7 +679,7 @@ Invariants and corner cases
        u where a limit did change. ``preload_bumpless`` asserts the same
        rule, swap preloads included, in every top test
    * - Load step during a VID slew
-     - top/step_during_slew_shed, top/step_during_slew_4ph,
+     - top/step_during_slew_shed (known issue), top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Release coinciding with a phase drop
      - top/release_at_drop
