@@ -393,7 +393,8 @@ any fault fails the test.
        setpoint and the means of single switching periods within 16 LSB
        (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
-     - top/rated_step_1ph to top/rated_step_8ph (1 to 3 known issues)
+     - top/rated_step_1ph to top/rated_step_8ph (known issues at one to
+       three phases)
    * - ``u_max`` written so that it reaches the compensator during a STEP,
        and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
