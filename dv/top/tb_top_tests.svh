@@ -1020,8 +1020,9 @@ task automatic test_reset_first_clock();
         "fault or X after samples in the first clock");
 
   // Over-level current samples from the first clock on, as many as the
-  // debounce, latch per-phase OC, which shows that the first one was counted. With en low the sequencer
-  // clears the fault at once (no phase is driven), so we look for the pulse.
+  // debounce, latch per-phase OC, which shows that the first one was
+  // counted. With en low the sequencer clears the fault at once (no phase
+  // is driven), so we look for the pulse.
   fault_expected = 1'b1;
   rises = fault_rises;
   assert_reset();
