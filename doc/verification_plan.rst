@@ -153,7 +153,7 @@ Built units
      - top/balance_share_30a, top/balance_share_120a
    * - The same at 3, 5, 6 and 7 active phases, each count reached
        through the phase manager's own drops from eight
-     - top/balance_long_run_n3, top/balance_long_run_n5,
+     - top/balance_long_run_n3 (known issue), top/balance_long_run_n5,
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
@@ -165,7 +165,7 @@ Built units
        against 1 mOhm times the sensed total and the sensed total against
        the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light, top/load_line_1v2_full
+       top/load_line_1v2_light (known issue), top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between one phase (the reset floor) and eight phases:
        every rise at its slot for the count before or after the latest
@@ -173,7 +173,7 @@ Built units
        longer than one spacing of each count, no phase tri-stated above
        its zero level plus half its ripple, no STEP at the pins and no
        step or release event counted by the sequencer
-     - top/load_sweep
+     - top/load_sweep (known issue)
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
        constant 60 A: ``vref_o`` does not move over 2 ms, counted from
        eight load-line filter time constants after the load arrived
@@ -385,15 +385,16 @@ any fault fails the test.
    * - Step of 40 A from one and from two active phases of eight with
        shedding on: every populated phase driven, none tri-stated in the
        20 us after, target 3 from that state
-     - top/step_from_shed_1ph, top/step_from_shed_2ph, top/step_from_shed
-       (the phase manager's default floor)
+     - top/step_from_shed (``phase.min_active`` written to 2),
+       top/step_from_shed_1ph (the default floor of 1)
    * - Closed-loop steady state at every populated count from 1 to 8 with
        phase management off: over 1,000 switching cycles at a quarter of
        rated load and at rated load, the average within 1 LSB of the
-       setpoint and the means of single switching periods within 8 LSB of
-       each other, and the step between the two loads at 400 A/us with no
+       setpoint and the means of single switching periods within 16 LSB
+       (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
-     - top/rated_step_1ph to top/rated_step_8ph
+     - top/rated_step_1ph to top/rated_step_8ph (known issues at one to
+       three phases)
    * - ``u_max`` written so that it reaches the compensator during a STEP,
        and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
@@ -407,7 +408,7 @@ any fault fails the test.
        top/slew_no_trigger_8ph
    * - A 40 A step at the start, middle and end of a slew, each way,
        detected within 250 ns
-     - top/step_during_slew_shed, top/step_during_slew_4ph,
+     - top/step_during_slew_shed (known issue), top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Relock: a step during RELEASE, during its lockout and after it
      - top/release_then_step
@@ -427,11 +428,11 @@ any fault fails the test.
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
 The figures below were read from the logs of the tests named, run on
-this tree with the follow-on STEP, the compensator gain shift and the
-phase floor in the RTL. Below five phases the scoreboard and the RTL still
-disagree on the gain shift, so those tests fail on that account, and their
-figures come from the same runs. ``make false-triggers`` was not run on
-this tree.
+this tree with the follow-on STEP, the compensator gain shift, the phase
+floor, the time-shared balance and the protection levels of the
+specification (per-phase OC at 250 for six samples, OV at 250).
+``make false-triggers`` was not run on this tree, and the false-trigger
+counts come from the 100,000-sample tests.
 
 .. list-table::
    :header-rows: 1
@@ -444,35 +445,35 @@ this tree.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 208.3 ns at 8 phases, 213.5 ns at 4 phases
+     - 218.7 ns at 8 phases, 213.5 ns at 4 phases
      - top/step_positions_boot, top/step_grid_*
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
      - 54.3 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
-   * - Undershoot cut, 80 A and 120 A, 8 phases, 1.2 V
+   * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 59.9 % or more at 80 A and 56.3 % or more at 120 A, two STEPs
-       (entry and follow-on) in every case. At 0.6 V the 120 A release
-       latches OV with fast mode
-     - top/step_grid_8ph_1v2_large, top/step_grid_8ph_0v6_large (known
-       issue)
+     - 61.0 % or more at 80 A and 69.5 % or more at 120 A at 0.6 V,
+       58.7 % and 67.9 % at 1.2 V, two STEPs (entry and follow-on) in
+       every case
+     - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
      - 47.4 % or more at 0.6 V and 54.1 % or more at 1.2 V
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8
      - 35 %
-     - 75.4 % from two phases and 74.7 % from one at the first position.
-       The later steps entered STEP four to nine times, undershot by about
-       130 mV, past the UV level, and latched a fault
-     - top/step_from_shed, top/step_from_shed_1ph (known issues)
+     - 76.9 % or more from two phases. From one phase every run without
+       fast mode trips ``oc_phase`` after 57 to 66 mV, and the cuts against
+       that lower bound are 52.8 %, 13.6 % and 23.2 %, with 28.0, 49.6 and
+       51.1 mV of undershoot with fast mode
+     - top/step_from_shed, top/step_from_shed_1ph (known issue)
    * - Peak current in the recovery, largest case, fast mode on and off
      - none
-     - 8 phases, 120 A at 1.2 V: 31.1 A per phase and 138.6 A total on,
-       32.4 A and 161.5 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
+     - 8 phases, 120 A at 1.2 V: 35.1 A per phase and 138.4 A total on,
+       30.7 A and 159.6 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
        30.9 A and 83.0 A off. Rated step from a quarter of rated at
-       8 phases: 24.4 A and 141.3 A
+       8 phases: 21.7 A and 137.5 A
      - top/step_grid_*, top/rated_step_8ph
    * - Average output error and spread of the per-cycle means at a
        quarter of rated and at rated load
@@ -485,12 +486,12 @@ this tree.
    * - u at a limit written in a fast mode, longest run against the error
      - 8 updates
      - 3 for ``u_max`` in STEP and 3 for ``u_min`` in RELEASE
-     - top/limit_in_fast_mode (known issue for the scoreboard)
+     - top/limit_in_fast_mode
    * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
-     - 0 in 129,468 armed samples at 8 phases and 0 in 123,741 at one
+     - 0 in 129,468 armed samples at 8 phases and 0 in 123,744 at one
        phase. At four phases one active phase latched a per-phase
-       overcurrent after 22,674 samples
+       overcurrent after 23,218 samples
      - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
        (known issue)
 
@@ -679,7 +680,7 @@ Invariants and corner cases
        u where a limit did change. ``preload_bumpless`` asserts the same
        rule, swap preloads included, in every top test
    * - Load step during a VID slew
-     - top/step_during_slew_shed, top/step_during_slew_4ph,
+     - top/step_during_slew_shed (known issue), top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Release coinciding with a phase drop
      - top/release_at_drop

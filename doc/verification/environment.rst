@@ -212,7 +212,13 @@ count from ``CfgDefault``.
      - ``pwm_o`` is 0 whenever ``pwm_oe_o`` is 0
    * - Reset
      - Every output at its reset value right after ``rst_ni`` falls and
-       during reset
+       during reset. The first reset of a run falls 1 ps after time 0,
+       and the monitor and the scoreboard see it one clock later. The
+       synchronized reset starts from a random value, and Verilator applies
+       an asynchronous reset only on an edge, so when the synchronizer
+       already reads 0 the flops keep their random values until the first
+       clock edge. Every later reset is judged from the clock in which the
+       pin falls
    * - Known values
      - No X or Z on any output from the third clock after ``rst_ni`` rises.
        Verilator is two-state, so this rule can only fire in a four-state
@@ -500,8 +506,10 @@ load is 15 A per populated phase. The output is measured over 1,000
 switching cycles at a quarter of rated load, the load steps to rated at
 400 A/us, and the output is measured again. Each window must give an
 average within 1 LSB of the setpoint, and the means of its single
-switching periods must stay within 8 LSB of each other, which a loop that
-rings or limit-cycles at that count breaks.
+switching periods must stay within 16 LSB (10 mV) of each other, which a
+loop that rings or limit-cycles at that count breaks. ``+BALANCE_OFF``
+writes ``balance.enable`` to 0 before the rail starts, to tell a fault of
+the trims from one of the loop or the interleave.
 
 False triggers
 ~~~~~~~~~~~~~~

@@ -11,11 +11,19 @@ localparam int ErrorToFault = 3;
 localparam int TotalToFault = 5;
 localparam int LostToFault = 2;
 
+// The pin starts high, so the first reset of a run falls 1 ps in. A fall in
+// the same time step as the initial value is no edge in Verilator.
+task automatic start_reset();
+  if ($time == 0) assert_reset();
+  else rst_n = 1'b0;
+endtask
+
 // Common start: reset with en low and an idle plant
 task automatic begin_test(input longint unsigned limit);
   cycle_limit = limit;
   en = 1'b0;
-  rst_n = 1'b0;
+
+  start_reset();
   wait_clocks(8);
   release_reset();
   wait_clocks(4);
@@ -554,7 +562,7 @@ task automatic test_late_adc_start();
   cycle_limit = 300_000;
   u_adc.late_start_clocks = 5 * ClocksPerUs;
   en = 1'b1;
-  rst_n = 1'b0;
+  start_reset();
   wait_clocks(8);
   release_reset();
   release_clock = clock_count;
@@ -1011,9 +1019,10 @@ task automatic test_reset_first_clock();
   check(fault === 1'b0 && !$isunknown({pwm, pwm_oe, vref, pgood, fault}),
         "fault or X after samples in the first clock");
 
-  // Three over-level current samples from the first clock latch per-phase OC,
-  // which shows that the first one was counted. With en low the sequencer
-  // clears the fault at once (no phase is driven), so we look for the pulse.
+  // Over-level current samples from the first clock on, as many as the
+  // debounce, latch per-phase OC, which shows that the first one was
+  // counted. With en low the sequencer clears the fault at once (no phase
+  // is driven), so we look for the pulse.
   fault_expected = 1'b1;
   rises = fault_rises;
   assert_reset();
@@ -1023,7 +1032,7 @@ task automatic test_reset_first_clock();
   for (int n = 0; n < CfgDefault.prot.oc_phase_debounce; n++) begin
     @(posedge clk);
     direct_isense_valid   <= 8'h01;
-    direct_isense_data[0] <= 8'd250;
+    direct_isense_data[0] <= 8'(CfgDefault.prot.oc_phase_level + 1);
     @(posedge clk);
     direct_isense_valid <= '0;
     wait_clocks(20);
