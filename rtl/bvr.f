@@ -4,6 +4,10 @@ rtl/bvr_sync.sv
 rtl/bvr_rst_sync.sv
 rtl/bvr_front_end.sv
 rtl/bvr_coef_bank.sv
+rtl/bvr_comp_pkg.sv
+rtl/bvr_comp_derivative.sv
+rtl/bvr_comp_handback.sv
+rtl/bvr_comp_pid.sv
 rtl/bvr_compensator.sv
 rtl/bvr_ref_gen.sv
 rtl/bvr_power_seq.sv

@@ -9,7 +9,31 @@ arithmetic takes eight more clocks, and the output register presents the
 result on ``duty_valid_o`` exactly 9 clocks after entry. The front end
 spaces samples at least 16 clocks apart (64 in normal operation), so the
 state that an update writes back at the end of stage 8 is always settled
-before the next entry reads it, and no forwarding is needed.
+before the next entry reads it, and no forwarding is needed. For the same
+reason only one update is ever in flight, and a value that one stage
+computes is simply held in its register until the last stage that reads
+it.
+
+``bvr_compensator`` itself holds the entry decision, the gain shift, the
+update control (kind, bank, limits and a valid bit per stage) and the
+output register. Three modules inside it do the arithmetic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Module
+     - Content
+   * - ``bvr_comp_pid``
+     - P, I and S, conditional integration, output limits, I and u_hold,
+       and the multiplier for Ki x, vref kff and Kp x
+   * - ``bvr_comp_derivative``
+     - D and D_prev, and the multiplier for Kd dx and Kf D_prev
+   * - ``bvr_comp_handback``
+     - Preload target and integrator, the hand-back offset O with its
+       bleed and drop
+   * - ``bvr_comp_pkg``
+     - Update kinds, widths and the saturation functions they share
 
 Ports
 ^^^^^
@@ -53,6 +77,32 @@ Each stage holds at most one 16 x 16 multiply or one wide add, plus a
 compare and a mux. Where a decision needs a sum that is not known yet, we
 compute both candidates side by side and pick one later.
 
+An update needs five products, but each has a deadline of its own. Ki x
+must be ready first, since the integrator path is the longest. The
+derivative is not read before stage 6 and the start target not before
+stage 3, and P is first needed in stage 4. Two multipliers therefore do
+all five in the three clocks after entry, with the latency unchanged.
+Their operands sit in registers that are loaded from a small mux at entry
+and in the next two clocks, so no mux lies between an operand register
+and its multiplier. The widest is 17 x 16 bits for Kf D_prev, as before.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Clock
+     - ``bvr_comp_pid`` multiplier
+     - ``bvr_comp_derivative`` multiplier
+   * - 1
+     - Ki x
+     - Kd dx
+   * - 2
+     - vref kff
+     - Kf D_prev
+   * - 3
+     - Kp x
+     - idle
+
 .. list-table::
    :header-rows: 1
    :widths: 12 88
@@ -63,19 +113,19 @@ compute both candidates side by side and pick one later.
      - Update kind, dx = x - x_prev, bank mux of the coefficients and their
        gain shift, capture of the settings and ``vref_i``
    * - 1
-     - Products Kp x, Ki x, Kd dx, Kf D_prev and vref kff
+     - Products Ki x and Kd dx
    * - 2
-     - P alignment, rounding of dI and the two derivative terms, the
-       feedforward duty, sat(I >>> 16, u_min, u_max) for a hold, and
-       I - B and I - O for the hand-back offset
+     - Products vref kff and Kf D_prev, rounding of dI and of the Kd dx
+       term, sat(I >>> 16, u_min, u_max) for a hold, and I - B and I - O
+       for the hand-back offset
    * - 3
-     - I - B + dI and I + dI, the derivative sum, the preload target, the
-       offset-drop test on I - O
+     - Product Kp x, I - B + dI and I + dI, rounding of the Kf D_prev
+       term, the preload target, the offset-drop test on I - O
    * - 4
-     - Pick of the integrator sum, integrator and derivative clamps,
+     - Pick of the integrator sum, integrator clamp, the derivative sum,
        u_target << 16 - P
    * - 5
-     - P + I_new and P + I_old, preload integrator clamp
+     - P + I_new and P + I_old, preload integrator clamp, derivative clamp
    * - 6
      - S_new and S_old (each plus D << 12), P + I for a preload, the new
        hand-back offset
@@ -263,8 +313,9 @@ flag with the request of that same clock, so a request on a cycle start is
 kept for the next one. A write compares its bank with the registered active
 bank, which still shows the old bank in the clock of the swapping cycle
 start. Both banks reset to ``PidCoefDefault``. The compensator copies the
-coefficients of the tagged bank into stage 1 at entry, so a write to a bank
-that has just become inactive can never reach an update in flight.
+coefficients of the tagged bank into its operand registers at entry, so a
+write to a bank that has just become inactive can never reach an update in
+flight.
 
 Default design
 ^^^^^^^^^^^^^^
@@ -514,6 +565,16 @@ assertion checks.
        ``dv/scripts/comp_design.py`` checks crossover, phase margin and
        gain margin at the four eight-phase corners and the margins at
        every active and populated count
+
+``make formal`` proves the saturation properties of the accumulators by
+k-induction (``dv/formal/compensator.sby``). The property modules are bound
+into ``bvr_comp_pid``, ``bvr_comp_derivative`` and ``bvr_comp_handback``:
+the integrator and the hand-back offset stay within plus or minus 2^30,
+the integrator takes the clamp of the sum it picked, and no 32-bit sum or
+derivative sum wraps. The two product registers are cut to free values,
+the PID one limited to the 28-bit range of a 17-bit coefficient times x,
+so the proof holds for every coefficient, input and derivative. The same
+properties run as concurrent assertions in every unit test.
 
 For target 1 the default registers are driven with a sine at 15 points
 from 1 kHz to 3 MHz (four per decade, 3 MHz included). Each point starts
