@@ -27,6 +27,9 @@ HEADER = """\
 # Units tested inside another unit's area
 UNIT_AREAS = {
     "bvr_coef_bank": "compensator",
+    "bvr_comp_pid": "compensator",
+    "bvr_comp_derivative": "compensator",
+    "bvr_comp_handback": "compensator",
     "bvr_dpwm_channel": "dpwm",
     "bvr_sync": "front_end",
     "bvr_rst_sync": "front_end",
