@@ -329,14 +329,14 @@ not pass yet. Test names are written as area/test.
      - top/avp_noise (code centre only, README known issues)
    * - J
      - With one phase the default compensator crosses over at 21.5 kHz,
-       just above the 10.6 kHz LC resonance, with -8.7 degrees of phase
-       margin at 1.2 V and no load (closed-loop pole radius 1.0006), so a
+       just above the 10.6 kHz LC resonance, with -10.6 degrees of phase
+       margin at 1.2 V and no load (closed-loop pole radius above 1), so a
        rail with one phase active or populated oscillates.
      - high
      - Kp, Ki and Kd are scaled by 2^g, with g taken from the active count
        at each cycle start (3 for one phase, 2 for two, 1 for three or four,
        0 above), and the first update after a change of g is a swap
-       preload. The worst phase margin over every count is 49.9 degrees.
+       preload. The worst phase margin over every count is 49.1 degrees.
      - compensator/default_design (every active and populated count),
        compensator/count_change
    * - K
@@ -364,7 +364,7 @@ not pass yet. Test names are written as area/test.
        begins and ends between two cycle starts. The exit preload still
        uses g = 3, and until the next cycle start (up to eight updates)
        the loop runs eight times its design gain on eight phases (18.1 dB,
-       loop gain 1.21 at -180 degrees), beyond the 16.4 dB gain margin and
+       loop gain 1.21 at -180 degrees), beyond the 15.5 dB gain margin and
        with the largest error of the transient.
      - medium
      - g also loads from the active count in every clock with ``hold_i``
