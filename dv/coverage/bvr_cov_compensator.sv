@@ -4,6 +4,7 @@ module bvr_cov_compensator
 (
     input logic        clk_i,
     input logic        rst_ni,
+    input logic        cycle_start_i,
     input logic        x_valid_i,
     input logic        run_i,
     input logic        hold_i,
@@ -17,6 +18,10 @@ module bvr_cov_compensator
     x_valid_i && run_i && !hold_i && gain_shift_q > prev_shift_q);
   c_gain_shift_lowered : cover property (@(posedge clk_i) disable iff (!rst_ni)
     x_valid_i && run_i && !hold_i && gain_shift_q < prev_shift_q);
+
+  // Shift loaded in a hold clock between two cycle starts
+  c_gain_shift_in_hold : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(hold_i && !cycle_start_i) && gain_shift_q != $past(gain_shift_q));
 
   // Every shift in use at an update
 `define BVR_COV_SHIFT(shift) \
@@ -33,11 +38,12 @@ module bvr_cov_compensator
 endmodule
 
 bind bvr_compensator bvr_cov_compensator u_cov_compensator (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .x_valid_i   (x_valid_i),
-    .run_i       (run_i),
-    .hold_i      (hold_i),
-    .gain_shift_q(gain_shift_q),
-    .prev_shift_q(prev_shift_q)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cycle_start_i(cycle_start_i),
+    .x_valid_i    (x_valid_i),
+    .run_i        (run_i),
+    .hold_i       (hold_i),
+    .gain_shift_q (gain_shift_q),
+    .prev_shift_q (prev_shift_q)
 );

@@ -23,17 +23,23 @@ module bvr_cov_fast_seq
   logic step_return;
   logic at_maximum;
   logic left_step;
+  logic follow_entry_q;
+  logic follow_step_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_clocks_q <= '0;
       mode_q <= MODE_LINEAR;
       active_q <= 1'b0;
+      follow_entry_q <= 1'b0;
+      follow_step_q <= 1'b0;
     end else begin
       if (mode_o != MODE_STEP) step_clocks_q <= '0;
       else if (step_clocks_q != '1) step_clocks_q <= step_clocks_q + 1'b1;
       mode_q <= mode_o;
       active_q <= active;
+      follow_entry_q <= enter_follow && active;
+      if (mode_o == MODE_STEP && mode_q != MODE_STEP) follow_step_q <= follow_entry_q;
     end
   end
 
@@ -83,8 +89,12 @@ module bvr_cov_fast_seq
     !$past(follow_q) && follow_q);
   c_follow_on_step : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $past(enter_follow && active) && mode_o == MODE_STEP);
+  c_follow_chained : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(follow_q) && follow_q && follow_step_q);
   c_follow_dropped : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(follow_q && !enter_follow) && !follow_q);
+    $past(follow_q && active && !enter_follow) && !follow_q);
+  c_follow_disarmed : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(follow_q && !active) && !follow_q);
 
 endmodule
 

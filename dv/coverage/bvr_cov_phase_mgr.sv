@@ -5,6 +5,8 @@ module bvr_cov_phase_mgr
     input logic          clk_i,
     input logic          rst_ni,
     input phase_cfg_t    cfg_i,
+    input phase_count_t  populated_i,
+    input seq_state_e    seq_state_i,
     input phase_mask_t   isense_valid_i,
     input isense_array_t isense_data_i,
     input logic          set_all_i,
@@ -21,6 +23,11 @@ module bvr_cov_phase_mgr
   logic seen_before_q;
   logic dropping_q;
   phase_count_t count_q;
+  logic running;
+  logic running_q;
+  logic set_all_q;
+  phase_count_t floor_count;
+  logic added;
   logic drop_ended;
 
   assign leaving = phase_idx_t'(active_count_o - 1'b1);
@@ -33,13 +40,22 @@ module bvr_cov_phase_mgr
       seen_before_q <= 1'b0;
       dropping_q <= 1'b0;
       count_q <= '0;
+      running_q <= 1'b0;
+      set_all_q <= 1'b0;
     end else begin
       zero_seen_q <= dropping_o && (zero_seen_q || leaving_zero);
       seen_before_q <= zero_seen_q;
       dropping_q <= dropping_o;
       count_q <= active_count_o;
+      running_q <= running;
+      set_all_q <= set_all_i;
     end
   end
+
+  // Adds of the manager itself, not the set-all of a STEP or the populated count outside ON
+  assign running = seq_state_i == SEQ_ON && cfg_i.enable;
+  assign floor_count = cfg_i.min_active < populated_i ? cfg_i.min_active : populated_i;
+  assign added = running && running_q && !set_all_q && active_count_o > count_q;
 
   assign drop_ended = dropping_q && !dropping_o && active_count_o == count_q - 1'b1;
 
@@ -56,6 +72,12 @@ module bvr_cov_phase_mgr
   c_drop_cancelled_by_fast_mode : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $past(dropping_o && (set_all_i || freeze_i)) && !dropping_o);
 
+  // Adds of more than one phase, and adds up to the floor
+  c_add_several : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    added && active_count_o > count_q + 1'b1);
+  c_add_below_floor : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    added && count_q < floor_count);
+
   // Every count, and every add and drop by one phase, one line per point so that each keeps
   // its own count
 `define BVR_COV_COUNT(count) \
@@ -63,8 +85,7 @@ module bvr_cov_phase_mgr
     active_count_o == phase_count_t'(count));
 `define BVR_COV_ADD(count) \
   c_add_from_``count : cover property (@(posedge clk_i) disable iff (!rst_ni) \
-    count_q == phase_count_t'(count) && active_count_o == phase_count_t'(count + 1) \
-      && !$past(set_all_i));
+    added && count_q == phase_count_t'(count) && active_count_o == phase_count_t'(count + 1));
 `define BVR_COV_DROP(count) \
   c_drop_from_``count : cover property (@(posedge clk_i) disable iff (!rst_ni) \
     drop_ended && count_q == phase_count_t'(count));
@@ -102,6 +123,8 @@ bind bvr_phase_mgr bvr_cov_phase_mgr u_cov_phase_mgr (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .cfg_i         (cfg_i),
+    .populated_i   (populated_i),
+    .seq_state_i   (seq_state_i),
     .isense_valid_i(isense_valid_i),
     .isense_data_i (isense_data_i),
     .set_all_i     (set_all_i),

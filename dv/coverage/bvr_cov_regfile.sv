@@ -11,7 +11,7 @@ module bvr_cov_regfile
 );
 
   // Register map, settings and coefficients read back
-  localparam int unsigned SettingsCount = 43;
+  localparam int unsigned SettingsCount = 45;
   localparam reg_addr_t Settings[SettingsCount] = '{
       AddrOperation,
       AddrSeqConfig,
@@ -41,6 +41,7 @@ module bvr_cov_regfile
       AddrFastReleaseMax,
       AddrFastLockout,
       AddrFastGain,
+      AddrFastFollow,
       AddrDpwmTonMin,
       AddrDpwmToffMin,
       AddrDpwmDither,
@@ -55,6 +56,7 @@ module bvr_cov_regfile
       AddrPhDwell,
       AddrPhDropTimeout,
       AddrPhZeroLevel,
+      AddrPhMinActive,
       AddrTelemConfig
   };
 
@@ -204,6 +206,8 @@ module bvr_cov_regfile
   `BVR_COV_WRITTEN(FastLockout, AddrFastLockout)
   `BVR_COV_READ(FastGain, AddrFastGain)
   `BVR_COV_WRITTEN(FastGain, AddrFastGain)
+  `BVR_COV_READ(FastFollow, AddrFastFollow)
+  `BVR_COV_WRITTEN(FastFollow, AddrFastFollow)
   `BVR_COV_READ(DpwmTonMin, AddrDpwmTonMin)
   `BVR_COV_WRITTEN(DpwmTonMin, AddrDpwmTonMin)
   `BVR_COV_READ(DpwmToffMin, AddrDpwmToffMin)
@@ -232,6 +236,8 @@ module bvr_cov_regfile
   `BVR_COV_WRITTEN(PhDropTimeout, AddrPhDropTimeout)
   `BVR_COV_READ(PhZeroLevel, AddrPhZeroLevel)
   `BVR_COV_WRITTEN(PhZeroLevel, AddrPhZeroLevel)
+  `BVR_COV_READ(PhMinActive, AddrPhMinActive)
+  `BVR_COV_WRITTEN(PhMinActive, AddrPhMinActive)
   `BVR_COV_READ(TelemConfig, AddrTelemConfig)
   `BVR_COV_WRITTEN(TelemConfig, AddrTelemConfig)
   `BVR_COV_READ(Coef0Kp, AddrCoef0Kp)
@@ -306,6 +312,8 @@ module bvr_cov_regfile
     write_refused && is_read_only && !is_command);
   c_refused_setting_value : cover property (@(posedge clk_i) disable iff (!rst_ni)
     write_refused && is_setting);
+  c_refused_min_active : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    write_refused && req_q.addr == AddrPhMinActive);
   c_refused_command_value : cover property (@(posedge clk_i) disable iff (!rst_ni)
     write_refused && is_command && !command_value);
   c_refused_clear : cover property (@(posedge clk_i) disable iff (!rst_ni)
