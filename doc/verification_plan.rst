@@ -902,7 +902,8 @@ DPWM channel's clamp and dither stages have no port, so its bind module
 reads ``cycle_end``, ``count_raw_q``, ``limit_q`` and ``dither_cycle_q`` and
 the local parameters ``LengthW`` and ``DitherW``. The sequencer's follow-on
 STEP is only visible inside it, so its bind module reads ``follow_q`` and
-``enter_follow``.
+``enter_follow``. The compensator's gain shift is not a port either, and its
+bind module reads ``gain_shift_q`` and ``prev_shift_q``.
 
 ``make coverage`` sums every point over all tests and fails if one of them
 was never hit. Line and branch coverage of the RTL must reach 90 % each, with
@@ -919,6 +920,10 @@ DPWM channels are added up on purpose.
 
    * - Unit
      - Cover points
+   * - Compensator
+     - Each gain shift 0 to 3 in use at an update, the shift raised and
+       lowered between two updates, and the shift loaded in a hold clock
+       between two cycle starts
    * - Front end
      - A strobe 15 clocks after the last one and one 16 clocks after it,
        the spacing-error count at 255, ADC lost asserted and dropped again
@@ -937,16 +942,21 @@ DPWM channels are added up on purpose.
        maximum time), lockout after STEP and after RELEASE, lockout
        expiry, a step event held off by the lockout, relock during the
        lockout, a follow-on armed by a sized exit, a follow-on STEP
-       entered, and a follow-on dropped without its STEP
+       entered, a follow-on armed again at the sized exit of a follow-on
+       STEP (chained), a follow-on dropped without its STEP, and one dropped
+       because the sequencer was disarmed
    * - Load-step detector
      - Step and release confirmed at confirmation setting 0 and at 7, step
        return, release return, relock, fill restart
    * - Phase manager
      - Every active count from 1 to 8, every add of one phase (2 to 3 up to
-       7 to 8) and every drop of one phase (8 to 7 down to 3 to 2), a drop
-       started, a drop ended by a
+       7 to 8) and every drop of one phase (8 to 7 down to 3 to 2), an add
+       of several phases at one cycle start, an add from below the floor
+       (``min_active``), a drop started, a drop ended by a
        near-zero sample of the leaving phase and one ended by the time-out,
-       a drop cancelled by an add and one cancelled by a fast mode
+       a drop cancelled by an add and one cancelled by a fast mode. Adds
+       are counted only in ON with phase management enabled and never in
+       the clock after a set-all.
    * - Protection
      - Each of the five causes latched, each latched as a second cause,
        clear granted, clear refused, clear requested with no fault, OV
@@ -959,9 +969,9 @@ DPWM channels are added up on purpose.
      - Every setting read and written, every status and block register
        read, every coefficient read and written, bank swap and fault clear
        written, and a refused write of each kind (unmapped address,
-       read-only register, illegal setting value, wrong command value,
-       clear refused by the protection, coefficient write refused), and a
-       read of an unmapped address
+       read-only register, illegal setting value, a phase floor of 0 at
+       0x96, wrong command value, clear refused by the protection,
+       coefficient write refused), and a read of an unmapped address
    * - I2C target
      - START, repeated START, STOP, clock stretching on a write and on a
        read, a refused write and a refused read
@@ -970,6 +980,6 @@ DPWM channels are added up on purpose.
        within limits), each of the 16 dither positions while switching,
        STEP entry on a high and on a low pin, a fault on a high pin
 
-The compensator, the balance and the load line have no cover properties
-yet, and their behaviour is measured by line and branch coverage only. The
-integrator clamp of the compensator cannot be reached with 13-bit limits.
+The balance and the load line have no cover properties, and their
+behaviour is measured by line and branch coverage only. The integrator
+clamp of the compensator cannot be reached with 13-bit limits.

@@ -35,6 +35,7 @@ VERILATOR_FLAGS = [
 # Line, branch and cover-property counts, each test writing its own data file
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
+RESULT_FILE = "result.txt"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED)")
@@ -313,6 +314,10 @@ class Runner:
         self.finished = finished
 
     def run(self):
+        # A test that does not finish in this run must not leave the files of an earlier one
+        for test in self.tests:
+            for name in (RESULT_FILE, COVERAGE_FILE):
+                (test.outdir / name).unlink(missing_ok=True)
         for build in self.builds:
             members = self.members(build)
             build.tests_left = len(members)
@@ -335,6 +340,7 @@ class Runner:
             print(f"BUILD FAILED {build.area} {build.directory.name}: {reason}", flush=True)
         for test in self.members(build):
             test.status, test.reason = "fail", reason
+            write_result(test)
             self.show(test)
         if self.finished:
             self.finished(build)
@@ -446,6 +452,7 @@ class Runner:
 
     def test(self, test):
         do_test(test.build.root, test)
+        write_result(test)
         self.show(test)
         with self.scheduler.condition:
             test.build.tests_left -= 1
@@ -518,6 +525,24 @@ def run_test(root, test):
 
     test.seconds = time.monotonic() - start
     return test
+
+
+def write_result(test):
+    """Verdict of the test beside its log, for the coverage report."""
+    try:
+        test.outdir.mkdir(parents=True, exist_ok=True)
+        (test.outdir / RESULT_FILE).write_text(f"{test.status}\t{test.reason}\n")
+    except OSError:
+        pass
+
+
+def read_result(outdir):
+    """(status, reason) written by the last run of a test, None when it did not finish."""
+    try:
+        status, _, reason = (outdir / RESULT_FILE).read_text().rstrip("\n").partition("\t")
+    except OSError:
+        return None
+    return status, reason
 
 
 def results_of(tests):
@@ -596,6 +621,7 @@ def main():
     for test in tests:
         if test.status == "not run":
             test.status, test.reason = "fail", "never ran"
+            write_result(test)
             report(test)
 
     if args.results:

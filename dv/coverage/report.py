@@ -22,22 +22,55 @@ COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b", re.MULTILINE)
 MACRO_DEFINE = re.compile(r"^`define\s+(\w+)\((\w+)[^)]*\)((?:.*\\\n)*.*)$", re.MULTILINE)
 
 
+def shipped_builds(errors):
+    """{build name: sorted -G parameters} of the shipped builds in the Makefile."""
+    text = (ROOT / "Makefile").read_text()
+    names = re.search(r"^BUILDS\s*:=(.*)$", text, re.MULTILINE)
+    if not names:
+        errors.append("Makefile: no BUILDS line")
+        return {}
+    builds = {}
+    for name in names.group(1).split():
+        params = re.search(rf"^PARAMS_{name}\s*:=(.*)$", text, re.MULTILINE)
+        if params is None:
+            errors.append(f"Makefile: no PARAMS_{name} line")
+            continue
+        builds[name] = tuple(sorted(f"-G{value}" for value in params.group(1).split()))
+    return builds
+
+
 def data_files(errors):
-    """Coverage data file of every test of a coverage build, an error for each one that wrote none."""
+    """Coverage data file of every passing test of a coverage build. Only a test that
+    passed counts, and one that did not is an error unless it is a known issue."""
     _, tests = run_tests.parse_tests(ROOT, errors, coverage=True)
     tests = [test for test in tests if test.build.coverage]
     if not tests:
         errors.append("no test found")
-    found, per_build = [], defaultdict(int)
+    found, per_build, shipped_seen = [], defaultdict(int), set()
     for test in tests:
-        data = ROOT / "build" / "tests" / "out" / test.area / test.name / run_tests.COVERAGE_FILE
-        if data.is_file():
+        outdir = ROOT / "build" / "tests" / "out" / test.area / test.name
+        data = outdir / run_tests.COVERAGE_FILE
+        result = run_tests.read_result(outdir)
+        if result is None:
+            problem = "did not run to a verdict in the last run"
+        elif result[0] != "pass":
+            problem = f"failed ({result[1]}), its data is left out"
+        elif not data.is_file():
+            problem = f"passed without its data file {data.relative_to(ROOT)}"
+        else:
             found.append(data)
             per_build[f"{test.area} {test.build.directory.name}"] += 1
-        elif test.known_issue:
-            print(f"no data from known-issue test {test.full_name}")
+            if test.area == "top":
+                shipped_seen.add(test.build.params)
+            continue
+        if test.known_issue:
+            print(f"known-issue test {test.full_name} {problem}")
         else:
-            errors.append(f"no coverage data from {test.full_name} ({data.relative_to(ROOT)})")
+            errors.append(f"test {test.full_name} {problem}")
+
+    for name, params in shipped_builds(errors).items():
+        if params not in shipped_seen:
+            errors.append(f"no passing top-level test of shipped build {name} gave coverage data")
     return found, per_build
 
 
