@@ -257,7 +257,10 @@ pattern. Its log is
 last line that reports a result is exactly ``TEST PASSED``. A ``post=``
 script then runs as ``python3 SCRIPT <outdir>`` and must exit with 0 too. In a
 coverage build a test that passes without writing its ``coverage.dat``
-fails.
+fails. The verdict (``pass`` or ``fail`` and the reason) is written to
+``result.txt`` in the same folder, for the coverage report. At the start of
+a run the runner deletes ``result.txt`` and ``coverage.dat`` of every
+selected test, so a test that does not finish leaves neither file behind.
 The wall-clock limit is 600 s per test unless ``timeout=`` sets another,
 and a test that reaches it fails. A build has 2400 s, and a build that
 fails or runs out of time fails every test of that build.

@@ -39,9 +39,10 @@ def shipped_builds(errors):
     return builds
 
 
-def data_files(errors):
+def data_files(errors, with_failed=False):
     """Coverage data file of every passing test of a coverage build. Only a test that
-    passed counts, and one that did not is an error unless it is a known issue."""
+    passed counts, and one that did not is an error unless it is a known issue.
+    With with_failed the data of failed tests is merged too, the errors stay."""
     _, tests = run_tests.parse_tests(ROOT, errors, coverage=True)
     tests = [test for test in tests if test.build.coverage]
     if not tests:
@@ -63,6 +64,10 @@ def data_files(errors):
             if test.area == "top":
                 shipped_seen.add(test.build.params)
             continue
+        if with_failed and result is not None and data.is_file():
+            found.append(data)
+            per_build[f"{test.area} {test.build.directory.name}"] += 1
+            problem = f"failed ({result[1]}), its data is merged on request"
         if test.known_issue:
             print(f"known-issue test {test.full_name} {problem}")
         else:
@@ -246,10 +251,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--uncovered", type=int, default=40,
                         help="uncovered lines and branches listed per file, 0 for none")
+    parser.add_argument("--with-failed", action="store_true",
+                        help="merge the data of failed tests too, to see what they reach "
+                             "(the report still fails on them)")
     args = parser.parse_args()
 
     errors = []
-    files, per_build = data_files(errors)
+    files, per_build = data_files(errors, args.with_failed)
     print(f"{len(files)} coverage data files")
     for build, count in sorted(per_build.items()):
         print(f"  {build}: {count} tests")
