@@ -212,11 +212,13 @@ link as separate jobs, through the makefile Verilator wrote.
 
 In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
 without the precompiled header (whose flags must match), while every other
-file keeps Verilator's ``-Os``. That file holds the testbench's one test
-process of 265,000 lines, which runs once, and the optimizer spends minutes
-on it for no gain. It compiles in 55 CPU seconds at ``-O0`` against 249 at
-``-Os``, and the 14 tests take 2.3 CPU seconds instead of 0.9. The rule is
-kept to that area because it does not pay everywhere. The 10 MB file of
+file keeps Verilator's ``-Os``. The testbench starts one process per test
+group, and Verilator writes each group to its own file of 1 to 9 MB. Those
+processes run once per test, and the optimizer spends minutes on them for
+no gain. In the coverage build the 8.7 MB file of one group compiled in 62
+CPU seconds at ``-O0``, while the files of 3.4 to 3.9 MB took 64 to 81
+CPU seconds each at ``-Os`` and 12 at ``-O0``. The rule is kept to that
+area because it does not pay everywhere. The 10 MB file of
 ``tb_i2c_target`` compiles in about a fifth of the time at ``-O0``, but its
 bus tasks run all the time and its tests take 2.5 to 5 times longer.
 
@@ -381,21 +383,31 @@ Coverage
 
 Coverage is collected by the same test run that checks the design. Every
 unit and model test runs with coverage, because those tests are short. At
-the top level, coverage slows the simulation about five times (below), so
-only the tests tagged ``coverage`` in ``dv/top/tests.txt`` collect it. We
-picked them to hit every cover point and to keep both figures well above
-90 %: the soft start and one ``random`` test of each shipped build, the
-register tests (``regs_write_read``, ``regs_refused``, ``regs_fault_clear``,
+the top level coverage slows the simulation about five times (below), so
+only the tests tagged ``coverage`` in ``dv/top/tests.txt`` collect it, each
+in a coverage build of its own parameter set. We picked them to hit every
+cover point and to give every shipped build its own data: the soft start
+and one ``random`` test of each shipped build, the register tests
+(``regs_write_read``, ``regs_refused``, ``regs_fault_clear``,
 ``regs_bank_swap``), the five ``prot_*`` tests, ``step_positions_boot``,
-``release_then_step`` and ``random_whole_seed11``. A test added to that set
-must not be a known issue, since a known issue's missing data is only
-noted. Each test of a coverage build writes its counts to
-``build/tests/out/<area>/<test>/coverage.dat``. ``make coverage`` then runs
-``dv/coverage/report.py``, which reads the test list from the
-``tests.txt`` files, merges the data of every test of a coverage build with
-``verilator_coverage --write`` into ``build/coverage/merged.dat``, and
-converts it with ``--write-info`` into ``build/coverage/merged.info``.
-Every shipped build contributes through its tagged tests.
+``release_then_step`` and ``random_whole_seed11``. Each test of a coverage
+build writes its counts to ``build/tests/out/<area>/<test>/coverage.dat``.
+Verilator writes that file only at ``$finish``, so a test that stops on a
+failed check leaves none.
+
+``make coverage`` runs ``dv/coverage/report.py``. It reads the test list
+from the ``tests.txt`` files and the verdict of each test from its
+``result.txt``, and only a test that passed in the last run counts. The
+data of those tests is merged with ``verilator_coverage --write`` into
+``build/coverage/merged.dat`` and converted with ``--write-info`` into
+``build/coverage/merged.info``. A test of a coverage build that failed, did
+not finish or passed without its data file fails the report. A known-issue
+test is only named and left out, so a tagged test that becomes a known
+issue must be replaced by one that passes and hits the same points. Every
+shipped build named in ``BUILDS`` of the Makefile must give data from at
+least one passing top-level test. With ``--with-failed`` the data that
+failed tests wrote is merged as well, to see what they reach, and the
+report still fails on them.
 
 Line and branch coverage are the line (``DA``) and branch (``BRDA``) records
 of that file for the files under ``rtl/``. Verilator gives a line record to
@@ -411,30 +423,39 @@ the line and every branch on it, ``branch`` only the branches on it, and
 ``branch:NAME`` only the branch of that name (``else``, ``cond_else`` and
 so on). Rows match by text rather than line number, so they survive edits
 above them. A row that matches no coverage point fails the report, so a
-stale exclusion cannot stay.
+stale exclusion cannot stay. There are two kinds of rows today. The
+``default`` arm of the I2C target's state case on the last bit can only be
+reached by the unused state code 7. The nine arms of the balance's
+reciprocal table are folded by Verilator into one expression, and their
+counters are dropped with it, so they read 0 although the lookup runs in
+every balance pass.
 
 The cover points are the ``cover property`` statements of the bind modules
-in ``dv/coverage/`` (the plan lists them). The report sums each point over
-all tests and prints its count.
+in ``dv/coverage/`` (the verification plan lists them). The report sums
+each point over all counted tests and prints every point with its count.
 
 ``make coverage`` fails when line or branch coverage of ``rtl/`` is below
 90 %, when a cover point was never hit or is missing from the data, when a
-test that is not a known issue has no data file, when a line of the data
-cannot be parsed, and when an exclusion is malformed or matches nothing.
-A known-issue test that failed before writing its data is named and left
-out. ``make coverage`` only reads data, so it must follow ``make test`` (or
+test of a coverage build did not pass with its data (unless it is a known
+issue), when a shipped build gave no data, when a line of the data cannot
+be parsed, and when an exclusion is malformed or matches nothing.
+``make coverage`` only reads data, so it must follow ``make test`` (or
 ``make test-mutants``) on the same tree. To get the figures without the
 rest of the suite, run ``python3 dv/run_tests.py --coverage-only -j 3``
-and then ``make coverage``. A test run with a filter leaves the other
-tests' data files from earlier runs in place.
+and then ``make coverage``. A run with a filter deletes the verdicts and
+data files of the tests it selects only, and the others stay from earlier
+runs.
 
-The figures below come from ``dv/coverage/report.py`` over the data of
-every unit test and six top-level tests of the default build
-(``soft_start``, ``prot_oc_phase``, ``prot_ov``, ``prot_uv``,
-``prot_adc_lost`` and ``step_from_shed``). The rest of the top-level suite
-and the other three shipped builds were not run for them, so the report
-failed on the missing data files and the full figures are still to be
-taken from a CI run.
+Results
+~~~~~~~
+
+The last run was ``python3 dv/run_tests.py --coverage-only -j 2`` and then
+``dv/coverage/report.py`` on a machine shared with other builds. It ran 257
+tests, of which 228 passed, 28 failed and 1 known issue failed, so the
+report failed. Nine of the failed tests are tagged top-level tests, and 19
+are unit tests of the compensator, the phase manager and the register file
+that stopped on a property of their formal binds or on the new register
+0x55. None of them wrote data. The figures of the 228 passing tests are:
 
 .. list-table::
    :header-rows: 1
@@ -444,38 +465,87 @@ taken from a CI run.
      - Lines
      - Branches
    * - ``bvr_compensator.sv``
-     - 375 of 381 (98.4 %)
-     - 406 of 414 (98.1 %)
+     - 409 of 416 (98.3 %)
+     - 445 of 455 (97.8 %)
    * - ``bvr_current_balance.sv``
-     - 161 of 170 (94.7 %)
-     - 203 of 212 (95.8 %)
+     - 166 of 166
+     - 205 of 206 (99.5 %)
    * - ``bvr_step_detector.sv``
-     - 170 of 170
-     - 198 of 202 (98.0 %)
+     - 172 of 172
+     - 200 of 204 (98.0 %)
    * - ``bvr_protection.sv``
      - 94 of 94
      - 120 of 122 (98.4 %)
    * - the other 17 files
-     - 1,321 of 1,321
-     - 1,493 of 1,496
+     - 1,459 of 1,459
+     - 1,660 of 1,663
    * - total
-     - 2,121 of 2,136 (99.3 %)
-     - 2,420 of 2,446 (98.9 %)
+     - 2,300 of 2,307 (99.7 %)
+     - 2,630 of 2,650 (99.2 %)
 
-Every one of the 275 cover points was hit at least once in that run. The
-one exclusion is the ``default`` arm of the bit-count case of the I2C
-target, which only the unused state code 7 could reach.
+Of the 294 cover points, 282 were hit and 12 were not: the compensator's
+gain shifts 1 and 2 and a raised shift, the add of several phases, reads
+of 0x55, of the bank swap and fault clear commands and of an unmapped
+address, and writes of 0x55 and of three bank 0 coefficients. The failed
+tests that aim at them are ``compensator/count_change`` and
+``compensator/hold_count_edge``, ``phase_mgr/add_jump``,
+``regfile/map_reset`` and ``regfile/random``, and ``top/regs_write_read``
+and ``top/regs_refused``.
+
+Run time
+~~~~~~~~
 
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. On
 the same seeds, the 14 ``dpwm`` tests took 107 CPU seconds with coverage
-against 23 without (4.6 times), and four ``i2c_target`` tests
-(``random``, ``spikes_100k``, ``pulse_width_100k``,
-``write_burst_100k``) took 97 against 74 (1.3 times). At the top level,
-where the eight DPWM channels run on every clock, ``soft_start`` took 19.0
-CPU seconds against 4.0 (4.8 times), and ``release_then_step`` and
-``regs_bank_swap``, which stop at their first check, 11.5 against 2.1 and
-32.5 against 5.6. The builds were not compared.
+against 23 without (4.6 times), and four ``i2c_target`` tests took 97
+against 74 (1.3 times). At the top level ``soft_start`` took 19.0 CPU
+seconds against 4.0 (4.8 times).
+
+The four top-level coverage builds took 530 to 610 CPU seconds each
+(2,270 in all), and their largest file about 130 CPU seconds. The tagged
+tests took these times in the last run, two jobs at a time beside other
+work (a failed test stopped early, so its time is a lower bound):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Tagged test
+     - CPU time
+     - Wall-clock time
+   * - ``regs_write_read`` (failed)
+     - 730 s
+     - 837 s
+   * - ``regs_refused`` (failed)
+     - 472 s
+     - 547 s
+   * - ``random_whole_seed11`` (failed)
+     - 224 s
+     - 246 s
+   * - ``random_seed1`` (failed), ``random_no_phase_mgmt``,
+       ``random_no_telemetry_avg``, ``random_stripped``
+     - 79 to 90 s each
+     - 80 to 106 s each
+   * - ``regs_fault_clear`` (failed), ``regs_bank_swap`` (failed),
+       ``step_positions_boot`` (failed)
+     - 26 to 33 s each
+     - 32 to 38 s each
+   * - the five ``prot_*`` tests and the four soft starts (one failed)
+     - 14 to 23 s each
+     - 16 to 23 s each
+   * - ``release_then_step`` (failed)
+     - 10 s
+     - 13 s
+   * - total
+     - 2,030 s
+     -
+
+Coverage thus adds about 4,300 CPU seconds (72 CPU minutes) to a CI run,
+about 9 minutes on eight cores if it packs well. The longest chain is one
+coverage build (about 5 minutes) followed by ``regs_write_read`` (14
+minutes), about 19 minutes, which fits in the half hour only if the rest
+of the suite runs beside it.
 
 Synthesis
 ---------
