@@ -213,11 +213,11 @@ link as separate jobs, through the makefile Verilator wrote.
 In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
 without the precompiled header (whose flags must match), while every other
 file keeps Verilator's ``-Os``. The testbench starts one process per test
-group, and Verilator writes each group to its own file of 1 to 9 MB. Those
+group, and Verilator writes each group to its own file of up to 9 MB. Those
 processes run once per test, and the optimizer spends minutes on them for
 no gain. In the coverage build the 8.7 MB file of one group compiled in 62
 CPU seconds at ``-O0``, while the files of 3.4 to 3.9 MB took 64 to 81
-CPU seconds each at ``-Os`` and 12 at ``-O0``. The rule is kept to that
+CPU seconds each at ``-Os``, and one of them took 12 at ``-O0``. The rule is kept to that
 area because it does not pay everywhere. The 10 MB file of
 ``tb_i2c_target`` compiles in about a fifth of the time at ``-O0``, but its
 bus tasks run all the time and its tests take 2.5 to 5 times longer.
