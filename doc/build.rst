@@ -387,10 +387,13 @@ the top level coverage slows the simulation about five times (below), so
 only the tests tagged ``coverage`` in ``dv/top/tests.txt`` collect it, each
 in a coverage build of its own parameter set. We picked them to hit every
 cover point and to give every shipped build its own data: the soft start
-and one ``random`` test of each shipped build, the register tests
-(``regs_write_read``, ``regs_refused``, ``regs_fault_clear``,
-``regs_bank_swap``), the five ``prot_*`` tests, ``step_positions_boot``,
-``release_then_step`` and ``random_whole_seed11``. Each test of a coverage
+and one ``random`` test of each shipped build, two register tests
+(``regs_fault_clear``, ``regs_bank_swap``), the five ``prot_*`` tests, ``step_positions_boot``,
+``release_then_step`` and ``random_whole_seed11``. The long register
+tests ``regs_write_read`` and ``regs_refused`` run without coverage, because
+with it they took 14 and 9 minutes, and the register and I2C cover points
+are bound into the units and hit in ``regfile`` and ``i2c_target`` unit
+tests as well. Each test of a coverage
 build writes its counts to ``build/tests/out/<area>/<test>/coverage.dat``.
 Verilator writes that file only at ``$finish``, so a test that stops on a
 failed check leaves none.
