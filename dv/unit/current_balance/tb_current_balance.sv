@@ -340,6 +340,87 @@ module tb_current_balance;
     run_cycles(20, 24, 6, 40);
   endtask
 
+  // Hand-worked passes at g = 0 from cleared accumulators, so a pass adds e_k x 2^15 exactly
+  typedef int code_list_t[NumPhases];
+
+  task automatic share_cycle(input code_list_t codes);
+    cycle_start  = 1'b1;
+    isense_valid = '1;
+    for (int k = 0; k < NumPhases; k++) isense_data[k] = isense_t'(codes[k]);
+    step();
+    cycle_start  = 1'b0;
+    isense_valid = '0;
+    step(CycleMin - 1);
+  endtask
+
+  task automatic check_share(input int count, input code_list_t codes, input int passes,
+                             input string what);
+    int sum;
+    longint error;
+    int expected;
+    sum = 0;
+    for (int k = 0; k < count; k++) sum += codes[k];
+    for (int k = 0; k < NumPhases; k++) begin
+      error = (k < count) ? longint'(8 * sum - 8 * count * codes[k]) : 0;
+      expected = int'((passes * error * 32768 + 2097152) >>> 22);
+      if (int'(trims[k]) != expected) begin
+        mismatch($sformatf("%s, trim of phase %0d", what, k), int'(trims[k]), expected);
+      end
+    end
+  endtask
+
+  task automatic share_at(input int count, input code_list_t codes);
+    active_count = phase_count_t'(count);
+    step(2);
+    share_cycle(codes);
+    check_share(count, codes, 1, $sformatf("first pass at N = %0d", count));
+    share_cycle(codes);
+    check_share(count, codes, 2, $sformatf("second pass at N = %0d", count));
+  endtask
+
+  task automatic test_share_counts();
+    code_list_t three = '{10, 40, 70, 0, 0, 0, 0, 0};
+    code_list_t five = '{10, 20, 30, 40, 50, 0, 0, 0};
+    code_list_t six = '{0, 8, 16, 24, 32, 40, 0, 0};
+    code_list_t seven = '{10, 20, 30, 40, 50, 60, 70, 0};
+
+    balance_cfg.gain_shift = 4'd0;
+    start_on();
+    share_at(3, three);
+    check(trims[0] > 0 && trims[2] < 0, "the phase under its share did not rise at N = 3");
+
+    // Five phases join in the write clocks of a pass, so it writes nothing
+    cycle_start = 1'b1;
+    isense_valid = '1;
+    for (int k = 0; k < NumPhases; k++) isense_data[k] = isense_t'(three[k]);
+    step();
+    cycle_start  = 1'b0;
+    isense_valid = '0;
+    step(12);
+    active_count = 4'd8;
+    step(2);
+    check(trims == '0, "trims not cleared when five phases joined");
+    step(CycleMin);
+    check(trims == '0, "the pass in flight wrote after five phases joined");
+
+    // The new phases still read 0 A at the first pass and rise
+    share_cycle(three);
+    check_share(8, three, 1, "first pass after five phases joined");
+
+    // Five phases leave in the mean sum of a pass
+    cycle_start = 1'b1;
+    step();
+    cycle_start = 1'b0;
+    step(4);
+    active_count = 4'd3;
+    step(CycleMin);
+    check(trims == '0, "a pass wrote after five phases left");
+
+    share_at(5, five);
+    share_at(6, six);
+    share_at(7, seven);
+  endtask
+
   // Hysteresis of the load line on the unrounded offset, f = 0 and R = 64
   task automatic line_total(input int total_code, input int expected, input string what);
     for (int c = 0; c < 2; c++) begin
@@ -408,6 +489,7 @@ module tb_current_balance;
       "count_change": test_count_change();
       "clear_in_pass": test_clear_in_pass();
       "load_line_hysteresis": test_load_line_hysteresis();
+      "share_counts": test_share_counts();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
