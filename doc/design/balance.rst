@@ -300,6 +300,11 @@ ends before the next cycle start.
    * - ``clear_in_pass``
      - A clear of one clock at 1, 5, 12 and 18 clocks into a pass, by the
        enable and by the state, cancels the pass
+   * - ``share_counts``
+     - Trims after one and two passes at N = 3, 5, 6 and 7 against the
+       share error worked by hand, and a jump from three phases to eight
+       and back that cancels the pass in flight, with the five new phases
+       still at 0 A in the first pass after the jump
    * - ``load_line_random``
      - Random totals, resistances, filter shifts and enables
    * - ``load_line_example``
