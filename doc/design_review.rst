@@ -19,7 +19,8 @@ the requirements and the changed sections and worked cases through an
 integer copy of the detector and the sequencer with an averaged plant: rows
 Y and Z on the follow-on STEP, row AA on the limits during a hold (it also
 reopened row M), and rows AC to AE on the phase floor and the protection
-defaults. Row AB is the case that the row AA fix leaves open. A covering
+defaults. Row AB is the case that the row AA fix leaves open, and row AF
+came from the top-level runs of the merged design. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -589,3 +590,25 @@ not pass yet. Test names are written as area/test.
        force stays. The range 1 to 8 is stated with the setting and the
        register.
      - regfile/min_active_zero, regfile/map_write
+   * - AF
+     - Three active phases at 11.25 A and 0.8 V, phase management off. Each
+       phase takes u four clocks before its own cycle start, at offsets 0,
+       171 and 341. Those points fall in different 64-clock update
+       intervals, and u carries the output ripple aliased into a pattern
+       that repeats every cycle, so phase 0 sees about 530 and phase 2
+       about 565 duty LSB. At 0.5 mOhm each LSB of difference drives about
+       3 A between phases, the trims stay at 0 through soft start, and
+       phase 2 reaches 35 A and latches the per-phase overcurrent 0.51 ms
+       after the start. At two, four and eight phases the points share one
+       ripple phase and the offset does not arise. Five, six and seven
+       phases are exposed in the same way, with less gain shift.
+     - high
+     - None in this release. A private copy that fed every channel the u
+       of one sampling point removed the circulating current, but it adds
+       up to one cycle of delay for the later phases and changes the DPWM
+       specification. Faster balance gains alone still peaked near 40 A in
+       a behavioural estimate. The fix is open and the affected tests are
+       known issues.
+     - current_balance/share_counts (the trims are as specified),
+       top/rated_step_3ph, top/balance_long_run_n3, top/load_sweep,
+       top/false_trigger_4ph, top/step_during_slew_shed (known issues)
