@@ -78,9 +78,11 @@ Cells per unit
 kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 (``syn/unit_cells.py`` reads the statistics). The flat synthesis of
 ``make synth`` optimizes across the unit boundaries, so its total is
-smaller than the sum here. The first column is the design before the
-balance and telemetry datapaths were shared, the second is the present
-design. Units that were not changed move by a few cells between runs
+smaller than the sum here (46,700 cells against 54,236). The first column
+is the design before the balance and telemetry datapaths were shared and
+the compensator's five multipliers were cut to two, the second is the
+present design. The phase manager and the sequencer grew with the
+multi-phase add and the follow-on STEP. Units that were not changed move by a few cells between runs
 because the synthesis of the whole design is not fully repeatable.
 
 .. list-table::
@@ -92,34 +94,34 @@ because the synthesis of the whole design is not fully repeatable.
      - Cells now
    * - ``u_compensator``
      - 14,441
-     - 14,441
+     - 10,134
    * - ``u_dpwm``
      - 9,103
      - 9,103
    * - ``u_current_balance``
      - 18,045
-     - 7,822
+     - 8,007
    * - ``u_fast_seq``
      - 4,815
-     - 4,815
+     - 5,267
    * - ``u_step_detector``
      - 4,291
-     - 4,307
+     - 4,313
    * - ``u_telemetry``
      - 6,187
-     - 3,845
+     - 3,685
    * - ``u_regfile``
      - 3,617
-     - 3,478
+     - 3,562
    * - ``u_load_line``
      - 2,933
      - 2,810
    * - ``u_phase_mgr``
      - 1,617
-     - 1,617
+     - 2,499
    * - ``u_protection``
      - 1,575
-     - 1,575
+     - 1,676
    * - ``u_ref_gen``
      - 1,408
      - 1,400
@@ -140,7 +142,7 @@ because the synthesis of the whole design is not fully repeatable.
      - 42
    * - Total
      - 69,812
-     - 56,993
+     - 54,236
 
 Units
 -----
