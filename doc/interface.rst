@@ -235,6 +235,17 @@ The testbench may read these signals of the instance hierarchy below
    * - ``u_fast_seq.populated_i``
      - Populated count as the sequencer reads it for STEP sizing, for the
        same reason
+   * - ``u_compensator.cycle_start_i``, ``active_count_i``
+     - Cycle start and active count as the compensator reads them for its
+       gain shift
+   * - ``u_dpwm.active_count_i``
+     - Active phase count at the DPWM
+   * - ``u_current_balance.total_valid_o``, ``total_o``,
+       ``isense_latest_o``, ``trims_o``, ``dropping_i``
+     - Total current, latest phase samples, trims and the drop flag of the
+       balance, for the balance, telemetry and phase-count checks
+   * - ``u_load_line.avp_offset_o``
+     - AVP offset, for the load-line check
 
 .. include:: interface/front_end.rst
 .. include:: interface/compensator.rst
