@@ -167,10 +167,11 @@ synth-units:
 
 # Place and route of every unit, outside CI
 # The block is past 40,000 cells, so each unit of bvr_top runs alone through
-# the flow from syn/config.mk and syn/constraint.sdc. PNR_JOBS flows run at once.
-PNR_UNITS := bvr_dpwm bvr_front_end bvr_ref_gen bvr_power_seq bvr_coef_bank \
-  bvr_i2c_target bvr_step_detector bvr_load_line bvr_compensator bvr_fast_seq \
-  bvr_phase_mgr bvr_protection bvr_regfile bvr_current_balance bvr_telemetry
+# the flow from syn/config.mk and syn/constraint.sdc. PNR_JOBS flows run at once,
+# the largest units first so that the job slots finish close together.
+PNR_UNITS := bvr_compensator bvr_dpwm bvr_regfile bvr_current_balance bvr_telemetry \
+  bvr_step_detector bvr_fast_seq bvr_i2c_target bvr_protection bvr_phase_mgr \
+  bvr_power_seq bvr_load_line bvr_ref_gen bvr_front_end bvr_coef_bank
 PNR_JOBS ?= 2
 PNR_BUILD := $(BUILD)/pnr
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
