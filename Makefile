@@ -173,9 +173,10 @@ PNR_UNITS := bvr_compensator bvr_dpwm bvr_regfile bvr_current_balance bvr_teleme
   bvr_step_detector bvr_fast_seq bvr_i2c_target bvr_protection bvr_phase_mgr \
   bvr_power_seq bvr_load_line bvr_ref_gen bvr_front_end bvr_coef_bank
 PNR_JOBS ?= 2
+PNR_CORES ?= 3
 PNR_BUILD := $(BUILD)/pnr
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  BVR_DESIGN=$* WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$*
+  BVR_DESIGN=$* WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* NUM_CORES=$(PNR_CORES)
 FLOW_PRINT = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p'
 
@@ -191,9 +192,11 @@ pnr:
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
+# The flow's own Makefile is not safe under -j or -k (it names some result files
+# that no rule makes), so each flow gets an empty MAKEFLAGS and runs serially.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_BUILD)/$*
-	nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	MAKEFLAGS= nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 	  || { echo "flow of $* failed, see $(PNR_BUILD)/$*/flow.log"; exit 1; }
 
 # Gate-level checks of the synthesized netlist in Icarus, outside CI
