@@ -211,7 +211,7 @@ GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t
 
 gate: $(addprefix gate-,$(GATE_TESTS))
 
-$(GATE_NETLIST):
+$(GATE_NETLIST): $(shell grep -E '^[^+#].*\.sv$$' $(FILELIST)) syn/config.mk syn/constraint.sdc
 	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS) synth
 
@@ -221,9 +221,11 @@ $(GATE_BUILD)/sim: dv/gate/tb_gate.sv $(GATE_NETLIST)
 	iverilog -g2012 -s tb_gate -o $@ dv/gate/tb_gate.sv $(GATE_NETLIST) $(GATE_CELLS) \
 	  > $(GATE_BUILD)/build.log 2>&1 || { cat $(GATE_BUILD)/build.log; exit 1; }
 
+# A run error of vvp does not stop the simulation, so the log is searched for one.
 $(addprefix gate-,$(GATE_TESTS)): gate-%: $(GATE_BUILD)/sim
 	@mkdir -p $(GATE_BUILD)/$*
 	vvp -n $(GATE_BUILD)/sim +TEST=$* 2>&1 | tee $(GATE_BUILD)/$*/test.log
+	@! grep -qi 'error' $(GATE_BUILD)/$*/test.log
 	@test "$$(grep -E '^TEST (PASSED|FAILED)' $(GATE_BUILD)/$*/test.log | tail -n 1)" = "TEST PASSED"
 
 clean:

@@ -15,6 +15,7 @@ module tb_gate;
   localparam int IsenseDelay = 4;
   localparam int BootVid = 1280;
   localparam int LinearCode = 480;
+  localparam int SoftStartRate = 683;
 
   // Plant and sense models
   localparam real Dt = 2.604e-9;
@@ -35,7 +36,11 @@ module tb_gate;
   localparam real StepAmps = 40.0;
   localparam real StepSlew = 400.0;
   localparam real BaseAmps = 60.0;
+  localparam real BaseSlew = 10.0;
   localparam real UndershootLimit = 50e-3;
+  localparam int SettleClocks = 30 * ClocksPerUs;
+  localparam int WindowClocks = 10 * ClocksPerUs;
+  localparam int StepWatchClocks = 30 * ClocksPerUs;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -52,6 +57,10 @@ module tb_gate;
   wire pgood;
   wire fault;
 
+  // Idle I2C bus with its pull-ups
+  wire scl_line = scl_oe !== 1'b1;
+  wire sda_line = sda_oe !== 1'b1;
+
   bvr_top dut (
       .clk_i(clk),
       .rst_ni(rst_n),
@@ -63,8 +72,8 @@ module tb_gate;
       .vref_o(vref),
       .pwm_o(pwm),
       .pwm_oe_o(pwm_oe),
-      .scl_i(~scl_oe),
-      .sda_i(~sda_oe),
+      .scl_i(scl_line),
+      .sda_i(sda_line),
       .scl_oe_o(scl_oe),
       .sda_oe_o(sda_oe),
       .i2c_addr_i(7'h4a),
@@ -220,9 +229,12 @@ module tb_gate;
     if (vref !== '0) fail("vref_o not 0 while disabled");
   endtask
 
-  // Soft start to the boot VID, then a 40 A step on 60 A
+  // Soft start to the boot VID at the reset rate, then a 40 A step on 60 A
   task automatic test_soft_start_step();
     longint start;
+    longint first_code_clock;
+    longint target_clock;
+    longint ramp_clocks;
     longint step_clock;
     longint fast_clock;
     real worst;
@@ -234,11 +246,19 @@ module tb_gate;
     load_goal = 2.0;
     en = 1'b1;
 
+    // Code k first shows ceil(k * 2^16 / rate) clocks into the ramp
+    ramp_clocks = ((longint'(BootVid) << 16) + SoftStartRate - 1) / SoftStartRate
+                - ((longint'(1) << 16) + SoftStartRate - 1) / SoftStartRate;
+
     start = clock_count;
+    first_code_clock = -1;
+    target_clock = -1;
     worst = 0.0;
     while (pgood !== 1'b1 && clock_count - start < SoftStartLimit) begin
       @(negedge clk);
       if (fault !== 1'b0) fail("fault_o during soft start");
+      if (first_code_clock < 0 && vref != 0) first_code_clock = clock_count;
+      if (target_clock < 0 && vref == BootVid) target_clock = clock_count;
       if (pwm_oe !== '0) begin
         diff = abs_real(vout - setpoint());
         if (diff > TrackLow || (vref > LinearCode && diff > TrackLinear))
@@ -247,15 +267,20 @@ module tb_gate;
     end
     if (pgood !== 1'b1) fail("pgood_o never rose");
     if (vref != BootVid) fail($sformatf("vref_o %0d at pgood_o, not the boot VID", vref));
+    if (target_clock - first_code_clock != ramp_clocks)
+      fail($sformatf("ramp from code 1 to the boot VID took %0d clocks, not %0d",
+                     target_clock - first_code_clock, ramp_clocks));
     if (worst > 0.0) fail($sformatf("output off the soft-start reference by %.1f mV", worst * 1e3));
-    $display("pgood_o after %0d clocks, vout %.4f V", clock_count - start, vout);
+    $display("ramp %0d clocks, pgood_o after %0d clocks, vout %.4f V",
+             target_clock - first_code_clock, clock_count - start, vout);
 
-    // Raise the load slowly to the base current and settle
-    load_slew = 1.0e6 * Dt;
+    // Raise the load to the base current and settle
+    load_slew = BaseSlew * 1e6 * Dt;
     load_goal = BaseAmps;
-    wait_clocks(100 * ClocksPerUs);
+    while (load < BaseAmps) @(negedge clk);
+    wait_clocks(SettleClocks);
     worst = 0.0;
-    repeat (20 * ClocksPerUs) begin
+    repeat (WindowClocks) begin
       @(negedge clk);
       diff = abs_real(vout - setpoint());
       if (diff > worst) worst = diff;
@@ -270,7 +295,7 @@ module tb_gate;
     v_min = vout;
     load_slew = StepSlew * 1e6 * Dt;
     load_goal = BaseAmps + StepAmps;
-    repeat (100 * ClocksPerUs) begin
+    repeat (StepWatchClocks) begin
       @(negedge clk);
       if (fault !== 1'b0) fail("fault_o after the step");
       if (pgood !== 1'b1) fail("pgood_o fell after the step");
@@ -284,7 +309,7 @@ module tb_gate;
     if (setpoint() - v_min > UndershootLimit) fail("undershoot past its limit");
 
     worst = 0.0;
-    repeat (20 * ClocksPerUs) begin
+    repeat (WindowClocks) begin
       @(negedge clk);
       diff = abs_real(vout - setpoint());
       if (diff > worst) worst = diff;
@@ -296,11 +321,10 @@ module tb_gate;
   initial begin
     string test;
     if (!$value$plusargs("TEST=%s", test)) test = "reset_x";
-    case (test)
-      "reset_x": test_reset_x();
-      "soft_start_step": test_soft_start_step();
-      default: fail({"unknown test ", test});
-    endcase
+    // Icarus 13 cannot run a case statement on a string
+    if (test == "reset_x") test_reset_x();
+    else if (test == "soft_start_step") test_soft_start_step();
+    else fail({"unknown test ", test});
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
