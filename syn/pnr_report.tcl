@@ -10,6 +10,7 @@ foreach corner {WC BC} {
 }
 read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
+set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
 
 # Cells and area without fill and tap cells
@@ -41,13 +42,13 @@ foreach net [$block getNets] {
 }
 puts "unrouted $unrouted"
 
-# Worst slack per corner
+# Worst slack of every path group per corner, then the worst path in full
 foreach corner {WC BC} {
   foreach {check delay} {setup max hold min} {
-    report_checks -scenes $corner -path_delay $delay -group_path_count 1 -format end -digits 2 > /tmp/[pid]_$corner.rpt
-    set report [open /tmp/[pid]_$corner.rpt]
     puts "== $check $corner"
-    puts [read $report]
-    close $report
+    report_checks -scenes $corner -path_delay $delay -group_path_count 1 -format end -digits 1
+    puts "== $check $corner path"
+    report_checks -scenes $corner -path_delay $delay -format full -fields {fanout} -digits 1
+    puts "== end"
   }
 }
