@@ -52,9 +52,12 @@ Tools
    * - Python with NumPy and SciPy
      - 3.11
      - test runner, mutant scripts, test post-checks
-   * - OpenROAD flow scripts and OpenSTA
-     - from ``$FLOW_HOME``
-     - ``synth``
+   * - OpenROAD flow scripts, OpenROAD and OpenSTA
+     - OpenROAD 26Q2, from ``$FLOW_HOME``
+     - ``synth``, ``synth-units``, ``pnr``
+   * - Icarus Verilog
+     - 13.0
+     - ``gate``
 
 Shipped builds
 --------------
@@ -119,6 +122,19 @@ Targets
      - the OpenROAD flow through synthesis, then ``syn/synth_timing.tcl`` in
        OpenSTA
      - a flow error or a negative setup slack
+   * - ``synth-units``
+     - the same synthesis with every module kept, then
+       ``syn/unit_cells.py``
+     - a flow error or no module statistics
+   * - ``pnr``
+     - the OpenROAD flow to a routed layout for each unit, then
+       ``syn/pnr_report.py`` (below)
+     - a missing figure, a negative setup or hold slack at either corner,
+       a router DRC violation or an unrouted net
+   * - ``gate``
+     - the netlist of ``synth`` in Icarus Verilog with the ASAP7 cell
+       models (below)
+     - a failed check, a simulator error or a missing cell model
    * - ``false-triggers``
      - the full false-trigger count of target 4 (below)
      - a false trigger or a failed run
@@ -511,6 +527,128 @@ reset tree has no buffers before placement, so recovery and removal checks
 are off and only data pins are timed. The script prints the critical path,
 the worst setup slack, the total negative slack and the cell count, and
 the report is saved as ``build/syn/synth_timing.rpt``.
+
+Layout
+------
+
+The whole block is 53,162 cells after ``make synth``, which is past the
+40,000 cells that we take through the layout flow in one piece. ``make
+pnr`` therefore lays out each unit of ``bvr_top`` alone, from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. The unit's
+module name is passed as ``BVR_DESIGN`` and becomes the flow's top, and the
+flow reads the whole file list, so a unit run contains every module below
+the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Modules below it
+   * - ``bvr_dpwm``
+     - eight ``bvr_dpwm_channel``
+   * - ``bvr_i2c_target``
+     - two ``bvr_i2c_filter``, each with a ``bvr_sync``
+   * - ``bvr_telemetry``
+     - ``bvr_telemetry_channel``
+   * - ``bvr_compensator``, ``bvr_current_balance``, ``bvr_step_detector``,
+       ``bvr_fast_seq``, ``bvr_regfile``, ``bvr_protection``,
+       ``bvr_phase_mgr``, ``bvr_power_seq``, ``bvr_load_line``,
+       ``bvr_ref_gen``, ``bvr_front_end``, ``bvr_coef_bank``
+     - none
+
+``PNR_UNITS`` in the ``Makefile`` lists the units, largest first. A new
+unit, or a module that a unit gains, needs no change to the flow, but a
+new instance in ``bvr_top`` must be added to ``PNR_UNITS``. The logic of
+``bvr_top`` itself is not laid out. It is the reset synchronizer, the
+``en_i`` synchronizer and the pin registers of ``vref_o``, ``pgood_o`` and
+``fault_o``, 17 flip-flops with no logic between them.
+
+Each unit's ports get the block's pin budgets (see Synthesis). Note that a
+path from one unit into another is timed in two halves, each against a
+budget, and the two budgets leave more than a clock period between them.
+Units that pass therefore do not show that such a path meets timing after
+layout. It is timed whole only by ``make synth``, before placement.
+
+``PNR_JOBS`` flows run at once (2 by default), each under ``nice`` with
+``PNR_CORES`` threads (3 by default). The flow's own ``Makefile`` is run
+with an empty ``MAKEFLAGS``, because under ``-j`` or ``-k`` it stops after
+the floorplan on result files that no rule makes. The work folders are
+``build/pnr/<unit>/`` and the flow's output is ``build/pnr/<unit>/flow.log``.
+For example, ``make pnr PNR_UNITS=bvr_i2c_target`` lays out one unit.
+
+When the flows have ended, ``syn/pnr_report.py`` reads every unit. It
+takes the router's DRC count from the metrics of the routing step
+(``5_2_route.json``), which must equal the number of violations listed in
+``5_route_drc.rpt``. It then runs ``syn/pnr_report.tcl`` in OpenROAD, which
+loads the final database with its SDC and the extracted parasitics
+(``6_final.spef``) at the WC (SS Liberty) and BC (FF Liberty) corners. The
+script counts the cells without fill and tap cells, their area and the
+signal nets that have no wire, and reports the worst setup and hold slack
+of every path group at each corner, the reset's recovery and removal
+checks included. The table goes to ``build/pnr/pnr.rpt`` and the
+OpenROAD output to ``build/pnr/<unit>/pnr_report.log``. The target fails
+on a missing file or figure, an OpenROAD error, a negative setup or hold
+slack at either corner, a router DRC violation or an unrouted net. For a
+negative slack it names the worst path's start and end points, its slack
+and the number of cells on it, and the full path is in the unit's
+``pnr_report.log``.
+
+Layout results
+~~~~~~~~~~~~~~
+
+No unit of the present design has been through the whole flow yet, so
+``make pnr`` has no result here and the layout requirement is unmet.
+
+Gate-level simulation
+---------------------
+
+``make gate`` simulates the netlist of ``make synth`` (``1_2_yosys.v``, the
+whole block) in Icarus Verilog, with the ASAP7 cell models of the installed
+flow (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, typical corner). The
+models are read where they are installed and are never copied into the
+repository. The simulation has no delays, and Icarus warns that it cannot
+handle some ``specify`` paths of the flip-flop models, which it then
+ignores. The models' flip-flops are UDPs without an initial value, so
+every register starts at X and stays X until reset or a write reaches it.
+The netlist is resynthesized when an RTL file or the flow setup changes.
+
+The testbench ``dv/gate/tb_gate.sv`` drives the pins only, with the
+averaged plant of the top-level testbench, an error ADC sample every 16
+clocks, the phase-current samples and an idle I2C bus, so every register
+keeps its reset value. From the fourth clock after ``rst_ni`` rises it
+checks at every clock that ``pwm_o``, ``pwm_oe_o``, ``scl_oe_o``,
+``sda_oe_o``, ``pgood_o``, ``fault_o`` and ``vref_o`` have no X or Z bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Stimulus and pass condition
+   * - ``reset_x``
+     - Reset for 16 clocks, then 4 us with ``en_i`` low. Every control
+       output is known, ``pgood_o`` and ``fault_o`` are low and ``vref_o``
+       is 0.
+   * - ``soft_start_step``
+     - ``en_i`` rises at a 2 A load and the soft start runs at the reset
+       rate to the boot VID (1280). The reference reaches 1280 exactly
+       122,725 clocks after it leaves 0, the output stays within 50 mV of
+       it while switching and within 15 mV above code 480, ``pgood_o``
+       rises within 200,000 clocks and ``fault_o`` stays low. The load
+       then rises to 60 A at 10 A/us and, after 30 us, the output is
+       within 10 mV of the reference for 10 us. A 40 A step at 400 A/us
+       follows, aligned with an ADC sample. All eight phases are high
+       within 96 clocks (250 ns), the undershoot is below 50 mV,
+       ``pgood_o`` stays high and ``fault_o`` low for 30 us, and the
+       output is back within 10 mV for the next 10 us.
+
+``reset_x`` passed on the present design. Icarus is slow on this netlist,
+about 12 clocks per CPU second, so ``soft_start_step`` (about 156,000
+clocks) needs over three CPU hours, and it has not yet been run to its end.
+The soft start is kept at the reset rate all the same. With the RTL in Verilator, the output
+trails the reference by at most 10 mV above code 480 at that rate, but by
+30 mV at twice the rate, which would fail the 15 mV limit.
 
 Formal proofs
 -------------
