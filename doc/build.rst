@@ -565,8 +565,9 @@ new instance in ``bvr_top`` must be added to ``PNR_UNITS``. The logic of
 ``fault_o``, 17 flip-flops with no logic between them.
 
 Each unit's ports get the block's pin budgets (see Synthesis). Note that a
-path from one unit into another is timed in two halves, each against a
-budget, and the two budgets leave more than a clock period between them.
+path from one unit into another is timed in two halves, and the output
+budget of the first unit and the input budget of the second add up to only
+1,040 ps of the 2,604 ps period, so each half may take up to 2,084 ps.
 Units that pass therefore do not show that such a path meets timing after
 layout. It is timed whole only by ``make synth``, before placement.
 
@@ -646,9 +647,10 @@ checks at every clock that ``pwm_o``, ``pwm_oe_o``, ``scl_oe_o``,
 ``reset_x`` passed on the present design. Icarus is slow on this netlist,
 about 12 clocks per CPU second, so ``soft_start_step`` (about 156,000
 clocks) needs over three CPU hours, and it has not yet been run to its end.
-The soft start is kept at the reset rate all the same. With the RTL in Verilator, the output
-trails the reference by at most 10 mV above code 480 at that rate, but by
-30 mV at twice the rate, which would fail the 15 mV limit.
+The soft start is kept at the reset rate all the same. With the RTL in
+Verilator, the output trails the reference by at most 10 mV above code 480
+at that rate, but by 30 mV at twice the rate, which would fail the 15 mV
+limit.
 
 Formal proofs
 -------------
