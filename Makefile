@@ -167,14 +167,16 @@ synth-units:
 
 # Place and route of every unit, outside CI
 # The block is past 40,000 cells, so each unit of bvr_top runs alone through
-# the flow from syn/config.mk and syn/constraint.sdc. PNR_JOBS flows run at once.
-PNR_UNITS := bvr_dpwm bvr_front_end bvr_ref_gen bvr_power_seq bvr_coef_bank \
-  bvr_i2c_target bvr_step_detector bvr_load_line bvr_compensator bvr_fast_seq \
-  bvr_phase_mgr bvr_protection bvr_regfile bvr_current_balance bvr_telemetry
+# the flow from syn/config.mk and syn/constraint.sdc. PNR_JOBS flows run at once,
+# the largest units first so that the job slots finish close together.
+PNR_UNITS := bvr_compensator bvr_dpwm bvr_regfile bvr_current_balance bvr_telemetry \
+  bvr_step_detector bvr_fast_seq bvr_i2c_target bvr_protection bvr_phase_mgr \
+  bvr_power_seq bvr_load_line bvr_ref_gen bvr_front_end bvr_coef_bank
 PNR_JOBS ?= 2
+PNR_CORES ?= 3
 PNR_BUILD := $(BUILD)/pnr
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  BVR_DESIGN=$* WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$*
+  BVR_DESIGN=$* WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* NUM_CORES=$(PNR_CORES)
 FLOW_PRINT = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p'
 
@@ -190,9 +192,11 @@ pnr:
 
 pnr-units: $(addprefix pnr-,$(PNR_UNITS))
 
+# The flow's own Makefile is not safe under -j or -k (it names some result files
+# that no rule makes), so each flow gets an empty MAKEFLAGS and runs serially.
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_BUILD)/$*
-	nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/$*/flow.log 2>&1 \
+	MAKEFLAGS= nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/$*/flow.log 2>&1 \
 	  || { echo "flow of $* failed, see $(PNR_BUILD)/$*/flow.log"; exit 1; }
 
 # Gate-level checks of the synthesized netlist in Icarus, outside CI
@@ -207,7 +211,7 @@ GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t
 
 gate: $(addprefix gate-,$(GATE_TESTS))
 
-$(GATE_NETLIST):
+$(GATE_NETLIST): $(shell grep -E '^[^+#].*\.sv$$' $(FILELIST)) syn/config.mk syn/constraint.sdc
 	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS) synth
 
@@ -217,9 +221,11 @@ $(GATE_BUILD)/sim: dv/gate/tb_gate.sv $(GATE_NETLIST)
 	iverilog -g2012 -s tb_gate -o $@ dv/gate/tb_gate.sv $(GATE_NETLIST) $(GATE_CELLS) \
 	  > $(GATE_BUILD)/build.log 2>&1 || { cat $(GATE_BUILD)/build.log; exit 1; }
 
+# A run error of vvp does not stop the simulation, so the log is searched for one.
 $(addprefix gate-,$(GATE_TESTS)): gate-%: $(GATE_BUILD)/sim
 	@mkdir -p $(GATE_BUILD)/$*
 	vvp -n $(GATE_BUILD)/sim +TEST=$* 2>&1 | tee $(GATE_BUILD)/$*/test.log
+	@! grep -qi 'error' $(GATE_BUILD)/$*/test.log
 	@test "$$(grep -E '^TEST (PASSED|FAILED)' $(GATE_BUILD)/$*/test.log | tail -n 1)" = "TEST PASSED"
 
 clean:
