@@ -145,34 +145,23 @@ for the number of parallel jobs.
 CI run time
 -----------
 
-The aim is about ten minutes for ``.ci/run`` on an 8-core machine. The last
-measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh clone
-with an empty home folder and an empty ccache, on an 8-core machine that
-was otherwise nearly idle. It took 16 minutes 10 seconds of wall-clock
-time and about 118 CPU minutes (6,791 s user, 287 s system) for
-everything: lint, elaboration, 302 tests and 51 mutants in their own
-copies. The runner counted 4,357 CPU seconds of Verilator runs, compiles
-and links and 2,570 of tests, so the mutant copies' builds are the largest
-share. It gave 294 tests passed and 8 known issues failed, and 48 mutants
-killed and 3 proved equivalent.
-
-Even with every core busy that work needs about 15 minutes, so the aim is
-missed. That run had no coverage. Coverage now adds its instrumentation
-to the builds and tests of the working tree (not to the mutant copies) and
-a merge of a few seconds. Most of the 2,570 CPU seconds of tests are
-top-level tests, and with the slowdown measured above (about 5 times, see
-Coverage) they may grow to about 11,000, which would add about 18 minutes
-on eight cores and bring ``make ci`` to roughly 35 minutes before
-``formal``, past the aim of half an hour. This is an estimate from a few
-tests, not a measured CI run. Collecting only line coverage, or only in
-the units' own testbenches, would win that time back, but neither
-has been measured.
+The aim is about half an hour for ``.ci/run`` on an 8-core machine. The
+last measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh
+clone with an empty home folder and an empty ccache, on an 8-core machine
+that was also running two layout flows and a gate-level simulation. It
+took 32 minutes 14 seconds of wall-clock time for everything: lint,
+elaboration, the 10 formal proofs, 336 tests (18 of them in coverage
+builds of the top level), 51 mutants in their own copies and the coverage
+report. The runner counted 7,827 CPU seconds of Verilator runs, compiles
+and links and 4,299 of tests. It gave 326 tests passed and 10 known
+issues failed, 50 mutants killed and 1 proved equivalent, every proof
+passed and every coverage check met. On an idle machine the run should be
+shorter, but that has not been measured.
 
 The earlier flow took 25 minutes for less work. It compiled the
-top-level test process as one 6 MB file (373 CPU seconds for the default
-build against 229 now), compiled Verilator's library in every build and
-every mutant copy, rebuilt every unchanged file of each mutant and ran the
-mutants only after the tests.
+top-level test process as one 6 MB file, compiled Verilator's library in
+every build and every mutant copy, rebuilt every unchanged file of each
+mutant and ran the mutants only after the tests.
 
 False-trigger count
 -------------------
@@ -468,13 +457,11 @@ runs.
 Results
 ~~~~~~~
 
-The last run was ``python3 dv/run_tests.py --coverage-only -j 2`` and then
-``dv/coverage/report.py`` on a machine shared with other builds. It ran 257
-tests, of which 228 passed, 28 failed and 1 known issue failed, so the
-report failed. Nine of the failed tests are tagged top-level tests, and 19
-are unit tests of the compensator, the phase manager and the register file
-that stopped on a property of their formal binds or on the new register
-0x55. None of them wrote data. The figures of the 228 passing tests are:
+The figures below come from the ``make coverage`` step of the last full
+``.ci/run``. It merged 256 data files: every unit and model test that
+passed, and the 18 tagged top-level tests in the coverage builds of the
+four shipped builds. The known issue ``fast_seq/ramp_82a`` failed and its
+data was left out. The 10 rows of ``exclusions.txt`` removed 20 points.
 
 .. list-table::
    :header-rows: 1
@@ -484,32 +471,31 @@ that stopped on a property of their formal binds or on the new register
      - Lines
      - Branches
    * - ``bvr_compensator.sv``
-     - 409 of 416 (98.3 %)
-     - 445 of 455 (97.8 %)
-   * - ``bvr_current_balance.sv``
-     - 166 of 166
-     - 205 of 206 (99.5 %)
+     - 100 of 101 (99.0 %)
+     - 113 of 115 (98.3 %)
    * - ``bvr_step_detector.sv``
      - 172 of 172
      - 200 of 204 (98.0 %)
    * - ``bvr_protection.sv``
      - 94 of 94
      - 120 of 122 (98.4 %)
-   * - the other 17 files
-     - 1,459 of 1,459
-     - 1,660 of 1,663
+   * - ``bvr_current_balance.sv``, ``bvr_fast_seq.sv``,
+       ``bvr_i2c_target.sv``
+     - every line
+     - one branch missed in each
+   * - the other 18 files
+     - every line
+     - every branch
    * - total
-     - 2,300 of 2,307 (99.7 %)
-     - 2,630 of 2,650 (99.2 %)
+     - 2,203 of 2,204 (99.95 %)
+     - 2,545 of 2,556 (99.6 %)
 
-Of the 294 cover points, 282 were hit and 12 were not: the compensator's
-gain shifts 1 and 2 and a raised shift, the add of several phases, reads
-of 0x55, of the bank swap and fault clear commands and of an unmapped
-address, and writes of 0x55 and of three bank 0 coefficients. The failed
-tests that aim at them are ``compensator/count_change`` and
-``compensator/hold_count_edge``, ``phase_mgr/add_jump``,
-``regfile/map_reset`` and ``regfile/random``, and ``top/regs_write_read``
-and ``top/regs_refused``.
+All 294 cover points were hit. The misses sit in small saturating
+functions: the clamp of a coefficient scaled by the gain shift (no test
+writes a coefficient large enough), the clamps of the detector's window
+and delay settings and the saturation of its run counts, and the
+saturation of the protection's debounce counts. They were read from the
+report and not analysed further.
 
 Run time
 ~~~~~~~~
