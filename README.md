@@ -101,9 +101,9 @@ pnr`, `make gate` and `make false-triggers` are kept out of CI.
 
 The mutant table `dv/mutants/mutants.tsv` holds 51 deliberate test
 bugs, drawn by `dv/mutants/draw.py` and committed before they ran. They
-are never part of the product. Every unit's rows run in CI (`make mutants`). In the last run 50 were
-caught by the tests and 1 was proved equivalent to the original design by
-eqy.
+are never part of the product. Every unit's rows run in CI (`make
+mutants`). In the last run 50 were caught by the tests and 1 was proved
+equivalent to the original design by eqy.
 
 The last full `.ci/run` from a clean clone with an empty home folder took
 32 minutes of wall-clock time on an 8-core machine that was running a
@@ -130,8 +130,8 @@ coverage figures below. `doc/build.rst` gives the breakdown.
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,203 of 2,204 (99.95 %), branches 2,545 of 2,556 (99.6 %), 294 of 294 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1059.9 ps, 46,700 cells | `make synth` |
-| Layout, unit by unit (the block is past 40,000 cells): every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all met | Not finished. The two largest units (compensator, DPWM) were in detailed routing after about two hours with +1079 ps and +1140 ps of setup slack at WC after global routing, and the other 13 units had not started | `make pnr` |
-| Gate-level netlist in Icarus: reset from X, and a soft start with a 40 A step | every control output known after reset, the test passes | reset from X passes. The soft start and step run about 12 clocks per CPU second and had not finished | `make gate` |
+| Layout, unit by unit (the block is past 40,000 cells): every net routed, no DRC violation, no negative setup or hold slack at WC and BC | all met | Not finished. The two largest units were in detailed routing after about two hours, the DPWM with +1140 ps of setup slack at WC after global routing and the compensator, before its split into three modules, with +1079 ps. The other 13 units had not started | `make pnr` |
+| Gate-level netlist in Icarus: reset from X, and a soft start with a 40 A step | every control output known after reset, the test passes | reset from X passes on the netlist of the design before the compensator split (53,162 cells), not yet on this one. The soft start and step run about 12 clocks per CPU second and had not finished | `make gate` |
 
 ## Known issues
 
