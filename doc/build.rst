@@ -593,7 +593,7 @@ the report is saved as ``build/syn/synth_timing.rpt``.
 Layout
 ------
 
-The whole block is 53,162 cells after ``make synth``, which is past the
+The whole block is 46,700 cells after ``make synth``, which is past the
 40,000 cells that we take through the layout flow in one piece. ``make
 pnr`` therefore lays out each unit of ``bvr_top`` alone, from the same
 ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. The unit's
@@ -706,7 +706,8 @@ checks at every clock that ``pwm_o``, ``pwm_oe_o``, ``scl_oe_o``,
        ``pgood_o`` stays high and ``fault_o`` low for 30 us, and the
        output is back within 10 mV for the next 10 us.
 
-``reset_x`` passed on the present design. Icarus is slow on this netlist,
+``reset_x`` passed on the netlist of the design before the compensator
+was split into three modules, and has not been run again since. Icarus is slow on this netlist,
 about 12 clocks per CPU second, so ``soft_start_step`` (about 156,000
 clocks) needs over three CPU hours, and it has not yet been run to its end.
 The soft start is kept at the reset rate all the same. With the RTL in
