@@ -935,18 +935,8 @@ module tb_compensator;
     string mode = x_fast > 0 ? "STEP" : "RELEASE";
     string what = $sformatf("%s written to %0d during %s", setting, limit, mode);
     tb_coef = {PidCoefDefault, PidCoefDefault};
-    cfg = CfgDefault.comp;
-
-    // Start preload to u = 820
-    cfg.u_min = 13'd820;
-    cfg.u_max = 13'd820;
-    run = 1'b0;
-    send(0);
-    run = 1'b1;
-    send(0);
-    cfg.u_min = 13'd0;
-    cfg.u_max = 13'd2047;
-    repeat (5) send(0);
+    start_at_820();
+    repeat (2) send(0);
 
     hold = 1'b1;
     repeat (2) send(x_fast);
