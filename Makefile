@@ -165,39 +165,26 @@ synth-units:
 	$(MAKE) $(UNIT_FLOW_ARGS) synth
 	python3 syn/unit_cells.py $(BUILD)/syn_units/reports/asap7/$(TOP)/base/synth_stat.txt
 
-# Place and route of every unit, outside CI
-# The block is past 40,000 cells, so each unit of bvr_top runs alone through
-# the flow from syn/config.mk and syn/constraint.sdc. PNR_JOBS flows run at once,
-# the largest units first so that the job slots finish close together.
-PNR_UNITS := bvr_compensator bvr_dpwm bvr_regfile bvr_current_balance bvr_telemetry \
-  bvr_step_detector bvr_fast_seq bvr_i2c_target bvr_protection bvr_phase_mgr \
-  bvr_power_seq bvr_load_line bvr_ref_gen bvr_front_end bvr_coef_bank
-PNR_JOBS ?= 2
-PNR_CORES ?= 3
+# Place and route of the whole block, outside CI
+# The flow's own Makefile is not safe under -j or -k (it names some result files
+# that no rule makes), so it gets an empty MAKEFLAGS and runs serially.
+PNR_CORES ?= 4
 PNR_BUILD := $(BUILD)/pnr
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  BVR_DESIGN=$* WORK_HOME=$(CURDIR)/$(PNR_BUILD)/$* NUM_CORES=$(PNR_CORES)
+  WORK_HOME=$(CURDIR)/$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
 FLOW_PRINT = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p'
 
-.PHONY: pnr pnr-units
+.PHONY: pnr
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_BUILD)
-	-$(MAKE) --no-print-directory -k -j $(PNR_JOBS) pnr-units
+	-MAKEFLAGS= nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/flow.log 2>&1 \
+	  || echo "flow failed, see $(PNR_BUILD)/flow.log"
 	WC_LIB_FILES="$$($(call FLOW_PRINT,WC_LIB_FILES))" \
 	BC_LIB_FILES="$$($(call FLOW_PRINT,BC_LIB_FILES))" \
-	  python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) 2>&1 | tee $(PNR_BUILD)/pnr.rpt
-
-pnr-units: $(addprefix pnr-,$(PNR_UNITS))
-
-# The flow's own Makefile is not safe under -j or -k (it names some result files
-# that no rule makes), so each flow gets an empty MAKEFLAGS and runs serially.
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
-	@mkdir -p $(PNR_BUILD)/$*
-	MAKEFLAGS= nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/$*/flow.log 2>&1 \
-	  || { echo "flow of $* failed, see $(PNR_BUILD)/$*/flow.log"; exit 1; }
+	  python3 syn/pnr_report.py $(PNR_BUILD) $(TOP) 2>&1 | tee $(PNR_BUILD)/pnr.rpt
 
 # Gate-level checks of the synthesized netlist in Icarus, outside CI
 # The ASAP7 cell models are read from the installed flow. Their UDP flip-flops

@@ -1,13 +1,10 @@
-# OpenROAD flow configuration of bvr_top and its units on ASAP7
+# OpenROAD flow configuration of bvr_top on ASAP7
 
 BVR_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
-# The whole block by default, or one unit of it (BVR_DESIGN=bvr_dpwm)
-BVR_DESIGN ?= bvr_top
-
 export PLATFORM    = asap7
-export DESIGN_NAME = $(BVR_DESIGN)
-export DESIGN_NICKNAME = $(BVR_DESIGN)
+export DESIGN_NAME = bvr_top
+export DESIGN_NICKNAME = bvr_top
 
 export VERILOG_FILES = $(addprefix $(BVR_ROOT)/,$(shell grep -E '^[^+#].*\.sv$$' $(BVR_ROOT)/rtl/bvr.f))
 export VERILOG_INCLUDE_DIRS = $(BVR_ROOT)/rtl
