@@ -44,8 +44,9 @@ a full -1. The DPWM adds the trim to u at the phase's sampling point (see
 Multiphase DPWM).
 
 A *pass* updates the accumulators once per switching cycle. A pass starts
-in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
-is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
+in a cycle-start clock t when the sequencer state is ON, or SOFT_START with
+the phases switching (the sequencer's switching output high),
+``balance.enable`` is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
 t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
 T = ``balance.trim_limit``, negative values acting as 0) and, for the
 mean, the accumulators of clock t. The increments and the mean are added
@@ -116,12 +117,16 @@ an accumulator of 0. Clears override a pass that would write in the same
 clock:
 
 * every accumulator is cleared in each clock in which the sequencer state
-  is OFF, SOFT_START or FAULT, or ``balance.enable`` is 0,
+  is OFF or FAULT, or SOFT_START with the phases not switching, or
+  ``balance.enable`` is 0,
 * every accumulator is cleared in each clock in which N differs from N of
   the previous clock,
 * the accumulator of phase k is cleared in each clock in which k >= N.
 
-So in SOFT_STOP the trims hold unless N changes, which it does in the
+The trims therefore run from the first switching cycle of a soft start,
+where the output current is already whatever the load draws, and a
+resistance mismatch is corrected before the rail reaches its target. In
+SOFT_STOP the trims hold unless N changes, which it does in the
 first SOFT_STOP clock whenever phases were shed (N returns to the
 populated count, so every accumulator is cleared then). In ON between
 passes (and while
@@ -201,6 +206,32 @@ is about 23.4 (N - 1) current codes per duty LSB times the step
 by calculation, and at N = 3 about 0.6 with a time constant near 450
 cycles. We accept the low damping at eight phases because the static
 offsets at two to four phases must be gone well within a dwell.
+
+Phase current band
+~~~~~~~~~~~~~~~~~~
+
+Outside the settling times below, the current of every active phase stays
+within B = 10 A of the mean of the active phases, where each current is
+the inductor current averaged over one switching cycle (from one cycle
+start to the next). The band is derived from the phase resistance of the
+reference plant (0.5 mOhm, 2.93 A per duty LSB). Any static duty offset
+between phases of more than 3.4 duty LSB that the trims have not removed
+leaves the band, while every offset up to the trim limit T can be removed.
+The noise in u moves each phase by about 0.14 A per duty LSB of noise
+(Noise in u above), which is 2.8 A standard deviation at three phases,
+where the gain shift doubles the noise in u, so the band sits at more than
+3.5 standard deviations. With a 15 A share at rated load, a phase inside
+the band stays at least 6 A below the default per-phase overcurrent level
+of 31.25 A. The band applies in ON and in SOFT_START while the phases
+switch, in LINEAR with no lockout, and not
+
+* within 512 switching cycles after switching starts or N changes (the
+  trims restart from 0 and the balance needs about three of its time
+  constants at N = 3, see below),
+* within 64 switching cycles after a fast mode or its lockout ends,
+* while the phase manager is dropping a phase (its current is steered to
+  zero on purpose),
+* while a fault is latched.
 
 A balance test can expect, once 4096 cycles have passed since the last
 count change with the load and resistances steady (DCRs within 20 % of

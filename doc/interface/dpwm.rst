@@ -68,16 +68,89 @@ A ``duty_valid`` strobe in clock t is therefore used by every cycle that
 starts in clock t + 4 or later, and the earliest pin edge it moves is in
 clock t + 5.
 
+Ripple canceller
+~~~~~~~~~~~~~~~~
+
+The compensator updates u once every 64 clocks, eight times per carrier
+cycle, and u carries the output ripple aliased into a pattern that repeats
+every carrier cycle. At one, two, four and eight active phases every phase
+samples u at the same point of that pattern. At three, five, six and seven
+phases the sampling points fall in different update intervals, so without
+a correction each phase would see its own part of the pattern as a static
+duty offset of tens of duty LSB (one duty LSB drives about 2.9 A between
+phases in the reference plant). The canceller removes the pattern. It keeps
+a slow estimate of u for each of the eight update intervals (*slots*) of the
+carrier and subtracts from every new u its slot's deviation from the mean
+of the eight. A constant u passes unchanged, and each phase sees the mean of
+the pattern.
+
+A ``duty_valid`` strobe in clock t falls in slot s = floor(carrier(t) / 64),
+0 to 7, where carrier(t) is the master carrier in clock t. The canceller is
+*engaged* in clock t when ``switching_i`` is high and the active count N(t)
+is 3, 5, 6 or 7. Its state is:
+
+* eight estimates E_0 to E_7, unsigned 21 bits in units of 1/256 duty LSB
+  (E_s = 256 u for a steady u),
+* their sum F = E_0 + ... + E_7, exact in 24 bits,
+* the slot s_p and the active count N_p of the previous strobe, and a flag
+  *seeded*, which reset clears.
+
+Every strobe in clock t, with u from ``duty_i`` and slot s, does exactly
+one of the following. E and F are the values before the strobe.
+
+1. The strobe *continues* when seeded is 1, the canceller is engaged,
+   N(t) = N_p and s = (s_p + 1) mod 8. The correction is
+
+   .. code-block:: text
+
+      c  = clamp((8 * E_s - F + 1024) >>> 11, -256, 255)
+      u' = sat(u - c, 0, 8191)
+
+   (that is, the deviation of E_s from the mean in duty LSB, rounded to
+   nearest with halves upward). If ``mode_i`` is LINEAR in clock t, the
+   slot's estimate then moves toward the new u,
+
+   .. code-block:: text
+
+      E_s = E_s - (E_s >> 4) + 16 * u
+
+   and F changes by the same amount. Outside LINEAR the estimates hold
+   (they are frozen while a fast mode drives the pins).
+2. Any other strobe gives u' = u and reseeds: every E_i becomes 256 u, F
+   becomes 2048 u, and seeded becomes 1 if the canceller is engaged in
+   clock t and 0 otherwise.
+
+In both cases s_p becomes s and N_p becomes N(t). The new estimates are in
+place before the next strobe can arrive (strobes are at least 64 clocks
+apart). The estimate never wraps. E_s stays within 0 to 256 x 8191 +
+15 because u is at most 8191, so E_s - (E_s >> 4) + 16 u cannot exceed
+that bound.
+
+The duty register holds u', and every rule below that reads u reads u'.
+Because the correction of a strobe depends only on state that was in place
+before it, the canceller adds no clock between a strobe and the cycles that
+use it. A count change, a stop, a fault that stops switching or a missing or
+early strobe therefore restarts the estimates from the present u, and the
+canceller is bypassed at one, two, four and eight phases, so those counts
+see exactly the u of the compensator.
+
+For example, at N = 3 with a steady pattern of u = 540, 552, 560, 548,
+536, 528, 532, 536 in slots 0 to 7, the estimates settle at 256 times those
+values, the mean is 541.5, and slot 2 gets c = round(18.5) = 19, so u' =
+541 in every slot once the estimates have settled. The estimates move by
+1/16 of the remaining error per carrier cycle, so a pattern is learnt with
+a time constant of about 16 carrier cycles (21 us).
+
 Duty latch, dither and clamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The DPWM keeps the latest compensator output u (it takes each
+The DPWM keeps the latest corrected output u' (it takes each
 ``duty_valid`` strobe). At its sampling point phase k computes its count
 for the next cycle:
 
 .. code-block:: text
 
-   v      = sat(u + trim_k, 0, 8191)
+   v      = sat(u' + trim_k, 0, 8191)
    dither = 1 if dither_en and (v mod 16) > bitrev4(c_k) else 0
    n      = (v >>> 4) + dither
    n      = 0                    if n = 0
