@@ -40,13 +40,12 @@ signed 10-bit value in duty LSB. It is registered, so ``trims_o`` shows
 in clock c + 1 the rounding of the accumulator of clock c. Rounding
 matters here because one duty LSB moves several amperes (see Sharing
 accuracy), and a floor would turn the smallest negative accumulator into
-a full -1. The DPWM adds the trim to u at the phase's sampling point (see
+a full -1. The DPWM adds the trim to u' (the canceller output) at the phase's sampling point (see
 Multiphase DPWM).
 
 A *pass* updates the accumulators once per switching cycle. A pass starts
-in a cycle-start clock t when the sequencer state is ON, or SOFT_START with
-the phases switching (the sequencer's switching output high),
-``balance.enable`` is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
+in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
+is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
 t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
 T = ``balance.trim_limit``, negative values acting as 0) and, for the
 mean, the accumulators of clock t. The increments and the mean are added
@@ -117,16 +116,25 @@ an accumulator of 0. Clears override a pass that would write in the same
 clock:
 
 * every accumulator is cleared in each clock in which the sequencer state
-  is OFF or FAULT, or SOFT_START with the phases not switching, or
-  ``balance.enable`` is 0,
+  is OFF, SOFT_START or FAULT, or ``balance.enable`` is 0,
 * every accumulator is cleared in each clock in which N differs from N of
   the previous clock,
 * the accumulator of phase k is cleared in each clock in which k >= N.
 
-The trims therefore run from the first switching cycle of a soft start,
-where the output current is already whatever the load draws, and a
-resistance mismatch is corrected before the rail reaches its target. In
-SOFT_STOP the trims hold unless N changes, which it does in the
+The trims do not run in SOFT_START. Early in a soft start the output is
+near zero and every pulse sits at ``ton_min`` or is skipped, so a trim
+does not reach the pins, a pass sees no effect of its own trim and the
+accumulators wind up toward the trim limit (at g = 4 a 1.5 A mismatch at
+a 15 A share winds a trim to about 41 LSB in 290 cycles), to land on the
+pins when the clamp lets go. Until the first pass in ON the phases share
+by their resistances alone. Every phase gets the same average duty (the
+ripple canceller sees to that at three, five, six and seven phases), so
+phase k carries the load in inverse proportion to its resistance, and with
+resistances within 20 % of each other a phase carries at most about 20 %
+more than the mean (3 A at a 15 A share). A soft start at the reset rate
+reaches 0.8 V in about 320 us.
+
+In SOFT_STOP the trims hold unless N changes, which it does in the
 first SOFT_STOP clock whenever phases were shed (N returns to the
 populated count, so every accumulator is cleared then). In ON between
 passes (and while
@@ -210,28 +218,50 @@ offsets at two to four phases must be gone well within a dwell.
 Phase current band
 ~~~~~~~~~~~~~~~~~~
 
-Outside the settling times below, the current of every active phase stays
-within B = 10 A of the mean of the active phases, where each current is
-the inductor current averaged over one switching cycle (from one cycle
-start to the next). The band is derived from the phase resistance of the
-reference plant (0.5 mOhm, 2.93 A per duty LSB). Any static duty offset
-between phases of more than 3.4 duty LSB that the trims have not removed
-leaves the band, while every offset up to the trim limit T can be removed.
-The noise in u moves each phase by about 0.14 A per duty LSB of noise
-(Noise in u above), which is 2.8 A standard deviation at three phases,
-where the gain shift doubles the noise in u, so the band sits at more than
-3.5 standard deviations. With a 15 A share at rated load, a phase inside
-the band stays at least 6 A below the default per-phase overcurrent level
-of 31.25 A. The band applies in ON and in SOFT_START while the phases
-switch, in LINEAR with no lockout, and not
+Here a phase current is the inductor current averaged over one master
+carrier cycle (from one ``cycle_start_o`` to the next), the active phases
+are those below the DPWM's active count N of that cycle, and the mean is
+the mean over the active phases. Outside the settling windows below, every
+active phase stays within B_N of the mean, with B_N = 10 A for N of 3 or
+more and B_2 = 14 A (at one phase the band is met trivially).
 
-* within 512 switching cycles after switching starts or N changes (the
-  trims restart from 0 and the balance needs about three of its time
-  constants at N = 3, see below),
-* within 64 switching cycles after a fast mode or its lockout ends,
+The band comes from the phase resistance of the reference plant (0.5 mOhm,
+2.93 A per duty LSB) and the per-phase overcurrent level. A static duty
+offset x between one phase and the others moves that phase by (N - 1) / N
+x 2.93 A from the mean, so at N = 3 any offset above 5.1 duty LSB that the
+trims have not removed leaves the band, while the trims can remove every
+offset up to the trim limit T. A phase inside the band at a 15 A share
+stays at least 6 A below the default per-phase overcurrent level of
+31.25 A (2 A at two phases). The noise in u moves each phase by about
+0.14 A per duty LSB of noise (Noise in u above), and the gain shift
+multiplies the noise in u by the gain factor of the active count. The
+worst case is at two phases, where the canceller is bypassed and the factor
+is 4, so about 40 LSB of noise in u gives about 5.5 A per phase and 3.9 A
+standard deviation between a phase and the mean of two. B_2 sits 3.6
+standard deviations out. At three and four phases the factor is 2 and the
+deviation about 2.4 A (at three phases the canceller's high-pass cuts it
+further), so B = 10 A sits more than four standard deviations out.
+
+The band applies in ON while the phases switch, in LINEAR, and not
+
+* within 512 master cycles after switching starts or N changes (the
+  trims restart from 0 and remove a static offset with a time constant of
+  about 450 cycles at N = 3, so within 512 cycles two thirds of an offset
+  is gone),
+* within 384 master cycles after the later of the end of a fast mode and
+  the end of its lockout (a STEP or RELEASE adds the same on or off time
+  to every phase except where it overlaps a phase's own on-window, which
+  can leave one phase 7 A from the mean, and the trims are frozen while it
+  decays with the 225-cycle time constant of the phase),
 * while the phase manager is dropping a phase (its current is steered to
   zero on purpose),
 * while a fault is latched.
+
+Inside those windows, and in SOFT_START while the phases switch, every
+active phase stays within 20 A of the mean, so
+a fault that builds a circulating current is seen before the per-phase
+overcurrent latches. An overcurrent latch in a test that did not set out
+to cause one is a failure of the band as well.
 
 A balance test can expect, once 4096 cycles have passed since the last
 count change with the load and resistances steady (DCRs within 20 % of

@@ -40,7 +40,8 @@ Sampling point
 
 Everything that decides a cycle of phase k is taken at its *sampling
 point*, the clock in which p_k = L_k - 4, four clocks before the cycle
-start (L_k is the length of the cycle that is ending). These are u, the
+start (L_k is the length of the cycle that is ending). These are u' (the
+output of the ripple canceller below), the
 phase's trim, the active count, ``switching_i`` and ``fault_i``. The
 settings ``dither_en`` and ``toff_min`` are read two clocks later and
 ``ton_min`` three clocks later, so a settings write applies in full to every
@@ -87,59 +88,81 @@ the pattern.
 A ``duty_valid`` strobe in clock t falls in slot s = floor(carrier(t) / 64),
 0 to 7, where carrier(t) is the master carrier in clock t. The canceller is
 *engaged* in clock t when ``switching_i`` is high and the active count N(t)
-is 3, 5, 6 or 7. Its state is:
+is 3, 5, 6 or 7. Its state, all of it cleared by reset, is:
 
 * eight estimates E_0 to E_7, unsigned 21 bits in units of 1/256 duty LSB
-  (E_s = 256 u for a steady u),
+  (E_s is within 8 of 256 u for a steady u),
 * their sum F = E_0 + ... + E_7, exact in 24 bits,
-* the slot s_p and the active count N_p of the previous strobe, and a flag
-  *seeded*, which reset clears.
+* the slot s_p of the previous strobe, and a flag *seeded*.
 
-Every strobe in clock t, with u from ``duty_i`` and slot s, does exactly
-one of the following. E and F are the values before the strobe.
+In every clock in which the canceller is not engaged, or N differs from N
+of the previous clock, seeded is cleared, and a strobe in that clock sees it
+cleared. Every strobe in clock t, with u from ``duty_i`` and slot s, does
+exactly one of the following. E and F are the values before the strobe.
 
-1. The strobe *continues* when seeded is 1, the canceller is engaged,
-   N(t) = N_p and s = (s_p + 1) mod 8. The correction is
+1. Not engaged: u' = u, and the estimates hold.
+2. Engaged with seeded cleared: u' = u, and the strobe reseeds. Every E_i
+   becomes 256 u, F becomes 2048 u, and seeded is set.
+3. Engaged with seeded set: the correction is
 
    .. code-block:: text
 
-      c  = clamp((8 * E_s - F + 1024) >>> 11, -256, 255)
+      c  = clamp((8 * E_s - F + 1024) >>> 11, -256, 255)   if s = (s_p + 1) mod 8
+         = 0                                               otherwise
       u' = sat(u - c, 0, 8191)
 
-   (that is, the deviation of E_s from the mean in duty LSB, rounded to
-   nearest with halves upward). If ``mode_i`` is LINEAR in clock t, the
-   slot's estimate then moves toward the new u,
+   where 8 E_s - F + 1024 is formed exactly (25 bits signed), so c is the
+   deviation of E_s from the mean in duty LSB, rounded to nearest with
+   halves upward. If ``mode_i`` is LINEAR in clock t (which includes the
+   lockout after a fast mode), the slot's estimate then moves toward the
+   new u,
 
    .. code-block:: text
 
-      E_s = E_s - (E_s >> 4) + 16 * u
+      E_s = E_s - ((E_s + 8) >> 4) + 16 * u
 
    and F changes by the same amount. Outside LINEAR the estimates hold
-   (they are frozen while a fast mode drives the pins).
-2. Any other strobe gives u' = u and reseeds: every E_i becomes 256 u, F
-   becomes 2048 u, and seeded becomes 1 if the canceller is engaged in
-   clock t and 0 otherwise.
+   (they are frozen while a fast mode drives the pins). A strobe in an
+   unexpected slot (a late, early or missing strobe before it) thus goes
+   out uncorrected once but still updates its own slot.
 
-In both cases s_p becomes s and N_p becomes N(t). The new estimates are in
-place before the next strobe can arrive (strobes are at least 64 clocks
-apart). The estimate never wraps. E_s stays within 0 to 256 x 8191 +
-15 because u is at most 8191, so E_s - (E_s >> 4) + 16 u cannot exceed
-that bound.
+In every case s_p becomes s. The new estimates and the correction for the
+next slot are in place eight clocks after the strobe. The compensator
+strobes once per decimated sample, at least 64 clocks apart, and the DPWM
+asserts that spacing. No estimate wraps. E_s stays within 0 to
+256 x 8191 + 7, because E - ((E + 8) >> 4) + 16 u cannot leave that range
+for any u from 0 to 8191, and F stays below 2^24.
 
-The duty register holds u', and every rule below that reads u reads u'.
-Because the correction of a strobe depends only on state that was in place
-before it, the canceller adds no clock between a strobe and the cycles that
-use it. A count change, a stop, a fault that stops switching or a missing or
-early strobe therefore restarts the estimates from the present u, and the
+The duty register holds u', and every rule below (and the sampling point
+above) that reads u reads u'. The correction of a strobe depends only on
+state that was in place before it, so the canceller adds no clock between a
+strobe and the cycles that use it. A count change, a stop or a fault that
+stops switching restarts the estimates from the present u, and the
 canceller is bypassed at one, two, four and eight phases, so those counts
 see exactly the u of the compensator.
 
-For example, at N = 3 with a steady pattern of u = 540, 552, 560, 548,
-536, 528, 532, 536 in slots 0 to 7, the estimates settle at 256 times those
-values, the mean is 541.5, and slot 2 gets c = round(18.5) = 19, so u' =
-541 in every slot once the estimates have settled. The estimates move by
-1/16 of the remaining error per carrier cycle, so a pattern is learnt with
-a time constant of about 16 carrier cycles (21 us).
+For example, at N = 3 with a steady pattern of u = 540, 552, 561, 548,
+536, 528, 532, 536 in slots 0 to 7, the mean is 541.625. The estimates
+settle within 8 of 256 times those values, slot 2 gets c = 19 (561 -
+541.625 = 19.375) and slot 0 gets c = -2 (-1.625), so u' = 542 in every
+slot once the estimates have settled, whichever slot the reseed fell in.
+The estimates move by 1/16 of the remaining error per carrier cycle, so a
+pattern is learnt with a time constant of about 16 carrier cycles (21 us).
+
+Seen from the loop, the canceller is linear and time-invariant at the
+strobe rate while it is engaged, with u' = (1 - C) u and
+
+.. code-block:: text
+
+   C(z) = (1/16) (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (15/16) z^-8)
+
+at 6 MHz. It notches every multiple of 750 kHz (within about 7.5 kHz) and
+passes DC unchanged. Near the loop crossover it changes the gain by about
++0.24 dB and the phase by less than 0.1 degree. Below about 7.5 kHz it
+adds a lead of 3.5 strobes, so a ramp of r duty LSB per strobe reaches the
+phases as u + 3.5 r, which is the mean of the carrier cycle. Target 1 is
+measured at u, before the canceller. The loop margins at three, five, six
+and seven phases include it (see Compensator).
 
 Duty latch, dither and clamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
