@@ -593,75 +593,52 @@ the report is saved as ``build/syn/synth_timing.rpt``.
 Layout
 ------
 
-The whole block is 46,700 cells after ``make synth``, which is past the
-40,000 cells that we take through the layout flow in one piece. ``make
-pnr`` therefore lays out each unit of ``bvr_top`` alone, from the same
-``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``. The unit's
-module name is passed as ``BVR_DESIGN`` and becomes the flow's top, and the
-flow reads the whole file list, so a unit run contains every module below
-the unit.
+``make pnr`` lays the whole block out flat with the stock flow
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk``), from the
+same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``, with
+its work folders under ``build/pnr/`` and the flow's output in
+``build/pnr/flow.log``. The flow runs with ``PNR_CORES`` threads (4 by
+default) under ``nice`` and an empty ``MAKEFLAGS``, because the flow's own
+``Makefile`` stops after the floorplan on result files that no rule makes
+when it runs under ``-j`` or ``-k``. A layout of this block takes a few
+hours and up to about 15 GB of memory, so we start it on a copy of the
+tree and keep other builds small while it runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 35 65
 
-   * - Unit
-     - Modules below it
-   * - ``bvr_dpwm``
-     - eight ``bvr_dpwm_channel``
-   * - ``bvr_i2c_target``
-     - two ``bvr_i2c_filter``, each with a ``bvr_sync``
-   * - ``bvr_telemetry``
-     - ``bvr_telemetry_channel``
-   * - ``bvr_compensator``, ``bvr_current_balance``, ``bvr_step_detector``,
-       ``bvr_fast_seq``, ``bvr_regfile``, ``bvr_protection``,
-       ``bvr_phase_mgr``, ``bvr_power_seq``, ``bvr_load_line``,
-       ``bvr_ref_gen``, ``bvr_front_end``, ``bvr_coef_bank``
-     - none
+   * - Setting
+     - Value and reason
+   * - ``CORE_UTILIZATION``
+     - 40 %, which leaves room for the buffers of the timing repair and
+       the hold fixes at the fast corner
+   * - ``PLACE_DENSITY``
+     - 0.60
+   * - ``CORNERS``
+     - ``WC BC``, so the repairs after placement, clock tree synthesis and
+       global routing see both corners
 
-``PNR_UNITS`` in the ``Makefile`` lists the units, largest first. A new
-unit, or a module that a unit gains, needs no change to the flow, but a
-new instance in ``bvr_top`` must be added to ``PNR_UNITS``. The logic of
-``bvr_top`` itself is not laid out. It is the reset synchronizer, the
-``en_i`` synchronizer and the pin registers of ``vref_o``, ``pgood_o`` and
-``fault_o``, 17 flip-flops with no logic between them.
-
-Each unit's ports get the block's pin budgets (see Synthesis). Note that a
-path from one unit into another is timed in two halves, and the output
-budget of the first unit and the input budget of the second add up to only
-1,040 ps of the 2,604 ps period, so each half may take up to 2,084 ps.
-Units that pass therefore do not show that such a path meets timing after
-layout. It is timed whole only by ``make synth``, before placement.
-
-``PNR_JOBS`` flows run at once (2 by default), each under ``nice`` with
-``PNR_CORES`` threads (3 by default). The flow's own ``Makefile`` is run
-with an empty ``MAKEFLAGS``, because under ``-j`` or ``-k`` it stops after
-the floorplan on result files that no rule makes. The work folders are
-``build/pnr/<unit>/`` and the flow's output is ``build/pnr/<unit>/flow.log``.
-For example, ``make pnr PNR_UNITS=bvr_i2c_target`` lays out one unit.
-
-When the flows have ended, ``syn/pnr_report.py`` reads every unit. It
-takes the router's DRC count from the metrics of the routing step
+When the flow has ended, ``syn/pnr_report.py`` reads the result. It takes
+the router's DRC count from the metrics of the routing step
 (``5_2_route.json``), which must equal the number of violations listed in
 ``5_route_drc.rpt``. It then runs ``syn/pnr_report.tcl`` in OpenROAD, which
 loads the final database with its SDC and the extracted parasitics
 (``6_final.spef``) at the WC (SS Liberty) and BC (FF Liberty) corners. The
-script counts the cells without fill and tap cells, their area and the
-signal nets that have no wire, and reports the worst setup and hold slack
-of every path group at each corner, the reset's recovery and removal
-checks included. The table goes to ``build/pnr/pnr.rpt`` and the
-OpenROAD output to ``build/pnr/<unit>/pnr_report.log``. The target fails
-on a missing file or figure, an OpenROAD error, a negative setup or hold
-slack at either corner, a router DRC violation or an unrouted net. For a
-negative slack it names the worst path's start and end points, its slack
-and the number of cells on it, and the full path is in the unit's
-``pnr_report.log``.
+Tcl script counts the cells without fill and tap cells, their area and the
+core area, counts the signal nets that have no wire, and reports the worst
+setup and hold slack of every path group at each corner, the reset's
+recovery and removal checks included, followed by the worst path in full.
+The report goes to ``build/pnr/pnr.rpt`` and the OpenROAD output to
+``build/pnr/pnr_report.log``. The target fails on a missing file or
+figure, an OpenROAD error, a negative setup or hold slack at either
+corner, a router DRC violation or an unrouted net.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-No unit of the present design has been through the whole flow yet, so
-``make pnr`` has no result here and the layout requirement is unmet.
+No flat layout of the present design has finished yet, so ``make pnr``
+has no result here.
 
 Gate-level simulation
 ---------------------

@@ -1,4 +1,4 @@
-# Figures of one routed unit at each corner, read by syn/pnr_report.py
+# Figures of the routed block at each corner, read by syn/pnr_report.py
 
 set results $::env(RESULTS_DIR)
 
@@ -28,6 +28,8 @@ foreach inst [$block getInsts] {
 }
 puts [format "cells %d" $cells]
 puts [format "area %.3f" $area]
+set core [$block getCoreArea]
+puts [format "core_area %.3f" [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]]
 
 # Signal nets with two or more pins and no wire
 set unrouted 0
