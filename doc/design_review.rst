@@ -20,7 +20,11 @@ integer copy of the detector and the sequencer with an averaged plant: rows
 Y and Z on the follow-on STEP, row AA on the limits during a hold (it also
 reopened row M), and rows AC to AE on the phase floor and the protection
 defaults. Row AB is the case that the row AA fix leaves open, and row AF
-came from the top-level runs of the merged design. A covering
+came from the top-level runs of the merged design. Rows AG to AN come from
+one independent review of its fix (the ripple canceller of the DPWM), of
+the balance trims in soft start and of the phase current band, which read
+only the requirements and the changed sections and worked the rules
+through a bit-level copy of the canceller. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -612,3 +616,100 @@ not pass yet. Test names are written as area/test.
      - current_balance/share_counts (the trims are as specified),
        top/rated_step_3ph, top/balance_long_run_n3, top/load_sweep,
        top/false_trigger_4ph, top/step_during_slew_shed (known issues)
+   * - AG
+     - The band's settling windows hide the row AF fault. With duty
+       offsets of 10 to 20 LSB between phases, a phase at a 15 A share
+       reaches the 31.25 A trip 73 to 182 cycles after switch-on or a
+       count change, inside the 512-cycle window, and the latched fault
+       then turns the band off. A test that breaks the canceller never
+       sees the band fail.
+     - medium
+     - Inside the windows, and in SOFT_START while switching, every
+       active phase stays within 20 A of the mean, and an overcurrent
+       latch in a test that did not set out to cause one fails the band.
+     - the phase current band in every top-level test
+   * - AH
+     - 64 cycles after a fast mode is too short. N = 3 at 1.2 V with a
+       51-count pulse and STEP over carrier clocks 0 to 128: phase 0's
+       own on-window lies inside STEP, so it gains 77 counts against 128
+       for the others, and ends 7.1 A below the mean. With the trims
+       frozen it is still 5.2 A off after 64 cycles.
+     - medium
+     - The window after the later of a fast-mode end and its lockout end
+       is 384 cycles, in which 7.1 A decays to 1.3 A.
+     - the phase current band in top/step_grid_*, top/repetitive_*
+   * - AI
+     - The band's reasoning was wrong in three places: 512 cycles are not
+       three balance time constants at N = 3, a one-phase offset at N = 3
+       leaves the band only above 5.1 LSB, and the noise case was taken at
+       three phases, where the canceller cuts it, while two and four
+       phases, where it is bypassed, were not assessed.
+     - low
+     - The band is restated per count (10 A at three or more phases,
+       14 A at two, where the gain factor 4 gives about 3.9 A standard
+       deviation between a phase and the mean), with the offsets and the
+       window reasoning corrected.
+     - the phase current band in top/rated_step_2ph, top/balance_long_run_*
+   * - AJ
+     - One late strobe discards the learnt pattern. Strobes at carrier
+       64 j + 63, one arrives a clock late in slot s_p + 2 and reseeds, and
+       the next lands in slot s_p and reseeds again. The phases fall back
+       to the uncancelled offsets for about 57 cycles, a 3.4 A excursion.
+       A stop with no strobe while stopped also let old estimates continue.
+     - medium
+     - Reseed only when the canceller becomes engaged or N changes, which
+       now clears the seeded flag in the clock itself. A strobe outside
+       the expected slot goes out uncorrected once and updates its own
+       slot. The DPWM asserts a strobe spacing of 64 clocks or more.
+     - dpwm unit tests of out-of-slot strobes, stops and count changes
+   * - AK
+     - The worked example was wrong. With the floored update E - (E >> 4)
+       + 16 u an estimate settles at 256 u from below but at 256 u + 15
+       from above, so with the reseed in slot 0 slot 2 got c = 18 and the
+       phases saw 541 and 542, a 2.9 A offset.
+     - low
+     - The update rounds, E - ((E + 8) >> 4) + 16 u, a dead band of 8/256
+       LSB either way. The example now has a mean that is not a half and
+       gives u' = 542 in every slot from every seed slot in a bit-level
+       model.
+     - the dpwm unit test of the worked example from every seed slot
+   * - AL
+     - The canceller is a loop element that the documents did not state.
+       At the strobe rate it is u' = (1 - C) u, +0.24 dB and under 0.1
+       degree at 85 kHz, a lead of 3.5 strobes below 7.5 kHz and a notch
+       at every multiple of 750 kHz, at three, five, six and seven phases
+       only. Measured at u', target 1 would fail.
+     - low
+     - The response is stated with the canceller. Target 1 is measured at
+       u. The design script includes the canceller in the margins at the
+       counts where it is engaged, and a closed-loop run at three and
+       seven phases measures the margin.
+     - compensator/default_design, compensator/freq_response,
+       top/loop_gain_3ph, top/loop_gain_7ph
+   * - AM
+     - Trims run in soft start (as first proposed) with every pulse at
+       ``ton_min`` or skipped. The trim does not reach the pins, so passes
+       integrate without feedback. At g = 4 a 1.5 A mismatch at a 15 A
+       share winds a trim to 41 LSB in 290 cycles, which lands on the
+       pins when the clamp lets go.
+     - low
+     - The trims stay off in SOFT_START. The specification states why and
+       bounds the phase currents until the first pass by the resistance
+       mismatch (about 20 % of the share), with equal average duty from
+       the canceller.
+     - current_balance unit tests (accumulators cleared in SOFT_START),
+       top/rated_step_3ph (soft start at three phases)
+   * - AN
+     - Points where two correct implementations would differ: the width
+       of 8 E_s - F + 1024, whether estimates are in place for an early
+       strobe, whether seeded clears without a strobe, whether lockout
+       counts as LINEAR, which u the sampling point reads, the reset
+       values, and the averaging and the active set of the band.
+     - low
+     - Each is stated: 25 bits signed, in place eight clocks after a
+       strobe with a spacing assertion, seeded cleared in the clock
+       itself, lockout is LINEAR, the sampling point reads u', every
+       canceller register is reset, and the band averages each phase over
+       the master carrier cycle with the active count of that cycle.
+     - dpwm unit tests and the top-level canceller model in the pulse
+       check
