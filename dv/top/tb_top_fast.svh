@@ -306,9 +306,66 @@ typedef struct {
   real peak_phase;
   real peak_total;
   int tristate_clocks;
+  int sample_peak;
+  int sample_phase;
   bit faulted;
   fault_cause_t first_cause;
 } step_result_t;
+
+// Largest current sample at the pins while a step case runs
+bit sample_watch_on = 1'b0;
+int sample_watch_peak = 0;
+int sample_watch_phase = 0;
+
+always @(negedge clk) begin
+  if (sample_watch_on && rst_n) begin
+    for (int k = 0; k < NumPhases; k++) begin
+      if (isense_valid[k] === 1'b1 && int'(isense_data[k]) > sample_watch_peak) begin
+        sample_watch_peak = int'(isense_data[k]);
+        sample_watch_phase = k;
+      end
+    end
+  end
+end
+
+task automatic end_sample_watch(inout step_result_t result);
+  sample_watch_on = 1'b0;
+  result.sample_peak = sample_watch_peak;
+  result.sample_phase = sample_watch_phase;
+endtask
+
+// Per-phase overcurrent level in force, read through the pins
+int oc_phase_level_read = CfgDefault.prot.oc_phase_level;
+
+task automatic read_oc_phase_level();
+  logic [15:0] value;
+  reg_read(AddrOcPhase, value);
+  oc_phase_level_read = int'(value[7:0]);
+endtask
+
+// With fast mode on no sample of a rated step and its recovery may reach the
+// per-phase level, so a recovery never spends any of the debounce
+task automatic check_sample_peak(input step_result_t result, input string what);
+  check(result.sample_peak < oc_phase_level_read, $sformatf(
+        "%s: phase %0d current sample %0d (%.3f A) reaches the per-phase OC level %0d", what,
+        result.sample_phase, result.sample_peak, result.sample_peak * 0.125,
+        oc_phase_level_read));
+endtask
+
+// Largest sample of a list of cases, to the log and to step_worst.txt
+task automatic note_sample_peak(input step_result_t results[$], input string pass,
+                                input int file);
+  int worst;
+  if (results.size() == 0) return;
+  worst = 0;
+  foreach (results[i]) if (results[i].sample_peak > results[worst].sample_peak) worst = i;
+  note($sformatf(
+       "largest current sample, fast %s: %0d (%.3f A) on phase %0d, %.0f A step at position %0d, per-phase OC level %0d",
+       pass, results[worst].sample_peak, results[worst].sample_peak * 0.125,
+       results[worst].sample_phase, results[worst].amps, results[worst].position,
+       oc_phase_level_read));
+  if (file != 0) $fdisplay(file, "sample_peak_%s_code %0d", pass, results[worst].sample_peak);
+endtask
 
 task automatic run_step_case(input real base, input real amps, input int position,
                              output step_result_t result, input real release_slew = ReleaseSlew);
@@ -326,6 +383,8 @@ task automatic run_step_case(input real base, input real amps, input int positio
   result.peak_phase = 0.0;
   result.peak_total = 0.0;
   result.tristate_clocks = 0;
+  result.sample_peak = 0;
+  result.sample_phase = 0;
   result.faulted = 1'b0;
   result.first_cause = '0;
   settle_output(200, $sformatf("before the %.0f A step", amps), baseline);
@@ -335,6 +394,9 @@ task automatic run_step_case(input real base, input real amps, input int positio
   mask    = populated_mask();
   rises   = pins_fast_rises;
   entries = step_entries;
+  sample_watch_peak = 0;
+  sample_watch_phase = 0;
+  sample_watch_on = 1'b1;
   u_plant.step_load(base + amps, StepSlew);
   v_min = baseline;
   repeat (StepWindowClocks) begin
@@ -355,6 +417,7 @@ task automatic run_step_case(input real base, input real amps, input int positio
   result.undershoot_mv = (baseline - v_min) * 1e3;
   result.entries = int'(step_entries - entries);
   if (result.faulted) begin
+    end_sample_watch(result);
     u_plant.set_load(base);
     return;
   end
@@ -365,6 +428,7 @@ task automatic run_step_case(input real base, input real amps, input int positio
     wait_clocks(StepWindowClocks);
   end
   if (fault !== 1'b1) settle_output(200, $sformatf("after the %.0f A release", amps), ignored);
+  end_sample_watch(result);
 
   // A fault in the recovery or on the way back counts for the case too
   if (fault === 1'b1) begin
@@ -391,7 +455,7 @@ task automatic print_step_table(input string title, input step_result_t with_fas
   file = $fopen({out_dir, "/", file_name}, "w");
   note(title);
   line = {"  amps  pos  detect_ns  entries  step_clocks  under_on_mv  under_off_mv    cut_%",
-          "  phase_on_a  total_on_a  phase_off_a  total_off_a"};
+          "  phase_on_a  total_on_a  phase_off_a  total_off_a  sample_on  sample_off"};
   $display("%s", line);
   if (file != 0) $fdisplay(file, "# %s\n#%s", title, line);
   foreach (with_fast[i]) begin
@@ -400,13 +464,14 @@ task automatic print_step_table(input string title, input step_result_t with_fas
     off.undershoot_mv = -1.0;
     off.peak_phase = -1.0;
     off.peak_total = -1.0;
+    off.sample_peak = -1;
     off.faulted = 1'b0;
     if (i < without_fast.size()) off = without_fast[i];
     if (off.undershoot_mv > 0.0) cut = 100.0 * (1.0 - with_fast[i].undershoot_mv / off.undershoot_mv);
     if (off.faulted)
       mark = off.first_cause.uv ? "uv" : (off.first_cause.oc_total || off.first_cause.oc_phase) ? "oc" : "ft";
     line = $sformatf(
-        "  %4.0f  %3d  %9.1f  %7d  %11d  %11.2f  %10.2f%s  %7.1f  %10.1f  %10.1f  %11.1f  %11.1f",
+        "  %4.0f  %3d  %9.1f  %7d  %11d  %11.2f  %10.2f%s  %7.1f  %10.1f  %10.1f  %11.1f  %11.1f  %9d  %10d",
         with_fast[i].amps,
         with_fast[i].position,
         with_fast[i].detect_ns,
@@ -419,7 +484,9 @@ task automatic print_step_table(input string title, input step_result_t with_fas
         with_fast[i].peak_phase,
         with_fast[i].peak_total,
         off.peak_phase,
-        off.peak_total
+        off.peak_total,
+        with_fast[i].sample_peak,
+        off.sample_peak
     );
     $display("%s", line);
     if (file != 0) $fdisplay(file, "%s", line);
@@ -570,12 +637,14 @@ task automatic test_step_grid();
   start_rail(ok);
   check(ok, "rail did not reach ON");
   if (vid != BootVid) move_vid(vid);
+  read_oc_phase_level();
   wait_us(50);
   note($sformatf("%0d phases at VID %0d, %0d cases", phases, vid, amps.size()));
 
   foreach (amps[i]) begin
     run_step_case(base, amps[i], positions[i], result, release_slew);
     with_fast.push_back(result);
+    check_sample_peak(result, $sformatf("%.0f A step at position %0d", amps[i], positions[i]));
     if (result.faulted) recover_from_fault(result, recoveries);
     if (recoveries > MaxRecoveries) break;
     check(result.detect_ns >= 0.0, $sformatf(
@@ -658,8 +727,10 @@ task automatic test_step_grid();
     $fdisplay(file, "peak_total_on_a %.1f", worst_total[0]);
     if (!fast_only) $fdisplay(file, "peak_phase_off_a %.1f", worst_phase[1]);
     if (!fast_only) $fdisplay(file, "peak_total_off_a %.1f", worst_total[1]);
-    $fclose(file);
   end
+  note_sample_peak(with_fast, "on", file);
+  note_sample_peak(without_fast, "off", file);
+  if (file != 0) $fclose(file);
 endtask
 
 // Step from shed phases
@@ -685,6 +756,7 @@ task automatic test_step_from_shed();
   else active = CfgDefault.phase.min_active;
   start_rail(ok);
   check(ok, "rail did not reach ON");
+  read_oc_phase_level();
 
   for (int pass = 0; pass < 2; pass++) begin
     if (pass == 1) set_fast_enable(1'b0);
@@ -696,6 +768,8 @@ task automatic test_step_from_shed();
       run_step_case(3.0, amps, positions[i], result);
       if (pass == 0) begin
         with_fast.push_back(result);
+        check_sample_peak(result, $sformatf("step from shed phases at position %0d",
+                                            result.position));
         check(result.detect_ns >= 0.0 && result.detect_ns <= DetectLimitNs, $sformatf(
               "step from shed phases at position %0d: fast mode at %.1f ns", result.position,
               result.detect_ns));
@@ -721,6 +795,8 @@ task automatic test_step_from_shed();
           "step from shed phases at position %0d: undershoot cut %.1f %%", with_fast[i].position,
           cut));
   end
+  note_sample_peak(with_fast, "on", 0);
+  note_sample_peak(without_fast, "off", 0);
 endtask
 
 // Steady state and a rated load step at one populated count
