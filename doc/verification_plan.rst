@@ -387,6 +387,30 @@ any fault fails the test.
        20 us after, target 3 from that state
      - top/step_from_shed (``phase.min_active`` written to 2),
        top/step_from_shed_1ph (the default floor of 1)
+   * - With fast mode on, no current sample of any phase at the pins
+       reaches the per-phase overcurrent level in force (read from
+       ``OC_PHASE``, 250 at reset) from the start of a rated step to the
+       end of the settling after the return at 40 A/us. A sample equal to
+       the level fails, so a recovery uses none of the debounce. Every case
+       of the grids and of the steps from shed phases is judged, at every
+       position the test runs
+     - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2,
+       top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large,
+       top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
+       top/step_positions_boot, top/step_from_shed,
+       top/step_from_shed_1ph (known issue for its cut, not for this check)
+   * - Rated release to 0 A at 400 A/us, 120 A at eight phases and 60 A at
+       four, at 0.6 and 1.2 V, with phase management off, at positions 3,
+       7, 11 and 15 after a conversion, with fast mode on and then with
+       ``fast.enable`` written to 0: with fast mode on no cause latches and
+       the output stays at or below the OV level in force (read from
+       ``OV``), with fast mode off no STEP or RELEASE. The overshoot above
+       the setpoint and the lowest phase current are recorded for both.
+       Only these four corners ran, at seed 1. Other populated counts,
+       partial releases, releases from shed phases and other positions and
+       seeds were not run
+     - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2,
+       top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
    * - Closed-loop steady state at every populated count from 1 to 8 with
        phase management off: over 1,000 switching cycles at a quarter of
        rated load and at rated load, the average within 1 LSB of the
@@ -494,6 +518,70 @@ counts come from the 100,000-sample tests.
        overcurrent after 23,218 samples
      - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
        (known issue)
+
+The figures below were read from the logs of ``python3 dv/run_tests.py
+--no-coverage`` runs of the tests named, on a later tree than the table
+above, whose rows were not run again for them. Every test named passed
+except top/step_from_shed_1ph, which failed on its undershoot cut (18.4 %,
+21.6 % and 28.1 % against the lower bound from its ``oc_phase`` trips)
+and not on the sample check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 30 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Largest current sample of any phase in a rated step and its
+       recovery, fast mode on (off in parentheses)
+     - below 250
+     - 222, 27.75 A (250) at 8 phases, 1.2 V, 120 A. 185 (241) at 8
+       phases, 0.6 V, 120 A. 189 (228) and 186 (232) at 4 phases, 60 A,
+       1.2 and 0.6 V. 88 (125) and 86 (99) at 8 phases, 40 A, 1.2 and
+       0.6 V. 141 from 60 A at boot. 130 (255) from two active phases and
+       143 (255) from one
+     - top/step_grid_*, top/step_positions_boot, top/step_from_shed,
+       top/step_from_shed_1ph
+   * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
+       four positions, fast mode on and off
+     - 156.25 mV with fast mode on
+     - 142.4 mV (227.9 LSB) on and 148.2 mV (237.1 LSB) off at 0.6 V.
+       95.5 mV (152.7 LSB) on and 112.2 mV (179.4 LSB) off at 1.2 V
+     - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2
+   * - Release overshoot above the setpoint, 60 A at 4 phases, largest of
+       four positions, fast mode on and off
+     - 156.25 mV with fast mode on
+     - 83.9 mV (134.2 LSB) on and 80.7 mV (129.1 LSB) off at 0.6 V.
+       55.2 mV (88.4 LSB) on and 61.2 mV (97.9 LSB) off at 1.2 V
+     - top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
+   * - Cut of the release overshoot by fast mode, range over the four
+       positions
+     - none
+     - 2.8 % to 4.9 % at 8 phases, 0.6 V. 14.9 % to 24.0 % at 8 phases,
+       1.2 V. -4.0 % to 1.9 % at 4 phases, 0.6 V, where fast mode gives
+       the higher overshoot at two of the four positions. 5.8 % to 22.9 %
+       at 4 phases, 1.2 V
+     - top/release_rated_*
+   * - Lowest phase current in a rated release, fast mode on and off
+     - none
+     - -13.0 A and -15.1 A at 8 phases, 0.6 V. -16.0 A and -20.1 A at 8
+       phases, 1.2 V. -17.4 A and -14.1 A at 4 phases, 0.6 V. -15.2 A
+       and -16.0 A at 4 phases, 1.2 V
+     - top/release_rated_*
+
+No release case latched a fault, with fast mode on or off. At 0.6 V
+RELEASE ran for 944 to 1023 clocks, at or near ``fast.release_max_clocks``
+(1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
+inductor total of eight phases needs to fall by 120 A at 0.6 V. A run of
+top/release_rated_8ph_0v6 with ``+TRACE=8`` shows the first case leaving
+RELEASE with about 18 A still in the inductors and the overshoot peaking
+about 200 clocks later, with the linear loop pulsing again. At eight
+phases and 0.6 V, 4 to 7 STEP entries followed in the recovery of each
+release, with the load at 0 A and the output still above the setpoint,
+because the sink current pulls the output down as fast as a load step
+does.
 
 Whole block at the top level
 ----------------------------

@@ -35,6 +35,8 @@ Files
      - Load-step, slew, relock, repetitive-step and false-trigger tests
    * - ``tb_top_balance.svh``
      - Balance, load-line and phase-management tests with their models
+   * - ``tb_top_release.svh``
+     - Rated-release test
    * - ``../common/bvr_tb_i2c_ctrl.sv``
      - I2C controller on a wired-AND bus with a modeled pull-up. It honours
        clock stretching and checks the target's SDA set-up, hold and
@@ -494,12 +496,44 @@ worst figures in ``step_worst.txt``. Every case also gets a line starting
 with ``peak current`` with the largest phase and total current for fast
 mode on and off.
 
+From the start of the ramp to the end of the settling after the return,
+the case also keeps the largest current sample of any phase as it reaches
+the pins (``isense_data_i`` with its strobe). The grids and
+``step_from_shed`` read the per-phase level in force from ``OC_PHASE``
+after start-up, and with fast mode on every case must keep its largest
+sample below that level. A sample equal to the level fails too, although
+the protection counts only samples beyond it, because a rated recovery
+should not use any of the debounce. The largest sample of each test, with
+fast mode on and off, is printed on a line starting with ``largest current
+sample`` and goes into the ``sample_on`` and ``sample_off`` columns of the
+table.
+
 The grids take their cases from plusargs: ``+PHASES``, ``+VID``, ``+AMPS``
 (a comma-separated list) and ``+POSITIONS`` (how many positions, spread
 evenly over the sample period, so 4 gives 3, 7, 11 and 15).
 ``step_from_shed`` sheds the rail to ``+ACTIVE`` phases at 3 A with a
 16-cycle dwell and drop time-out, puts the dwell back and steps by 40 A
 from there.
+
+Rated releases
+~~~~~~~~~~~~~~
+
+``release_rated`` (``tb_top_release.svh``) takes the load from rated
+(15 A per populated phase) to 0 A at 400 A/us, with phase management off,
+at ``+PHASES`` and ``+VID``. Before each release the load climbs back to
+rated at 2 A/us and the output settles. The release then starts at one of
+the positions 3, 7, 11 and 15 after a conversion, as in the load steps.
+The four positions run with fast mode on and then again with
+``fast.enable`` written to 0. Over the 20 us after the release and the
+settling that follows, the case records the highest output above the
+setpoint (in mV and ADC LSB), the lowest inductor current of any populated
+phase, and the RELEASE and STEP entries. With fast mode on no cause may
+latch and the overshoot must stay at or below the OV level read from
+``OV``. With fast mode off a fault is allowed, the rail restarts, and an
+overshoot up to an OV trip is a lower bound of what the linear loop alone
+would give, because the OV hold pulls the phases low at least as hard.
+No fast mode may be seen with ``fast.enable`` at 0. The table goes to the
+log and ``release.txt``, and the worst figures to ``release_worst.txt``.
 
 ``rated_step`` runs one populated count with phase management off. Rated
 load is 15 A per populated phase. The output is measured over 1,000
