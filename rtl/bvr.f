@@ -13,6 +13,7 @@ rtl/bvr_ref_gen.sv
 rtl/bvr_power_seq.sv
 rtl/bvr_protection.sv
 rtl/bvr_dpwm_channel.sv
+rtl/bvr_dpwm_ripple.sv
 rtl/bvr_dpwm.sv
 rtl/bvr_current_balance.sv
 rtl/bvr_load_line.sv

@@ -1,7 +1,8 @@
 // Multiphase DPWM.
 // A free-running 512-count carrier sets the switching-cycle boundary, and the duty register keeps
-// the latest compensator output. The active count selects each phase's offset from the constant
-// table, and eight channels turn carrier, duty and offset into the tri-state PWM pins.
+// the latest compensator output after the ripple canceller. The active count selects each
+// phase's offset from the constant table, and eight channels turn carrier, duty and offset into
+// the tri-state PWM pins.
 module bvr_dpwm
   import bvr_pkg::*;
 (
@@ -29,6 +30,7 @@ module bvr_dpwm
 
 count_t carrier_q, carrier_d;
   logic cycle_start_q, cycle_start_d;
+  duty_t corrected_duty;
   duty_t duty_q, duty_d;
   offset_row_t offset_target;
   phase_mask_t active_mask;
@@ -38,8 +40,21 @@ count_t carrier_q, carrier_d;
   assign carrier_d = carrier_q + count_t'(1);
   assign cycle_start_d = carrier_d == '0;
 
+  // Ripple canceller
+  bvr_dpwm_ripple u_ripple (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .carrier_i     (carrier_q),
+      .duty_valid_i  (duty_valid_i),
+      .duty_i        (duty_i),
+      .active_count_i(active_count_i),
+      .mode_i        (mode_i),
+      .switching_i   (switching_i),
+      .duty_o        (corrected_duty)
+  );
+
   // Duty register. Channels read the next value, so a strobe counts in its own clock.
-  assign duty_d = duty_valid_i ? duty_i : duty_q;
+  assign duty_d = duty_valid_i ? corrected_duty : duty_q;
 
   // Offsets and masks
   always_comb begin
