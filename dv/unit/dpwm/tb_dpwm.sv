@@ -8,6 +8,8 @@ module tb_dpwm;
   localparam bit StopAtFirstFailure = 1'b1;
   localparam int Period = 512;
   localparam int Lead = 4;
+  localparam int StrobeSpacing = 64;
+  localparam int SlotClocks = 64;
   localparam int DefaultWatchdog = 3_000_000;
 
   int clock_count;
@@ -33,6 +35,7 @@ module tb_dpwm;
   phase_mask_t model_oe;
   phase_mask_t model_phase_start;
   logic model_cycle_start;
+  duty_t model_duty;
 
   bvr_dpwm dut (
       .clk_i         (clk),
@@ -54,21 +57,22 @@ module tb_dpwm;
   );
 
   tb_dpwm_model model (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .duty_valid  (duty_valid),
-      .duty        (duty),
-      .trim        (trim),
-      .active_count(active_count),
-      .mode        (mode),
-      .switching   (switching),
-      .fault       (fault),
-      .hold_low    (hold_low),
-      .pwm         (model_pwm),
-      .oe          (model_oe),
-      .phase_start (model_phase_start),
-      .cycle_start (model_cycle_start)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .duty_valid   (duty_valid),
+      .duty         (duty),
+      .trim         (trim),
+      .active_count (active_count),
+      .mode         (mode),
+      .switching    (switching),
+      .fault        (fault),
+      .hold_low     (hold_low),
+      .pwm          (model_pwm),
+      .oe           (model_oe),
+      .phase_start  (model_phase_start),
+      .cycle_start  (model_cycle_start),
+      .duty_register(model_duty)
   );
 
   initial clk = 1'b0;
@@ -101,6 +105,14 @@ module tb_dpwm;
       "switching": test_switching();
       "reset": test_reset();
       "random", "random_seed2", "random_seed3": test_random();
+      "ripple_example": test_ripple_example();
+      "ripple_reseed": test_ripple_reseed();
+      "ripple_stop": test_ripple_stop();
+      "ripple_freeze": test_ripple_freeze();
+      "ripple_slot": test_ripple_slot();
+      "ripple_saturation": test_ripple_saturation();
+      "ripple_bypass": test_ripple_bypass();
+      "ripple_random", "ripple_random_seed2": test_ripple_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

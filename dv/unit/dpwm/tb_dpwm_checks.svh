@@ -47,6 +47,7 @@ int checked_pulses;
 int checked_gaps;
 int trace_from = -1;
 int trace_to = -1;
+int last_strobe = -1_000_000;
 
 task automatic clear_logs();
   for (int k = 0; k < NumPhases; k++) begin
@@ -88,6 +89,9 @@ always @(posedge clk) begin
     end
     if (phase_start !== model_phase_start) begin
       fail($sformatf("phase_start_o=%b, model %b", phase_start, model_phase_start));
+    end
+    if (dut.duty_q !== model_duty) begin
+      fail($sformatf("duty register %0d, model u' %0d", dut.duty_q, model_duty));
     end
 
     // Edges, minimum times and the fault rule. An edge seen in this clock was decided in the
@@ -159,7 +163,10 @@ task automatic wait_carrier(int position);
   while ((clock_count % Period) != position) @(negedge clk);
 endtask
 
+// The compensator strobes at least 64 clocks apart, and the DPWM asserts it
 task automatic strobe_duty(int value);
+  while (clock_count - last_strobe < StrobeSpacing) @(negedge clk);
+  last_strobe = clock_count;
   duty_valid = 1'b1;
   duty = duty_t'(value);
   @(negedge clk);
@@ -170,6 +177,7 @@ endtask
 task automatic apply_reset();
   @(negedge clk);
   rst_n = 1'b0;
+  last_strobe = -1_000_000;
   wait_clocks(3);
   rst_n = 1'b1;
 endtask
@@ -177,6 +185,7 @@ endtask
 task automatic start_switching(int count, int value);
   apply_reset();
   active_count = phase_count_t'(count);
+  last_strobe = clock_count;
   duty_valid = 1'b1;
   duty = duty_t'(value);
   switching = 1'b1;

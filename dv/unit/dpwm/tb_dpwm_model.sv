@@ -16,12 +16,16 @@ module tb_dpwm_model
     output logic         [NumPhases-1:0] pwm,
     output logic         [NumPhases-1:0] oe,
     output logic         [NumPhases-1:0] phase_start,
-    output logic                         cycle_start
+    output logic                         cycle_start,
+    output duty_t                        duty_register
 );
 
   localparam int Period = 512;
   localparam int Lead = 4;
   localparam int LongAgo = -1_000_000;
+  localparam int Slots = 8;
+  localparam int SlotClocks = Period / Slots;
+  localparam int DutyMax = 8191;
 
   typedef enum int {
     PIN_TRI,
@@ -47,6 +51,19 @@ module tb_dpwm_model
   int next_length[NumPhases];
   int next_count[NumPhases];
 
+  // Ripple canceller state, and what the latest strobe did
+  longint estimate[Slots];
+  longint estimate_sum;
+  int previous_slot;
+  int previous_count;
+  bit seeded;
+  int last_correction;
+  int last_corrected;
+  int bypassed;
+  int reseeds;
+  int in_slot;
+  int out_of_slot;
+
   function automatic int spec_offset(int count, int phase);
     if (count < 1 || count > NumPhases || phase >= count) return 0;
     return (2 * phase * Period + count) / (2 * count);
@@ -71,10 +88,56 @@ module tb_dpwm_model
     return count;
   endfunction
 
+  function automatic bit canceller_count(int count);
+    return count == 3 || count == 5 || count == 6 || count == 7;
+  endfunction
+
+  // u' of a strobe of u in this clock, with the state update of the specification
+  function automatic int ripple_strobe(int u, int slot, bit engaged, bit linear);
+    int corrected = u;
+    last_correction = 0;
+    if (!engaged) begin
+      bypassed++;
+    end else if (!seeded) begin
+      reseeds++;
+      for (int i = 0; i < Slots; i++) estimate[i] = 256 * longint'(u);
+      estimate_sum = 2048 * longint'(u);
+      seeded = 1;
+    end else begin
+      if (slot != (previous_slot + 1) % Slots) begin
+        out_of_slot++;
+      end else begin
+        longint deviation = 8 * estimate[slot] - estimate_sum + 1024;
+        longint rounded = deviation >>> 11;
+        in_slot++;
+        if (rounded < -256) rounded = -256;
+        if (rounded > 255) rounded = 255;
+        last_correction = int'(rounded);
+      end
+      corrected = u - last_correction;
+      if (corrected < 0) corrected = 0;
+      if (corrected > DutyMax) corrected = DutyMax;
+      if (linear) begin
+        longint step = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
+        estimate[slot] += step;
+        estimate_sum += step;
+      end
+    end
+    previous_slot  = slot;
+    last_corrected = corrected;
+    return corrected;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now = 0;
       duty_held = '0;
+      for (int i = 0; i < Slots; i++) estimate[i] = 0;
+      estimate_sum = 0;
+      previous_slot = 0;
+      previous_count = 0;
+      seeded = 0;
+      duty_register <= '0;
       for (int k = 0; k < NumPhases; k++) begin
         pin[k] = PIN_TRI;
         level_since[k] = LongAgo;
@@ -99,9 +162,18 @@ module tb_dpwm_model
       int carrier;
       int latest;
       bit run;
+      bit engaged;
       carrier = now % Period;
-      latest = duty_valid ? int'(duty) : int'(duty_held);
       run = switching && !fault;
+
+      // Ripple canceller, ahead of the duty register
+      engaged = switching && canceller_count(int'(active_count));
+      if (!engaged || int'(active_count) != previous_count) seeded = 0;
+      previous_count = int'(active_count);
+      latest = int'(duty_held);
+      if (duty_valid) begin
+        latest = ripple_strobe(int'(duty), carrier / SlotClocks, engaged, mode == MODE_LINEAR);
+      end
 
       for (int k = 0; k < NumPhases; k++) begin
         bit   idle;
@@ -216,8 +288,9 @@ module tb_dpwm_model
         oe[k] <= next != PIN_TRI;
       end
 
-      if (duty_valid) duty_held = duty;
-      cycle_start <= ((now + 1) % Period) == 0;
+      duty_held = duty_t'(latest);
+      duty_register <= duty_held;
+      cycle_start   <= ((now + 1) % Period) == 0;
       now++;
     end
   end

@@ -600,7 +600,7 @@ endtask
 // Everything at random against the model
 task automatic test_random();
   int length;
-  if (!$value$plusargs("CLOCKS=%d", length)) length = 400_000;
+  if (!$value$plusargs("CLOCKS=%d", length)) length = 500_000;
   while (clocks_run < length) begin
     int pick;
     if (clock_count == 0 || $urandom_range(0, 199) == 0) begin
@@ -657,4 +657,374 @@ task automatic test_random();
   end
   $display("%0d pulses and %0d gaps checked", checked_pulses, checked_gaps);
   if (checked_pulses < 1000) fail("too few pulses checked");
+endtask
+
+// Ripple canceller
+
+// The worked example of the specification, whose mean is 541.625
+int example_pattern[8] = '{540, 552, 561, 548, 536, 528, 532, 536};
+int example_corrected = 542;
+int ripple_seen[$];
+int ripple_slot_of[$];
+
+// Strobe u at clock 8 of a slot, at the next such clock, and read u' from the duty register
+task automatic strobe_slot(int slot, int value, int position = 8);
+  wait_carrier(slot * SlotClocks + position);
+  strobe_duty(value);
+  ripple_seen.push_back(int'(dut.duty_q));
+  ripple_slot_of.push_back(slot);
+endtask
+
+function automatic int last_seen();
+  return ripple_seen[ripple_seen.size()-1];
+endfunction
+
+// A pattern in consecutive slots, from slot first, for a number of strobes
+task automatic play_pattern(int pattern[8], int first, int strobes);
+  for (int index = 0; index < strobes; index++) begin
+    int slot = (first + index) % 8;
+    strobe_slot(slot, pattern[slot]);
+  end
+endtask
+
+// Every u' of the last count strobes against one value
+task automatic check_flat(int count, int expected, string what);
+  for (int index = ripple_seen.size() - count; index < ripple_seen.size(); index++) begin
+    if (ripple_seen[index] != expected) begin
+      fail($sformatf("%s: u' %0d in slot %0d, expected %0d", what, ripple_seen[index],
+                     ripple_slot_of[index], expected));
+    end
+  end
+endtask
+
+function automatic int flat_pattern(int value, output int pattern[8]);
+  foreach (pattern[slot]) pattern[slot] = value;
+  return value;
+endfunction
+
+// Reset, then switching at N with nothing strobed yet
+task automatic start_canceller(int count);
+  apply_reset();
+  active_count = phase_count_t'(count);
+  switching = 1'b1;
+  ripple_seen.delete();
+  ripple_slot_of.delete();
+endtask
+
+// The example settles to 542 in every slot whichever slot the reseed fell in
+task automatic test_ripple_example();
+  for (int seed_slot = 0; seed_slot < 8; seed_slot++) begin
+    start_canceller(3);
+    strobe_slot(seed_slot, example_pattern[seed_slot]);
+    if (last_seen() != example_pattern[seed_slot]) fail("example: reseed strobe not uncorrected");
+    play_pattern(example_pattern, seed_slot + 1, 8 * 130);
+    play_pattern(example_pattern, seed_slot + 1, 16);
+    check_flat(16, example_corrected, $sformatf("example from slot %0d", seed_slot));
+  end
+endtask
+
+// A reseed leaves flat estimates, so a constant u then passes exactly
+task automatic check_reseeded(int first, string what);
+  int flat[8];
+  int value = flat_pattern(600, flat);
+  play_pattern(flat, first, 16);
+  check_flat(16, value, what);
+endtask
+
+task automatic learn_example(int first, int cycles = 60);
+  play_pattern(example_pattern, first, 8 * cycles);
+  if (last_seen() == example_pattern[(first + 8 * cycles - 1) % 8]) begin
+    fail("pattern not learnt, the last strobe went out uncorrected");
+  end
+endtask
+
+task automatic test_ripple_reseed();
+  // Engagement: a strobe while stopped passes, the first one switching reseeds
+  apply_reset();
+  active_count = phase_count_t'(3);
+  ripple_seen.delete();
+  ripple_slot_of.delete();
+  strobe_slot(0, 777);
+  if (last_seen() != 777) fail("not engaged: u' differs from u");
+  switching = 1'b1;
+  strobe_slot(1, example_pattern[1]);
+  if (last_seen() != example_pattern[1]) fail("engagement: reseed strobe corrected");
+  learn_example(2);
+
+  // Count change between strobes
+  wait_clocks(20);
+  active_count = phase_count_t'(5);
+  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "3 to 5");
+
+  // Changed and changed back between strobes
+  learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
+  wait_clocks(10);
+  active_count = phase_count_t'(6);
+  wait_clocks(3);
+  active_count = phase_count_t'(5);
+  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 6 and back");
+
+  // Out through a bypassed count and back
+  learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
+  wait_clocks(30);
+  active_count = phase_count_t'(4);
+  wait_clocks(1);
+  active_count = phase_count_t'(5);
+  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 4 and back");
+
+  // Count change in the strobe clock itself
+  active_count = phase_count_t'(7);
+  learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
+  begin
+    int slot = (ripple_slot_of[ripple_slot_of.size()-1] + 1) % 8;
+    wait_carrier(slot * SlotClocks + 8);
+    active_count = phase_count_t'(3);
+    strobe_duty(600);
+    if (int'(dut.duty_q) != 600) fail("count change in the strobe clock: not a reseed");
+    ripple_slot_of.push_back(slot);
+    ripple_seen.push_back(int'(dut.duty_q));
+    check_reseeded(slot + 1, "7 to 3 in the strobe clock");
+  end
+endtask
+
+// A stop restarts the estimates from the present u
+task automatic test_ripple_stop();
+  int slot;
+  start_canceller(6);
+  learn_example(0);
+  wait_clocks(40);
+  switching = 1'b0;
+  wait_clocks(200);
+  strobe_duty(4321);
+  if (int'(dut.duty_q) != 4321) fail("stopped: u' differs from u");
+  wait_clocks(150);
+  switching = 1'b1;
+  slot = (clock_count % Period) / SlotClocks;
+  check_reseeded(slot + 2, "stop and restart");
+
+  // Restart with a strobe in the same clock
+  learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
+  switching = 1'b0;
+  wait_clocks(300);
+  slot = ((clock_count % Period) / SlotClocks + 1) % 8;
+  wait_carrier(slot * SlotClocks + 30);
+  switching = 1'b1;
+  strobe_duty(600);
+  if (int'(dut.duty_q) != 600) fail("restart strobe: not a reseed");
+  check_reseeded(slot + 1, "restart with a strobe");
+endtask
+
+// Estimates freeze outside LINEAR and learn again in LINEAR, as in the lockout
+task automatic test_ripple_freeze();
+  int flat[8];
+  int first;
+  start_canceller(3);
+  strobe_slot(0, example_pattern[0]);
+  play_pattern(example_pattern, 1, 8 * 130);
+  play_pattern(example_pattern, 1, 8);
+  check_flat(8, example_corrected, "settled");
+
+  // STEP and RELEASE: the settled corrections still apply, the estimates hold
+  void'(flat_pattern(700, flat));
+  mode = MODE_STEP;
+  play_pattern(flat, 1, 8);
+  mode = MODE_RELEASE;
+  play_pattern(flat, 1, 8);
+  for (int index = ripple_seen.size() - 16; index < ripple_seen.size(); index++) begin
+    int slot = ripple_slot_of[index];
+    int expected = 700 - (example_pattern[slot] - example_corrected);
+    if (ripple_seen[index] != expected) begin
+      fail($sformatf("frozen: u' %0d in slot %0d, expected %0d", ripple_seen[index], slot,
+                     expected));
+    end
+  end
+  mode = MODE_LINEAR;
+  play_pattern(example_pattern, 1, 8);
+  check_flat(8, example_corrected, "after the freeze");
+
+  // LINEAR right after a fast mode learns the flat u
+  mode = MODE_STEP;
+  wait_clocks(30);
+  mode = MODE_LINEAR;
+  play_pattern(flat, 1, 8 * 130);
+  play_pattern(flat, 1, 8);
+  check_flat(8, 700, "learnt in LINEAR");
+endtask
+
+// Strobes out of their slot go out uncorrected once and update their own slot
+task automatic test_ripple_slot();
+  int first;
+  start_canceller(5);
+  strobe_slot(0, example_pattern[0]);
+  play_pattern(example_pattern, 1, 8 * 130 - 1);
+  play_pattern(example_pattern, 0, 8);
+  check_flat(8, example_corrected, "settled");
+
+  // Missing strobe in slot 3, slot 4 raised by 160 so its update shows a cycle later
+  play_pattern(example_pattern, 0, 3);
+  strobe_slot(4, example_pattern[4] + 160);
+  if (last_seen() != example_pattern[4] + 160) fail("missing strobe: slot 4 corrected");
+  play_pattern(example_pattern, 5, 3);
+  // The mean rose by 1.25, so the other slots give 543
+  check_flat(3, example_corrected + 1, "after a missing strobe");
+  play_pattern(example_pattern, 0, 5);
+  // E_4 gained 2560 (10 LSB), so slot 4 is 3.125 over the new mean of 542.875
+  if (last_seen() != example_pattern[4] - 3) begin
+    fail($sformatf("missing strobe: slot 4 then gave %0d, expected %0d", last_seen(),
+                   example_pattern[4] - 3));
+  end
+  play_pattern(example_pattern, 5, 8 * 80 + 3);
+  play_pattern(example_pattern, 0, 8);
+  check_flat(8, example_corrected, "settled again");
+
+  // Late strobe: the one of slot 2 comes 70 clocks late, in slot 3
+  play_pattern(example_pattern, 0, 2);
+  strobe_slot(3, example_pattern[3], 14);
+  if (last_seen() != example_pattern[3]) fail("late strobe corrected");
+  strobe_slot(4, example_pattern[4], 14);
+  if (last_seen() != example_corrected) fail("strobe after a late one not corrected");
+
+  // Late in their slots, then early after a missing one
+  strobe_slot(5, example_pattern[5], 63);
+  strobe_slot(6, example_pattern[6], 63);
+  strobe_slot(7, example_pattern[7], 63);
+  check_flat(3, example_corrected, "late in the slot");
+  strobe_slot(1, example_pattern[1], 0);
+  if (last_seen() != example_pattern[1]) fail("strobe after a missing one corrected");
+  strobe_slot(2, example_pattern[2], 0);
+  strobe_slot(3, example_pattern[3], 0);
+  check_flat(2, example_corrected, "early in the slot");
+endtask
+
+// c clamps at -256 and 255, and u' saturates at 0 and 8191
+task automatic test_ripple_saturation();
+  int high_low[8] = '{0, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
+  int low_high[8] = '{8191, 0, 0, 0, 0, 0, 0, 0};
+  start_canceller(7);
+  strobe_slot(0, 0);
+  play_pattern(high_low, 1, 8 * 100);
+  play_pattern(high_low, 1, 8);
+  for (int index = ripple_seen.size() - 8; index < ripple_seen.size(); index++) begin
+    int expected = ripple_slot_of[index] == 0 ? 256 : 8191 - 255;
+    if (ripple_seen[index] != expected) begin
+      fail($sformatf("clamp: u' %0d in slot %0d, expected %0d", ripple_seen[index],
+                     ripple_slot_of[index], expected));
+    end
+  end
+
+  // Saturation, frozen so the estimates keep the pattern
+  mode = MODE_RELEASE;
+  strobe_slot(1, 100);
+  if (last_seen() != 0) fail("u' not saturated at 0");
+  strobe_slot(2, 255);
+  if (last_seen() != 0) fail("u' of 255 - 255 not 0");
+  for (int slot = 3; slot < 8; slot++) begin
+    strobe_slot(slot, 8191);
+    if (last_seen() != 8191 - 255) fail("u' of 8191 - 255 wrong");
+  end
+  strobe_slot(0, 8100);
+  if (last_seen() != 8191) fail("u' not saturated at 8191");
+  mode = MODE_LINEAR;
+
+  // The opposite pattern, with a reseed from a count change
+  active_count = phase_count_t'(6);
+  strobe_slot(1, 0);
+  play_pattern(low_high, 2, 8 * 100);
+  play_pattern(low_high, 2, 8);
+  for (int index = ripple_seen.size() - 8; index < ripple_seen.size(); index++) begin
+    int expected = ripple_slot_of[index] == 0 ? 8191 - 255 : 256;
+    if (ripple_seen[index] != expected) begin
+      fail($sformatf("clamp: u' %0d in slot %0d, expected %0d", ripple_seen[index],
+                     ripple_slot_of[index], expected));
+    end
+  end
+  strobe_slot(2, 8191 - 200);
+  if (last_seen() != 8191) mismatch("u' from c = -256", last_seen(), 8191);
+endtask
+
+// One, two, four and eight phases see u exactly
+task automatic test_ripple_bypass();
+  int counts[4] = '{1, 2, 4, 8};
+  foreach (counts[index]) begin
+    start_canceller(counts[index]);
+    for (int strobe = 0; strobe < 8 * 40; strobe++) begin
+      int slot = strobe % 8;
+      int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
+      strobe_slot(slot, value);
+      if (last_seen() != value) begin
+        fail($sformatf("N=%0d: u' %0d, expected u %0d", counts[index], last_seen(), value));
+      end
+    end
+  end
+endtask
+
+// Mostly a count at which the canceller is engaged
+function automatic phase_count_t random_count();
+  int engaged_counts[4] = '{3, 5, 6, 7};
+  if ($urandom_range(0, 3) != 0) return phase_count_t'(engaged_counts[$urandom_range(0, 3)]);
+  return phase_count_t'($urandom_range(1, NumPhases));
+endfunction
+
+// Random strobe streams with count changes, stops, fast modes and resets against the model
+task automatic test_ripple_random();
+  int length;
+  int level;
+  int swing[8];
+  if (!$value$plusargs("CLOCKS=%d", length)) length = 300_000;
+  while (clocks_run < length) begin
+    int pick;
+    if (clock_count == 0 || $urandom_range(0, 499) == 0) begin
+      rst_n = 1'b0;
+      set_idle_inputs();
+      cfg.populated = phase_count_t'(NumPhases);
+      cfg.dither_en = $urandom_range(0, 1);
+      apply_reset();
+      active_count = random_count();
+      switching = 1'b1;
+      level = $urandom_range(300, 7800);
+      foreach (swing[slot]) swing[slot] = $urandom_range(0, 600) - 300;
+    end
+
+    // Mostly one strobe per slot, sometimes late or with a pause
+    pick = $urandom_range(0, 99);
+    if (pick < 80) wait_clocks(StrobeSpacing - 1);
+    else if (pick < 95) wait_clocks($urandom_range(StrobeSpacing, 3 * StrobeSpacing));
+    else wait_clocks($urandom_range(1, 2000));
+    begin
+      int slot = (clock_count % Period) / SlotClocks;
+      int value = level + swing[slot] + $urandom_range(0, 40) - 20;
+      if ($urandom_range(0, 49) == 0) value = $urandom_range(0, 1) ? 0 : 8191;
+      if (value < 0) value = 0;
+      if (value > 8191) value = 8191;
+      strobe_duty(value);
+    end
+
+    pick = $urandom_range(0, 999);
+    if (pick < 15) begin
+      active_count = random_count();
+    end else if (pick < 20) begin
+      int back = int'(active_count);
+      active_count = random_count();
+      wait_clocks($urandom_range(1, 20));
+      active_count = phase_count_t'(back);
+    end else if (pick < 30) begin
+      mode = $urandom_range(0, 1) ? MODE_STEP : MODE_RELEASE;
+      wait_clocks($urandom_range(1, 400));
+      mode = MODE_LINEAR;
+    end else if (pick < 35) begin
+      switching = 1'b0;
+      wait_clocks($urandom_range(1, 500));
+      switching = 1'b1;
+    end else if (pick < 45) begin
+      level = $urandom_range(300, 7800);
+    end else if (pick < 50) begin
+      foreach (swing[slot]) swing[slot] = $urandom_range(0, 600) - 300;
+    end else if (pick < 60) begin
+      for (int k = 0; k < NumPhases; k++) trim[k] = trim_t'($urandom_range(0, 200) - 100);
+    end
+  end
+  $display("strobes: %0d bypassed, %0d reseeds, %0d in slot, %0d out of slot", model.bypassed,
+           model.reseeds, model.in_slot, model.out_of_slot);
+  if (model.in_slot < 1000 || model.out_of_slot < 20 || model.reseeds < 20 || model.bypassed < 20)
+    fail("too few strobes of some kind");
 endtask

@@ -1,0 +1,73 @@
+// Cover points of the DPWM ripple canceller
+module bvr_cov_dpwm_ripple
+  import bvr_pkg::*;
+#(
+    parameter int unsigned RoundedW   = 14,
+    parameter int unsigned CorrectedW = DutyW + 2
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         duty_valid_i,
+    input fast_mode_e                   mode_i,
+    input logic                         switching_i,
+    // Internal to the canceller
+    input logic                         engaged,
+    input logic                         count_steady,
+    input logic                         seeded_q,
+    input logic                         seeded_now,
+    input logic                         in_slot,
+    input logic                         reseed,
+    input logic signed [  RoundedW-1:0] rounded,
+    input logic signed [  RoundedW-1:0] clamped,
+    input logic signed [CorrectedW-1:0] difference
+);
+
+  localparam logic signed [CorrectedW-1:0] DutyMax = CorrectedW'((1 << DutyW) - 1);
+
+  // What a strobe does
+  c_bypass : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && !engaged && switching_i);
+  c_reseed_on_engagement : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    reseed && !seeded_q);
+  c_reseed_on_count_change : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    reseed && seeded_q && !count_steady);
+  c_in_slot : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && seeded_now && in_slot && mode_i == MODE_LINEAR);
+  c_out_of_slot : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && seeded_now && !in_slot);
+  c_freeze_step : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && seeded_now && mode_i == MODE_STEP);
+  c_freeze_release : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && seeded_now && mode_i == MODE_RELEASE);
+
+  // Correction clamp and u' saturation
+  c_correction_clamp_low : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rounded < clamped);
+  c_correction_clamp_high : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    rounded > clamped);
+  c_corrected_saturate_low : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && seeded_now && in_slot && difference < 0);
+  c_corrected_saturate_high : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && seeded_now && in_slot && difference > DutyMax);
+
+endmodule
+
+bind bvr_dpwm_ripple bvr_cov_dpwm_ripple #(
+    .RoundedW  (RoundedW),
+    .CorrectedW(CorrectedW)
+) u_cov_dpwm_ripple (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .duty_valid_i(duty_valid_i),
+    .mode_i      (mode_i),
+    .switching_i (switching_i),
+    .engaged     (engaged),
+    .count_steady(count_steady),
+    .seeded_q    (seeded_q),
+    .seeded_now  (seeded_now),
+    .in_slot     (in_slot),
+    .reseed      (reseed),
+    .rounded     (rounded),
+    .clamped     (clamped),
+    .difference  (difference)
+);
