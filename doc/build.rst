@@ -608,7 +608,7 @@ the unit.
    * - Unit
      - Modules below it
    * - ``bvr_dpwm``
-     - eight ``bvr_dpwm_channel``
+     - eight ``bvr_dpwm_channel`` and ``bvr_dpwm_ripple``
    * - ``bvr_i2c_target``
      - two ``bvr_i2c_filter``, each with a ``bvr_sync``
    * - ``bvr_telemetry``

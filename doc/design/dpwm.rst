@@ -1,12 +1,14 @@
 Multiphase DPWM
 ~~~~~~~~~~~~~~~
 
-``bvr_dpwm`` holds the master carrier, the duty register and the offset
-lookup, and hands everything else to eight ``bvr_dpwm_channel`` instances
-(``g_channel[k].u_channel``). A channel is self-contained. It has its own
-phase counter, its own four-stage pipeline that computes the on-count of
-the next cycle, and its own pin flops, so the only shared logic is a
-9-bit counter, a 13-bit register and a row select of a constant table.
+``bvr_dpwm`` holds the master carrier, the ripple canceller
+(``bvr_dpwm_ripple``, instance ``u_ripple``), the duty register and the
+offset lookup, and hands everything else to eight ``bvr_dpwm_channel``
+instances (``g_channel[k].u_channel``). A channel is self-contained. It has
+its own phase counter, its own four-stage pipeline that computes the
+on-count of the next cycle, and its own pin flops, so the only shared logic
+is a 9-bit counter, the canceller, a 13-bit register and a row select of a
+constant table.
 
 Ports
 ^^^^^
@@ -59,15 +61,81 @@ The carrier is a 9-bit counter that wraps on its own. ``cycle_start_o`` is
 a flop loaded with ``carrier_d == 0``, and it resets high because the
 carrier is 0 in the first clock after reset.
 
-The duty register takes every ``duty_valid_i`` strobe. The channels read
-its next value (``duty_d``) rather than the flop, so a strobe that lands
-exactly on a sampling point is used. This costs one mux in front of the
-first pipeline adder.
+The duty register takes every ``duty_valid_i`` strobe and holds u', the
+canceller's output. The channels read its next value (``duty_d``) rather
+than the flop, so a strobe that lands exactly on a sampling point is used.
+This costs the canceller's subtract and one mux in front of the first
+pipeline adder.
 
 The active count selects a row of ``PhaseOffsetTable`` with one equality
 compare per row, so a count of 0 or above 8 just gives all-zero offsets and
 never indexes outside the table. The same count gives the active mask
 (k < N) and ``cfg_i.populated`` gives the populated mask.
+
+Ripple canceller
+^^^^^^^^^^^^^^^^
+
+``bvr_dpwm_ripple`` sits between ``duty_i`` and the duty register. It keeps
+the eight slot estimates, their sum, the slot expected for the next strobe
+and the seeded flag, and it holds the correction c of the expected slot
+ready in ``correction_q``. A strobe clock therefore does only this:
+
+.. code-block:: text
+
+   u' = sat(u - correction_q, 0, 8191)   if seeded, engaged, N steady and slot = expected
+      = u                                otherwise
+
+The subtract is 15 bits and the saturation a compare on the sign and the
+top bits, so the path from ``duty_i`` through the canceller, the duty mux
+and the channel's trim add and saturation (``level_sum``) into
+``level_q`` holds two 15-bit adds, two saturations and three muxes. The
+engagement decode (``switching_i`` and N in 3, 5, 6, 7, N equal to
+``count_q``) and the 3-bit slot compare run beside the subtract and only
+steer the canceller's output mux.
+
+Everything else runs behind the strobe, T being the strobe clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 58 30
+
+   * - Clock
+     - Work
+     - Registers loaded
+   * - T
+     - u', reseed or learn decision, expected slot = s + 1
+     - ``sample_q``, ``strobe_slot_q``, ``expected_q``, ``seeded_q``,
+       ``reseed_q``, ``learn_q[0]``
+   * - T + 1
+     - Reseed: every estimate to 256 u, the sum to 2048 u. Learn:
+       (E_s + 8) >> 4
+     - ``estimate_q``, ``sum_q`` or ``shrink_q``
+   * - T + 2
+     - 16 u - ``shrink_q`` (18 bits signed)
+     - ``step_q``
+   * - T + 3
+     - E_s and F both add ``step_q``
+     - ``estimate_q[s]``, ``sum_q``
+   * - T + 4
+     - Estimate of the expected slot
+     - ``next_estimate_q``
+   * - T + 5
+     - 8 E - F + 1024 (25 bits signed)
+     - ``deviation_q``
+   * - T + 6
+     - Shift by 11 and clamp to -256 to 255
+     - ``correction_q``
+
+The last three stages run every clock from the held state, so the
+correction is in place from T + 7, one clock inside the eight that the
+specification allows. Each stage holds one add of at most 25 bits or an
+8-way mux and a compare. Because the estimate and the sum are written in
+the same clock, F equals the sum of the estimates in every clock, which
+``a_sum_matches`` checks. Nothing of the pipeline is visible before the
+next strobe, which comes at least 64 clocks later.
+
+The estimates take 168 of the unit's flops. The unit has not been
+synthesized on its own.
 
 Phase counter
 ^^^^^^^^^^^^^
@@ -223,15 +291,27 @@ Assertions
      - Counts of at most 8
    * - ``a_*_known``
      - Outputs and control inputs are never X
+   * - ``a_strobe_spacing``
+     - ``duty_valid_i`` strobes are at least 64 clocks apart
+   * - ``a_estimate_range``, ``a_sum_range``
+     - Every estimate within 0 to 256 x 8191 + 7, the sum within eight
+       times that
+   * - ``a_sum_matches``
+     - The sum equals the sum of the eight estimates
+   * - ``a_correction_range``, ``a_corrected_range``
+     - c within -256 to 255 after the clamp, u' within 0 to 8191 after the
+       saturation
+   * - ``a_bypass_exact``
+     - A strobe that is not corrected passes u unchanged
 
 Verification
 ^^^^^^^^^^^^
 
 The unit testbench (``dv/unit/dpwm``) runs ``bvr_dpwm`` next to a
-behavioural model of the pins written from the specification
-(``tb_dpwm_model``). Every clock of every test compares ``pwm_o``,
-``pwm_oe_o`` and ``phase_start_o`` with the model and ``cycle_start_o``
-with the clock count, and a monitor checks the minimum times and the fault
+behavioural model of the pins and of the ripple canceller written from the
+specification (``tb_dpwm_model``). Every clock of every test compares
+``pwm_o``, ``pwm_oe_o`` and ``phase_start_o`` with the model, the duty
+register with the model's u', and ``cycle_start_o`` with the clock count, and a monitor checks the minimum times and the fault
 rule on every edge. On top of that each directed test computes its own
 expectation from the spec formulas (offsets by rounding, widths by the
 clamp formula, transition lengths from delta) and checks the logged edges
@@ -274,7 +354,33 @@ against it.
      - Reset in the middle of a pulse, duty strobe in the first clock
        after reset
    * - ``random``
-     - Three seeds of 400,000 clocks of everything at once, with resets
+     - Three seeds of 500,000 clocks of everything at once, with resets and
+       duty strobes at least 64 clocks apart
+   * - ``ripple_example``
+     - The example of the specification at N = 3 from a reseed in each of
+       the eight slots, u' = 542 in 16 strobes after 130 carrier cycles
+   * - ``ripple_reseed``
+     - A strobe while stopped passes, engagement, 3 to 5 between strobes,
+       5 to 6 and back and 5 to 4 and back within a slot, 7 to 3 in the
+       strobe clock, each followed by a flat u that must pass exactly
+   * - ``ripple_stop``
+     - A stop with a strobe during it, restart, and restart with a strobe
+       in the switching clock
+   * - ``ripple_freeze``
+     - STEP and RELEASE apply the settled corrections to a new u and keep
+       the estimates, LINEAR after a fast mode learns the new u
+   * - ``ripple_slot``
+     - A missing strobe (uncorrected, and its own slot moved by exactly
+       10 LSB), a late strobe in the following slot, strobes at the first
+       and last clock of their slots
+   * - ``ripple_saturation``
+     - Patterns of 0 and 8191 that clamp c at both ends, u' saturated at 0
+       and 8191
+   * - ``ripple_bypass``
+     - N = 1, 2, 4 and 8 with a slot pattern, u' = u at every strobe
+   * - ``ripple_random``
+     - Two seeds of 300,000 clocks of strobe streams with late and missing
+       strobes, count changes, stops, fast modes and resets
 
 The testbench monitor checks pulses and gaps against ``ton_min`` and
 ``toff_min`` wherever the specification applies the guards, and each test
