@@ -31,6 +31,7 @@ UNIT_AREAS = {
     "bvr_comp_derivative": "compensator",
     "bvr_comp_handback": "compensator",
     "bvr_dpwm_channel": "dpwm",
+    "bvr_dpwm_ripple": "dpwm",
     "bvr_sync": "front_end",
     "bvr_rst_sync": "front_end",
     "bvr_load_line": "current_balance",
