@@ -1,9 +1,9 @@
 // Ripple canceller of the DPWM duty.
-// We keep a slow estimate of u for each of the eight 64-clock slots of the carrier and take each
-// new u minus its slot's deviation from the mean of the eight, so phases that sample u in
-// different slots see the same duty. The correction of the expected next slot waits in a
-// register, so the strobe clock only subtracts and saturates. The estimate update and the next
-// correction run in a pipeline behind the strobe and are done long before the next one.
+// We keep a slow estimate of u for each of the eight 64-clock slots of the carrier and subtract
+// from each new u its slot's deviation from the mean of the eight, so phases that sample u in
+// different slots see the same duty. The correction of the expected slot waits in a register, so
+// the strobe clock only subtracts and saturates, and the estimate update and the next correction
+// run in a pipeline behind the strobe.
 module bvr_dpwm_ripple
   import bvr_pkg::*;
 (
