@@ -186,34 +186,62 @@ pnr:
 	BC_LIB_FILES="$$($(call FLOW_PRINT,BC_LIB_FILES))" \
 	  python3 syn/pnr_report.py $(PNR_BUILD) $(TOP) 2>&1 | tee $(PNR_BUILD)/pnr.rpt
 
-# Gate-level checks of the synthesized netlist in Icarus, outside CI
-# The ASAP7 cell models are read from the installed flow. Their UDP flip-flops
-# start at X, so every register that reset does not reach stays X.
-GATE_TESTS := reset_x soft_start_step
+# Gate-level checks of the synthesized netlist, outside CI
+# reset_x runs in Icarus with the ASAP7 cell models of the installed flow,
+# whose UDP flip-flops start at X. soft_start_step runs in Verilator with
+# two-state models that Yosys writes from the Liberty files the netlist was
+# mapped with. Both models are made or read at run time and never committed.
 GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST := $(SYN_RESULTS)/1_2_yosys.v
-GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GATE_X_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)
+GATE_TB := rtl/bvr_pkg.sv dv/top/bvr_tb_plant.sv dv/top/bvr_tb_adc.sv dv/top/bvr_tb_isense.sv \
+  dv/top/bvr_tb_pwm_monitor.sv dv/common/bvr_tb_i2c_ctrl.sv dv/gate/tb_gate.sv
+GATE_SEED ?= 1
+GATE_JOBS ?= 2
+GATE_TIME = TIMEFORMAT="$(1): %0U s user, %0S s system, %0R s wall"; time
 
-.PHONY: gate $(addprefix gate-,$(GATE_TESTS))
+.PHONY: gate gate-reset_x gate-soft_start_step
 
-gate: $(addprefix gate-,$(GATE_TESTS))
+gate: gate-reset_x gate-soft_start_step
 
 $(GATE_NETLIST): $(shell grep -E '^[^+#].*\.sv$$' $(FILELIST)) syn/config.mk syn/constraint.sdc
 	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(MAKE) $(FLOW_ARGS) synth
 
-$(GATE_BUILD)/sim: dv/gate/tb_gate.sv $(GATE_NETLIST)
-	@test -n "$(GATE_CELLS)" || { echo "no ASAP7 cell models under $$FLOW_HOME"; exit 1; }
+$(GATE_BUILD)/cells.v: dv/gate/cell_models.sh $(GATE_NETLIST)
 	@mkdir -p $(GATE_BUILD)
-	iverilog -g2012 -s tb_gate -o $@ dv/gate/tb_gate.sv $(GATE_NETLIST) $(GATE_CELLS) \
-	  > $(GATE_BUILD)/build.log 2>&1 || { cat $(GATE_BUILD)/build.log; exit 1; }
+	libs="$$($(MAKE) --no-print-directory -s $(FLOW_ARGS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  $(call GATE_TIME,cell models) dv/gate/cell_models.sh $@ $(GATE_NETLIST) $(TOP) $$libs
+
+# The model is compiled at -O0, which takes a sixth of the CPU time of -Os
+# and costs only a few seconds in the run.
+$(GATE_BUILD)/verilator/Vtb_gate: $(GATE_TB) $(GATE_BUILD)/cells.v $(GATE_NETLIST)
+	@rm -rf $(GATE_BUILD)/verilator && mkdir -p $(GATE_BUILD)/verilator
+	$(call GATE_TIME,verilator build) verilator --cc --exe --main --timing --build -j $(GATE_JOBS) \
+	  -Wno-fatal -Wno-lint -Wno-style -Irtl -MAKEFLAGS OPT_FAST=-O0 --Mdir $(GATE_BUILD)/verilator \
+	  --top-module tb_gate $(GATE_TB) $(GATE_BUILD)/cells.v $(GATE_NETLIST) \
+	  > $(GATE_BUILD)/verilator.log 2>&1 || { tail -n 30 $(GATE_BUILD)/verilator.log; exit 1; }
+
+$(GATE_BUILD)/icarus/sim: dv/gate/tb_gate_x.sv $(GATE_NETLIST)
+	@test -n "$(GATE_X_CELLS)" || { echo "no ASAP7 cell models under $$FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_BUILD)/icarus
+	$(call GATE_TIME,icarus build) iverilog -g2012 -s tb_gate_x -o $@ dv/gate/tb_gate_x.sv \
+	  $(GATE_NETLIST) $(GATE_X_CELLS) > $(GATE_BUILD)/icarus.log 2>&1 \
+	  || { cat $(GATE_BUILD)/icarus.log; exit 1; }
 
 # A run error of vvp does not stop the simulation, so the log is searched for one.
-$(addprefix gate-,$(GATE_TESTS)): gate-%: $(GATE_BUILD)/sim
-	@mkdir -p $(GATE_BUILD)/$*
-	vvp -n $(GATE_BUILD)/sim +TEST=$* 2>&1 | tee $(GATE_BUILD)/$*/test.log
-	@! grep -qi 'error' $(GATE_BUILD)/$*/test.log
-	@test "$$(grep -E '^TEST (PASSED|FAILED)' $(GATE_BUILD)/$*/test.log | tail -n 1)" = "TEST PASSED"
+gate-reset_x: $(GATE_BUILD)/icarus/sim
+	@mkdir -p $(GATE_BUILD)/reset_x
+	$(call GATE_TIME,reset_x) vvp -n $< 2>&1 | tee $(GATE_BUILD)/reset_x/test.log
+	@! grep -qi 'error' $(GATE_BUILD)/reset_x/test.log
+	@test "$$(grep -E '^TEST (PASSED|FAILED)' $(GATE_BUILD)/reset_x/test.log | tail -n 1)" = "TEST PASSED"
+
+# Every netlist flop starts from a random value of seed GATE_SEED.
+gate-soft_start_step: $(GATE_BUILD)/verilator/Vtb_gate
+	@mkdir -p $(GATE_BUILD)/soft_start_step
+	$(call GATE_TIME,soft_start_step) $< +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+	  +TEST=soft_start_step 2>&1 | tee $(GATE_BUILD)/soft_start_step/test.log
+	@test "$$(grep -E '^TEST (PASSED|FAILED)' $(GATE_BUILD)/soft_start_step/test.log | tail -n 1)" = "TEST PASSED"
 
 clean:
 	rm -rf $(BUILD)

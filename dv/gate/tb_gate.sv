@@ -1,333 +1,327 @@
-// Pin-level testbench of the synthesized bvr_top netlist
-`timescale 1ps / 1ps
+// Pin-level testbench of the synthesized bvr_top netlist, run in Verilator
+module tb_gate
+  import bvr_pkg::*;
+;
 
-module tb_gate;
-
-  localparam int NumPhases = 8;
-  localparam int ErrW = 9;
-  localparam int IsenseW = 8;
-  localparam int VrefW = 11;
-  localparam int SampleSpacing = 16;
-  localparam int ClocksPerUs = 384;
-  localparam int ClockHalfPs = 1302;
-  localparam int ResetClocks = 16;
-  localparam int ResetSyncClocks = 4;
-  localparam int IsenseDelay = 4;
-  localparam int BootVid = 1280;
-  localparam int LinearCode = 480;
-  localparam int SoftStartRate = 683;
-
-  // Plant and sense models
-  localparam real Dt = 2.604e-9;
-  localparam real Vin = 12.0;
-  localparam real Inductance = 150e-9;
-  localparam real Capacitance = 1.5e-3;
-  localparam real Esr = 0.3e-3;
-  localparam real DiodeDrop = 0.7;
+  localparam int HalfPeriodPs = 1302;
+  localparam real ClockNs = 2.604;
   localparam real AdcLsb = 0.625e-3;
-  localparam real IsenseLsb = 0.125;
+  localparam int ClocksPerUs = 384;
+  localparam int ResetClocks = 16;
+  localparam i2c_addr_t I2cAddress = 7'h2a;
+
+  // Soft start at the reset rate: code k first shows ceil(k * 2^16 / rate) clocks in
+  localparam longint SoftStartRate = CfgDefault.ref_gen.soft_start_rate;
+  localparam longint RampClocks = ((longint'(BootVid) << 16) + SoftStartRate - 1) / SoftStartRate
+                                - ((longint'(1) << 16) + SoftStartRate - 1) / SoftStartRate;
+  localparam longint SoftStartLimit = 200_000;
+  localparam int LinearCode = 480;
 
   // Pass limits
-  localparam int SoftStartLimit = 200_000;
-  localparam int FastEntryClocks = 96;
   localparam real TrackLow = 50e-3;
   localparam real TrackLinear = 15e-3;
   localparam real TrackSteady = 10e-3;
+  localparam real StartLoad = 2.0;
+  localparam real BaseLoad = 60.0;
+  localparam real BaseSlew = 10.0;
   localparam real StepAmps = 40.0;
   localparam real StepSlew = 400.0;
-  localparam real BaseAmps = 60.0;
-  localparam real BaseSlew = 10.0;
+  localparam real DetectLimitNs = 250.0;
   localparam real UndershootLimit = 50e-3;
   localparam int SettleClocks = 30 * ClocksPerUs;
   localparam int WindowClocks = 10 * ClocksPerUs;
   localparam int StepWatchClocks = 30 * ClocksPerUs;
 
+  // Pins
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic en = 1'b0;
-  logic err_valid = 1'b0;
-  logic [ErrW-1:0] err_data = '0;
-  logic [NumPhases-1:0] isense_valid = '0;
-  logic [NumPhases*IsenseW-1:0] isense_data = '0;
-  wire [VrefW-1:0] vref;
-  wire [NumPhases-1:0] pwm;
-  wire [NumPhases-1:0] pwm_oe;
-  wire scl_oe;
-  wire sda_oe;
-  wire pgood;
-  wire fault;
+  logic err_valid;
+  logic [ErrW-1:0] err_data;
+  logic [NumPhases-1:0] isense_valid;
+  logic [NumPhases-1:0][IsenseW-1:0] isense_data;
+  logic [VrefW-1:0] vref;
+  logic [NumPhases-1:0] pwm;
+  logic [NumPhases-1:0] pwm_oe;
+  logic scl;
+  logic sda;
+  logic scl_oe;
+  logic sda_oe;
+  logic pgood;
+  logic fault;
 
-  // Idle I2C bus with its pull-ups
-  wire scl_line = scl_oe !== 1'b1;
-  wire sda_line = sda_oe !== 1'b1;
+  always #(HalfPeriodPs) clk = ~clk;
 
-  bvr_top dut (
-      .clk_i(clk),
-      .rst_ni(rst_n),
-      .en_i(en),
-      .err_valid_i(err_valid),
-      .err_data_i(err_data),
+  // The netlist has flat vectors where the RTL has packed arrays
+  bvr_top u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .en_i          (en),
+      .err_valid_i   (err_valid),
+      .err_data_i    (err_data),
       .isense_valid_i(isense_valid),
-      .isense_data_i(isense_data),
-      .vref_o(vref),
-      .pwm_o(pwm),
-      .pwm_oe_o(pwm_oe),
-      .scl_i(scl_line),
-      .sda_i(sda_line),
-      .scl_oe_o(scl_oe),
-      .sda_oe_o(sda_oe),
-      .i2c_addr_i(7'h4a),
-      .pgood_o(pgood),
-      .fault_o(fault)
+      .isense_data_i (isense_data),
+      .vref_o        (vref),
+      .pwm_o         (pwm),
+      .pwm_oe_o      (pwm_oe),
+      .scl_i         (scl),
+      .sda_i         (sda),
+      .scl_oe_o      (scl_oe),
+      .sda_oe_o      (sda_oe),
+      .i2c_addr_i    (I2cAddress),
+      .pgood_o       (pgood),
+      .fault_o       (fault)
   );
 
-  always #(ClockHalfPs) clk = ~clk;
+  // Bus models of the top-level testbench
+  bvr_tb_i2c_ctrl u_i2c (
+      .rst_ni  (rst_n),
+      .scl_oe_i(scl_oe),
+      .sda_oe_i(sda_oe),
+      .scl_o   (scl),
+      .sda_o   (sda)
+  );
 
-  // Plant state
-  real il[NumPhases];
-  real on_start[NumPhases];
-  int on_clocks[NumPhases];
-  int sense_wait[NumPhases];
-  int sense_code[NumPhases];
-  real vc = 0.0;
-  real vout = 0.0;
-  real i_total = 0.0;
-  real load = 0.0;
-  real load_goal = 0.0;
-  real load_slew = 0.0;
-  longint clock_count = 0;
-  int errors = 0;
-  bit x_check_on = 1'b0;
+  initial u_i2c.target_address = I2cAddress;
 
-  initial begin
-    for (int k = 0; k < NumPhases; k++) begin
-      il[k] = 0.0;
-      on_clocks[k] = 0;
-      sense_wait[k] = 0;
-      sense_code[k] = 0;
-    end
-  end
+  bvr_tb_plant u_plant (
+      .clk_i   (clk),
+      .pwm_i   (pwm),
+      .pwm_oe_i(pwm_oe)
+  );
 
-  task automatic fail(input string what);
-    errors++;
-    if (errors <= 20) $display("ERROR at clock %0d: %s", clock_count, what);
+  bvr_tb_adc u_adc (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .vref_i     (vref),
+      .vout_i     (u_plant.vout),
+      .err_valid_o(err_valid),
+      .err_data_o (err_data)
+  );
+
+  bvr_tb_isense u_isense (
+      .clk_i         (clk),
+      .pwm_i         (pwm),
+      .pwm_oe_i      (pwm_oe),
+      .il_i          (u_plant.il),
+      .isense_valid_o(isense_valid),
+      .isense_data_o (isense_data)
+  );
+
+  // The first reset is hidden from the monitor for one clock, because the
+  // netlist flops start from random values and take reset at the first edge.
+  bit first_edge_seen = 1'b0;
+  logic checker_rst_n;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+  assign checker_rst_n = rst_n || !first_edge_seen;
+
+  // The netlist has no mode signal, so the monitor exempts fast mode only
+  // where every populated phase is high at the pins.
+  bvr_tb_pwm_monitor u_monitor (
+      .clk_i   (clk),
+      .rst_ni  (checker_rst_n),
+      .pwm_i   (pwm),
+      .pwm_oe_i(pwm_oe),
+      .vref_i  (vref),
+      .pgood_i (pgood),
+      .fault_i (fault),
+      .scl_oe_i(scl_oe),
+      .sda_oe_i(sda_oe),
+      .mode_i  (MODE_LINEAR)
+  );
+
+  // Results
+  string test_name;
+  string fail_reason = "";
+  int unsigned fail_count = 0;
+  longint unsigned clock_count = 0;
+
+  always @(posedge clk) clock_count++;
+
+  task automatic fail(input string reason);
+    fail_count++;
+    if (fail_reason == "") fail_reason = reason;
+    if (fail_count <= 20) $display("%t ERROR: %s", $time, reason);
   endtask
 
-  // Averaged power stage, one step per clock
-  // The pins are read just before the edge, so each step integrates the switch
-  // state held during the clock that ends there.
-  always @(posedge clk) begin
-    real v_sw;
-    real i_cap;
-    clock_count++;
+  task automatic check(input bit condition, input string reason);
+    if (!condition) fail(reason);
+  endtask
 
-    if (load < load_goal) load = (load + load_slew > load_goal) ? load_goal : load + load_slew;
-    else if (load > load_goal) load = (load - load_slew < load_goal) ? load_goal : load - load_slew;
+  task automatic note(input string text);
+    $display("%t %s: %s", $time, test_name, text);
+  endtask
 
-    i_total = 0.0;
-    for (int k = 0; k < NumPhases; k++) begin
-      if (pwm_oe[k] === 1'b1) begin
-        v_sw  = (pwm[k] === 1'b1) ? Vin : 0.0;
-        il[k] = il[k] + (v_sw - vout) * Dt / Inductance;
-      end else if (il[k] > 0.0) begin
-        il[k] = il[k] - (DiodeDrop + vout) * Dt / Inductance;
-        if (il[k] < 0.0) il[k] = 0.0;
-      end else if (il[k] < 0.0) begin
-        il[k] = il[k] + (Vin + DiodeDrop - vout) * Dt / Inductance;
-        if (il[k] > 0.0) il[k] = 0.0;
-      end
-      i_total += il[k];
-    end
-
-    i_cap = i_total - ((vout < 0.05) ? load * (vout > 0.0 ? vout / 0.05 : 0.0) : load);
-    vc += i_cap * Dt / Capacitance;
-    vout = vc + Esr * i_cap;
-  end
-
-  // Error ADC, one strobe every 16 clocks
-  always @(posedge clk) begin
-    int code;
-    if (clock_count % SampleSpacing == 0 && ^vref !== 1'bx) begin
-      code = $rtoi($floor((vref * AdcLsb - vout) / AdcLsb + 0.5));
-      if (code > 255) code = 255;
-      if (code < -256) code = -256;
-      err_valid <= 1'b1;
-      err_data  <= code[ErrW-1:0];
-    end else begin
-      err_valid <= 1'b0;
-      err_data  <= '0;
-    end
-  end
-
-  // Phase-current sense
-  // A pulse's mid on-time current is the mean of its first and last current,
-  // because the inductor current ramps linearly while the high side is on.
-  always @(posedge clk) begin
-    real mid;
-    for (int k = 0; k < NumPhases; k++) begin
-      isense_valid[k] <= 1'b0;
-      if (pwm[k] === 1'b1 && pwm_oe[k] === 1'b1) begin
-        if (on_clocks[k] == 0) on_start[k] = il[k];
-        on_clocks[k]++;
-      end else if (on_clocks[k] > 0) begin
-        mid = 0.5 * (on_start[k] + il[k]);
-        sense_code[k] = $rtoi($floor(mid / IsenseLsb + 0.5));
-        if (sense_code[k] < 0) sense_code[k] = 0;
-        if (sense_code[k] > 255) sense_code[k] = 255;
-        sense_wait[k] = IsenseDelay;
-        on_clocks[k]  = 0;
-      end
-      if (sense_wait[k] > 0) begin
-        sense_wait[k]--;
-        if (sense_wait[k] == 0) begin
-          isense_valid[k] <= 1'b1;
-          isense_data[k*IsenseW+:IsenseW] <= sense_code[k][IsenseW-1:0];
-        end
-      end
-    end
-  end
-
-  // Control outputs must be known at every clock once reset has been left
-  always @(negedge clk) begin
-    if (x_check_on) begin
-      if (^pwm === 1'bx) fail($sformatf("pwm_o unknown (%b)", pwm));
-      if (^pwm_oe === 1'bx) fail($sformatf("pwm_oe_o unknown (%b)", pwm_oe));
-      if (^scl_oe === 1'bx) fail("scl_oe_o unknown");
-      if (^sda_oe === 1'bx) fail("sda_oe_o unknown");
-      if (^pgood === 1'bx) fail("pgood_o unknown");
-      if (^fault === 1'bx) fail("fault_o unknown");
-      if (^vref === 1'bx) fail($sformatf("vref_o unknown (%b)", vref));
-    end
-  end
-
-  function automatic real setpoint();
-    return vref * AdcLsb;
-  endfunction
-
-  function automatic real abs_real(input real value);
-    return value < 0.0 ? -value : value;
-  endfunction
-
-  task automatic wait_clocks(input int count);
+  task automatic wait_clocks(input longint unsigned count);
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic leave_reset();
-    rst_n = 1'b0;
-    wait_clocks(ResetClocks);
-    rst_n = 1'b1;
-    wait_clocks(ResetSyncClocks);
-    x_check_on = 1'b1;
+  function automatic real setpoint();
+    return real'(vref) * AdcLsb;
+  endfunction
+
+  function automatic real distance(input real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // No fault from the end of reset, and pgood_o high from its rise on
+  bit fault_watch = 1'b0;
+  bit pgood_watch = 1'b0;
+
+  always @(negedge clk) begin
+    if (fault_watch && fault !== 1'b0) fail($sformatf("fault_o high at vout %.4f V", u_plant.vout));
+    if (pgood_watch && pgood !== 1'b1) fail($sformatf("pgood_o low at vout %.4f V", u_plant.vout));
+  end
+
+  // Fast mode at the pins: every phase high in one clock, timed at the posedge
+  // that ends that clock, as the plant times the first clock of a load step
+  longint unsigned pins_fast_rises = 0;
+  realtime pins_fast_rise_time = 0;
+  bit pins_fast_q = 1'b0;
+
+  always @(posedge clk) begin
+    bit pins_fast;
+    pins_fast = (pwm & pwm_oe) === '1;
+    if (pins_fast && !pins_fast_q) begin
+      pins_fast_rises++;
+      pins_fast_rise_time = $realtime;
+    end
+    pins_fast_q = pins_fast;
+  end
+
+  task automatic track_output(input int clocks, input real window, input string what);
+    real worst;
+    worst = 0.0;
+    repeat (clocks) begin
+      @(negedge clk);
+      if (distance(u_plant.vout - setpoint()) > worst) worst = distance(u_plant.vout - setpoint());
+    end
+    note($sformatf("%s: worst |vout - vref| %.2f mV", what, worst * 1e3));
+    check(worst <= window, $sformatf(
+          "%s: vout off the reference by %.2f mV (limit %.1f)", what, worst * 1e3, window * 1e3));
   endtask
 
-  // Reset from X, then idle with en_i low
-  task automatic test_reset_x();
-    leave_reset();
-    wait_clocks(4 * ClocksPerUs);
-    if (pgood !== 1'b0) fail("pgood_o high while disabled");
-    if (fault !== 1'b0) fail("fault_o high after reset");
-    if (vref !== '0) fail("vref_o not 0 while disabled");
+  task automatic read_expect(input reg_addr_t addr, input reg_data_t expected, input string what);
+    reg_data_t value;
+    bit ack;
+    u_i2c.read_register(addr, value, ack);
+    note($sformatf("%s read 0x%04h", what, value));
+    check(ack, $sformatf("I2C read of %s not acknowledged", what));
+    check(value == expected, $sformatf("%s read 0x%04h, expected 0x%04h", what, value, expected));
   endtask
 
   // Soft start to the boot VID at the reset rate, then a 40 A step on 60 A
   task automatic test_soft_start_step();
-    longint start;
-    longint first_code_clock;
-    longint target_clock;
-    longint ramp_clocks;
-    longint step_clock;
-    longint fast_clock;
+    longint unsigned start;
+    longint unsigned first_code_clock;
+    longint unsigned target_clock;
+    longint unsigned pgood_clock;
+    longint unsigned rises;
     real worst;
+    real worst_low;
     real diff;
+    real baseline;
     real v_min;
+    real detect_ns;
 
-    leave_reset();
-    load = 2.0;
-    load_goal = 2.0;
+    rst_n = 1'b0;
+    wait_clocks(ResetClocks);
+    rst_n = 1'b1;
+    wait_clocks(4);
+    fault_watch = 1'b1;
+    u_plant.set_load(StartLoad);
     en = 1'b1;
 
-    // Code k first shows ceil(k * 2^16 / rate) clocks into the ramp
-    ramp_clocks = ((longint'(BootVid) << 16) + SoftStartRate - 1) / SoftStartRate
-                - ((longint'(1) << 16) + SoftStartRate - 1) / SoftStartRate;
-
+    // Reference ramp and output tracking
     start = clock_count;
-    first_code_clock = -1;
-    target_clock = -1;
+    first_code_clock = 0;
+    target_clock = 0;
+    pgood_clock = 0;
     worst = 0.0;
-    while (pgood !== 1'b1 && clock_count - start < SoftStartLimit) begin
+    worst_low = 0.0;
+    while (pgood_clock == 0 && clock_count - start < SoftStartLimit) begin
       @(negedge clk);
-      if (fault !== 1'b0) fail("fault_o during soft start");
-      if (first_code_clock < 0 && vref != 0) first_code_clock = clock_count;
-      if (target_clock < 0 && vref == BootVid) target_clock = clock_count;
+      if (vref != 0 && first_code_clock == 0) first_code_clock = clock_count;
+      if (vref == BootVid && target_clock == 0) target_clock = clock_count;
+      if (pgood === 1'b1) pgood_clock = clock_count;
       if (pwm_oe !== '0) begin
-        diff = abs_real(vout - setpoint());
-        if (diff > TrackLow || (vref > LinearCode && diff > TrackLinear))
-          if (diff > worst) worst = diff;
+        diff = distance(u_plant.vout - setpoint());
+        if (vref > LinearCode && diff > worst) worst = diff;
+        if (diff > worst_low) worst_low = diff;
       end
     end
-    if (pgood !== 1'b1) fail("pgood_o never rose");
-    if (vref != BootVid) fail($sformatf("vref_o %0d at pgood_o, not the boot VID", vref));
-    if (target_clock - first_code_clock != ramp_clocks)
-      fail($sformatf("ramp from code 1 to the boot VID took %0d clocks, not %0d",
-                     target_clock - first_code_clock, ramp_clocks));
-    if (worst > 0.0) fail($sformatf("output off the soft-start reference by %.1f mV", worst * 1e3));
-    $display("ramp %0d clocks, pgood_o after %0d clocks, vout %.4f V",
-             target_clock - first_code_clock, clock_count - start, vout);
+    check(pgood_clock != 0, "pgood_o never rose");
+    pgood_watch = pgood_clock != 0;
+    check(target_clock != 0 && target_clock - first_code_clock == RampClocks, $sformatf(
+          "ramp from code 1 to %0d took %0d clocks, not %0d", BootVid,
+          target_clock - first_code_clock, RampClocks));
+    note($sformatf("ramp in %0d clocks, pgood_o %0d clocks after enable, vout %.4f V",
+                   target_clock - first_code_clock, pgood_clock - start, u_plant.vout));
+    note($sformatf("worst |vout - vref| while switching %.2f mV, above code %0d %.2f mV",
+                   worst_low * 1e3, LinearCode, worst * 1e3));
+    check(worst_low <= TrackLow, "output off the soft-start reference");
+    check(worst <= TrackLinear, $sformatf("output off the soft-start reference above code %0d",
+                                          LinearCode));
 
-    // Raise the load to the base current and settle
-    load_slew = BaseSlew * 1e6 * Dt;
-    load_goal = BaseAmps;
-    while (load < BaseAmps) @(negedge clk);
+    // Base load
+    u_plant.set_load(BaseLoad, BaseSlew);
+    while (u_plant.load_source < BaseLoad) @(negedge clk);
     wait_clocks(SettleClocks);
-    worst = 0.0;
-    repeat (WindowClocks) begin
-      @(negedge clk);
-      diff = abs_real(vout - setpoint());
-      if (diff > worst) worst = diff;
-    end
-    $display("at %.0f A: worst |vout - vref| %.2f mV", load, worst * 1e3);
-    if (worst > TrackSteady) fail("output off the reference at the base load");
+    track_output(WindowClocks, TrackSteady, $sformatf("at %.0f A", BaseLoad));
 
-    // Step, aligned to an ADC strobe
-    while (clock_count % SampleSpacing != 0) @(negedge clk);
-    step_clock = clock_count;
-    fast_clock = -1;
-    v_min = vout;
-    load_slew = StepSlew * 1e6 * Dt;
-    load_goal = BaseAmps + StepAmps;
+    // Step from the mean output of one carrier period, then recovery
+    baseline = 0.0;
+    repeat (CarrierCounts) begin
+      @(negedge clk);
+      baseline += u_plant.vout;
+    end
+    baseline /= CarrierCounts;
+    v_min = baseline;
+    rises = pins_fast_rises;
+    u_plant.step_load(BaseLoad + StepAmps, StepSlew);
     repeat (StepWatchClocks) begin
       @(negedge clk);
-      if (fault !== 1'b0) fail("fault_o after the step");
-      if (pgood !== 1'b1) fail("pgood_o fell after the step");
-      if (vout < v_min) v_min = vout;
-      if (fast_clock < 0 && (pwm & pwm_oe) === {NumPhases{1'b1}}) fast_clock = clock_count;
+      if (u_plant.vout < v_min) v_min = u_plant.vout;
     end
-    $display("step %.0f A at %.0f A/us: all phases on after %0d clocks, undershoot %.1f mV",
-             StepAmps, StepSlew, fast_clock - step_clock, (setpoint() - v_min) * 1e3);
-    if (fast_clock < 0 || fast_clock - step_clock > FastEntryClocks)
-      fail("fast response did not begin within 250 ns of the step");
-    if (setpoint() - v_min > UndershootLimit) fail("undershoot past its limit");
+    detect_ns = -1.0;
+    if (pins_fast_rises != rises)
+      detect_ns = (pins_fast_rise_time - u_plant.step_start_time) / (2 * HalfPeriodPs) * ClockNs;
+    note($sformatf("%.0f A step at %.0f A/us: every phase high %.1f ns after the ramp start, undershoot %.2f mV",
+                   StepAmps, StepSlew, detect_ns, (baseline - v_min) * 1e3));
+    check(detect_ns >= 0.0, "fast mode never seen at the pins");
+    check(detect_ns <= DetectLimitNs, $sformatf("fast mode %.1f ns after the ramp start", detect_ns));
+    check(baseline - v_min <= UndershootLimit, "undershoot past its limit");
+    track_output(WindowClocks, TrackSteady, "after the step");
 
-    worst = 0.0;
-    repeat (WindowClocks) begin
-      @(negedge clk);
-      diff = abs_real(vout - setpoint());
-      if (diff > worst) worst = diff;
-    end
-    $display("after the step: worst |vout - vref| %.2f mV", worst * 1e3);
-    if (worst > TrackSteady) fail("output did not return to the reference after the step");
+    // Register reads through the pins, values from the register map
+    read_expect(AddrId, 16'hb801, "ID");
+    read_expect(AddrSeqStatus, 16'h003a, "SEQ_STATUS (ON, switching, OV and UV armed)");
+    read_expect(AddrFaultStatus, 16'h0000, "FAULT_STATUS");
   endtask
 
   initial begin
-    string test;
-    if (!$value$plusargs("TEST=%s", test)) test = "reset_x";
-    // Icarus 13 cannot run a case statement on a string
-    if (test == "reset_x") test_reset_x();
-    else if (test == "soft_start_step") test_soft_start_step();
-    else fail({"unknown test ", test});
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED with %0d errors", errors);
-    $finish;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "soft_start_step";
+    $display("tb_gate: test %s", test_name);
+    case (test_name)
+      "soft_start_step": test_soft_start_step();
+      default: fail({"unknown test ", test_name});
+    endcase
+
+    if (u_monitor.error_count != 0)
+      fail($sformatf("PWM monitor: %0d errors, first: %s", u_monitor.error_count,
+                     u_monitor.first_error));
+    if (u_i2c.error_count != 0) fail($sformatf("I2C controller: %s", u_i2c.first_error));
+    $display("tb_gate: %0d clocks, %0d pulses, shortest pulse %0d, shortest gap %0d, fast-mode clocks %0d",
+             clock_count, u_monitor.pulses, u_monitor.min_pulse, u_monitor.min_gap,
+             u_monitor.fast_clocks);
+    if (fail_reason == "") begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s", fail_reason);
+      $fatal(1, "test failed");
+    end
   end
 
 endmodule
