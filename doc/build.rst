@@ -30,7 +30,7 @@ Tools
      - Used by
    * - Verilator
      - 5.052
-     - ``lint``, ``test``, ``mutants``
+     - ``lint``, ``test``, ``mutants``, ``gate``
    * - ``verilator_coverage``
      - with Verilator 5.052
      - ``coverage``
@@ -39,7 +39,7 @@ Tools
      - ``lint``
    * - Yosys with ``read_slang``
      - 0.69
-     - ``elab``, ``synth``
+     - ``elab``, ``synth``, ``gate`` (cell models)
    * - eqy
      - with Yosys 0.69
      - ``mutants`` (equivalence proofs)
@@ -132,9 +132,9 @@ Targets
      - a missing figure, a negative setup or hold slack at either corner,
        a router DRC violation or an unrouted net
    * - ``gate``
-     - the netlist of ``synth`` in Icarus Verilog with the ASAP7 cell
-       models (below)
-     - a failed check, a simulator error or a missing cell model
+     - the netlist of ``synth`` from X in Icarus Verilog, and in a
+       closed-loop soft start and load step in Verilator (below)
+     - a failed check, a simulator or build error or a missing cell model
    * - ``false-triggers``
      - the full false-trigger count of target 4 (below)
      - a false trigger or a failed run
@@ -666,22 +666,81 @@ No unit of the present design has been through the whole flow yet, so
 Gate-level simulation
 ---------------------
 
-``make gate`` simulates the netlist of ``make synth`` (``1_2_yosys.v``, the
-whole block) in Icarus Verilog, with the ASAP7 cell models of the installed
-flow (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, typical corner). The
-models are read where they are installed and are never copied into the
-repository. The simulation has no delays, and Icarus warns that it cannot
-handle some ``specify`` paths of the flip-flop models, which it then
-ignores. The models' flip-flops are UDPs without an initial value, so
-every register starts at X and stays X until reset or a write reaches it.
-The netlist is resynthesized when an RTL file or the flow setup changes.
+``make gate`` runs two tests on the netlist of ``make synth``
+(``build/syn/results/asap7/bvr_top/base/1_2_yosys.v``, the whole block).
+The netlist is resynthesized first when an RTL file or the flow setup has
+changed, so both tests always run on the RTL of the tree. The reset check
+runs in Icarus Verilog with the vendor models, because it needs the X
+values of four-state simulation. The Yosys models below would not do for
+it even in Icarus, because their flip-flops test set and reset with an
+``if``, which takes an X as false. The closed-loop test runs in Verilator, which simulates about
+10,000 clocks of this netlist per CPU second, against about 20 in Icarus.
+Neither simulation has delays. The cell models are read or written at run
+time and never committed.
 
-The testbench ``dv/gate/tb_gate.sv`` drives the pins only, with the
-averaged plant of the top-level testbench, an error ADC sample every 16
-clocks, the phase-current samples and an idle I2C bus, so every register
-keeps its reset value. From the fourth clock after ``rst_ni`` rises it
-checks at every clock that ``pwm_o``, ``pwm_oe_o``, ``scl_oe_o``,
-``sda_oe_o``, ``pgood_o``, ``fault_o`` and ``vref_o`` have no X or Z bit.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 25 55
+
+   * - Test
+     - Simulator
+     - Cell models
+   * - ``reset_x``
+     - Icarus Verilog, ``dv/gate/tb_gate_x.sv``
+     - the ASAP7 Verilog models of the installed flow
+       (``$FLOW_HOME/platforms/asap7/verilog/stdcell``, typical corner)
+   * - ``soft_start_step``
+     - Verilator, ``dv/gate/tb_gate.sv``
+     - two-state models that Yosys writes from the flow's Liberty files
+       (``build/gate/cells.v``)
+
+Cell models for Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/gate/cell_models.sh`` takes the Liberty files that the flow maps with
+(its ``LIB_FILES`` at ``CORNER = WC``, the five SS files of the RVT
+library) and reads each one with Yosys ``read_liberty``. That turns the
+``function`` of every output into logic and every ``ff`` or ``latch`` group
+into a register, and ``write_verilog`` writes one module per cell. The
+flip-flop of the netlist is ``DFFASRHQNx1`` (all 5,697 flops), with
+asynchronous set and reset, and both pins convert. The tie cells convert to
+constants. The ASAP7 flip-flops have no enable pin, so synthesis builds the
+enables from logic in front of them.
+
+Cells whose outputs have no ``function`` are skipped (``-ignore_miss_func``).
+In these libraries those are the clock gates (``ICG*``), whose state is a
+``statetable``. The platform marks them ``dont_use``, so synthesis never
+places one. Fillers, taps and decaps are not in the Liberty files at all
+and are only added at placement, after ``1_2_yosys.v`` is written. The
+script then reads the models and the netlist in Yosys and runs
+``hierarchy -check``, which fails on any cell of the netlist that has no
+model, so a skipped cell can never drop out of the simulation silently.
+
+Verilator builds the testbench, ``bvr_pkg`` (for the testbench's
+constants), the models and the netlist into one model with ``--timing``,
+and compiles it at ``-O0``. We compared the two levels once by hand on the
+same netlist, before the I2C reads were added to the test. At Verilator's
+default ``-Os`` the C++ took 361 CPU seconds to compile and the test ran
+in 7.4, while at ``-O0`` the compile took 57 and the test 14, so ``-O0``
+saves about five CPU minutes.
+
+Testbenches
+~~~~~~~~~~~
+
+Both testbenches drive the pins only and read no internal net. At
+``reset_x`` the inputs are held at 0, ``en_i`` low and the I2C bus idle
+with its pull-ups. ``soft_start_step`` uses the plant, error ADC (with its
+noise of plus or minus 2 LSB), current sense, PWM monitor and I2C
+controller of the top-level testbench. The netlist's flip-flops start from
+random values (``+verilator+rand+reset+2``, seed ``GATE_SEED``, 1 by
+default). The PWM monitor flags a PWM rise while ``fault_o`` is high, an
+on time below 8 or an off time below 16 clocks outside fast mode, a
+``pwm_o`` high while tri-stated, ``pgood_o`` and ``fault_o`` high together
+and any output off its reset value during reset. The netlist has no mode
+net, so the monitor's mode input is tied to linear, and only the clocks in
+which every phase is high at the pins count as fast mode. That is stricter
+than the top-level tests, where the mode of the fast-response sequencer
+also exempts the clocks around it.
 
 .. list-table::
    :header-rows: 1
@@ -690,30 +749,81 @@ checks at every clock that ``pwm_o``, ``pwm_oe_o``, ``scl_oe_o``,
    * - Test
      - Stimulus and pass condition
    * - ``reset_x``
-     - Reset for 16 clocks, then 4 us with ``en_i`` low. Every control
-       output is known, ``pgood_o`` and ``fault_o`` are low and ``vref_o``
-       is 0.
+     - Every register starts at X. Reset for 16 clocks, then 4 us with
+       ``en_i`` low. From the second clock of reset on, at every clock,
+       ``pwm_o``, ``pwm_oe_o``, ``scl_oe_o``, ``sda_oe_o``, ``pgood_o``,
+       ``fault_o`` and ``vref_o`` have no X or Z bit and are all 0.
    * - ``soft_start_step``
-     - ``en_i`` rises at a 2 A load and the soft start runs at the reset
-       rate to the boot VID (1280). The reference reaches 1280 exactly
-       122,725 clocks after it leaves 0, the output stays within 50 mV of
-       it while switching and within 15 mV above code 480, ``pgood_o``
-       rises within 200,000 clocks and ``fault_o`` stays low. The load
-       then rises to 60 A at 10 A/us and, after 30 us, the output is
-       within 10 mV of the reference for 10 us. A 40 A step at 400 A/us
-       follows, aligned with an ADC sample. All eight phases are high
-       within 96 clocks (250 ns), the undershoot is below 50 mV,
-       ``pgood_o`` stays high and ``fault_o`` low for 30 us, and the
-       output is back within 10 mV for the next 10 us.
+     - Reset for 16 clocks, then ``en_i`` rises at a 2 A load and the soft
+       start runs at the reset rate to the boot VID (1280). The reference
+       reaches 1280 exactly 122,725 clocks after it leaves 0 (code k first
+       shows ceil(k x 65536 / 683) clocks after entry), the output stays
+       within 50 mV of it while switching and within 15 mV above code 480,
+       and ``pgood_o`` rises within 200,000 clocks. The load then rises to
+       60 A at 10 A/us and, after 30 us, the output is within 10 mV of the
+       reference for 10 us. A 40 A step at 400 A/us follows, with fast mode
+       on (its reset setting). Every phase is high at the pins within
+       250 ns of the first clock of the ramp, timed as in the top-level
+       tests, the undershoot against the mean output of the carrier period
+       before the step is below 50 mV, and after 30 us the output is within
+       10 mV of the reference for 10 us. Three I2C reads
+       then give ``ID`` 0xB801, ``SEQ_STATUS`` 0x003A (ON, switching, OV and
+       UV armed) and ``FAULT_STATUS`` 0. ``fault_o`` stays low from the end
+       of reset, ``pgood_o`` stays high from its rise to the end, and the
+       PWM monitor and the I2C controller report no error.
 
-``reset_x`` passed on the netlist of the design before the compensator
-was split into three modules, and has not been run again since. Icarus is slow on this netlist,
-about 12 clocks per CPU second, so ``soft_start_step`` (about 156,000
-clocks) needs over three CPU hours, and it has not yet been run to its end.
-The soft start is kept at the reset rate all the same. With the RTL in
-Verilator, the output trails the reference by at most 10 mV above code 480
-at that rate, but by 30 mV at twice the rate, which would fail the 15 mV
-limit.
+Results
+~~~~~~~
+
+The last ``make gate`` ran on the 46,700-cell netlist of the present RTL
+(the cell count of the ``make synth`` report), from an empty
+``build/gate/``, on an 8-core machine shared with a layout flow and other
+builds. Both tests passed. The whole target took 245 CPU seconds and 326 s
+of wall-clock time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Step
+     - Clocks
+     - CPU time
+     - Wall-clock time
+   * - Icarus compile
+     -
+     - 4 s
+     - 5 s
+   * - ``reset_x``
+     - 1,552
+     - 75 s
+     - 92 s
+   * - cell models (Yosys)
+     -
+     - 6 s
+     - 10 s
+   * - Verilator build
+     -
+     - 135 s
+     - 181 s
+   * - ``soft_start_step``
+     - 212,170
+     - 22 s
+     - 35 s
+
+In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
+1280, the output stayed within 35.3 mV of it while switching and within
+10.2 mV above code 480, and it was within 2.1 mV at 60 A. Every phase was
+high at the pins 179.7 ns after the step began, the undershoot was
+15.5 mV, and the output was within 1.0 mV of the reference after it. The
+shortest pulse was 8 clocks and the shortest gap 36. The same build also
+passed with ``GATE_SEED`` 2 and 3.
+
+Both tests were seen to fail once on a faulty stimulus, in copies of the
+testbenches that were not kept. ``reset_x`` with ``rst_ni`` held high
+failed at the third clock with every output X. The testbench of
+``soft_start_step``, built on the RTL instead of the netlist and with
+``fast.enable`` written to 0 over I2C, failed with fast mode never seen at
+the pins.
 
 Formal proofs
 -------------
