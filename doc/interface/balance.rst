@@ -278,25 +278,39 @@ offset is i_f R / 320, and 52429 / 2^21 is 1/40 to within 4 ppm. The
 result is rounded to nearest, because a floor would cost up to one
 reference LSB of static error against the load line. For example, 100 A steady (S = 800) at R = 64 gives
 y = 800 x 2^15, i_f = 12800, p = 819200, q = 6400 x 52429 and an offset
-of 160 (100 mV). The filter time constant is 2^f cycles (64 cycles, 85 us,
-at the reset value 6), so after a load change of D codes of offset v is
-within a quarter code of its final value after 2^f ln(4 D) cycles (381
-cycles, 508 us, for 96 codes at f = 6). The reference generator slews
-every change of the offset (see Reference generator).
+of 160 (100 mV). The filter time constant is 2^f cycles (512 cycles,
+683 us, at the reset value 9), so after a load change of D codes of offset
+v is within a quarter code of its final value after 2^f ln(4 D) cycles
+(3047 cycles, 4.1 ms, for 96 codes at f = 9). The reference generator
+slews every change of the offset (see Reference generator).
 
 The hysteresis sets two figures. In steady state c lies within 1/2 + h/16
 codes of v, and v itself is up to 1/16 code below the exact offset because
 of its floors, so the load line adds at most 0.825 code of static error at
 the reset value h = 4 (for example 0.80 code at R = 64 and a steady S =
 804, where v = 2572 and c holds at 160). And c stays put while v keeps inside the band of
-1 + h/8 codes centred on c, 1.5 codes at reset. For example, sense noise
-spread evenly over plus or minus 4 codes on every sample of eight phases
-gives the total a standard deviation of 7.3 codes, 1.46 AVP codes at
-1 mOhm, and the filter at f = 6 brings that down to 0.13 code. A c that
-sits on the mean of v is then 5.8 standard deviations from either edge,
-but a mean half a code from c leaves only 1.9 on one side. A
-one-code hysteresis on the rounded code, as an alternative, lets c lag v
-by up to 1.5 codes.
+1 + h/8 codes centred on c, 1.5 codes at reset.
+
+The reset values of f and h keep c from chattering under sense noise at
+any offset. Sense noise spread evenly over plus or minus 4 codes on every
+sample of eight active phases gives the total a standard deviation of
+7.3 codes, 1.46 AVP codes at 1 mOhm, and the filter divides the variance
+by 2^(f+1) - 1, which leaves 0.046 code at f = 9. After a load change c
+follows v and comes to rest anywhere within 1/2 + h/16 codes of the mean
+of v. Where the mean lies within half a code of c, the nearer band edge is
+at least h/16 = 0.25 code from it, 5.5 standard deviations, and c holds.
+Where c came to rest further from the mean, noise can move it once more,
+to the code nearest the mean, and it holds from then on. For example, a
+load rise that ends with the mean of v exactly half a code above a code
+leaves c on that code, 0.25 code inside the band. With R = 64, the reset
+f and h, a constant load and that noise, a test can expect
+``avp_offset_o`` (and so ``vref_o``) not to move over 2 ms, counted from
+8 x 2^f cycles after the load arrived, when the mean of v lies within half
+a code of the code that c holds, as at a code centre or exactly half a
+code above a code after a load rise. At f = 6 the same noise leaves
+0.13 code, and with the mean of v half a code from c the offset moves
+several hundred times a second. A wider h would cost static error, and a
+one-code hysteresis on the rounded code lets c lag v by up to 1.5 codes.
 
 The offset is only as good as the sensed total. A sense error of 0.05 A
 on each of eight phases is 0.64 code at 1 mOhm. While a phase sinks
@@ -498,7 +512,7 @@ Settings
      - 64
      - Load-line resistance, mOhm with 6 fraction bits (1 mOhm)
    * - ``load_line.filter_shift``
-     - 6
+     - 9
      - Filter time constant 2^f switching cycles
    * - ``load_line.hysteresis``
      - 4

@@ -61,10 +61,11 @@ carries and the gain shift g of the update (see Phase-count gain below):
 
 .. code-block:: text
 
-   Kp    = min(Kp_bank <<< g, 65535), and Ki and Kd alike
+   Kp    = min(Kp_bank <<< g, 65535), and Ki alike
+   Kd    = min(Kd_bank <<< g_d, 65535)
    P     = (Kp * x) <<< 2
    dI    = (Ki * x + 2) >>> 2
-   dx    = x - x_prev
+   dx    = x - X[m]
    D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
    B     = O >>> 2
@@ -77,10 +78,16 @@ carries and the gain shift g of the update (see Phase-count gain below):
        I_new = sat(I - B, -2^30, 2^30 - 1)          (conditional integration)
    S     = P + I_new + (D <<< 12)
    u     = sat(S >>> 16, u_min, u_max)
-   I <- I_new, O <- O - B, D_prev <- D, x_prev <- x
+   I <- I_new, O <- O - B, D_prev <- D,
+   X[4] <- X[3], X[3] <- X[2], X[2] <- X[1], X[1] <- x
 
 Kf is used as the bank holds it. With g = 0 the three scaled coefficients
-equal the bank's.
+equal the bank's. X[1] to X[4] is the sample history of the derivative,
+each in the format of x. A normal update shifts its own x in as above, a
+stopped or preload update fills all four with its own x, and a held update
+leaves them alone. The span m and the derivative shift g_d follow from g
+(see Phase-count gain). With g = 0, m is 1 and g_d is 0, so dx = x - X[1]
+and Kd is the bank's.
 
 O is the hand-back offset, the part of I that the last exit preload put
 there (below). Every normal update bleeds a quarter of it out
@@ -123,13 +130,14 @@ clock (after reset, for the first update), up to and including this entry
 clock. The kind of update is decided
 in this order:
 
-1. ``run_i`` is 0 (stopped): I = 0, O = 0, D_prev = 0, x_prev = x, u = 0,
+1. ``run_i`` is 0 (stopped): I = 0, O = 0, D_prev = 0, X[1] to X[4] = x,
+   u = 0,
    and the next update with ``run_i`` 1 is the start update. The update
    does not count as held for rule 3.
 2. ``hold_i`` is 1 (held): on the first held update u_hold =
    sat(I >>> 16, u_min, u_max) is captured. Every held update gives u =
    sat(u_hold, u_min, u_max) with the limits of its own entry clock, and
-   I, O, D_prev and x_prev are unchanged. u_hold itself keeps the captured
+   I, O, D_prev and X[1] to X[4] are unchanged. u_hold itself keeps the captured
    value, so a limit that is lowered and raised again during one hold
    gives u_hold back.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
@@ -145,7 +153,7 @@ in this order:
    preload with u_target = sat(u_prev, u_min, u_max).
 6. Otherwise a normal update.
 
-A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
+A preload update sets D = 0, D_prev = 0, X[1] to X[4] = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
 >>> 16, u_min, u_max), which equals u_target when u_min is at most u_max.
 A start preload sets O = 0. An exit preload sets O = sat(I_preload -
@@ -202,7 +210,7 @@ the next strobe. The status changes with the same strobe:
    * - ``bank``
      - Bank of the last update
 
-Reset clears I, O, D_prev, x_prev, u_hold and g, sets u and the status to
+Reset clears I, O, D_prev, X[1] to X[4], u_hold and g, sets u and the status to
 0 and makes the first update with ``run_i`` 1 a start update.
 
 Phase-count gain
@@ -213,23 +221,43 @@ of phases in parallel (the inductance is L / N). The default design is
 made for eight phases, and with one phase its crossover falls to about
 21 kHz, right above the 10.6 kHz resonance of one 150 nH phase with
 1.5 mF, where the loop has no phase margin left and oscillates. The
-compensator therefore scales Kp, Ki and Kd by 2^g, with g chosen from the
-active count N so that N x 2^g lies between 5 and 8:
+compensator therefore scales Kp and Ki by 2^g, with g chosen from the
+active count N so that N x 2^g lies between 5 and 8, and the derivative by
+the same 2^g in two parts: dx is taken over a span of m updates, and Kd is
+scaled by 2^g_d.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 25 25 25 25
 
    * - Active count N
      - Gain shift g
+     - Span m
+     - Derivative shift g_d
    * - 0 or 1
      - 3
+     - 4
+     - 1
    * - 2
      - 2
+     - 4
+     - 0
    * - 3 or 4
+     - 1
+     - 1
      - 1
    * - 5 to 8
      - 0
+     - 1
+     - 0
+
+Since m x 2^g_d = 2^g and, well below the update rate, a difference over
+m updates is m times the difference over one, the derivative keeps its
+gain of 2^g there. With one or two phases a phase latches u only once in
+every eight or four updates, and the span keeps the noise of the
+derivative from folding into the duty at the loop's own frequencies,
+because it puts zeros at the multiples of 6 MHz / m. Its phase lag is
+included in the margins below.
 
 g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high
 it takes the value for ``active_count_i`` of that clock, and the new value
@@ -295,7 +323,8 @@ margin of at least 45 degrees and a gain margin of at least 6 dB on the
 reference plant of the requirements with eight phases, at 0.6 and 1.2 V and
 at 0 and 120 A. At every active count N from 1 to 8 and every populated
 count from N to 8, at 0.6 and 1.2 V, at no load and at the rated current
-of 15 A per populated phase, the loop with the gain shift of N must have
+of 15 A per populated phase, the loop with the gain shift, span and
+derivative shift of N must have
 a phase margin of at least 45 degrees, a gain margin of at least 6 dB and
 every closed-loop pole inside the unit circle. Where the phase crosses
 -180 degrees below the crossover (with one or two phases, near the LC

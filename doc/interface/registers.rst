@@ -488,7 +488,7 @@ Current balance and load line
    * - 0x80
      - ``LL_CONFIG``
      - RW
-     - 0x0460
+     - 0x0490
      - [0] ``load_line.enable``, [7:4] ``load_line.filter_shift``,
        [11:8] ``load_line.hysteresis``
    * - 0x81
