@@ -321,14 +321,15 @@ the reset value h = 4 (for example 0.80 code at R = 64 and a steady S =
 804, where v = 2572 and c holds at 160). And c stays put while v keeps inside the band of
 1 + h/8 codes centred on c, 1.5 codes at reset.
 
-The reset values of f and h keep c from chattering under sense noise at
-any offset. Sense noise spread evenly over plus or minus 4 codes on every
+At the reset resistance (R = 64, 1 mOhm) the reset values of f and h keep
+c from chattering under sense noise at any offset. Sense noise spread evenly over plus or minus 4 codes on every
 sample of eight active phases gives the total a standard deviation of
 7.3 codes, 1.46 AVP codes at 1 mOhm, and the filter divides the variance
-by 2^(f+1) - 1, which leaves 0.046 code at f = 9. After a load change c
+by 2^(f+1) - 1, which leaves 0.046 code at f = 9 (0.050 code with the
+floors of v). After a load change c
 follows v and comes to rest anywhere within 1/2 + h/16 codes of the mean
 of v. Where the mean lies within half a code of c, the nearer band edge is
-at least h/16 = 0.25 code from it, 5.5 standard deviations, and c holds.
+at least h/16 = 0.25 code from it, 5 standard deviations, and c holds.
 Where c came to rest further from the mean, noise can move it once more,
 to the code nearest the mean, and it holds from then on. For example, a
 load rise that ends with the mean of v exactly half a code above a code
@@ -339,7 +340,16 @@ f and h, a constant load and that noise, a test can expect
 a code of the code that c holds, as at a code centre or exactly half a
 code above a code after a load rise. At f = 6 the same noise leaves
 0.13 code, and with the mean of v half a code from c the offset moves
-several hundred times a second. A wider h would cost static error, and a
+several hundred times a second. The noise of v grows in proportion to R,
+so a larger load-line resistance needs a larger f: with the same noise and
+the mean of v 0.45 code from c, f = 9 holds c still up to R = 97 but lets
+it move about twice a second at R = 129 and 76 times a second at R = 193,
+while f = 11 up to R = 192 and f = 12 up to R = 255 held it for 5 s. Note
+that at f = 12 and above y stops short of S x 2^15 on a rising load by up
+to (2^f - 2^11) / 2^15 current code, because the filter step floors. Target
+2 with the load line compares the output with the setpoint minus the AVP
+offset in force (``avp_offset_o``), not minus R times the exact current.
+A wider h would cost static error, and a
 one-code hysteresis on the rounded code lets c lag v by up to 1.5 codes.
 
 The offset is only as good as the sensed total. A sense error of 0.05 A

@@ -9,7 +9,20 @@ derivative,
    C(z) = K_p + \frac{K_i}{1 - z^{-1}} + K_d \frac{1 - z^{-1}}{1 - K_f z^{-1}}
 
 run once per decimated sample x (one *update*). Its output is the duty
-command u that every DPWM channel latches. The arithmetic below is exact:
+command u that every DPWM channel latches. With the gain shift g of the
+active count (see Phase-count gain) the loop runs
+
+.. math::
+
+   C_g(z) = 2^g K_p + \frac{2^g K_i}{1 - z^{-1}}
+            + 2^{g_d} K_d \frac{1 - z^{-m}}{1 - K_f z^{-1}}
+
+with the span m and the derivative shift g_d of that g, so C_0 is C. Each
+coefficient is clamped as below. Target 1 compares the fixed-point
+response at g = 0 with the floating-point C(z). At g = 2 and 3 the span
+adds derivative lag (5.4, 7.2 and 9.0 degrees at 60, 80 and 100 kHz) and
+removes the derivative gain at multiples of 6 MHz / m, and the margins
+below are computed with C_g. The arithmetic below is exact:
 the reference model must reproduce every bit of u.
 
 Formats
@@ -65,7 +78,7 @@ carries and the gain shift g of the update (see Phase-count gain below):
    Kd    = min(Kd_bank <<< g_d, 65535)
    P     = (Kp * x) <<< 2
    dI    = (Ki * x + 2) >>> 2
-   dx    = x - X[m]
+   dx    = x - X[m]                                 (X before this update)
    D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
    B     = O >>> 2
@@ -254,9 +267,14 @@ scaled by 2^g_d.
 Since m x 2^g_d = 2^g and, well below the update rate, a difference over
 m updates is m times the difference over one, the derivative keeps its
 gain of 2^g there. With one or two phases a phase latches u only once in
-every eight or four updates, and the span keeps the noise of the
-derivative from folding into the duty at the loop's own frequencies,
-because it puts zeros at the multiples of 6 MHz / m. Its phase lag is
+every eight or four updates, so derivative noise near the multiples of
+750 kHz or 1.5 MHz folds into the duty at the loop's own frequencies. The
+span of four puts zeros at the multiples of 1.5 MHz. At two phases that
+nulls every alias centre. At one phase it nulls every second one and
+leaves the odd multiples of 750 kHz, where the folded derivative noise
+still falls by a factor of about 2.7 (at the default Kf) to 4, so the
+per-cycle spread of the output at one phase is reduced rather than
+removed (the design description gives the measured figures). Its phase lag is
 included in the margins below.
 
 g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high
