@@ -37,6 +37,25 @@ package bvr_comp_pkg;
     duty_t u_max;
   } limits_t;
 
+  // Derivative span, the samples that dx reaches back, for each gain shift
+  localparam int unsigned SpanMax = 4;
+  localparam int unsigned SpanSelW = $clog2(SpanMax);
+
+  typedef logic [SpanSelW-1:0] span_sel_t;
+
+  // Index of the sample that dx reaches back to, span minus 1
+  function automatic span_sel_t derivative_span_sel(gain_shift_t shift);
+    return shift >= 2'd2 ? span_sel_t'(SpanMax - 1) : span_sel_t'(0);
+  endfunction
+
+  // The part of the gain shift that the span leaves to Kd
+  function automatic gain_shift_t derivative_shift(gain_shift_t shift);
+    unique case (shift)
+      2'd1, 2'd3: return gain_shift_t'(1);
+      default: return gain_shift_t'(0);
+    endcase
+  endfunction
+
   // Clamp to [low, high], upper bound checked first
   function automatic duty_t sat_duty(int_t value, duty_t low, duty_t high);
     int_t low_extended;

@@ -5,10 +5,11 @@
 // update (stopped, held, exit, start, swap or normal), its bank, limits and
 // scaled coefficients are fixed in the entry clock and held for the update,
 // while the PID datapath, the derivative filter and the preload and hand-back
-// control walk it down eight stages. Kp, Ki and Kd are scaled by a power of
+// control walk it down eight stages. The loop gain is scaled by a power of
 // two taken from the active phase count at each cycle start and through every
-// hold, and a change of that shift is handed over with a preload like a bank
-// swap.
+// hold, on Kp and Ki directly and on the derivative partly as a difference
+// over up to four samples, and a change of that shift is handed over with a
+// preload like a bank swap.
 module bvr_compensator
   import bvr_pkg::*;
   import bvr_comp_pkg::*;
@@ -47,7 +48,10 @@ module bvr_compensator
   endfunction
 
   // Loop state
-  dec_t x_prev_q, x_prev_d;
+  // At one and two phases u is latched once in eight or four updates, so dx reaches back over
+  // four samples there to keep the derivative noise from aliasing into the duty. A preload or
+  // stopped update fills the whole history with its own sample.
+  dec_t [SpanMax-1:0] x_history_q, x_history_d;
   duty_t u_prev_q;
   logic prev_held_q, prev_held_d;
   logic start_pending_q, start_pending_d;
@@ -87,15 +91,17 @@ module bvr_compensator
   end
 
   always_comb begin
-    x_prev_d = x_prev_q;
+    x_history_d = x_history_q;
     prev_held_d = prev_held_q;
     start_pending_d = start_pending_q;
     prev_bank_d = prev_bank_q;
     prev_shift_d = prev_shift_q;
     hold_seen_d = hold_seen_q | hold_i;
     if (x_valid_i) begin
-      if (entry_kind != UPDATE_HELD) begin
-        x_prev_d = x_data_i;
+      if (entry_kind == UPDATE_NORMAL) begin
+        x_history_d = {x_history_q[SpanMax-2:0], x_data_i};
+      end else if (entry_kind != UPDATE_HELD) begin
+        x_history_d = {SpanMax{x_data_i}};
       end
       prev_held_d = entry_kind == UPDATE_HELD;
       start_pending_d = entry_kind == UPDATE_STOPPED;
@@ -107,14 +113,14 @@ module bvr_compensator
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      x_prev_q <= '0;
+      x_history_q <= '0;
       prev_held_q <= 1'b0;
       start_pending_q <= 1'b1;
       prev_bank_q <= 1'b0;
       prev_shift_q <= '0;
       hold_seen_q <= 1'b0;
     end else begin
-      x_prev_q <= x_prev_d;
+      x_history_q <= x_history_d;
       prev_held_q <= prev_held_d;
       start_pending_q <= start_pending_d;
       prev_bank_q <= prev_bank_d;
@@ -126,16 +132,18 @@ module bvr_compensator
   // Entry operands
   // The coefficients go to the datapath in the entry clock, because the bank that was just
   // swapped out may be written while this update is still in flight.
+  dec_t        entry_x_earlier;
   difference_t entry_dx;
   pid_coef_t   entry_coef;
 
-  assign entry_dx = DifferenceW'(x_data_i) - DifferenceW'(x_prev_q);
+  assign entry_x_earlier = x_history_q[derivative_span_sel(gain_shift_q)];
+  assign entry_dx = DifferenceW'(x_data_i) - DifferenceW'(entry_x_earlier);
 
   always_comb begin
     entry_coef = bank_coef_i[active_bank_i];
     entry_coef.kp = scale_coef(entry_coef.kp, gain_shift_q);
     entry_coef.ki = scale_coef(entry_coef.ki, gain_shift_q);
-    entry_coef.kd = scale_coef(entry_coef.kd, gain_shift_q);
+    entry_coef.kd = scale_coef(entry_coef.kd, derivative_shift(gain_shift_q));
   end
 
   // Update control, held from entry to write-back

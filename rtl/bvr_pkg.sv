@@ -424,7 +424,7 @@ package bvr_pkg;
           follow_margin: 8'd12
       },
       balance: '{enable: 1'b1, gain_shift: 4'd10, trim_limit: 10'sd64},
-      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd6, hysteresis: 4'd4},
+      load_line: '{enable: 1'b0, resistance: 8'd64, filter_shift: 4'd9, hysteresis: 4'd4},
       phase: '{
           enable: 1'b1,
           add_level: 11'd96,

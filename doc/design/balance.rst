@@ -203,6 +203,21 @@ stage tests the offset against the held code plus the band, the held
 code minus the band and the 511-code ceiling as three sums side by side,
 each a carry chain of 17 bits, and picks the rounded offset or 511.
 
+The filter shift resets to 9 (512 cycles, 683 us). The hysteresis alone
+holds the code only near a code centre. With sense noise of plus or minus
+4 codes on every sample of eight phases and R = 64, the filtered offset
+keeps 0.13 code of noise at f = 6, and with its mean half a code from the
+held code the nearer band edge is only 1.9 standard deviations away, so
+``vref_o`` moved several hundred times a second. At f = 9 the noise is
+0.046 code and the edge 5.5 standard deviations away. The hysteresis still
+lets the code come to rest up to 0.75 code from the mean after a load
+change, and from there noise can move it once more, to the nearest code,
+after which it holds. We paid for the quiet offset with a slower one
+(4.1 ms instead of 0.5 ms to within a quarter code after a 96-code change),
+which the fast response and the linear loop do not notice, and the
+target-2 tests simply wait longer. Widening h instead would
+have cost static error that target 2 can't spare.
+
 The output register is cleared whenever the enable is low, and the filter
 keeps running, so enabling the load line gives a settled offset at the
 next total strobe. Slewing of the offset belongs to the reference

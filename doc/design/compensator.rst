@@ -110,8 +110,9 @@ and its multiplier. The widest is 17 x 16 bits for Kf D_prev, as before.
    * - Clock
      - Work
    * - entry
-     - Update kind, dx = x - x_prev, bank mux of the coefficients and their
-       gain shift, capture of the settings and ``vref_i``
+     - Update kind, dx = x - X[m] from the sample history, bank mux of the
+       coefficients and their gain shift, capture of the settings and
+       ``vref_i``
    * - 1
      - Products Ki x and Kd dx
    * - 2
@@ -166,9 +167,10 @@ flags are updated at entry too, and the arithmetic state at stage 8.
    * - ``derivative_prev_q``
      - 0
      - Derivative D_prev, 16 bits with 4 fraction bits
-   * - ``x_prev_q``
+   * - ``x_history_q``
      - 0
-     - Previous sample, kept through held updates
+     - The last four samples X[1] to X[4], kept through held updates and
+       filled with the sample of a preload or stopped update
    * - ``u_prev_q``
      - 0
      - u of the previous update, the swap target
@@ -196,7 +198,8 @@ flags are updated at entry too, and the arithmetic state at stage 8.
      - ``hold_i`` was 1 since the previous entry
 
 A preload update loads I = u_target << 16 - P, clears D and D_prev and
-sets x_prev to this sample, so the derivative restarts from it. For
+fills the sample history with this sample, so the derivative restarts from
+it. For
 example, after a STEP in which x moved from 40 to -900, the first linear
 update would otherwise see dx = -940, and with the default Kd of 13 the
 derivative would sit at its -2048 duty LSB limit.
@@ -276,12 +279,41 @@ number of phases in parallel, so the eight-phase design loses 18 dB of
 loop gain on one phase. Its crossover falls to 21.5 kHz, just above the
 10.6 kHz resonance of one phase, where the integrator still lags and the
 derivative does not lead yet, and the loop oscillates (phase margin
--10.6 degrees at 1.2 V, no load, without winding resistance). We scale Kp, Ki and Kd by 2^g with g from
+-10.6 degrees at 1.2 V, no load, without winding resistance). We scale the loop by 2^g with g from
 ``comp_gain_shift`` in ``bvr_pkg``, which keeps N x 2^g between 5 and 8.
+Kp and Ki take the whole shift, and the derivative takes it as a span and a
+shift of Kd (``derivative_span_sel`` and ``derivative_shift`` in
+``bvr_comp_pkg``), as described below.
 Powers of two keep the scaling a shift and a saturation in the entry clock,
 beside the bank mux, so the latency stays at 9 clocks. The price is a
 loop gain between 5/8 and 1 of the design at three, five, six and seven
 phases, where the crossover drops to 52.6 kHz at worst.
+
+At one and two phases a phase latches u only once every eight or four
+updates, and the latch samples whatever noise u carries. Most of that noise
+comes from the derivative. With the ADC noise of plus or minus 2 LSB, Kd x 8
+turns x into a u that varies by about 120 duty LSB (standard deviation)
+from one update to the next, and the single latch folds all of it into the
+band where the loop has gain. The per-cycle mean of the output then spread
+over 26 ADC LSB at one phase and 18 at two (top/rated_step_1ph and _2ph),
+against 4.5 at eight phases, where the eight latches average the noise. A
+behavioural copy of the loop with the ADC noise only and no ripple gave
+23.5 and 16.0 LSB, and the RTL gave 3.3 LSB with the ADC noise switched
+off, so the noise gain and not a limit cycle was the cause.
+
+We therefore take dx over a span of m = 4 updates at g = 2 and 3 and give
+Kd only the rest of the shift (2^g / m), so the derivative keeps its gain
+below the update rate and gets zeros at 1.5 and 3 MHz. At two phases that
+is a full average over the latch interval. At one phase a span of 8 would
+cost 14 degrees of phase margin (40.7 degrees), and 4 costs 5.6. The span
+needs a four-deep sample history and a three-way mux in front of the dx
+subtract in the entry clock, with the latency unchanged. In
+top/rated_step_1ph the spread falls to 8.69 LSB at 3.75 A and 7.89 LSB at
+15 A, and in _2ph to 2.71 and 2.17 LSB. At g = 1 (three and four phases) a
+span of 2 also cut the four-phase spread from 12.2 to 2.6 LSB, but it
+changed the recovery from fast mode enough that one phase reached 37.7 A
+after a 60 A step in top/step_grid_4ph_1v2 and latched the per-phase
+overcurrent, so g = 1 keeps the plain difference with Kd x 2.
 
 ``gain_shift_q`` loads at every cycle start, like the active bank, and in
 every clock with ``hold_i`` high. An update whose g differs from
@@ -388,7 +420,8 @@ wait adds about 5 degrees.
      - 65.0 deg
      - 15.9 dB
 
-With fewer phases the script scales the design by 2^g and evaluates every
+With fewer phases the script scales the design by 2^g, with the derivative
+span and shift of g, and evaluates every
 active count N against every populated count from N to 8, at 0.6 and
 1.2 V, at no load and at 15 A per populated phase, at both waits and
 with and without winding resistance. The table gives the worst figures
@@ -410,16 +443,16 @@ LC resonance, and there it is the factor by which the gain may fall.
      - Pole radius
    * - 1
      - 3
-     - 73.4 to 80.7 kHz
-     - 54.7 deg
-     - 14.8 dB
+     - 76.9 to 84.2 kHz
+     - 49.1 deg
+     - 12.9 dB
      - 0.9829
    * - 2
      - 2
-     - 74.7 to 82.1 kHz
-     - 55.2 deg
-     - 15.5 dB
-     - 0.9815
+     - 78.1 to 85.5 kHz
+     - 49.4 deg
+     - 12.9 dB
+     - 0.9817
    * - 3
      - 1
      - 58.1 to 65.0 kHz
@@ -541,6 +574,10 @@ assertion checks.
        starts, with and without a held update. The exit keeps u = 820,
        the next update at x = 40 is checked by hand against g = 0, and the
        cycle start after it gives no swap preload
+   * - ``derivative_span``
+     - u of six normal updates after a start preload at one, two, three,
+       four and eight phases, worked from the formulas with the span and
+       derivative shift of each count
    * - ``hold_count_edge``
      - Count change in the last clock of a hold (taken by the exit) and in
        the clock after it (swap preload at the next cycle start), and

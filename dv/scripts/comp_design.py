@@ -52,6 +52,11 @@ KF = 0.6
 
 # Gain shift of Kp, Ki and Kd for each active count, so that N * 2^shift lies in 5..8
 GAIN_SHIFT = {1: 3, 2: 2, 3: 1, 4: 1, 5: 0, 6: 0, 7: 0, 8: 0}
+# For each gain shift, the updates that dx spans and the part of the shift left to Kd. The span
+# averages the derivative over half of the updates between two latches of one phase at one, and
+# all of them at two phases, so that its noise is not aliased into the duty.
+DERIVATIVE_SPAN = {0: 1, 1: 1, 2: 4, 3: 4}
+KD_SHIFT = {0: 0, 1: 1, 2: 0, 3: 1}
 
 # Register formats (fraction bits, width 16, unsigned)
 FORMATS = {"kp": 12, "ki": 16, "kd": 8, "kf": 16}
@@ -112,11 +117,14 @@ def plant_tf(vout, load, latch_wait, phases=PHASES, dcr_phase=0.0):
     return num_total, den_total
 
 
-def pid_tf(kp, ki, kd, kf):
-    """C(z) as polynomials in z^-1."""
+def pid_tf(kp, ki, kd, kf, span=1):
+    """C(z) as polynomials in z^-1, with dx taken over span updates."""
     den = np.polymul([1, -1], [1, -kf])
     num = add(kp * den, ki * np.array([1, -kf]))
-    num = add(num, kd * np.polymul([1, -1], [1, -1]))
+    reach = np.zeros(span + 1)
+    reach[0] = 1.0
+    reach[span] = -1.0
+    num = add(num, kd * np.polymul(reach, [1, -1]))
     return num, den
 
 
@@ -175,7 +183,7 @@ def count_figures(coef, shifts):
         worst = {"fc": [], "pm": np.inf, "gm": np.inf, "radius": 0.0, "where": {}}
         for vout in VOUT_CORNERS:
             for load in loads:
-                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(shift), vout, load, count):
+                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(count, shift), vout, load, count):
                     corner = f"{count} phases, {vout} V, {load:.0f} A, wait {wait}, DCR {dcr * 1e3:.1f} mOhm"
                     if fc is None:
                         pm = -np.inf
@@ -277,11 +285,20 @@ def check(folder):
                 if radius >= 1:
                     problems.append(f"closed loop unstable at {corner}")
 
-    # Every active count with the package gain shifts, scaled coefficients saturating at 65535
-    def package_coef(shift):
-        codes = [min(settings.get(n, 0) << shift, 2**16 - 1) for n in ("kp", "ki", "kd")]
+    # Every active count with the package gain shifts and derivative spans, scaled coefficients
+    # saturating at 65535
+    def package_coef(count, shift):
+        kd_shift = settings.get(f"kdshift{count}", 0)
+        codes = [min(settings.get(n, 0) << s, 2**16 - 1) for n, s in (("kp", shift), ("ki", shift), ("kd", kd_shift))]
         codes.append(settings.get("kf", 0))
-        return [code / 2 ** FORMATS[n] for code, n in zip(codes, ("kp", "ki", "kd", "kf"))]
+        values = [code / 2 ** FORMATS[n] for code, n in zip(codes, ("kp", "ki", "kd", "kf"))]
+        return values + [settings.get(f"span{count}", 1)]
+
+    for count, shift in GAIN_SHIFT.items():
+        for name, table in (("span", DERIVATIVE_SPAN), ("kdshift", KD_SHIFT)):
+            seen = settings.get(f"{name}{count}")
+            if seen != table[shift]:
+                problems.append(f"{name} for {count} phases is {seen} in the package, the design gives {table[shift]}")
 
     shifts = {count: settings.get(f"shift{count}", 0) for count in GAIN_SHIFT}
     figures = count_figures(package_coef, shifts)
@@ -341,7 +358,13 @@ def main():
     )
 
     print("worst figures for each active count N with its gain shift")
-    design_coef = lambda shift: (KP * 2**shift, KI * 2**shift, KD * 2**shift, KF)
+    design_coef = lambda count, shift: (
+        KP * 2**shift,
+        KI * 2**shift,
+        KD * 2 ** KD_SHIFT[shift],
+        KF,
+        DERIVATIVE_SPAN[shift],
+    )
     print_counts(count_figures(design_coef, GAIN_SHIFT), GAIN_SHIFT)
 
     registers = quantize()

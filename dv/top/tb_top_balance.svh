@@ -795,7 +795,7 @@ task automatic test_load_line();
 
   if (!$value$plusargs("LOAD=%f", load)) load = 5.0;
   if (!$value$plusargs("VID=%d", vid)) vid = 960;
-  begin_test(8_000_000);
+  begin_test(12_000_000);
   write_setting("ref_gen.vid", vid);
   write_setting("load_line.resistance", LoadLineCode);
   write_setting("load_line.enable", 1);
@@ -904,7 +904,7 @@ task automatic test_avp_noise();
   real load;
   int start_vref;
   if (!$value$plusargs("LOAD=%f", load)) load = 60.0;
-  begin_test(3_000_000);
+  begin_test(6_000_000);
   write_setting("load_line.resistance", LoadLineCode);
   write_setting("load_line.enable", 1);
   rail_up(load);

@@ -282,7 +282,7 @@ function automatic void define_register_map();
   spec_field('h71, 0, 10, 0, 511);
   spec_register('h72, "BAL_TOTAL", REG_RO);
   for (int k = 0; k < NumPhases; k++) spec_register('h78 + k, $sformatf("BAL_TRIM%0d", k), REG_RO);
-  spec_register('h80, "LL_CONFIG", REG_RW, 'h0460);
+  spec_register('h80, "LL_CONFIG", REG_RW, 'h0490);
   spec_field('h80, 0, 1);
   spec_field('h80, 4, 4);
   spec_field('h80, 8, 4);

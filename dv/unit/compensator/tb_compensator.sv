@@ -1040,6 +1040,58 @@ module tb_compensator;
     settle_random(4, 100);
   endtask
 
+  // Derivative span and shift for each count, worked from the formulas of the specification
+  // after a start preload to 820. The step of x is held for five updates, so dx stays at the
+  // step for exactly the span and drops to 0 after it.
+  localparam int SpanSteps = 6;
+
+  task automatic span_case(int count, int span, int kd_shift, int shift);
+    int xs[SpanSteps] = '{40, 40, 40, 40, 40, -24};
+    longint history[4];
+    longint kp = PidCoefDefault.kp << shift;
+    longint ki = PidCoefDefault.ki << shift;
+    longint kd = PidCoefDefault.kd << kd_shift;
+    longint kf = PidCoefDefault.kf;
+    longint integ = longint'(820) <<< 16;
+    longint deriv = 0;
+    longint expected;
+    string what = $sformatf("%0d phases", count);
+
+    active_count = phase_count_t'(count);
+    pulse_cycle_start();
+    start_at_820();
+    if (model.gain_shift != shift) fail($sformatf("%s: g %0d, expected %0d", what,
+                                                  model.gain_shift, shift));
+    foreach (history[k]) history[k] = 0;
+
+    foreach (xs[n]) begin
+      longint x = xs[n];
+      send(xs[n]);
+      drain();
+      check_kind(UPDATE_NORMAL, $sformatf("%s, update %0d", what, n));
+      deriv = sat(((kf * deriv + (64'sd1 <<< 15)) >>> 16) + ((kd * (x - history[span-1])
+                  + 32) >>> 6), -32768, 32767);
+      integ = integ + ((ki * x + 2) >>> 2);
+      expected = (((kp * x) <<< 2) + integ + (deriv <<< 12)) >>> 16;
+      for (int k = 3; k > 0; k--) history[k] = history[k-1];
+      history[0] = x;
+      if (outputs[$] != expected) begin
+        fail($sformatf("%s, update %0d (x %0d): u %0d, expected %0d with span %0d", what, n,
+                       xs[n], outputs[$], expected, span));
+      end
+    end
+    settle_random(3, 100);
+  endtask
+
+  task automatic test_derivative_span();
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    span_case(1, 4, 1, 3);
+    span_case(2, 4, 0, 2);
+    span_case(3, 1, 1, 1);
+    span_case(4, 1, 1, 1);
+    span_case(8, 1, 0, 0);
+  endtask
+
   task automatic test_short_step();
     tb_coef = {PidCoefDefault, PidCoefDefault};
     for (int trial = 0; trial < 8; trial++) begin
@@ -1496,6 +1548,10 @@ module tb_compensator;
     $fdisplay(file, "kff %0d", CfgDefault.comp.kff);
     for (int count = 1; count <= 8; count++) begin
       $fdisplay(file, "shift%0d %0d", count, comp_gain_shift(phase_count_t'(count)));
+      $fdisplay(file, "span%0d %0d", count,
+                bvr_comp_pkg::derivative_span_sel(comp_gain_shift(phase_count_t'(count))) + 1);
+      $fdisplay(file, "kdshift%0d %0d", count,
+                bvr_comp_pkg::derivative_shift(comp_gain_shift(phase_count_t'(count))));
     end
     $fclose(file);
   endtask
@@ -1538,6 +1594,7 @@ module tb_compensator;
       "limit_write_step": test_limit_write(1'b0);
       "limit_write_release": test_limit_write(1'b1);
       "short_step": test_short_step();
+      "derivative_span": test_derivative_span();
       "hold_count_edge": test_hold_count_edge();
       default: fail({"unknown test ", test_name});
     endcase

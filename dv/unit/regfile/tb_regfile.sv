@@ -331,7 +331,7 @@ module tb_regfile;
       8'h63: return 16'h0008;
       8'h70: return 16'h00A1;
       8'h71: return 16'h0040;
-      8'h80: return 16'h0460;
+      8'h80: return 16'h0490;
       8'h81: return 16'h0040;
       8'h90: return 16'h0001;
       8'h91: return 16'h0060;
