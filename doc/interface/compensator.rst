@@ -9,7 +9,20 @@ derivative,
    C(z) = K_p + \frac{K_i}{1 - z^{-1}} + K_d \frac{1 - z^{-1}}{1 - K_f z^{-1}}
 
 run once per decimated sample x (one *update*). Its output is the duty
-command u that every DPWM channel latches. The arithmetic below is exact:
+command u that every DPWM channel latches. With the gain shift g of the
+active count (see Phase-count gain) the loop runs
+
+.. math::
+
+   C_g(z) = 2^g K_p + \frac{2^g K_i}{1 - z^{-1}}
+            + 2^{g_d} K_d \frac{1 - z^{-m}}{1 - K_f z^{-1}}
+
+with the span m and the derivative shift g_d of that g, so C_0 is C. Each
+coefficient is clamped as below. Target 1 compares the fixed-point
+response at g = 0 with the floating-point C(z). At g = 2 and 3 the span
+adds derivative lag (5.4, 7.2 and 9.0 degrees at 60, 80 and 100 kHz) and
+removes the derivative gain at multiples of 6 MHz / m, and the margins
+below are computed with C_g. The arithmetic below is exact:
 the reference model must reproduce every bit of u.
 
 Formats
@@ -61,10 +74,11 @@ carries and the gain shift g of the update (see Phase-count gain below):
 
 .. code-block:: text
 
-   Kp    = min(Kp_bank <<< g, 65535), and Ki and Kd alike
+   Kp    = min(Kp_bank <<< g, 65535), and Ki alike
+   Kd    = min(Kd_bank <<< g_d, 65535)
    P     = (Kp * x) <<< 2
    dI    = (Ki * x + 2) >>> 2
-   dx    = x - x_prev
+   dx    = x - X[m]                                 (X before this update)
    D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
    B     = O >>> 2
@@ -77,10 +91,16 @@ carries and the gain shift g of the update (see Phase-count gain below):
        I_new = sat(I - B, -2^30, 2^30 - 1)          (conditional integration)
    S     = P + I_new + (D <<< 12)
    u     = sat(S >>> 16, u_min, u_max)
-   I <- I_new, O <- O - B, D_prev <- D, x_prev <- x
+   I <- I_new, O <- O - B, D_prev <- D,
+   X[4] <- X[3], X[3] <- X[2], X[2] <- X[1], X[1] <- x
 
 Kf is used as the bank holds it. With g = 0 the three scaled coefficients
-equal the bank's.
+equal the bank's. X[1] to X[4] is the sample history of the derivative,
+each in the format of x. A normal update shifts its own x in as above, a
+stopped or preload update fills all four with its own x, and a held update
+leaves them alone. The span m and the derivative shift g_d follow from g
+(see Phase-count gain). With g = 0, m is 1 and g_d is 0, so dx = x - X[1]
+and Kd is the bank's.
 
 O is the hand-back offset, the part of I that the last exit preload put
 there (below). Every normal update bleeds a quarter of it out
@@ -123,13 +143,14 @@ clock (after reset, for the first update), up to and including this entry
 clock. The kind of update is decided
 in this order:
 
-1. ``run_i`` is 0 (stopped): I = 0, O = 0, D_prev = 0, x_prev = x, u = 0,
+1. ``run_i`` is 0 (stopped): I = 0, O = 0, D_prev = 0, X[1] to X[4] = x,
+   u = 0,
    and the next update with ``run_i`` 1 is the start update. The update
    does not count as held for rule 3.
 2. ``hold_i`` is 1 (held): on the first held update u_hold =
    sat(I >>> 16, u_min, u_max) is captured. Every held update gives u =
    sat(u_hold, u_min, u_max) with the limits of its own entry clock, and
-   I, O, D_prev and x_prev are unchanged. u_hold itself keeps the captured
+   I, O, D_prev and X[1] to X[4] are unchanged. u_hold itself keeps the captured
    value, so a limit that is lowered and raised again during one hold
    gives u_hold back.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
@@ -145,7 +166,7 @@ in this order:
    preload with u_target = sat(u_prev, u_min, u_max).
 6. Otherwise a normal update.
 
-A preload update sets D = 0, D_prev = 0, x_prev = x, I = sat((u_target
+A preload update sets D = 0, D_prev = 0, X[1] to X[4] = x, I = sat((u_target
 <<< 16) - P, -2^30, 2^30 - 1) with P from this update, and u = sat((P + I)
 >>> 16, u_min, u_max), which equals u_target when u_min is at most u_max.
 A start preload sets O = 0. An exit preload sets O = sat(I_preload -
@@ -202,7 +223,7 @@ the next strobe. The status changes with the same strobe:
    * - ``bank``
      - Bank of the last update
 
-Reset clears I, O, D_prev, x_prev, u_hold and g, sets u and the status to
+Reset clears I, O, D_prev, X[1] to X[4], u_hold and g, sets u and the status to
 0 and makes the first update with ``run_i`` 1 a start update.
 
 Phase-count gain
@@ -213,23 +234,48 @@ of phases in parallel (the inductance is L / N). The default design is
 made for eight phases, and with one phase its crossover falls to about
 21 kHz, right above the 10.6 kHz resonance of one 150 nH phase with
 1.5 mF, where the loop has no phase margin left and oscillates. The
-compensator therefore scales Kp, Ki and Kd by 2^g, with g chosen from the
-active count N so that N x 2^g lies between 5 and 8:
+compensator therefore scales Kp and Ki by 2^g, with g chosen from the
+active count N so that N x 2^g lies between 5 and 8, and the derivative by
+the same 2^g in two parts: dx is taken over a span of m updates, and Kd is
+scaled by 2^g_d.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 25 25 25 25
 
    * - Active count N
      - Gain shift g
+     - Span m
+     - Derivative shift g_d
    * - 0 or 1
      - 3
+     - 4
+     - 1
    * - 2
      - 2
+     - 4
+     - 0
    * - 3 or 4
+     - 1
+     - 1
      - 1
    * - 5 to 8
      - 0
+     - 1
+     - 0
+
+Since m x 2^g_d = 2^g and, well below the update rate, a difference over
+m updates is m times the difference over one, the derivative keeps its
+gain of 2^g there. With one or two phases a phase latches u only once in
+every eight or four updates, so derivative noise near the multiples of
+750 kHz or 1.5 MHz folds into the duty at the loop's own frequencies. The
+span of four puts zeros at the multiples of 1.5 MHz. At two phases that
+nulls every alias centre. At one phase it nulls every second one and
+leaves the odd multiples of 750 kHz, where the folded derivative noise
+still falls by a factor of about 2.7 (at the default Kf) to 4, so the
+per-cycle spread of the output at one phase is reduced rather than
+removed (the design description gives the measured figures). Its phase lag is
+included in the margins below.
 
 g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high
 it takes the value for ``active_count_i`` of that clock, and the new value
@@ -295,7 +341,8 @@ margin of at least 45 degrees and a gain margin of at least 6 dB on the
 reference plant of the requirements with eight phases, at 0.6 and 1.2 V and
 at 0 and 120 A. At every active count N from 1 to 8 and every populated
 count from N to 8, at 0.6 and 1.2 V, at no load and at the rated current
-of 15 A per populated phase, the loop with the gain shift of N must have
+of 15 A per populated phase, the loop with the gain shift, span and
+derivative shift of N must have
 a phase margin of at least 45 degrees, a gain margin of at least 6 dB and
 every closed-loop pole inside the unit circle. Where the phase crosses
 -180 degrees below the crossover (with one or two phases, near the LC
