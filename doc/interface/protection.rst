@@ -261,36 +261,54 @@ cuts the duty before detection, takes from it. The OV level of 156.25 mV
 sits above that bound, while a pinned ADC (an error code of -256) is
 still beyond it.
 
+The table gives the measured peaks, the worst of four step positions
+within a sample period, for releases at 400 A/us with fast mode on and
+then off at run time (``top/release_rated_*``).
+
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 20 20
+   :widths: 28 10 16 16 16 14
 
-   * - Rated release, fast mode on
+   * - Rated release
      - VID (V)
-     - Peak overshoot (mV)
-     - Headroom to 156.25 mV
+     - Peak, fast on (mV)
+     - Peak, fast off (mV)
+     - Headroom to 156.25 mV, fast on
+     - Lowest phase current, fast on (A)
    * - 120 to 0 A, 8 phases
      - 0.6
-     - 133
-     - 23
+     - 142.4
+     - 148.2
+     - 13.9
+     - -13.0
    * - 120 to 0 A, 8 phases
      - 1.2
-     - 77
-     - 79
+     - 95.5
+     - 112.2
+     - 60.8
+     - -16.0
    * - 60 to 0 A, 4 phases
      - 0.6
-     - 76
-     - 80
+     - 83.9
+     - 80.7
+     - 72.4
+     - -17.4
    * - 60 to 0 A, 4 phases
      - 1.2
-     - 46
-     - 110
+     - 55.2
+     - 61.2
+     - 101.1
+     - -15.2
 
-These overshoots are estimates from an averaged model of the detector,
-the sequencer and the plant (design review, row AC), not measurements.
-No test in ``make test`` makes a rated release at 400 A/us, because the
-step grids take the load back at 40 A/us, and the overshoot of a release
-with fast mode off is neither measured nor estimated.
+No release latched a fault with fast mode on or off. The 0.6 V case at
+eight phases comes within 14 mV of the OV level, above the 133 mV that an
+averaged model had estimated, because RELEASE ends at its maximum time
+(1023 clocks, 2.66 us) while the inductors need about 3.75 us to lose
+120 A at 32 A/us, and the linear loop then carries the rest. Fast mode
+cuts the peak by 15 to 24 % at 1.2 V but only by 3 to 5 % at 0.6 V, and at
+four phases and 0.6 V it raises the peak at two of the four positions
+(by up to 4 %), because the release falls at only 16 A/us per four phases
+there and RELEASE adds little to what the linear loop already does.
 
 Latch and pins
 ~~~~~~~~~~~~~~
