@@ -151,13 +151,45 @@ def closed_loop_radius(c_num, c_den, p_num, p_den):
     return np.max(1 / np.abs(roots))
 
 
+# Ripple canceller of the DPWM
+# At the strobe rate it acts as u' = (1 - C(z)) u with
+# C(z) = (1/16) (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (15/16) z^-8),
+# engaged at these active counts and bypassed at the others.
+CANCELLER_COUNTS = (3, 5, 6, 7)
+CANCELLER_SLOTS = 8
+CANCELLER_SHIFT = 4
+
+
+def canceller_tf():
+    """1 - C(z) of the ripple canceller, polynomials in z^-1."""
+    rate = 2.0**-CANCELLER_SHIFT
+    num = np.zeros(CANCELLER_SLOTS + 1)
+    num[0] = 1.0
+    num[1:] += rate / CANCELLER_SLOTS
+    # The pole term (1 - rate) and the slot's own estimate (rate) add up to the whole z^-8
+    num[CANCELLER_SLOTS] -= 1.0
+    den = np.zeros(CANCELLER_SLOTS + 1)
+    den[0] = 1.0
+    den[CANCELLER_SLOTS] = -(1.0 - rate)
+    return num, den
+
+
+def controller_tf(coef, phases, canceller=True):
+    """PID, followed by the ripple canceller where it is engaged at this active count."""
+    c_num, c_den = pid_tf(*coef)
+    if canceller and phases in CANCELLER_COUNTS:
+        r_num, r_den = canceller_tf()
+        c_num, c_den = np.polymul(c_num, r_num), np.polymul(c_den, r_den)
+    return c_num, c_den
+
+
 FREQ = np.logspace(2, np.log10(3e6), 20000)
 OMEGA = 2 * np.pi * FREQ * T_UPDATE
 
 
-def corner_figures(coef, vout, load, phases=PHASES):
+def corner_figures(coef, vout, load, phases=PHASES, canceller=True):
     """Crossover, margins and pole radius at one corner, for each latch wait and winding resistance."""
-    c_num, c_den = pid_tf(*coef)
+    c_num, c_den = controller_tf(coef, phases, canceller)
     controller = response(c_num, c_den, OMEGA)
     for wait in LATCH_WAITS:
         for dcr in DCR_CORNERS:
@@ -167,7 +199,7 @@ def corner_figures(coef, vout, load, phases=PHASES):
             yield wait, dcr, fc, pm, gm, radius
 
 
-def count_figures(coef, shifts):
+def count_figures(coef, shifts, canceller=True):
     """Worst loop figures for each active count, over populated count, Vout, load, wait and DCR."""
     figures = {}
     for count, shift in shifts.items():
@@ -175,7 +207,7 @@ def count_figures(coef, shifts):
         worst = {"fc": [], "pm": np.inf, "gm": np.inf, "radius": 0.0, "where": {}}
         for vout in VOUT_CORNERS:
             for load in loads:
-                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(shift), vout, load, count):
+                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(shift), vout, load, count, canceller):
                     corner = f"{count} phases, {vout} V, {load:.0f} A, wait {wait}, DCR {dcr * 1e3:.1f} mOhm"
                     if fc is None:
                         pm = -np.inf
@@ -207,6 +239,32 @@ def print_counts(figures, shifts):
             f"{count:2d} {shifts[count]:5d} {min(fc) / 1e3:6.1f}-{max(fc) / 1e3:6.1f} "
             f"{worst['pm']:7.1f} {worst['gm']:6.1f} {worst['radius']:7.4f}"
         )
+
+
+def canceller_title(canceller):
+    counts = ", ".join(str(count) for count in CANCELLER_COUNTS)
+    return f"ripple canceller {'engaged' if canceller else 'bypassed'} at {counts} phases"
+
+
+def check_counts(coef, shifts):
+    """Count table with and without the ripple canceller, and the margins that each must keep."""
+    problems = []
+    for canceller in (True, False):
+        figures = count_figures(coef, shifts, canceller)
+        print("worst figures for each active count N, at every populated count from N to 8, both Vout,")
+        print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR,")
+        print(canceller_title(canceller))
+        print_counts(figures, shifts)
+        for count, worst in figures.items():
+            where = worst["where"]
+            label = ", canceller bypassed" if count in CANCELLER_COUNTS and not canceller else ""
+            if worst["pm"] < PHASE_MARGIN_MIN:
+                problems.append(f"phase margin {worst['pm']:.1f} deg at {where['pm']}{label}")
+            if worst["gm"] < GAIN_MARGIN_MIN:
+                problems.append(f"gain margin {worst['gm']:.1f} dB at {where['gm']}{label}")
+            if worst["radius"] >= 1:
+                problems.append(f"closed loop unstable at {where['radius']}{label}")
+    return problems
 
 
 def quantize():
@@ -284,17 +342,7 @@ def check(folder):
         return [code / 2 ** FORMATS[n] for code, n in zip(codes, ("kp", "ki", "kd", "kf"))]
 
     shifts = {count: settings.get(f"shift{count}", 0) for count in GAIN_SHIFT}
-    figures = count_figures(package_coef, shifts)
-    print("worst figures for each active count N, at every populated count from N to 8, both Vout,")
-    print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR")
-    print_counts(figures, shifts)
-    for count, worst in figures.items():
-        if worst["pm"] < PHASE_MARGIN_MIN:
-            problems.append(f"phase margin {worst['pm']:.1f} deg at {worst['where']['pm']}")
-        if worst["gm"] < GAIN_MARGIN_MIN:
-            problems.append(f"gain margin {worst['gm']:.1f} dB at {worst['where']['gm']}")
-        if worst["radius"] >= 1:
-            problems.append(f"closed loop unstable at {worst['where']['radius']}")
+    problems += check_counts(package_coef, shifts)
     print(
         f"limits: crossover {CROSSOVER_MIN / 1e3:.0f} to {CROSSOVER_MAX / 1e3:.0f} kHz with 8 phases, "
         f"phase margin {PHASE_MARGIN_MIN:.0f} deg, gain margin {GAIN_MARGIN_MIN:.0f} dB"
@@ -340,9 +388,10 @@ def main():
         f"worst phase margin {worst_pm:.1f} deg, worst gain margin {worst_gm:.1f} dB"
     )
 
-    print("worst figures for each active count N with its gain shift")
     design_coef = lambda shift: (KP * 2**shift, KI * 2**shift, KD * 2**shift, KF)
-    print_counts(count_figures(design_coef, GAIN_SHIFT), GAIN_SHIFT)
+    for canceller in (True, False):
+        print(f"worst figures for each active count N with its gain shift, {canceller_title(canceller)}")
+        print_counts(count_figures(design_coef, GAIN_SHIFT, canceller), GAIN_SHIFT)
 
     registers = quantize()
     print("PidCoefDefault: " + ", ".join(f"{name} {code}" for name, code in registers.items()))
