@@ -13,6 +13,7 @@ module bvr_tb_adc
   localparam real Lsb = 0.625e-3;
   localparam int CodeMax = 255;
   localparam int CodeMin = -256;
+  localparam real Pi = 3.141592653589793;
 
   // Settings
   int unsigned strobe_phase = 0;
@@ -27,6 +28,16 @@ module bvr_tb_adc
   int override_codes[$];
   bit inject_pending = 1'b0;
   int inject_code = 0;
+
+  // Sine added to the converted error, volts and clocks, phase 0 at the origin clock
+  // A new sine waits in the next_ fields and takes over at its own origin.
+  real perturb_amplitude = 0.0;
+  real perturb_period = 1.0;
+  longint unsigned perturb_origin = 0;
+  bit perturb_switch = 1'b0;
+  real perturb_next_amplitude = 0.0;
+  real perturb_next_period = 1.0;
+  longint unsigned perturb_next_origin = 0;
 
   longint unsigned clock_count = 0;
   longint unsigned blocked_until = 0;
@@ -43,6 +54,10 @@ module bvr_tb_adc
   longint unsigned last_conversion_clock = 0;
   int last_code = 0;
   real last_analog = 0.0;
+
+  // Error vref - vout at the conversion, without the sine
+  real pending_error = 0.0;
+  real last_error = 0.0;
 
   function automatic int next_noise();
     int unsigned x;
@@ -98,6 +113,17 @@ module bvr_tb_adc
     int  code;
     if (clock_count % SampleSpacing == strobe_phase) begin
       diff = dac_voltage() - vout_i;
+      pending_error = diff;
+      if (perturb_switch && clock_count >= perturb_next_origin) begin
+        perturb_switch = 1'b0;
+        perturb_amplitude = perturb_next_amplitude;
+        perturb_period = perturb_next_period;
+        perturb_origin = perturb_next_origin;
+      end
+      if (perturb_amplitude != 0.0)
+        diff += perturb_amplitude * $sin(
+            2.0 * Pi * real'(longint'(clock_count) - longint'(perturb_origin)) / perturb_period
+        );
       code = int'($floor(diff / Lsb + 0.5));
       if (noise_on) code += next_noise();
       last_analog = diff;
@@ -124,6 +150,7 @@ module bvr_tb_adc
         fire = 1'b1;
         code = pending_code;
         conversion = pending_conversion;
+        last_error = pending_error;
         if (pinned) code = pinned_code;
         if (override_codes.size() > 0) code = override_codes.pop_front();
       end

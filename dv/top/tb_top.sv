@@ -226,6 +226,7 @@ module tb_top
   `include "tb_top_balance.svh"
   `include "tb_top_fast.svh"
   `include "tb_top_whole.svh"
+  `include "tb_top_loop.svh"
 
   // Test selection
   initial begin

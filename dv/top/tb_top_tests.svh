@@ -1399,6 +1399,7 @@ task automatic run_test(input string name);
   bit in_regs;
   bit in_fast;
   bit in_whole;
+  bit in_loop;
   int unsigned claims;
 
   fork
@@ -1410,9 +1411,11 @@ task automatic run_test(input string name);
     run_regs_test(name, in_regs);
     run_fast_test(name, in_fast);
     run_whole_test(name, in_whole);
+    run_loop_test(name, in_loop);
   join
 
-  claims = in_balance + in_start + in_prot + in_reset + in_random + in_regs + in_fast + in_whole;
+  claims = in_balance + in_start + in_prot + in_reset + in_random + in_regs + in_fast + in_whole
+      + in_loop;
   if (claims == 0) fail($sformatf("unknown test %s", name));
   if (claims > 1) fail($sformatf("test %s is known to %0d groups", name, claims));
 endtask
