@@ -582,6 +582,70 @@ initial begin
   foreach (cycle_open[k]) cycle_open[k] = 1'b0;
 end
 
+// Ripple canceller of the DPWM, so that the check takes u' as the duty
+// register does. It follows the specification from the strobe clock's
+// switching flag, active count and mode at the observation points.
+localparam int RippleSlots = 8;
+localparam int RippleSlotClocks = ClocksPerCycle / RippleSlots;
+
+longint ripple_estimate[RippleSlots];
+longint ripple_sum = 0;
+int ripple_slot_prev = 0;
+int ripple_count_prev = 0;
+bit ripple_seeded = 1'b0;
+
+initial foreach (ripple_estimate[i]) ripple_estimate[i] = 0;
+
+function automatic bit ripple_engaged(input int count);
+  return seq_status.switching === 1'b1 && (count == 3 || count == 5 || count == 6 || count == 7);
+endfunction
+
+task automatic ripple_reset();
+  foreach (ripple_estimate[i]) ripple_estimate[i] = 0;
+  ripple_sum = 0;
+  ripple_slot_prev = 0;
+  ripple_count_prev = 0;
+  ripple_seeded = 1'b0;
+endtask
+
+// Once per clock, before a strobe of the same clock
+task automatic ripple_clock(input int count);
+  if (!ripple_engaged(count) || count != ripple_count_prev) ripple_seeded = 1'b0;
+  ripple_count_prev = count;
+endtask
+
+function automatic int ripple_strobe(input int u, input int slot, input int count, input bit linear);
+  int corrected;
+  longint deviation;
+  longint correction;
+  longint updated;
+
+  corrected = u;
+  if (ripple_engaged(count) && !ripple_seeded) begin
+    foreach (ripple_estimate[i]) ripple_estimate[i] = 256 * longint'(u);
+    ripple_sum = 2048 * longint'(u);
+    ripple_seeded = 1'b1;
+  end else if (ripple_engaged(count)) begin
+    correction = 0;
+    if (slot == (ripple_slot_prev + 1) % RippleSlots) begin
+      deviation = 8 * ripple_estimate[slot] - ripple_sum + 1024;
+      correction = deviation >>> 11;
+      if (correction < -256) correction = -256;
+      if (correction > 255) correction = 255;
+    end
+    corrected = u - int'(correction);
+    if (corrected < 0) corrected = 0;
+    if (corrected > (1 << DutyW) - 1) corrected = (1 << DutyW) - 1;
+    if (linear) begin
+      updated = ripple_estimate[slot] - ((ripple_estimate[slot] + 8) >> 4) + 16 * longint'(u);
+      ripple_sum += updated - ripple_estimate[slot];
+      ripple_estimate[slot] = updated;
+    end
+  end
+  ripple_slot_prev = slot;
+  return corrected;
+endfunction
+
 function automatic int bit_reverse4(input int value);
   return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3);
 endfunction
@@ -631,14 +695,22 @@ always @(negedge clk) begin
   if (!rst_n) begin
     foreach (cycle_open[k]) cycle_open[k] = 1'b0;
     foreach (duty_clock[i]) duty_clock[i] = 0;
+    ripple_reset();
   end else if (clock_count >= logic_start_clock) begin
+    active = int'(u_dut.u_dpwm.active_count_i);
+    ripple_clock(active);
     if (duty_valid === 1'b1) begin
       for (int i = DutyHistory - 1; i > 0; i--) begin
         duty_clock[i] = duty_clock[i-1];
         duty_value[i] = duty_value[i-1];
       end
       duty_clock[0] = clock_count;
-      duty_value[0] = int'(duty);
+      duty_value[0] = ripple_strobe(
+          int'(duty),
+          int'((clock_count - logic_start_clock) % ClocksPerCycle) / RippleSlotClocks,
+          active,
+          u_dut.u_fast_seq.mode_o == MODE_LINEAR
+      );
     end
 
     for (int k = 0; k < NumPhases; k++) begin
@@ -651,7 +723,6 @@ always @(negedge clk) begin
       fast_seen_clock = clock_count;
     end
 
-    active = int'(u_dut.u_dpwm.active_count_i);
     if (active != count_seen) begin
       count_seen = active;
       count_settled_clock = clock_count + CountSettleClocks;
