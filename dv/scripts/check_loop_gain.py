@@ -8,15 +8,14 @@ import numpy as np
 
 import comp_design as design
 
-# Tolerances of the measurement against the design model and against the
-# model with the phases' own slots (see the compensator design notes)
-CROSSOVER_TOLERANCE = 0.05
-PHASE_MARGIN_TOLERANCE = 3.0
-SLOTTED_CROSSOVER_TOLERANCE = 0.03
-SLOTTED_PHASE_MARGIN_TOLERANCE = 2.0
-# The two points around the crossover must have standard errors within these
-MAG_SE_MAX = 0.01
-PHASE_SE_MAX = 0.5
+# Tolerances of the measurement against the model with the phases' own slots.
+# Against the design model the slots' own effect is added (see the compensator
+# design notes).
+CROSSOVER_TOLERANCE = 0.03
+PHASE_MARGIN_TOLERANCE = 2.0
+# Standard errors of the measured crossover and phase margin must stay within these
+CROSSOVER_SE_MAX = 0.008
+PHASE_MARGIN_SE_MAX = 0.5
 
 HEADER = ("phases", "vref_code", "load_a", "dcr_ohm", "amplitude_lsb", "wait_mean", "wait_min", "wait_max")
 
@@ -137,13 +136,27 @@ def compare(problems, label, fc, pm, fc_expected, pm_expected, fc_tolerance, pm_
         return
     print(
         f"against the {label}: crossover {100 * (fc / fc_expected - 1):+.2f} % "
-        f"(tolerance {100 * fc_tolerance:.0f} %), phase margin {pm - pm_expected:+.2f} deg "
-        f"(tolerance {pm_tolerance:.1f} deg)"
+        f"(tolerance {100 * fc_tolerance:.1f} %), phase margin {pm - pm_expected:+.2f} deg "
+        f"(tolerance {pm_tolerance:.2f} deg)"
     )
     if abs(fc / fc_expected - 1) > fc_tolerance:
         problems.append(f"crossover {fc / 1e3:.2f} kHz, {label} {fc_expected / 1e3:.2f} kHz")
     if abs(pm - pm_expected) > pm_tolerance:
         problems.append(f"phase margin {pm:.2f} deg, {label} {pm_expected:.2f} deg")
+
+
+def crossing_errors(freq, loop, mag_se, phase_se, k):
+    """Standard errors of the interpolated crossover (relative) and phase margin (degrees)."""
+    mag = np.log(np.abs(loop[k : k + 2]))
+    phase = np.degrees(np.unwrap(np.angle(loop[k : k + 2])))
+    span = np.log(freq[k + 1] / freq[k])
+    share = mag[0] / (mag[0] - mag[1])
+    share_se = np.hypot(mag[1] * mag_se[k], mag[0] * mag_se[k + 1]) / (mag[0] - mag[1]) ** 2
+    crossover_se = span * share_se
+    margin_se = np.sqrt(
+        ((1 - share) * phase_se[k]) ** 2 + (share * phase_se[k + 1]) ** 2 + ((phase[1] - phase[0]) * share_se) ** 2
+    )
+    return crossover_se, margin_se
 
 
 def main():
@@ -188,9 +201,13 @@ def main():
     fc, pm, k = crossing(freq, measured)
     if fc is None:
         fail("the measured loop gain does not cross 1 exactly once within the sweep")
-    for f, mag_se, phase_se in points[k : k + 2, [0, 3, 4]]:
-        if mag_se > MAG_SE_MAX or phase_se > PHASE_SE_MAX:
-            problems.append(f"point at {f / 1e3:.2f} kHz too noisy (se {mag_se:.4f}, {phase_se:.2f} deg)")
+    fc_se, pm_se = crossing_errors(freq, measured, points[:, 3], points[:, 4], k)
+    print(f"standard error of the measured crossover {100 * fc_se:.2f} %, of the phase margin {pm_se:.2f} deg")
+    if fc_se > CROSSOVER_SE_MAX or pm_se > PHASE_MARGIN_SE_MAX:
+        problems.append(
+            f"measurement too noisy (standard errors {100 * fc_se:.2f} % and {pm_se:.2f} deg, "
+            f"limits {100 * CROSSOVER_SE_MAX:.1f} % and {PHASE_MARGIN_SE_MAX:.1f} deg)"
+        )
     for canceller in (True, False):
         if count not in design.CANCELLER_COUNTS and not canceller:
             continue
@@ -207,10 +224,16 @@ def main():
     figures("design model interpolated between the points", *crossing(freq, model)[:2])
     figures("measured", fc, pm)
 
-    compare(problems, "design model", fc, pm, fc_design, pm_design, CROSSOVER_TOLERANCE, PHASE_MARGIN_TOLERANCE)
+    if fc_slotted is None:
+        fail("the model with the phase slots has no single crossover")
     compare(
         problems, "model with the phase slots", fc, pm, fc_slotted, pm_slotted,
-        SLOTTED_CROSSOVER_TOLERANCE, SLOTTED_PHASE_MARGIN_TOLERANCE,
+        CROSSOVER_TOLERANCE, PHASE_MARGIN_TOLERANCE,
+    )
+    compare(
+        problems, "design model", fc, pm, fc_design, pm_design,
+        CROSSOVER_TOLERANCE + abs(fc_slotted / fc_design - 1),
+        PHASE_MARGIN_TOLERANCE + abs(pm_slotted - pm_design),
     )
     if pm < design.PHASE_MARGIN_MIN:
         problems.append(f"phase margin {pm:.2f} deg below {design.PHASE_MARGIN_MIN:.0f} deg")

@@ -14,7 +14,8 @@ localparam real LoopStepHz = real'(ClocksPerUs) * 1e6 / real'(LoopBlockSamples *
 localparam int LoopDitherStep = 6;
 localparam int LoopUpdateClocks = SampleSpacing * DecimFactor;
 localparam int LoopSettleBlocks = 1;
-localparam int LoopBlocks = 24;
+localparam int LoopBlocks = 48;
+localparam int LoopEdgeBlocks = 16;
 localparam int LoopSpan = 2;
 localparam real LoopPi = 3.141592653589793;
 
@@ -140,8 +141,8 @@ endfunction
 // One frequency: settle, then correlate a and b over whole blocks
 // The sine switches to the new frequency at phase 0 of both, so the
 // perturbation stays continuous from one point to the next.
-task automatic loop_measure(input int j, input longint unsigned origin, output loop_point_t point,
-                            output longint unsigned next_origin);
+task automatic loop_measure(input int j, input int blocks, input longint unsigned origin,
+                            output loop_point_t point, output longint unsigned next_origin);
   longint unsigned block_clocks;
   longint unsigned start;
   longint unsigned stop;
@@ -169,9 +170,9 @@ task automatic loop_measure(input int j, input longint unsigned origin, output l
   block_clocks = longint'(LoopBlockSamples) * SampleSpacing;
   point.j = j;
   point.hz = real'(j) * LoopStepHz;
-  point.blocks = LoopBlocks;
+  point.blocks = blocks;
   start = origin + longint'(LoopSettleBlocks) * block_clocks;
-  stop = start + longint'(LoopBlocks) * block_clocks;
+  stop = start + longint'(blocks) * block_clocks;
   next_origin = stop;
 
   u_adc.perturb_next_period = real'(LoopBlockSamples * SampleSpacing) / real'(j);
@@ -186,7 +187,7 @@ task automatic loop_measure(input int j, input longint unsigned origin, output l
     b_im[i] = 0.0;
   end
   samples = 0;
-  while (samples < LoopBlocks * LoopBlockSamples && !loop_broken) begin
+  while (samples < blocks * LoopBlockSamples && !loop_broken) begin
     @(negedge clk);
     if (err_valid === 1'b1 && u_adc.last_conversion_clock >= start) begin
       if (u_adc.last_conversion_clock != start + longint'(samples) * SampleSpacing) begin
@@ -206,14 +207,14 @@ task automatic loop_measure(input int j, input longint unsigned origin, output l
       samples++;
     end
   end
-  if (samples < LoopBlocks * LoopBlockSamples) return;
+  if (samples < blocks * LoopBlockSamples) return;
 
   // T = -A / B over the window, and its standard error from the blocks
   sum_a_re = 0.0;
   sum_a_im = 0.0;
   sum_b_re = 0.0;
   sum_b_im = 0.0;
-  foreach (a_re[i]) begin
+  for (int i = 0; i < blocks; i++) begin
     sum_a_re += a_re[i];
     sum_a_im += a_im[i];
     sum_b_re += b_re[i];
@@ -228,7 +229,7 @@ task automatic loop_measure(input int j, input longint unsigned origin, output l
   mag = $sqrt(point.t_re * point.t_re + point.t_im * point.t_im);
   mag_var = 0.0;
   phase_var = 0.0;
-  foreach (a_re[i]) begin
+  for (int i = 0; i < blocks; i++) begin
     norm = b_re[i] * b_re[i] + b_im[i] * b_im[i];
     t_re = -(a_re[i] * b_re[i] + a_im[i] * b_im[i]) / norm;
     t_im = -(a_im[i] * b_re[i] - a_re[i] * b_im[i]) / norm;
@@ -237,8 +238,8 @@ task automatic loop_measure(input int j, input longint unsigned origin, output l
                         t_re * point.t_re + t_im * point.t_im);
     phase_var += phase_diff * phase_diff;
   end
-  point.mag_se = $sqrt(mag_var / real'(LoopBlocks * (LoopBlocks - 1)));
-  point.phase_se = $sqrt(phase_var / real'(LoopBlocks * (LoopBlocks - 1))) * 180.0 / LoopPi;
+  point.mag_se = $sqrt(mag_var / real'(blocks * (blocks - 1)));
+  point.phase_se = $sqrt(phase_var / real'(blocks * (blocks - 1))) * 180.0 / LoopPi;
 endtask
 
 task automatic test_loop_gain();
@@ -263,7 +264,7 @@ task automatic test_loop_gain();
   if (!$value$plusargs("FC_KHZ=%f", fc_khz)) fc_khz = 80.0;
   loop_plan(fc_khz * 1e3, plan);
 
-  begin_test(2 * SoftStartClocks + 20000 * ClocksPerUs);
+  begin_test(2 * SoftStartClocks + 30000 * ClocksPerUs);
   u_plant.set_load(load > 5.0 ? 5.0 : load);
   set_phase_management(1'b0);
   if (phases != CfgDefault.dpwm.populated) set_populated(phases);
@@ -290,7 +291,8 @@ task automatic test_loop_gain();
   fork
     begin
       foreach (plan[i]) begin
-        loop_measure(plan[i], origin, point, origin);
+        loop_measure(plan[i], (i == 0 || i == plan.size() - 1) ? LoopEdgeBlocks : LoopBlocks, origin,
+                     point, origin);
         if (loop_broken) break;
         points.push_back(point);
         note($sformatf("%.2f kHz: |T| %.4f (se %.4f), phase %.2f deg (se %.2f), a %.2f LSB, b %.2f LSB",
