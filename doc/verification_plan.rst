@@ -75,6 +75,15 @@ Built units
        100 kHz, phase margin of at least 45 degrees and gain margin of at
        least 6 dB at 0.6 and 1.2 V, 0 and 120 A
      - compensator/default_design, checked by ``comp_design.py``
+   * - Margins at every active count with the ripple canceller engaged and
+       bypassed, and crossover and phase margin measured in closed loop
+       within 3 % and 2 degrees of the model with the phases' own slots
+       (plus that model's distance from the design figures) at three,
+       four, seven and eight phases
+     - compensator/default_design, top/loop_gain_3ph_1v2,
+       top/loop_gain_3ph_0v6_45a, top/loop_gain_7ph_1v2,
+       top/loop_gain_7ph_0v6_105a, top/loop_gain_4ph_1v2,
+       top/loop_gain_8ph_1v2, checked by ``check_loop_gain.py``
    * - Reference ramps, exact rate, VID range, AVP hysteresis
      - ref_gen/soft_start_ramp, ref_gen/exact_rate, ref_gen/vid_slew,
        ref_gen/retarget_ramp, ref_gen/soft_stop, ref_gen/zero_hold,

@@ -392,7 +392,8 @@ With fewer phases the script scales the design by 2^g and evaluates every
 active count N against every populated count from N to 8, at 0.6 and
 1.2 V, at no load and at 15 A per populated phase, at both waits and
 with and without winding resistance. The table gives the worst figures
-for each N, as compensator/default_design prints them, and the test fails
+for each N with the ripple canceller of the DPWM bypassed, as
+compensator/default_design prints them, and the test fails
 when a phase margin falls below 45 degrees, a gain margin below 6 dB or a
 pole radius reaches 1. The gain margin counts the -180 degree crossings
 below the crossover as well, which occur with one and two phases near the
@@ -457,12 +458,13 @@ LC resonance, and there it is the factor by which the gain may fall.
      - 15.5 dB
      - 0.9818
 
-Every closed-loop pole lies inside radius 0.984, so the rail is stable on
-the reset values alone. With fewer than eight active phases a cycle
-starts only every 512 / N clocks and some updates are never latched,
-while the model still gives every update its share of the volt-seconds.
-The loop delay stays exact, but the images around multiples of
-N x 750 kHz are left out of the figures.
+Without the canceller every closed-loop pole lies inside radius 0.984, so
+the rail is stable on the reset values alone. With fewer than eight
+active phases a cycle starts only every 512 / N clocks and some updates
+are never latched, while the model still gives every update its share of
+the volt-seconds. The loop delay stays exact, but the images around
+multiples of N x 750 kHz are left out of the figures. The closed-loop
+measurement below puts a size on them.
 
 .. list-table::
    :header-rows: 1
@@ -491,6 +493,215 @@ N x 750 kHz are left out of the figures.
 
 Rounding the design to the registers changes C(z) by at most 0.003 dB and
 0.013 degrees between 100 Hz and 3 MHz.
+
+Ripple canceller in the loop
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+At three, five, six and seven active phases the ripple canceller of the
+DPWM sits between u and the duty register, so the loop gain there is
+C(z) (1 - R(z)) P(z), where R(z) is the canceller's transfer function from
+the DPWM specification (called C(z) there) and P(z) the plant above:
+
+.. code-block:: text
+
+   1 - R(z) = (1 + (1/128)(z^-1 + ... + z^-8) - z^-8) / (1 - (15/16) z^-8)
+
+The canceller is slot-based, but at the strobe rate it is exactly linear
+and time-invariant, apart from the rounding of c and of the estimate
+update. With one strobe every 64 clocks, strobe n falls in slot n mod 8.
+The estimate of its slot was last updated eight strobes earlier, and F
+holds the latest estimate of each of the eight strobes before it, so
+every strobe sees the same filter of the u that came before. What is
+periodic in the carrier cycle is the modulator, covered in the next
+section. Two cases leave the model: a reseed passes u unchanged, and a
+strobe out of its slot goes out uncorrected once. ``comp_design.py``
+therefore checks the margins at those counts both with the canceller
+engaged and with it bypassed, and both tables must meet the
+specification.
+
+Near the crossover 1 - R adds 0.24 dB and less than 0.1 degree. The
+crossover rises by 1.1 to 1.7 kHz, the phase margin by 0.3 to 0.6 degrees,
+and the gain margin falls by at most 0.5 dB. The canceller's poles at
+radius (15/16)^(1/8) = 0.9920, one next to each multiple of 750 kHz, stay
+in the closed loop as the slow modes in which the pattern is learnt
+(about 21 us), so the largest pole radius at these counts is 0.9923. The
+notches at the multiples of 750 kHz lie where the loop gain is below
+-15 dB. The table gives the worst figures with the canceller engaged, as
+compensator/default_design prints them. At one, two, four and eight phases
+the canceller is bypassed, and the table above applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 26 16 16 18
+
+   * - N
+     - g
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Pole radius
+   * - 3
+     - 1
+     - 59.6 to 66.5 kHz
+     - 51.3 deg
+     - 17.6 dB
+     - 0.9922
+   * - 5
+     - 0
+     - 53.7 to 60.6 kHz
+     - 49.7 deg
+     - 19.2 dB
+     - 0.9923
+   * - 6
+     - 0
+     - 63.6 to 70.8 kHz
+     - 53.7 deg
+     - 17.6 dB
+     - 0.9923
+   * - 7
+     - 0
+     - 73.6 to 81.0 kHz
+     - 56.3 deg
+     - 16.2 dB
+     - 0.9923
+
+Loop gain in closed loop
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The top-level tests ``top/loop_gain_*`` measure the crossover and the
+phase margin of the running loop, to check the figures above where the
+modulator is not time-invariant. The rail runs at one count N (phase
+management off, N phases populated), at the VID and load of the test,
+with the default settings.
+
+The ADC model adds a sine d of 6 ADC LSB (3.75 mV) to the error it
+converts. The code at the pins is then b = round(a + d) plus the ADC
+noise, where a = vref - vout is the plant's own error at the conversion,
+which the testbench knows. The loop acts on b, so its gain is T = -A / B,
+where A and B are the correlations of a and b with the sine. We take b
+from the pins rather than a + d, because the loop treats the noise and
+the rounding as part of its input, so they drop out of the ratio. Each
+test frequency has a whole number j of periods in a block of 3072
+samples (96 carrier cycles or six dither patterns), so it is a multiple
+of 7.8125 kHz, and every correlation runs over whole blocks. That rejects
+the ripple, the dither pattern and their harmonics exactly. Multiples of
+j = 6 fall on dither harmonics and are skipped. The test takes five
+frequencies, about 12 % apart, around the design crossover of the count.
+The three inner ones run 48 blocks (6.1 ms) and the outer two 16, each
+after one block for settling. The sine changes frequency at phase 0, so
+it never jumps.
+
+Fast mode stays enabled. The detector's d from the sine is about 1.4 at
+100 kHz, against a step level of 16, and the test fails on any step or
+release event, fast-mode entry or STEP at the pins during the sweep, on
+a fault, a drop of pgood or a change of the active count, and on an error
+code at full scale. Each run takes about 75 CPU seconds.
+
+``dv/scripts/check_loop_gain.py`` interpolates the crossover and the phase
+there, linear in log f between the two points around a loop gain of 1, and
+compares them with two models. Both use the plant at the voltage of the
+run with no load, because the testbench load is a current source, which
+adds no damping, and the testbench's 0.5 mOhm of winding resistance. The
+design model is the one of ``comp_design.py`` at the mean latch wait
+that the test measures at the pins. Note that the rated-load rows of the
+tables above model the load as a resistor, which damps the LC resonance.
+With a current-sink load, such as a GPU, the no-load rows apply, and they
+are the lower ones.
+
+The second model keeps the slot and the wait of each phase, which the
+test records. Phase k drives the plant with 8 / N times the u of its own
+slot, after its own wait, so u at f also drives the plant at
+f + m x 750 kHz, and the loop feeds that back to f. With P_w the design
+plant at wait w, H the compensator with the canceller, and X_m the
+decimated error at f_m = f + m x 750 kHz (m = 0 to 7), the injection at f
+alone gives
+
+.. code-block:: text
+
+   X_m + sum_n M_mn X_n = D_m         D_m = 0 for m > 0
+   M_mn = (1/N) sum_k P_wk(f_m) H(f_n) exp(-2 pi i (m - n) s_k / 8)
+   T = D_0 / X_0 - 1
+
+where phase k takes slot s_k after w_k clocks and i is the imaginary
+unit. With eight phases M is
+diagonal and T is the design loop gain. With four, the phases take every
+other strobe and T = L(f) / (1 + L(f + 3 MHz)). L(f + 3 MHz) is about
+0.03 at 165 degrees, so T lies 0.26 dB above the design figure near the
+crossover.
+
+The measured crossover must lie within 3 % and the phase margin within
+2 degrees of this model. Against the design figures the tolerance is the
+same plus the distance between the two models, which the script computes
+from the slots and waits of the run. The phase margin must also be at
+least 45 degrees. The 3 % and 2 degrees are made up as
+follows:
+
+* Noise. Most of it is ADC noise at N x 750 kHz plus or minus f, which
+  the sampling by the phases folds onto f. The test estimates the standard
+  errors of the crossover and the phase margin from the spread over the
+  blocks and fails if they exceed 0.8 % and 0.5 degrees, so three
+  standard errors stay within 2.4 % and 1.5 degrees.
+* Interpolation over 12 % steps. The design model, interpolated between
+  the same points, moves by at most 0.2 % and 0.1 degree.
+* The models work on the decimated error, the test on every sample. The
+  images near 6 MHz that pass the boxcar change T by about 0.1 %.
+* Duty rounding, the DPWM count and dither, the canceller's rounding and
+  the balance trims are in neither model. With u swinging by 20 to
+  30 duty LSB they are small.
+
+The results below come from the top/loop_gain_* tests of ``make test``.
+The test name gives the
+count, the voltage and the load (no load where none is named). Each cell
+gives the crossover and the phase margin.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Test
+     - Design model
+     - Slot model
+     - Measured
+     - Standard error
+   * - top/loop_gain_3ph_1v2
+     - 66.39 kHz, 54.36 deg
+     - 64.41 kHz, 53.62 deg
+     - 64.17 kHz, 53.61 deg
+     - 0.55 %, 0.42 deg
+   * - top/loop_gain_3ph_0v6_45a
+     - 66.32 kHz, 55.94 deg
+     - 65.17 kHz, 55.54 deg
+     - 64.94 kHz, 55.42 deg
+     - 0.61 %, 0.37 deg
+   * - top/loop_gain_4ph_1v2
+     - 84.37 kHz, 58.16 deg
+     - 86.60 kHz, 58.08 deg
+     - 87.17 kHz, 58.03 deg
+     - 0.49 %, 0.23 deg
+   * - top/loop_gain_7ph_1v2
+     - 80.96 kHz, 58.94 deg
+     - 80.88 kHz, 58.94 deg
+     - 80.90 kHz, 59.04 deg
+     - 0.15 %, 0.11 deg
+   * - top/loop_gain_7ph_0v6_105a
+     - 80.87 kHz, 60.88 deg
+     - 80.97 kHz, 60.89 deg
+     - 81.01 kHz, 60.86 deg
+     - 0.14 %, 0.11 deg
+   * - top/loop_gain_8ph_1v2
+     - 89.06 kHz, 59.94 deg
+     - 89.10 kHz, 59.95 deg
+     - 89.33 kHz, 59.94 deg
+     - 0.13 %, 0.08 deg
+
+Every run stays within 0.7 % and 0.2 degree of the slot model. At three
+phases the slots put the crossover 1.7 to 3.0 % below the design figure,
+and at four phases 2.6 % above it, while the phase margin moves by less
+than 0.8 degree, so the design figures hold within the tolerance. The
+canceller raises the seven-phase crossover by 2.2 % in the design model,
+and both seven-phase runs land within 0.2 % of the figure with the
+canceller engaged. The lowest measured phase margin is 53.6 degrees, at
+three phases and 1.2 V.
 
 Verification
 ^^^^^^^^^^^^
@@ -564,7 +775,8 @@ assertion checks.
      - The package registers and gain shifts equal the design, and
        ``dv/scripts/comp_design.py`` checks crossover, phase margin and
        gain margin at the four eight-phase corners and the margins at
-       every active and populated count
+       every active and populated count, with the ripple canceller
+       engaged and bypassed
 
 ``make formal`` proves the saturation properties of the accumulators by
 k-induction (``dv/formal/compensator.sby``). The property modules are bound

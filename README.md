@@ -126,7 +126,8 @@ coverage figures below. `doc/build.rst` gives the breakdown.
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 47.4 % and 54.1 % or more. 60 A: 58.3 % and 58.9 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 76.9 % or more. From one: 52.8 %, 13.6 % and 23.2 % against a lower bound, because the runs without fast mode trip the per-phase overcurrent (known issue) | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
 | False triggers under ripple and noise, closed loop with shedding on, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 4,097,331 armed samples (below 0.73 per million at 95 %): 2,015,556 at one populated phase and 2,060,413 at eight, in four runs of about one million. Four phases: 0 in 21,362 samples, then the run faulted (known issue) | `make false-triggers`, `make test` (top/false_trigger_*) |
-| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 14.8 dB or more, every closed-loop pole inside radius 0.984 | `make test` (compensator/default_design) |
+| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 14.8 dB or more, every closed-loop pole inside radius 0.984 with the ripple canceller bypassed. With it engaged at 3, 5, 6 and 7 phases: 49.7 degrees and 16.2 dB or more, pole radius 0.9923 | `make test` (compensator/default_design) |
+| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees (the specification's) | within 0.7 % and 0.2 degree of that model, 2.1 % to 3.3 % from the design model at 3 and 4 phases and 0.3 % or less at 7 and 8. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,203 of 2,204 (99.95 %), branches 2,545 of 2,556 (99.6 %), 294 of 294 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1059.9 ps, 46,700 cells | `make synth` |
