@@ -30,24 +30,21 @@ def read_result(path):
         fail(f"{path} is missing")
     values = {}
     points = []
+    phases = {}
     for number, line in enumerate(path.read_text().splitlines(), start=1):
         fields = line.split()
         try:
             if fields and fields[0] == "point" and len(fields) == 9:
                 points.append([float(field) for field in fields[1:]])
             elif fields and fields[0] == "phase" and len(fields) == 4:
-                [int(field) for field in fields[1:]]
+                phase, slot, wait = (int(field) for field in fields[1:])
+                phases[phase] = (slot, wait)
             elif len(fields) == 2 and fields[0] in HEADER:
                 values[fields[0]] = float(fields[1])
             else:
                 raise ValueError
         except ValueError:
             fail(f"{path}:{number}: cannot parse {line!r}")
-    phases = {}
-    for line in path.read_text().splitlines():
-        fields = line.split()
-        if fields and fields[0] == "phase":
-            phases[int(fields[1])] = (int(fields[2]), int(fields[3]))
     missing = [name for name in HEADER if name not in values]
     if missing:
         fail(f"{path} lacks {', '.join(missing)}")
@@ -83,9 +80,9 @@ def harmonic_loop(count, vout, dcr, slots, canceller, freq):
     Phase k latches the strobe of slot s_k and takes it after w_k clocks, so
     the modulator is periodic in the carrier cycle and couples f with
     f + m x 750 kHz. With P_w the design plant at wait w and H the controller,
-    the decimated error at f_i = f + i x 750 kHz obeys
-    X_i + sum_j M_ij X_j = D_i with
-    M_ij = P_w(f_i) H(f_j) (1/N) sum_k exp(-2 pi j (i - j) s_k / 8),
+    the decimated error at f_m = f + m x 750 kHz obeys
+    X_m + sum_n M_mn X_n = D_m with
+    M_mn = (1/N) sum_k P_wk(f_m) H(f_n) exp(-2 pi i (m - n) s_k / 8),
     and the injection alone at f gives T = D_0 / X_0 - 1.
     """
     slots_per_cycle = design.CARRIER_CLOCKS // design.UPDATE_CLOCKS

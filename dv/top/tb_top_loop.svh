@@ -105,7 +105,7 @@ always @(negedge clk) begin
   end
 end
 
-// Next conversion clock of the ADC model at or after a clock
+// Next conversion clock of the ADC model at or after one of its clocks
 function automatic longint unsigned loop_conversion_at(input longint unsigned clock);
   longint unsigned at;
   at = clock;
@@ -287,7 +287,7 @@ task automatic test_loop_gain();
   rises = pins_fast_rises;
   loop_broken = 1'b0;
   loop_wait_start();
-  origin = loop_conversion_at(clock_count + 2 * SampleSpacing);
+  origin = loop_conversion_at(u_adc.clock_count + 2 * SampleSpacing);
   fork
     begin
       foreach (plan[i]) begin
