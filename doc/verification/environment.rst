@@ -35,6 +35,8 @@ Files
      - Load-step, slew, relock, repetitive-step and false-trigger tests
    * - ``tb_top_balance.svh``
      - Balance, load-line and phase-management tests with their models
+   * - ``tb_top_loop.svh``
+     - Loop-gain tests
    * - ``../common/bvr_tb_i2c_ctrl.sv``
      - I2C controller on a wired-AND bus with a modeled pull-up. It honours
        clock stretching and checks the target's SDA set-up, hold and
@@ -148,6 +150,12 @@ comes from its own xorshift generator, seeded from ``+SEED``
      - The next n strobes carry ``code`` (queued)
    * - ``cancel_overrides()``
      - Drops the codes still queued by ``override_next``
+   * - ``perturb_next_amplitude``, ``perturb_next_period``,
+       ``perturb_next_origin``, ``perturb_switch``
+     - A sine of that amplitude (volts) and period (clocks), at phase 0 in
+       the origin clock, is added to the error before rounding from the
+       origin clock on. ``last_error`` gives the error without the sine at
+       the conversion of the last strobe
    * - ``strobes_stopped``
      - Conversions go on, strobes are not sent
    * - ``inject(code)``
@@ -261,7 +269,10 @@ count from ``CfgDefault``.
   the first clock out of reset) and last exactly n clocks, with n computed
   from the dither and the final clamp of the DPWM section. The u used is
   the latest ``duty_o`` strobe up to and including the phase's sampling
-  point, four clocks before its cycle start. By default either dither bit
+  point, four clocks before its cycle start, taken through a model of the
+  ripple canceller written from the DPWM section (u' at three, five, six
+  and seven phases). The model follows the sequencer's ``switching`` flag,
+  the DPWM's active count and the fast-response mode of each clock. By default either dither bit
   is accepted, which still checks the interleave, the integer part and
   both clamp edges. With ``dpwm_strict`` set the dither bit must follow the
   phase's cycle count exactly.
@@ -361,6 +372,11 @@ Tests
    * - ``decimator_scipy``
      - ``soft_start`` with the sample dump, checked by
        ``dv/scripts/check_decimator.py``
+   * - ``loop_gain_*``
+     - Crossover and phase margin in closed loop at three, four, seven and
+       eight phases, measured with a sine through the ADC model and
+       checked by ``dv/scripts/check_loop_gain.py`` (method and tolerance
+       in the compensator design notes)
 
 The stripped builds (``-GPHASE_MGMT=0``, ``-GTELEMETRY_AVG=0`` and both
 together) each run ``soft_start`` and one random seed, as the tests
