@@ -996,4 +996,121 @@ package bvr_ref_model_pkg;
     endfunction
   endclass
 
+  // Ripple canceller of the DPWM
+  localparam int CancelSlots = 8;
+  localparam int CancelSlotClocks = 64;
+  localparam longint CancelDutyMax = (64'sd1 <<< DutyW) - 1;
+  localparam longint CancelEstimateMax = 256 * CancelDutyMax + 7;
+  localparam longint CancelSumLimit = 64'sd1 <<< 24;
+
+  typedef enum int {
+    CANCEL_BYPASS,
+    CANCEL_RESEED,
+    CANCEL_CORRECTED,
+    CANCEL_OUT_OF_SLOT
+  } cancel_action_e;
+
+  function automatic bit cancel_count(int active);
+    return active inside {3, 5, 6, 7};
+  endfunction
+
+  class canceller_model;
+    longint         estimate       [CancelSlots];
+    longint         sum;
+    int             previous_slot;
+    bit             seeded;
+    int             previous_active;
+
+    // Latest strobe
+    int             u_out;
+    int             correction;
+    int             slot;
+    cancel_action_e action;
+
+    // Counts since reset
+    longint         strobes;
+    longint         bypassed;
+    longint         reseeds;
+    longint         corrected;
+    longint         out_of_slot;
+    longint         frozen;
+    bit             range_ok;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (estimate[i]) estimate[i] = 0;
+      sum = 0;
+      previous_slot = 0;
+      seeded = 1'b0;
+      previous_active = 0;
+      u_out = 0;
+      correction = 0;
+      slot = 0;
+      action = CANCEL_BYPASS;
+      strobes = 0;
+      bypassed = 0;
+      reseeds = 0;
+      corrected = 0;
+      out_of_slot = 0;
+      frozen = 0;
+      range_ok = 1'b1;
+    endfunction
+
+    // Deviation of a slot from the mean, in duty LSB, rounded half up
+    function int slot_deviation(int s);
+      return int'(sat((8 * estimate[s] - sum + 1024) >>> 11, -256, 255));
+    endfunction
+
+    // One clock out of reset with the inputs of that clock. With a strobe,
+    // u_out is u' of that strobe and the state is the one after it.
+    function void tick(bit switching, int active, bit linear, int carrier, bit strobe, int u);
+      bit     engaged;
+      longint change;
+
+      engaged = switching && cancel_count(active);
+      if (!engaged || active != previous_active) seeded = 1'b0;
+      previous_active = active;
+      if (!strobe) return;
+
+      strobes++;
+      slot = (carrier % CarrierCounts) / CancelSlotClocks;
+      correction = 0;
+      u_out = u;
+      if (!engaged) begin
+        action = CANCEL_BYPASS;
+        bypassed++;
+      end else if (!seeded) begin
+        action = CANCEL_RESEED;
+        reseeds++;
+        foreach (estimate[i]) estimate[i] = 256 * longint'(u);
+        sum = 2048 * longint'(u);
+        seeded = 1'b1;
+      end else begin
+        if (slot == (previous_slot + 1) % CancelSlots) begin
+          action = CANCEL_CORRECTED;
+          corrected++;
+          correction = slot_deviation(slot);
+        end else begin
+          action = CANCEL_OUT_OF_SLOT;
+          out_of_slot++;
+        end
+        u_out = int'(sat(longint'(u) - correction, 0, CancelDutyMax));
+        if (linear) begin
+          change = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
+          estimate[slot] += change;
+          sum += change;
+        end else begin
+          frozen++;
+        end
+        if (estimate[slot] < 0 || estimate[slot] > CancelEstimateMax || sum < 0 ||
+            sum >= CancelSumLimit)
+          range_ok = 1'b0;
+      end
+      previous_slot = slot;
+    endfunction
+  endclass
+
 endpackage

@@ -2386,6 +2386,145 @@ module tb_model;
     end
   endtask
 
+
+  // Ripple canceller
+  localparam int CancelPattern[8] = '{540, 552, 561, 548, 536, 528, 532, 536};
+
+  // One strobe in a slot, ten clocks into it, after the clocks of the slot before
+  function automatic int cancel_strobe(canceller_model model, int slot, int u, int active = 3,
+                                       bit linear = 1'b1, bit switching = 1'b1);
+    for (int clock = 0; clock < 63; clock++) model.tick(switching, active, linear, 0, 1'b0, 0);
+    model.tick(switching, active, linear, slot * 64 + 10, 1'b1, u);
+    return model.u_out;
+  endfunction
+
+  // State with six slots at 256 x 100, slot 1 at 256 x 100 + d and slot 2 at
+  // 256 x 100 + e, so 8 E_1 - F = 7 d - e, with the last strobe in slot 0
+  function automatic void cancel_preset(canceller_model model, longint d, longint e);
+    model.reset();
+    foreach (model.estimate[i]) model.estimate[i] = 25600;
+    model.estimate[1] += d;
+    model.estimate[2] += e;
+    model.sum = 0;
+    foreach (model.estimate[i]) model.sum += model.estimate[i];
+    model.previous_slot = 0;
+    model.seeded = 1'b1;
+    model.previous_active = 3;
+  endfunction
+
+  task automatic test_canceller();
+    canceller_model model;
+    int             seen;
+    int             first_slot;
+    longint         held[8];
+
+    model = new();
+
+    // Example of the specification, reseeded in slot 0 and in slot 5
+    foreach (held[i]) held[i] = 0;
+    for (int start = 0; start < 2; start++) begin
+      first_slot = start == 0 ? 0 : 5;
+      model.reset();
+      seen = cancel_strobe(model, first_slot, CancelPattern[first_slot]);
+      expect_equal("reseed passes u", seen, CancelPattern[first_slot]);
+      expect_equal("reseed action", int'(model.action), int'(CANCEL_RESEED));
+      expect_equal("reseed estimate", model.estimate[3], 256 * CancelPattern[first_slot]);
+      expect_equal("reseed sum", model.sum, 2048 * CancelPattern[first_slot]);
+      for (int strobe = first_slot + 1; strobe < first_slot + 8 * 200; strobe++) begin
+        seen = cancel_strobe(model, strobe % 8, CancelPattern[strobe%8]);
+        if (strobe >= first_slot + 8 * 120)
+          expect_equal($sformatf("settled u' in slot %0d", strobe % 8), seen, 542);
+        if (strobe >= first_slot + 8 * 120 && strobe % 8 == 2)
+          expect_equal("settled correction of slot 2", model.correction, 19);
+        if (strobe >= first_slot + 8 * 120 && strobe % 8 == 0)
+          expect_equal("settled correction of slot 0", model.correction, -2);
+      end
+      for (int i = 0; i < 8; i++)
+        if (model.estimate[i] - 256 * CancelPattern[i] > 8 ||
+            256 * CancelPattern[i] - model.estimate[i] > 8)
+          fail($sformatf("estimate %0d is %0d, not within 8 of %0d", i, model.estimate[i],
+                         256 * CancelPattern[i]));
+      expect_equal("range kept", model.range_ok, 1);
+    end
+
+    // Estimate update, 25600 - 1600 + 3200
+    cancel_preset(model, 0, 0);
+    seen = cancel_strobe(model, 1, 200);
+    expect_equal("update of slot 1", model.estimate[1], 27200);
+    expect_equal("sum after the update", model.sum, 8 * 25600 + 1600);
+    expect_equal("flat estimates pass u", seen, 200);
+
+    // Rounding, halves upward
+    cancel_preset(model, 0, 1024);
+    void'(cancel_strobe(model, 1, 100));
+    expect_equal("c at -1/2", model.correction, 0);
+    cancel_preset(model, 0, 1025);
+    void'(cancel_strobe(model, 1, 100));
+    expect_equal("c just below -1/2", model.correction, -1);
+    cancel_preset(model, 147, 5);
+    void'(cancel_strobe(model, 1, 100));
+    expect_equal("c at +1/2", model.correction, 1);
+    cancel_preset(model, 147, 6);
+    seen = cancel_strobe(model, 1, 100);
+    expect_equal("c just below +1/2", model.correction, 0);
+    expect_equal("u' with c = 0", seen, 100);
+
+    // Clamps of c and of u'
+    cancel_preset(model, 256 * 300, 0);
+    seen = cancel_strobe(model, 1, 100);
+    expect_equal("c clamped at 255", model.correction, 255);
+    expect_equal("u' saturated at 0", seen, 0);
+    cancel_preset(model, 0, 256 * 4000);
+    seen = cancel_strobe(model, 1, 8000);
+    expect_equal("c clamped at -256", model.correction, -256);
+    expect_equal("u' saturated at 8191", seen, 8191);
+
+    // Out of slot: uncorrected, but the slot still learns
+    cancel_preset(model, 147, 5);
+    seen = cancel_strobe(model, 2, 100);
+    expect_equal("strobe out of slot", int'(model.action), int'(CANCEL_OUT_OF_SLOT));
+    expect_equal("out of slot passes u", seen, 100);
+    expect_equal("out of slot updates", model.estimate[2], 25605 - 1600 + 1600);
+    seen = cancel_strobe(model, 3, 100);
+    expect_equal("next slot corrected again", int'(model.action), int'(CANCEL_CORRECTED));
+
+    // Outside LINEAR the correction applies and the estimates hold
+    cancel_preset(model, 147, 5);
+    foreach (held[i]) held[i] = model.estimate[i];
+    seen = cancel_strobe(model, 1, 100, 3, 1'b0);
+    expect_equal("frozen strobe corrected", seen, 99);
+    for (int i = 0; i < 8; i++) expect_equal("frozen estimate", model.estimate[i], held[i]);
+
+    // Bypass at four phases and while not switching, estimates held
+    cancel_preset(model, 147, 5);
+    seen = cancel_strobe(model, 1, 100, 4);
+    expect_equal("bypass at N = 4", seen, 100);
+    expect_equal("bypass action", int'(model.action), int'(CANCEL_BYPASS));
+    expect_equal("estimate held in bypass", model.estimate[1], 25600 + 147);
+    expect_equal("bypass clears seeded", model.seeded, 0);
+    seen = cancel_strobe(model, 2, 300);
+    expect_equal("reseed after bypass", int'(model.action), int'(CANCEL_RESEED));
+    expect_equal("reseed after bypass passes u", seen, 300);
+    expect_equal("reseed after bypass, slot 5", model.estimate[5], 256 * 300);
+    cancel_preset(model, 147, 5);
+    seen = cancel_strobe(model, 1, 100, 3, 1'b1, 1'b0);
+    expect_equal("bypass while stopped", seen, 100);
+
+    // A count change between strobes reseeds, and so does one in the strobe clock
+    cancel_preset(model, 147, 5);
+    for (int clock = 0; clock < 30; clock++) model.tick(1'b1, 3, 1'b1, 0, 1'b0, 0);
+    model.tick(1'b1, 5, 1'b1, 0, 1'b0, 0);
+    seen = cancel_strobe(model, 1, 100, 5);
+    expect_equal("reseed after 3 to 5", int'(model.action), int'(CANCEL_RESEED));
+    cancel_preset(model, 147, 5);
+    for (int clock = 0; clock < 63; clock++) model.tick(1'b1, 3, 1'b1, 0, 1'b0, 0);
+    model.tick(1'b1, 7, 1'b1, 74, 1'b1, 100);
+    expect_equal("reseed in the count-change clock", int'(model.action), int'(CANCEL_RESEED));
+    expect_equal("slot taken from the carrier", model.slot, 1);
+    seen = cancel_strobe(model, 2, 100, 7);
+    expect_equal("corrected after the reseed", int'(model.action), int'(CANCEL_CORRECTED));
+  endtask
+
   initial begin
     standin_active = 1'b0;
     injected_at = 0;
@@ -2419,6 +2558,7 @@ module tb_model;
       "balance_count_change": test_balance_count_change();
       "load_line_hysteresis": test_load_line_hysteresis();
       "scoreboard":   test_scoreboard();
+      "canceller":    test_canceller();
       default:        fail({"unknown test ", test_name});
     endcase
 
