@@ -125,6 +125,23 @@ Built units
        current_balance/load_line_hysteresis, model/load_line_hysteresis
    * - Balance trims in closed loop, checked in every PWM pulse
      - every top test with the balance at its reset values
+   * - Ripple canceller of the DPWM: slots, engagement, reseeds, the
+       correction only in the slot after the previous strobe's, rounding
+       and clamps, the estimates frozen outside LINEAR, bypass at one,
+       two, four and eight phases. The model is checked against hand
+       cases, and its u' decides the predicted width of every fully driven
+       PWM cycle at the top level
+     - model/canceller, and every top test through the pulse check
+   * - Phase current band: per master carrier cycle every active phase
+       within 10 A (14 A at two phases) of the mean outside the settling
+       windows, within 20 A inside them and in SOFT_START, and no
+       overcurrent latch in a test that did not set out to cause one
+     - every top test (``tb_top_band``)
+   * - Closed-loop steady state at five and seven active phases, populated
+       (a quarter of rated and rated load) and shed from eight (light load),
+       at the boot VID
+     - top/rated_step_5ph, top/rated_step_7ph, top/balance_long_run_n5,
+       top/balance_long_run_n7
    * - Phase manager rules against a clock model from the
        specification: add at each level of the latest total and drop at
        each level of the filtered total, and one code past each,
@@ -542,6 +559,10 @@ its running sum and slope estimate, as the design description says).
    * - Integrators and accumulators saturate and never wrap
      - Assertions inside the RTL units, which every top-level test runs
        with assertions on
+   * - Phase current band of the balance section, and no unplanned
+       overcurrent latch
+     - ``tb_top_band`` in every top-level test, with its verdicts per
+       cycle in the top-level testbench description
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore

@@ -35,6 +35,8 @@ Files
      - Load-step, slew, relock, repetitive-step and false-trigger tests
    * - ``tb_top_balance.svh``
      - Balance, load-line and phase-management tests with their models
+   * - ``tb_top_band.sv``
+     - Phase current band and unplanned overcurrent latches
    * - ``../common/bvr_tb_i2c_ctrl.sv``
      - I2C controller on a wired-AND bus with a modeled pull-up. It honours
        clock stretching and checks the target's SDA set-up, hold and
@@ -257,11 +259,12 @@ count from ``CfgDefault``.
   The protection tests use it to prove that their stimulus gave exactly the
   intended count.
 * PWM cycles. Every fully driven cycle of an active phase must start at
-  its own cycle start (offset 64 k clocks from the carrier, which starts in
+  its own cycle start (its offset from the carrier, which starts in
   the first clock out of reset) and last exactly n clocks, with n computed
-  from the dither and the final clamp of the DPWM section. The u used is
-  the latest ``duty_o`` strobe up to and including the phase's sampling
-  point, four clocks before its cycle start. By default either dither bit
+  from the dither and the final clamp of the DPWM section. The duty used is
+  u' of the latest ``duty_o`` strobe up to and including the phase's
+  sampling point, four clocks before its cycle start, as the ripple
+  canceller model gives it, plus the phase's trim. By default either dither bit
   is accepted, which still checks the interleave, the integer part and
   both clamp edges. With ``dpwm_strict`` set the dither bit must follow the
   phase's cycle count exactly.
@@ -275,6 +278,10 @@ count from ``CfgDefault``.
   scoreboard.
 * Watchdog. Each test sets a clock limit, and passing it ends the test
   with ``TEST FAILED``.
+
+* Phase current band. ``u_band`` (``tb_top_band``) averages each
+  inductor current of the plant over every master carrier cycle and
+  judges it against the mean of the active phases (below).
 
 A judged fault is explained when its first cause matches what the plant
 or the stimulus did within the last 512 to 1,024 clocks:
@@ -642,6 +649,71 @@ The random runs gave:
 The resets fell in ON, SOFT_START, SOFT_STOP and OFF. In every run the
 only fault was the planned one, and no step, ramp, reset or short stall
 caused a fault.
+
+Phase current band
+------------------
+
+The checker takes each cycle from one ``u_dpwm.cycle_start_o`` to the
+next, 512 clocks, and sums every inductor current of the plant at
+mid-clock. The active phases are those below ``u_dpwm.active_count_i`` in
+the last clock of the cycle, and each of them must stay within a limit of
+the mean of their averages. A cycle gets exactly one verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycle
+     - Verdict
+   * - Cut by a reset, or not 512 clocks long
+     - Not judged
+   * - A fault latched in any clock (``fault_o`` or any latched cause)
+     - Not judged
+   * - ``dropping_i`` high in any clock
+     - Not judged
+   * - ``switching_i`` low in any clock
+     - Not judged
+   * - One active phase
+     - Not judged (the band is met trivially)
+   * - Any clock outside SOFT_START and ON (SOFT_STOP)
+     - Not judged
+   * - ON in every clock, LINEAR with no lockout in every clock, more
+       than 512 cycles after the cycle in which ``switching_i`` last rose
+       or N last changed, and more than 384 cycles after the cycle in which
+       the last fast mode or lockout ended
+     - The band, 10 A (14 A at two phases)
+   * - Any other, in ON or SOFT_START, including a fast mode or its
+       lockout
+     - 20 A
+
+The specification puts the 20 A bound on the settling windows and on SOFT_START. A
+cycle in a fast mode or its lockout lies in the window that opens at its
+end, so it gets the 20 A bound too. The checker also fails the test on
+every rise of the ``oc_phase`` or ``oc_total`` bit of
+``u_protection.status_o`` unless the test has set
+``overcurrent_expected``. Only ``prot_oc_phase``, ``prot_oc_total``, the
+overload of the random tests and the runs without fast mode of the step
+grids and ``step_from_shed`` set it. At the end of every test the checker
+prints the cycles judged under each limit with the largest deviation seen,
+the cycles not judged by reason and the overcurrent latches, and it says
+so when the band never applied.
+
+Observation points added
+------------------------
+
+The top-level testbench also reads two ports of the DPWM that the
+specification names, for the canceller model and the band checker.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Use
+   * - ``u_dpwm.switching_i``
+     - Engagement of the ripple canceller model, cycles judged by the band
+   * - ``u_dpwm.cycle_start_o``
+     - Master carrier of the canceller model, cycles of the band
 
 Adding a test
 -------------

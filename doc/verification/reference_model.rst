@@ -4,7 +4,8 @@ Reference model and scoreboard
 The reference model predicts what the error front end, the compensator,
 the load-step detector and the fast-response sequencer put on their
 observation points, bit for bit, from the pin strobes and the inputs of
-each unit alone. It is written from the interface specification and not
+each unit alone. It also predicts the output u' of the DPWM's ripple
+canceller, which the top-level pulse check uses. It is written from the interface specification and not
 from the RTL. The model lives in the package ``bvr_ref_model_pkg``
 (``dv/model``). The module ``bvr_tb_scoreboard`` wraps it for the top-level
 testbench, and the unit testbenches of the compensator, the detector and
@@ -78,6 +79,12 @@ Model classes
        re-entry block, the sized length and both event counts. It also
        reports what it decided (entry, relock entry, exit reason) for the
        tests and the coverage counts.
+   * - ``canceller_model``
+     - Takes one call of ``tick()`` per clock out of reset with
+       ``switching_i``, the active count, whether the mode is LINEAR, the
+       master carrier and the duty strobe of that clock. After a strobe it
+       holds u', the correction c, the slot and what the strobe did
+       (bypass, reseed, corrected, out of slot), and it counts each kind.
 
 All arithmetic is done in ``longint``, so no intermediate result can wrap.
 Each shift, rounding constant and clamp is written as the
@@ -143,6 +150,34 @@ itself and the margin is 12 clocks, so a STEP entered at a jump of 20 and
 resized to 28 by the next sample lasts 28 clocks, and a probe that sizes
 41 against the same reference starts a follow-on STEP three clocks after
 the probe, where 40 would not.
+
+Ripple canceller model
+----------------------
+
+``canceller_model`` keeps the eight slot estimates, their sum, the slot of
+the previous strobe, the seeded flag and the active count of the previous
+clock, all cleared by ``reset()``. In each clock it first clears seeded
+when the canceller is not engaged or the count differs from the previous
+clock's, so a strobe in a count-change clock reseeds. A strobe then does
+exactly one of the three things of the specification. The correction is
+formed from the estimates before the strobe, and only a strobe in the slot
+after the previous strobe's gets one. The estimate update uses u, not u'.
+Outside LINEAR a strobe is corrected but its slot does not learn. The
+model flags ``range_ok`` low if an estimate or the sum ever leaves the
+range that the specification proves, and the top-level testbench fails
+the test then.
+
+For example, with the estimates at 256 x 100 except slot 1 at 25747 and
+slot 2 at 25605, 8 E_1 - F is 1024, exactly half an LSB, so c = 1 and a
+strobe of u = 100 in slot 1 gives u' = 99. With slot 1 at 25600 and slot 2
+at 26624 the difference is -1024, and c = 0.
+
+In ``tb_top`` the model takes ``duty_valid_o`` and ``duty_o`` of the
+compensator, ``u_dpwm.switching_i``, ``u_dpwm.active_count_i`` and
+``u_fast_seq.mode_o`` of each clock, and a carrier that restarts at 0 in
+every clock with ``u_dpwm.cycle_start_o`` high. The DPWM's duty register is
+not an observation point, so u' is checked through the pulse widths at the
+pins (see Top-level testbench).
 
 Phase manager model
 -------------------
@@ -513,6 +548,16 @@ a change of the default design does not move them.
        gain, bounds read in the decision clock, the RELEASE maximum, a 1-clock
        lockout, relock from RELEASE and blocked by the re-entry block,
        disarm in mid-STEP, run-time disable, count saturation
+   * - ``canceller``
+     - The worked example of the specification reseeded in slot 0 and in
+       slot 5 (u' = 542 in every slot after 120 carrier cycles, c = 19 in
+       slot 2 and -2 in slot 0, every estimate within 8 of 256 u), one
+       estimate update by hand, rounding at and next to both half LSB
+       points, c clamped at 255 and -256 with u' saturated at 0 and 8191,
+       an out-of-slot strobe that goes out uncorrected and still updates,
+       the freeze outside LINEAR, the bypass at four phases and while not
+       switching, and reseeds after a bypass, after a count change between
+       strobes and in the strobe's own clock
    * - ``scoreboard``, ``scoreboard_seed7``
      - The scoreboard against a behavioural stand-in with short strobe
        gaps, random run, hold, bank and reference, a strobe in the first

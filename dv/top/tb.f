@@ -21,5 +21,6 @@ dv/top/bvr_tb_adc.sv
 dv/top/bvr_tb_isense.sv
 dv/top/bvr_tb_pwm_monitor.sv
 dv/top/tb_top_invariants.sv
+dv/top/tb_top_band.sv
 dv/common/bvr_tb_i2c_ctrl.sv
 dv/top/tb_top.sv

@@ -227,6 +227,23 @@ module tb_top
   `include "tb_top_fast.svh"
   `include "tb_top_whole.svh"
 
+  // Phase current band, from the plant and the observation points
+  tb_top_band u_band (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .il_i                  (u_plant.il),
+      .cycle_start_i         (dpwm_cycle_start),
+      .active_i              (u_dut.u_dpwm.active_count_i),
+      .switching_i           (dpwm_switching),
+      .state_i               (seq_status.state),
+      .mode_i                (u_dut.u_fast_seq.mode_o),
+      .lockout_i             (u_dut.u_fast_seq.status_o.lockout),
+      .dropping_i            (u_dut.u_current_balance.dropping_i),
+      .fault_i               (fault),
+      .latched_i             (prot_status.latched),
+      .overcurrent_expected_i(overcurrent_expected)
+  );
+
   // Test selection
   initial begin
     string name;

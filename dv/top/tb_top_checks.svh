@@ -13,6 +13,7 @@ longint unsigned cycle_limit = 4_000_000;
 
 // Faults the running test is allowed to see
 bit fault_expected = 1'b0;
+bit overcurrent_expected = 1'b0;
 
 // Stimulus random numbers, one stream per seed
 int unsigned rng_state = 32'h2545_f491;
@@ -489,9 +490,14 @@ end
 // End of test
 task automatic finish_test();
   bit scoreboard_ok;
+  bit band_ok;
 
   u_scoreboard.report(scoreboard_ok);
   if (!scoreboard_ok) fail("scoreboard reports a mismatch or compared nothing");
+  u_band.report(band_ok);
+  if (!band_ok)
+    fail($sformatf("phase current band: %0d errors, first: %s", u_band.error_count,
+                   u_band.first_error));
   if (u_monitor.error_count != 0)
     fail($sformatf(
          "PWM monitor: %0d errors, first: %s", u_monitor.error_count, u_monitor.first_error));
@@ -500,6 +506,10 @@ task automatic finish_test();
       clock_count, u_monitor.pulses, u_monitor.min_pulse, u_monitor.min_gap, u_monitor.fast_clocks);
   $display("tb_top: %0d driven PWM cycles checked (%s), %0d errors", dpwm_cycles_checked,
            dpwm_strict ? "exact dither" : "either dither bit", dpwm_errors);
+  $display({"tb_top: canceller model since the last reset, %0d strobes, %0d bypassed, ",
+            "%0d reseeds, %0d corrected, %0d out of slot, %0d frozen"}, canceller_ref.strobes,
+           canceller_ref.bypassed, canceller_ref.reseeds, canceller_ref.corrected,
+           canceller_ref.out_of_slot, canceller_ref.frozen);
 
   if (fail_reason == "") begin
     $display("TEST PASSED");
@@ -547,9 +557,10 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 // start and last exactly n clocks, with n computed from the u taken at the
 // sampling point, the dither of the phase's cycle count and the final clamp.
 // Without dpwm_strict the dither bit may be either value, which still checks
-// the interleave, the integer part and the clamp in every test. The balance
-// trim of the sampling point is added to u, and the cycles around a change of
-// the active count or a fast mode are not judged, because their lengths change.
+// the interleave, the integer part and the clamp in every test. Each strobe's
+// u first goes through the ripple canceller model, and the balance trim of the
+// sampling point is added to its u'. The cycles around a change of the active
+// count or a fast mode are not judged, because their lengths change.
 localparam int DutyHistory = 4;
 localparam int TrimHistory = 8;
 localparam int CountSettleClocks = 2 * ClocksPerCycle;
@@ -573,6 +584,16 @@ int count_seen = 0;
 longint unsigned count_settled_clock = 0;
 longint unsigned fast_seen_clock = 0;
 bit fast_seen = 1'b0;
+
+// Ripple canceller, fed from the DPWM inputs at the observation points
+bvr_ref_model_pkg::canceller_model canceller_ref = new();
+logic dpwm_switching;
+logic dpwm_cycle_start;
+int canceller_carrier = 0;
+int canceller_range_errors = 0;
+
+assign dpwm_switching = u_dut.u_dpwm.switching_i;
+assign dpwm_cycle_start = u_dut.u_dpwm.cycle_start_o;
 
 initial begin
   foreach (duty_clock[i]) begin
@@ -628,6 +649,19 @@ always @(negedge clk) begin
   int offset;
   int sampled_duty;
 
+  if (!rst_n || clock_count < logic_start_clock) begin
+    canceller_ref.reset();
+    canceller_carrier = 0;
+  end else begin
+    if (dpwm_cycle_start === 1'b1) canceller_carrier = 0;
+    else canceller_carrier = (canceller_carrier + 1) % ClocksPerCycle;
+    canceller_ref.tick(dpwm_switching === 1'b1, int'(u_dut.u_dpwm.active_count_i),
+                       u_dut.u_fast_seq.mode_o == MODE_LINEAR, canceller_carrier,
+                       duty_valid === 1'b1, int'(duty));
+    if (!canceller_ref.range_ok && canceller_range_errors++ == 0)
+      fail("canceller model estimate left its specified range");
+  end
+
   if (!rst_n) begin
     foreach (cycle_open[k]) cycle_open[k] = 1'b0;
     foreach (duty_clock[i]) duty_clock[i] = 0;
@@ -638,7 +672,7 @@ always @(negedge clk) begin
         duty_value[i] = duty_value[i-1];
       end
       duty_clock[0] = clock_count;
-      duty_value[0] = int'(duty);
+      duty_value[0] = canceller_ref.u_out;
     end
 
     for (int k = 0; k < NumPhases; k++) begin

@@ -592,9 +592,11 @@ task automatic test_step_grid();
     set_fast_enable(1'b0);
     foreach (amps[i]) begin
       fault_expected = 1'b1;
+      overcurrent_expected = 1'b1;
       run_step_case(base, amps[i], positions[i], result, release_slew);
       judge_baseline_fault(result);
       fault_expected = 1'b0;
+      overcurrent_expected = 1'b0;
       without_fast.push_back(result);
       check(result.detect_ns < 0.0 && result.entries == 0, $sformatf(
             "%.0f A step at position %0d: fast mode with fast.enable at 0", amps[i], positions[i]));
@@ -692,7 +694,10 @@ task automatic test_step_from_shed();
       shed_phases("before a step at 3 A", active);
       note($sformatf("%0d active phases, fast mode %s, %.0f A step at position %0d", active,
                      pass_name[pass], amps, positions[i]));
-      if (pass == 1) fault_expected = 1'b1;
+      if (pass == 1) begin
+        fault_expected = 1'b1;
+        overcurrent_expected = 1'b1;
+      end
       run_step_case(3.0, amps, positions[i], result);
       if (pass == 0) begin
         with_fast.push_back(result);
@@ -709,6 +714,7 @@ task automatic test_step_from_shed();
       end else begin
         judge_baseline_fault(result);
         fault_expected = 1'b0;
+        overcurrent_expected = 1'b0;
         without_fast.push_back(result);
       end
     end

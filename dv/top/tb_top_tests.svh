@@ -744,6 +744,7 @@ task automatic test_prot_oc_phase();
 
   clear_shadow_runs();
   fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
   u_isense.add_offset(Phase, offset, debounce);
   wait_fault_exact(6 * ClocksPerCycle, ok, fault_clock);
   check(ok, "per-phase OC did not latch at its debounce count");
@@ -792,6 +793,7 @@ task automatic test_prot_oc_total();
 
   clear_shadow_runs();
   fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
   total_oc_wave(7, boost);
   wait_fault_exact(3 * ClocksPerCycle, ok, fault_clock);
   check(ok, "total OC did not latch at its debounce count");
@@ -1180,10 +1182,12 @@ task automatic random_fault(input bit overload, inout real load);
   if (overload) begin
     target = 190.0 + real'(random_range(20));
     note($sformatf("overload to %.0f A from %.1f A", target, load));
+    overcurrent_expected = 1'b1;
     u_plant.set_load(target, OverloadSlew);
     load = target;
     wait_fault(SoftStartClocks + 40_000, ok);
     @(negedge clk);
+    overcurrent_expected = 1'b0;
     check(ok, "no fault with the load beyond the total OC level");
     check(fault_rise_first.oc_total || fault_rise_first.oc_phase, $sformatf(
           "overload gave first cause %b", fault_rise_first));

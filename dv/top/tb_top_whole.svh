@@ -590,9 +590,11 @@ task automatic whole_overload();
   target = 185.0 + real'(random_range(20));
   note($sformatf("overload to %.0f A from %.1f A at %0d populated phases", target, whole_load,
                  whole_populated));
+  overcurrent_expected = 1'b1;
   u_plant.set_load(target, OverloadSlew);
   wait_fault(400 * ClocksPerUs, ok);
   @(negedge clk);
+  overcurrent_expected = 1'b0;
   check(ok, "no fault with the load beyond the overcurrent levels");
   if (ok) begin
     // With few populated phases the output can collapse before the current
