@@ -137,10 +137,13 @@ Built units
        windows, within 20 A inside them and in SOFT_START, and no
        overcurrent latch in a test that did not set out to cause one
      - every top test (``tb_top_band``)
-   * - Closed-loop steady state at five and seven active phases, populated
-       (a quarter of rated and rated load) and shed from eight (light load),
-       at the boot VID
-     - top/rated_step_5ph, top/rated_step_7ph, top/balance_long_run_n5,
+   * - Closed-loop steady state at five and seven active phases at the
+       boot VID, populated with phase management off (a tenth of rated,
+       a quarter of rated and rated load) and shed from eight, each under
+       the phase current band
+     - top/steady_state_5ph_light, top/steady_state_5ph_rated,
+       top/steady_state_7ph_light, top/steady_state_7ph_rated,
+       top/rated_step_5ph, top/rated_step_7ph, top/balance_long_run_n5,
        top/balance_long_run_n7
    * - Phase manager rules against a clock model from the
        specification: add at each level of the latest total and drop at

@@ -331,6 +331,13 @@ Tests
    * - ``steady_state_5a``, ``steady_state_120a``
      - Target 2. Average of v_out minus the DAC voltage over 1,000
        switching cycles, written to ``steady_state.txt``
+   * - ``steady_state_5ph_light`` and ``_rated``, ``steady_state_7ph_light``
+       and ``_rated``
+     - The same with phase management off and five or seven populated
+       phases, at a tenth of rated and at rated load (15 A per phase).
+       Rated load is reached by a 2 A/us ramp from 5 A. They run the five
+       and seven phase interleave with the canceller engaged long enough
+       for the band to apply
    * - ``prebias_start``
      - Start into 0.5 V. No drive before the reference reaches the output,
        no discharge beyond 5 mV

@@ -338,6 +338,7 @@ endtask
 // Target 2: average output over 1,000 switching cycles
 task automatic test_steady_state();
   bit ok;
+  int phases;
   real load;
   real v_sum;
   real v_avg;
@@ -347,6 +348,13 @@ task automatic test_steady_state();
 
   if (!$value$plusargs("LOAD=%f", load)) load = 5.0;
   begin_test(1_000_000);
+
+  // Populated count with phase management off, so it is the active count
+  if ($value$plusargs("PHASES=%d", phases)) begin
+    set_phase_management(1'b0);
+    set_populated(phases);
+  end
+
   u_plant.set_load(load > 5.0 ? 5.0 : load);
   start_rail(ok);
   check(ok, "rail did not reach ON");
