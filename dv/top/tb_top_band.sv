@@ -82,6 +82,7 @@ module tb_top_band
     bit in_window;
     bit band;
     string currents;
+    string verdict;
 
     if (!open || clocks != CarrierCounts) return;
     if (fault_any) begin
@@ -141,6 +142,9 @@ module tb_top_band
     end
 
     if (deviation > limit) begin
+      if (band) verdict = "band";
+      else if (on_all) verdict = "settling window";
+      else verdict = "soft start";
       currents = "";
       for (int k = 0; k < count_end; k++) currents = {currents, $sformatf(" %.2f", average[k])};
       flag($sformatf(
@@ -149,7 +153,7 @@ module tb_top_band
            deviation,
            mean,
            count_end,
-           band ? "band" : on_all ? "settling window" : "soft start",
+           verdict,
            limit,
            currents
            ));

@@ -528,7 +528,7 @@ initial begin
   if ($value$plusargs("TRACE=%d", trace_every) && trace_every > 0) begin
     if (!$value$plusargs("OUTDIR=%s", dir)) dir = ".";
     trace_file = $fopen({dir, "/trace.txt"}, "w");
-    $fdisplay(trace_file, "clock vref vout_mv i_total i_load oe pwm state fault");
+    $fdisplay(trace_file, "clock vref vout_mv i_total i_load oe pwm state fault active duty");
   end
 end
 
@@ -536,7 +536,7 @@ always @(negedge clk) begin
   if (trace_file != 0 && clock_count % trace_every == 0)
     $fdisplay(
         trace_file,
-        "%0d %0d %.3f %.2f %.2f %b %b %0d %b",
+        "%0d %0d %.3f %.2f %.2f %b %b %0d %b %0d %0d",
         clock_count,
         vref,
         u_plant.vout * 1e3,
@@ -545,7 +545,9 @@ always @(negedge clk) begin
         pwm_oe,
         pwm,
         seq_status.state,
-        fault
+        fault,
+        u_dut.u_dpwm.active_count_i,
+        duty
     );
 end
 

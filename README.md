@@ -118,14 +118,14 @@ coverage figures below. `doc/build.rst` gives the breakdown.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.011 LSB at 5 A and -0.020 LSB at 120 A at 0.8 V, +0.006 LSB at 0.6 V and -0.004 LSB at 1.2 V; at every populated count from 1 to 8 at 1/4 and full rated load, 0.051 LSB or less, except three phases (known issue) | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew, top/rated_step_*) |
-| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.050 LSB at 0.6 V and +0.006 LSB at 1.2 V at 120 A, +0.111 LSB at 0.6 V at 5 A. At 1.2 V and 5 A the rail sheds through three phases and faults (known issue) | `make test` (top/load_line_*) |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.011 LSB at 5 A and -0.020 LSB at 120 A at 0.8 V, +0.006 LSB at 0.6 V and -0.004 LSB at 1.2 V; at every populated count from 1 to 8 at 1/4 and full rated load, 0.051 LSB or less (three phases: +0.017 and +0.019 LSB) | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew, top/rated_step_*) |
+| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.050 LSB at 0.6 V and +0.006 LSB at 1.2 V at 120 A, +0.111 LSB at 0.6 V and +0.016 LSB at 1.2 V at 5 A | `make test` (top/load_line_*) |
 | Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 218.7 ns at 0.8 V, 208.3 ns at 0.6 V, 205.7 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
 | Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 54.3 % or more at 0.6 V, 55.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
 | Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 61.0 % or more at 0.6 V, 58.7 % or more at 1.2 V. 120 A: 69.5 % and 67.9 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 47.4 % and 54.1 % or more. 60 A: 58.3 % and 58.9 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 76.9 % or more. From one: 52.8 %, 13.6 % and 23.2 % against a lower bound, because the runs without fast mode trip the per-phase overcurrent (known issue) | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| False triggers under ripple and noise, closed loop with shedding on, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 4,097,331 armed samples (below 0.73 per million at 95 %): 2,015,556 at one populated phase and 2,060,413 at eight, in four runs of about one million. Four phases: 0 in 21,362 samples, then the run faulted (known issue) | `make false-triggers`, `make test` (top/false_trigger_*) |
+| False triggers under ripple and noise, closed loop with shedding on, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 4,097,331 armed samples (below 0.73 per million at 95 %): 2,015,556 at one populated phase and 2,060,413 at eight, in four runs of about one million. Four phases: 1 false trigger in 102,403 samples of `make test` (known issue) | `make false-triggers`, `make test` (top/false_trigger_*) |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 14.8 dB or more, every closed-loop pole inside radius 0.984 | `make test` (compensator/default_design) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,203 of 2,204 (99.95 %), branches 2,545 of 2,556 (99.6 %), 294 of 294 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
@@ -138,22 +138,30 @@ coverage figures below. `doc/build.rst` gives the breakdown.
 Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
-- At three active phases the rail builds a circulating current of 30 A
-  or more between phases and latches the per-phase overcurrent. Each phase
-  takes u at its own sampling point, and at three, five, six and seven
-  phases those points fall at different places in the output ripple that
-  u carries, so the phases get duties some 20 to 35 LSB apart while the
-  trims are held through soft start (design review row AF). At five to
-  seven phases the balance still keeps the currents in bounds, but the
-  doubled gain at three does not let it. Shedding passes through three
-  phases, so a rail that sheds at light load can fault there. Tests:
-  top/rated_step_3ph, top/balance_long_run_n3, top/load_sweep,
-  top/load_line_1v2_light, top/false_trigger_4ph,
+- A 40 A step from one active phase of eight at the start of a VID slew
+  up leaves phase 0 28 A above the mean of the eight phases after STEP,
+  beyond the 20 A bound of the phase current band, and the per-phase
+  overcurrent latches with phase 0 at 34 A while phases 1 and 2 sink 11
+  and 4.5 A. The ripple canceller is bypassed at one and eight phases, so
+  this is not the three-phase fault of design review row AF. Test:
   top/step_during_slew_shed.
-- Target 4 is not measured at four populated phases beyond 21,362
-  samples, because that run sheds through three phases and faults (the
-  item above). The full count is therefore 4.08 million samples at one and eight
-  populated phases only. Test: `make false-triggers`.
+- The phase current band fails in two tests that passed before it was
+  checked. With the DCRs 20 % above and below nominal on alternate phases
+  and 30 A on four phases, phase 2 carries 18 A against a mean of 7.4 A
+  for some 30 cycles about 1,000 cycles after the drop from five, 12.3 A
+  from the mean at worst against the band's 10 A. In the run without fast
+  mode of a 40 A step from two active phases, the phase manager adds three
+  phases and phase 1 stays 20 to 22.2 A above the mean of five (26 to
+  30 A while two new phases sink up to 3 A) against the 20 A bound of the
+  settling window. Tests: top/balance_share_30a, top/step_from_shed.
+- At four populated phases the false-trigger run now goes through three
+  laps (102,403 armed samples) and confirms one release in the third. At
+  1.2 V and about 27 A, just after the phase manager adds a third phase to
+  two, the total inductor current falls from 26 A to about 5 A within a
+  few hundred clocks and the output sinks about 80 mV, and the release
+  comes in the recovery. Target 4 is therefore measured at one and eight
+  populated phases only (4.08 million samples). Tests:
+  top/false_trigger_4ph, `make false-triggers`.
 - A 40 A step from one active phase of eight cuts the undershoot by only
   13.6 % and 23.2 % at two of three positions against a lower bound (the
   runs without fast mode trip the per-phase overcurrent), and the fast
