@@ -173,7 +173,7 @@ Built units
      - top/balance_share_30a, top/balance_share_120a
    * - The same at 3, 5, 6 and 7 active phases, each count reached
        through the phase manager's own drops from eight
-     - top/balance_long_run_n3 (known issue), top/balance_long_run_n5,
+     - top/balance_long_run_n3, top/balance_long_run_n5,
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
@@ -185,7 +185,7 @@ Built units
        against 1 mOhm times the sensed total and the sensed total against
        the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light (known issue), top/load_line_1v2_full
+       top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between one phase (the reset floor) and eight phases:
        every rise at its slot for the count before or after the latest
@@ -193,7 +193,7 @@ Built units
        longer than one spacing of each count, no phase tri-stated above
        its zero level plus half its ripple, no STEP at the pins and no
        step or release event counted by the sequencer
-     - top/load_sweep (known issue)
+     - top/load_sweep
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
        constant 60 A: ``vref_o`` does not move over 2 ms, counted from
        eight load-line filter time constants after the load arrived
@@ -437,8 +437,8 @@ any fault fails the test.
        setpoint and the means of single switching periods within 16 LSB
        (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
-     - top/rated_step_1ph to top/rated_step_8ph (known issues at one to
-       three phases)
+     - top/rated_step_1ph to top/rated_step_8ph (known issues at one and
+       two phases)
    * - ``u_max`` written so that it reaches the compensator during a STEP,
        and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
@@ -523,7 +523,9 @@ counts come from the 100,000-sample tests.
        quarter of rated and at rated load
      - 1 LSB average
      - Averages within 0.06 LSB at every count but three, where a
-       per-phase overcurrent latches soon after soft start. Spreads of 26
+       per-phase overcurrent latched soon after soft start before the
+       ripple canceller. With it, +0.017 and +0.019 LSB at three phases,
+       with spreads of 11.8 and 10.0 LSB. Spreads of 26
        and 21 LSB at one phase, 18 LSB at two, 9 and 12 LSB at four and
        4.0 to 8.0 LSB at five to eight phases
      - top/rated_step_1ph to top/rated_step_8ph
@@ -535,7 +537,8 @@ counts come from the 100,000-sample tests.
      - fewer than 1 per million samples
      - 0 in 129,468 armed samples at 8 phases and 0 in 123,744 at one
        phase. At four phases one active phase latched a per-phase
-       overcurrent after 23,218 samples
+       overcurrent after 23,218 samples. With the ripple canceller the
+       four-phase run reaches 102,403 samples and confirms one release
      - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
        (known issue)
 

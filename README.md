@@ -156,12 +156,15 @@ marked `known_issue`, so they run and report but do not fail CI.
   settling window. Tests: top/balance_share_30a, top/step_from_shed.
 - At four populated phases the false-trigger run now goes through three
   laps (102,403 armed samples) and confirms one release in the third. At
-  1.2 V and about 27 A, just after the phase manager adds a third phase to
-  two, the total inductor current falls from 26 A to about 5 A within a
-  few hundred clocks and the output sinks about 80 mV, and the release
-  comes in the recovery. Target 4 is therefore measured at one and eight
-  populated phases only (4.08 million samples). Tests:
-  top/false_trigger_4ph, `make false-triggers`.
+  1.2 V and about 27 A the phase manager adds a third phase to two. When
+  the new phase starts, the output rises 3 mV and u falls from 920 to 344
+  duty LSB within three updates (the scoreboard agrees with the
+  compensator throughout), the total inductor current falls from 26 A to
+  about 5 A and the output sinks 80 mV, and the release is confirmed in the
+  recovery. The canceller had just reseeded and does not move u' there.
+  Target 4 is therefore measured at one and eight populated phases only
+  (4.08 million samples). Tests: top/false_trigger_4ph,
+  `make false-triggers`.
 - A 40 A step from one active phase of eight cuts the undershoot by only
   13.6 % and 23.2 % at two of three positions against a lower bound (the
   runs without fast mode trip the per-phase overcurrent), and the fast
