@@ -727,9 +727,11 @@ the mean of their averages. A cycle gets exactly one verdict.
        lockout
      - 20 A
 
-The specification puts the 20 A bound on the settling windows and on SOFT_START. A
-cycle in a fast mode or its lockout lies in the window that opens at its
-end, so it gets the 20 A bound too. The checker also fails the test on
+The specification puts the 20 A bound on the settling windows and on
+SOFT_START, and it does not say which limit a cycle in a fast mode or its
+lockout gets. The checker gives such a cycle the 20 A bound, because the
+band is off there and the window after the fast mode follows at once, and
+it says so in its message when such a cycle fails. The checker also fails the test on
 every rise of the ``oc_phase`` or ``oc_total`` bit of
 ``u_protection.status_o`` unless the test has set
 ``overcurrent_expected``. Only ``prot_oc_phase``, ``prot_oc_total``, the

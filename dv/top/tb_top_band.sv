@@ -44,6 +44,12 @@ module tb_top_band
   realtime band_worst_time = 0;
   realtime transient_worst_time = 0;
   int unsigned overcurrent_latches = 0;
+
+  // Cycles past their limit, by verdict
+  int unsigned band_errors = 0;
+  int unsigned window_errors = 0;
+  int unsigned fast_errors = 0;
+  int unsigned soft_start_errors = 0;
   int unsigned overcurrent_declared = 0;
 
   function automatic void flag(input string text);
@@ -142,9 +148,19 @@ module tb_top_band
     end
 
     if (deviation > limit) begin
-      if (band) verdict = "band";
-      else if (on_all) verdict = "settling window";
-      else verdict = "soft start";
+      if (band) band_errors++;
+      else if (!on_all) soft_start_errors++;
+      else if (fast_any) fast_errors++;
+      else window_errors++;
+      if (band)
+        verdict = $sformatf("band, %0d cycles after the last window",
+                            cycle_index - (settle_until > fast_until ? settle_until : fast_until));
+      else if (!on_all) verdict = "soft start";
+      else if (fast_any) verdict = "window, fast mode or lockout in the cycle";
+      else if (cycle_index <= fast_until)
+        verdict = $sformatf("window, %0d cycles after a fast mode", cycle_index - fast_until + FastCycles);
+      else verdict = $sformatf("window, %0d cycles after a start or count change",
+                               cycle_index - settle_until + StartCycles);
       currents = "";
       for (int k = 0; k < count_end; k++) currents = {currents, $sformatf(" %.2f", average[k])};
       flag($sformatf(
@@ -241,6 +257,9 @@ module tb_top_band
         fault_cycles, dropping_cycles, idle_cycles, single_cycles, other_cycles);
     $display("band: %0d overcurrent latches, %0d of them declared by the test, %0d errors",
              overcurrent_latches, overcurrent_declared, error_count);
+    $display(
+        "band: cycles past their limit, %0d in the band, %0d in windows, %0d with a fast mode or lockout, %0d in soft start",
+        band_errors, window_errors, fast_errors, soft_start_errors);
     if (band_cycles == 0) $display("band: the band never applied in this test");
     if (band_cycles == 0 && transient_cycles == 0)
       $display("band: no cycle was judged in this test");

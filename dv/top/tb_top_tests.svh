@@ -1034,6 +1034,7 @@ task automatic test_reset_first_clock();
   // counted. With en low the sequencer clears the fault at once (no phase
   // is driven), so we look for the pulse.
   fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
   rises = fault_rises;
   assert_reset();
   wait_clocks(4);
@@ -1049,6 +1050,7 @@ task automatic test_reset_first_clock();
   end
   check(fault_rises == rises + 1 && fault_rise_first.oc_phase,
         "current sample of the first clock after reset not counted");
+  overcurrent_expected = 1'b0;
 
   direct_err = 1'b0;
   direct_isense = 1'b0;

@@ -124,7 +124,7 @@ coverage figures below. `doc/build.rst` gives the breakdown.
 | Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 54.3 % or more at 0.6 V, 55.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
 | Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 61.0 % or more at 0.6 V, 58.7 % or more at 1.2 V. 120 A: 69.5 % and 67.9 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 47.4 % and 54.1 % or more. 60 A: 58.3 % and 58.9 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
-| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 76.9 % or more. From one: 52.8 %, 13.6 % and 23.2 % against a lower bound, because the runs without fast mode trip the per-phase overcurrent (known issue) | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
+| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 76.9 % or more. From one: 32.7 %, 11.2 % and 24.0 % against a lower bound, because the runs without fast mode trip the per-phase overcurrent (known issue) | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
 | False triggers under ripple and noise, closed loop with shedding on, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 4,097,331 armed samples (below 0.73 per million at 95 %): 2,015,556 at one populated phase and 2,060,413 at eight, in four runs of about one million. Four phases: 1 false trigger in 102,403 samples of `make test` (known issue) | `make false-triggers`, `make test` (top/false_trigger_*) |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 14.8 dB or more, every closed-loop pole inside radius 0.984 | `make test` (compensator/default_design) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,203 of 2,204 (99.95 %), branches 2,545 of 2,556 (99.6 %), 294 of 294 cover points hit | `make coverage` |
@@ -145,15 +145,35 @@ marked `known_issue`, so they run and report but do not fail CI.
   and 4.5 A. The ripple canceller is bypassed at one and eight phases, so
   this is not the three-phase fault of design review row AF. Test:
   top/step_during_slew_shed.
-- The phase current band fails in two tests that passed before it was
-  checked. With the DCRs 20 % above and below nominal on alternate phases
-  and 30 A on four phases, phase 2 carries 18 A against a mean of 7.4 A
-  for some 30 cycles about 1,000 cycles after the drop from five, 12.3 A
-  from the mean at worst against the band's 10 A. In the run without fast
-  mode of a 40 A step from two active phases, the phase manager adds three
-  phases and phase 1 stays 20 to 22.2 A above the mean of five (26 to
-  30 A while two new phases sink up to 3 A) against the 20 A bound of the
-  settling window. Tests: top/balance_share_30a, top/step_from_shed.
+- The phase current band fails in seven tests that passed before it was
+  checked.
+
+  - With the DCRs 20 % above and below nominal on alternate phases and
+    30 A on four phases, phase 2 carries 18 A against a mean of 7.4 A for
+    some 30 cycles about 1,000 cycles after the drop from five, 12.3 A from
+    the mean at worst against the band's 10 A. Test: top/balance_share_30a.
+  - A load step that the linear loop serves alone (the grid runs with
+    ``fast.enable`` at 0) opens no settling window, and phases stay up to
+    10.0 A (40 A steps, 8 phases, 1.2 V), 13.9 A (80 and 120 A, 8 phases,
+    1.2 V) and 12.9 A (40 and 60 A, 4 phases, 0.6 V) from the mean for
+    tens of cycles. Tests: top/step_grid_8ph_1v2,
+    top/step_grid_8ph_1v2_large, top/step_grid_4ph_0v6.
+  - In the run without fast mode of a 40 A step from two active phases,
+    the phase manager adds three phases and phase 1 stays 20 to 22.2 A
+    above the mean of five (26 to 30 A while two new phases sink up to
+    3 A), inside a settling window with its 20 A bound. Test:
+    top/step_from_shed.
+  - In the same runs from one active phase, phase 0 stays up to 40.9 A
+    from the mean of the phases that the manager adds (51 A against
+    0 to -6 A). Test: top/step_from_shed_1ph, already a known issue for
+    its undershoot cut.
+  - Under 40 A steps at 1 MHz the phases of eight spread to 25.9 A (0.6 V)
+    and 29.9 A (1.2 V) from the mean, mostly in cycles that hold a fast
+    mode or its lockout. The specification does not say which limit such
+    a cycle gets, and the testbench gives it the 20 A bound of the window
+    that follows. At 1.2 V the bound is also broken in the first cycle
+    after a fast mode. Tests: top/repetitive_steps_0v6,
+    top/repetitive_steps_1v2.
 - At four populated phases the false-trigger run now goes through three
   laps (102,403 armed samples) and confirms one release in the third. At
   1.2 V and about 27 A the phase manager adds a third phase to two. When
@@ -166,10 +186,10 @@ marked `known_issue`, so they run and report but do not fail CI.
   (4.08 million samples). Tests: top/false_trigger_4ph,
   `make false-triggers`.
 - A 40 A step from one active phase of eight cuts the undershoot by only
-  13.6 % and 23.2 % at two of three positions against a lower bound (the
-  runs without fast mode trip the per-phase overcurrent), and the fast
-  response leaves about 50 mV against 15 mV from two active phases. Test:
-  top/step_from_shed_1ph.
+  32.7 %, 11.2 % and 24.0 % at the three positions against a lower bound
+  (the runs without fast mode trip the per-phase overcurrent), and the fast
+  response leaves 36 to 51 mV against 15 to 17 mV from two active phases.
+  Test: top/step_from_shed_1ph.
 - At one and two populated phases the per-cycle mean of the output spreads
   over 26 and 18 LSB against the testbench's own limit of 16 LSB, while the
   average is within 0.051 LSB. Tests: top/rated_step_1ph,
