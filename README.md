@@ -168,11 +168,11 @@ marked `known_issue`, so they run and report but do not fail CI.
     0 to -6 A). Test: top/step_from_shed_1ph, already a known issue for
     its undershoot cut.
   - Under 40 A steps at 1 MHz the phases of eight spread to 25.9 A (0.6 V)
-    and 29.9 A (1.2 V) from the mean, mostly in cycles that hold a fast
-    mode or its lockout. The specification does not say which limit such
-    a cycle gets, and the testbench gives it the 20 A bound of the window
-    that follows. At 1.2 V the bound is also broken in the first cycle
-    after a fast mode. Tests: top/repetitive_steps_0v6,
+    and 29.9 A (1.2 V) from the mean. Of the cycles past the 20 A bound,
+    30 of 49 at 0.6 V and 2 of 11 at 1.2 V come after the last fast mode,
+    inside its window, and the rest hold a fast mode or its lockout, for
+    which the specification names no limit (the testbench applies the
+    20 A bound there too). Tests: top/repetitive_steps_0v6,
     top/repetitive_steps_1v2.
 - At four populated phases the false-trigger run now goes through three
   laps (102,403 armed samples) and confirms one release in the third. At
