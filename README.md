@@ -181,7 +181,7 @@ marked `known_issue`, so they run and report but do not fail CI.
   duty LSB within three updates (the scoreboard agrees with the
   compensator throughout), the total inductor current falls from 26 A to
   about 5 A and the output sinks 80 mV, and the release is confirmed in the
-  recovery. The canceller had just reseeded and does not move u' there.
+  recovery. The fall is in u itself, ahead of the canceller.
   Target 4 is therefore measured at one and eight populated phases only
   (4.08 million samples). Tests: top/false_trigger_4ph,
   `make false-triggers`.
