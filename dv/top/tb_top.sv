@@ -242,6 +242,9 @@ module tb_top
       .dropping_i            (u_dut.u_current_balance.dropping_i),
       .fault_i               (fault),
       .latched_i             (prot_status.latched),
+      .load_source_i         (u_plant.load_source),
+      .load_resistance_i     (u_plant.load_resistance),
+      .force_on_i            (u_plant.force_on),
       .overcurrent_expected_i(overcurrent_expected)
   );
 

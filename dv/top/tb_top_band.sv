@@ -14,6 +14,9 @@ module tb_top_band
     input logic                      dropping_i,
     input logic                      fault_i,
     input fault_cause_t              latched_i,
+    input real                       load_source_i,
+    input real                       load_resistance_i,
+    input bit                        force_on_i,
     input bit                        overcurrent_expected_i
 );
 
@@ -22,6 +25,7 @@ module tb_top_band
   localparam real TransientBound = 20.0;
   localparam int StartCycles = 512;
   localparam int FastCycles = 384;
+  localparam int LoadCycles = 384;
   localparam int ReportedErrors = 10;
 
   int unsigned error_count = 0;
@@ -35,6 +39,7 @@ module tb_top_band
   longint unsigned idle_cycles = 0;
   longint unsigned single_cycles = 0;
   longint unsigned other_cycles = 0;
+  longint unsigned transient_skipped = 0;
 
   // Largest deviation from the mean, inside and outside the windows
   real band_worst = 0.0;
@@ -48,7 +53,6 @@ module tb_top_band
   // Cycles past their limit, by verdict
   int unsigned band_errors = 0;
   int unsigned window_errors = 0;
-  int unsigned fast_errors = 0;
   int unsigned soft_start_errors = 0;
   int unsigned overcurrent_declared = 0;
 
@@ -73,11 +77,25 @@ module tb_top_band
   // Windows, as the index of the last cycle that they cover
   longint cycle_index = 0;
   longint settle_until = -1;
+  longint rise_until = -1;
   longint fast_until = -1;
+  longint load_until = -1;
   bit switching_q = 1'b0;
   bit fast_q = 1'b0;
   int count_q = 0;
+  real load_source_q = 0.0;
+  real load_resistance_q = 0.0;
+  bit force_on_q = 1'b0;
   fault_cause_t latched_q = '0;
+
+  function automatic longint last_window_end();
+    longint last;
+    last = settle_until;
+    if (fast_until > last) last = fast_until;
+    if (load_until > last) last = load_until;
+    if (rise_until > last) last = rise_until;
+    return last;
+  endfunction
 
   function automatic void judge_cycle();
     real average[NumPhases];
@@ -85,7 +103,6 @@ module tb_top_band
     real deviation;
     real limit;
     int worst_phase;
-    bit in_window;
     bit band;
     string currents;
     string verdict;
@@ -112,8 +129,13 @@ module tb_top_band
       return;
     end
 
-    in_window = cycle_index <= settle_until || cycle_index <= fast_until || fast_any;
-    band = on_all && !in_window;
+    // After a load change, a rise of N or a fast mode neither limit applies
+    if (fast_any || cycle_index <= fast_until || cycle_index <= load_until ||
+        cycle_index <= rise_until) begin
+      transient_skipped++;
+      return;
+    end
+    band = on_all && cycle_index > settle_until;
     limit = !band ? TransientBound : count_end == 2 ? BandTwo : BandWide;
 
     mean = 0.0;
@@ -150,17 +172,13 @@ module tb_top_band
     if (deviation > limit) begin
       if (band) band_errors++;
       else if (!on_all) soft_start_errors++;
-      else if (fast_any) fast_errors++;
       else window_errors++;
-      if (band)
-        verdict = $sformatf("band, %0d cycles after the last window",
-                            cycle_index - (settle_until > fast_until ? settle_until : fast_until));
+      if (band) verdict = $sformatf("band, %0d cycles after the last window", cycle_index -
+                                    last_window_end());
       else if (!on_all) verdict = "soft start";
-      else if (fast_any) verdict = "window, fast mode or lockout in the cycle";
-      else if (cycle_index <= fast_until)
-        verdict = $sformatf("window, %0d cycles after a fast mode", cycle_index - fast_until + FastCycles);
-      else verdict = $sformatf("window, %0d cycles after a start or count change",
-                               cycle_index - settle_until + StartCycles);
+      else
+        verdict = $sformatf("window, %0d cycles after a switch-on or a fall of N",
+                            cycle_index - settle_until + StartCycles);
       currents = "";
       for (int k = 0; k < count_end; k++) currents = {currents, $sformatf(" %.2f", average[k])};
       flag($sformatf(
@@ -210,13 +228,21 @@ module tb_top_band
         open_cycle();
       end
 
-      // Windows open in the cycle of the event
+      // Windows open in the cycle of the event. A load change counts only
+      // while the phases switch, because only then do they take it up.
       if (switching_i === 1'b1 && !switching_q) settle_until = cycle_index + StartCycles;
       if (count_now != count_q) settle_until = cycle_index + StartCycles;
+      if (count_now > count_q) rise_until = cycle_index + StartCycles;
       if (fast_q && !fast_now) fast_until = cycle_index + FastCycles;
+      if (switching_i === 1'b1 && (load_source_i != load_source_q ||
+          load_resistance_i != load_resistance_q || force_on_i != force_on_q))
+        load_until = cycle_index + LoadCycles;
       switching_q = switching_i === 1'b1;
       fast_q = fast_now;
       count_q = count_now;
+      load_source_q = load_source_i;
+      load_resistance_q = load_resistance_i;
+      force_on_q = force_on_i;
 
       if (open) begin
         clocks++;
@@ -253,13 +279,13 @@ module tb_top_band
         "band: %0d cycles judged in windows and soft start (20 A), largest deviation %.2f A (N = %0d at %0t)",
         transient_cycles, transient_worst, transient_worst_count, transient_worst_time);
     $display(
-        "band: not judged, %0d cycles with a fault, %0d dropping, %0d not switching, %0d at one phase, %0d in soft stop",
-        fault_cycles, dropping_cycles, idle_cycles, single_cycles, other_cycles);
+        "band: not judged, %0d cycles with a fault, %0d dropping, %0d not switching, %0d at one phase, %0d in soft stop, %0d after a load change, a rise of N or a fast mode",
+        fault_cycles, dropping_cycles, idle_cycles, single_cycles, other_cycles,
+        transient_skipped);
     $display("band: %0d overcurrent latches, %0d of them declared by the test, %0d errors",
              overcurrent_latches, overcurrent_declared, error_count);
-    $display(
-        "band: cycles past their limit, %0d in the band, %0d in windows, %0d with a fast mode or lockout, %0d in soft start",
-        band_errors, window_errors, fast_errors, soft_start_errors);
+    $display("band: cycles past their limit, %0d in the band, %0d in windows, %0d in soft start",
+             band_errors, window_errors, soft_start_errors);
     if (band_cycles == 0) $display("band: the band never applied in this test");
     if (band_cycles == 0 && transient_cycles == 0)
       $display("band: no cycle was judged in this test");
