@@ -242,7 +242,8 @@ standard deviations out. At three and four phases the factor is 2 and the
 deviation about 2.4 A (at three phases the canceller's high-pass cuts it
 further), so B = 10 A sits more than four standard deviations out.
 
-The band applies in ON while the phases switch, in LINEAR, and not
+The band is a property of steady operation. It applies in ON while the
+phases switch, in LINEAR, and not
 
 * within 512 master cycles after switching starts or N changes (the
   trims restart from 0 and remove a static offset with a time constant of
@@ -253,15 +254,25 @@ The band applies in ON while the phases switch, in LINEAR, and not
   to every phase except where it overlaps a phase's own on-window, which
   can leave one phase 7 A from the mean, and the trims are frozen while it
   decays with the 225-cycle time constant of the phase),
+* within 384 master cycles after the load current changes (a step, a
+  release or a ramp, with or without fast mode). While u moves fast, each
+  phase takes it at its own sampling point, so the phases take up a load
+  change unequally, and the difference decays with the time constant of
+  the phase,
 * while the phase manager is dropping a phase (its current is steered to
   zero on purpose),
 * while a fault is latched.
 
-Inside those windows, and in SOFT_START while the phases switch, every
-active phase stays within 20 A of the mean, so
-a fault that builds a circulating current is seen before the per-phase
-overcurrent latches. An overcurrent latch in a test that did not set out
-to cause one is a failure of the band as well.
+A looser bound catches a fault that builds a circulating current before
+the per-phase overcurrent latches. In SOFT_START while the phases switch,
+and within the windows after switching starts or after N falls, as long as
+the load is steady, every active phase stays within 20 A of the mean. It
+does not apply after N rises, after a load change or after a fast mode,
+because there a phase that was just added starts from 0 A while the others
+carry the load, and the phases differ by up to the current that the change
+moved (a 40 A step taken up by two of five phases leaves them 20 A or more
+from the mean for a few hundred cycles). An overcurrent latch in a test
+that did not set out to cause one is a failure of the band in every case.
 
 A balance test can expect, once 4096 cycles have passed since the last
 count change with the load and resistances steady (DCRs within 20 % of
