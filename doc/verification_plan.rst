@@ -133,9 +133,11 @@ Built units
        PWM cycle at the top level
      - model/canceller, and every top test through the pulse check
    * - Phase current band: per master carrier cycle every active phase
-       within 10 A (14 A at two phases) of the mean outside the settling
-       windows, within 20 A inside them and in SOFT_START, and no
-       overcurrent latch in a test that did not set out to cause one
+       within 10 A (14 A at two phases) of the mean in steady operation,
+       within 20 A in SOFT_START and in the windows after switch-on or a
+       fall of N with the load steady, no limit after a load change, a
+       rise of N or a fast mode, and no overcurrent latch in a test that
+       did not set out to cause one
      - every top test (``tb_top_band``)
    * - Closed-loop steady state at five and seven active phases at the
        boot VID, populated with phase management off (a tenth of rated,

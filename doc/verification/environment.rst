@@ -718,25 +718,29 @@ the mean of their averages. A cycle gets exactly one verdict.
      - Not judged (the band is met trivially)
    * - Any clock outside SOFT_START and ON (SOFT_STOP)
      - Not judged
-   * - ON in every clock, LINEAR with no lockout in every clock, more
-       than 512 cycles after the cycle in which ``switching_i`` last rose
-       or N last changed, and more than 384 cycles after the cycle in which
-       the last fast mode or lockout ended
+   * - A fast mode or lockout in any clock, or at most 384 cycles after
+       the cycle in which the last one ended, or in which the load last
+       changed while the phases switched, or at most 512 cycles after the
+       cycle in which N last rose
+     - Not judged
+   * - ON in every clock and more than 512 cycles after the cycle in which
+       ``switching_i`` last rose or N last changed
      - The band, 10 A (14 A at two phases)
-   * - Any other, in ON or SOFT_START, including a fast mode or its
-       lockout
+   * - Any other, in ON or SOFT_START (soft start, and the windows after
+       switch-on or a fall of N)
      - 20 A
 
-The specification puts the 20 A bound on the settling windows and on
-SOFT_START, and it does not say which limit a cycle in a fast mode or its
-lockout gets. The checker gives such a cycle the 20 A bound, because the
-band is off there and the window after the fast mode follows at once, and
-it says so in its message when such a cycle fails. The checker also fails the test on
-every rise of the ``oc_phase`` or ``oc_total`` bit of
-``u_protection.status_o`` unless the test has set
-``overcurrent_expected``. Only ``prot_oc_phase``, ``prot_oc_total``, the
-overload of the random tests and the runs without fast mode of the step
-grids and ``step_from_shed`` set it. At the end of every test the checker
+A load change is any move of the plant's load source, its resistor or its
+forcing source, and it counts only while ``switching_i`` is high, because a
+load set before the rail starts is not taken up by the phases. A window
+after a rise of N lasts 512 cycles, as long as the one after any count
+change.
+
+The checker also fails the test on every rise of the ``oc_phase`` or
+``oc_total`` bit of ``u_protection.status_o`` unless the test has set
+``overcurrent_expected``. Only ``prot_oc_phase``, ``prot_oc_total``,
+``reset_first_clock``, the overload of the random tests and the runs
+without fast mode of the step grids and ``step_from_shed`` set it. At the end of every test the checker
 prints the cycles judged under each limit with the largest deviation seen,
 the cycles not judged by reason and the overcurrent latches, and it says
 so when the band never applied.

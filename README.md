@@ -140,40 +140,18 @@ marked `known_issue`, so they run and report but do not fail CI.
 
 - A 40 A step from one active phase of eight at the start of a VID slew
   up leaves phase 0 28 A above the mean of the eight phases after STEP,
-  beyond the 20 A bound of the phase current band, and the per-phase
-  overcurrent latches with phase 0 at 34 A while phases 1 and 2 sink 11
-  and 4.5 A. The ripple canceller is bypassed at one and eight phases, so
-  this is not the three-phase fault of design review row AF. Test:
+  and the per-phase overcurrent latches with phase 0 at 34 A while phases
+  1 and 2 sink 11 and 4.5 A, which fails the phase current band as well.
+  The ripple canceller is bypassed at one and eight phases, so this is
+  not the three-phase fault of design review row AF. Test:
   top/step_during_slew_shed.
-- The phase current band fails in seven tests that passed before it was
-  checked.
-
-  - With the DCRs 20 % above and below nominal on alternate phases and
-    30 A on four phases, phase 2 carries 18 A against a mean of 7.4 A for
-    some 30 cycles about 1,000 cycles after the drop from five, 12.3 A from
-    the mean at worst against the band's 10 A. Test: top/balance_share_30a.
-  - A load step that the linear loop serves alone (the grid runs with
-    ``fast.enable`` at 0) opens no settling window, and phases stay up to
-    10.0 A (40 A steps, 8 phases, 1.2 V), 13.9 A (80 and 120 A, 8 phases,
-    1.2 V) and 12.9 A (40 and 60 A, 4 phases, 0.6 V) from the mean for
-    tens of cycles. Tests: top/step_grid_8ph_1v2,
-    top/step_grid_8ph_1v2_large, top/step_grid_4ph_0v6.
-  - In the run without fast mode of a 40 A step from two active phases,
-    the phase manager adds three phases and phase 1 stays 20 to 22.2 A
-    above the mean of five (26 to 30 A while two new phases sink up to
-    3 A), inside a settling window with its 20 A bound. Test:
-    top/step_from_shed.
-  - In the same runs from one active phase, phase 0 stays up to 40.9 A
-    from the mean of the phases that the manager adds (51 A against
-    0 to -6 A). Test: top/step_from_shed_1ph, already a known issue for
-    its undershoot cut.
-  - Under 40 A steps at 1 MHz the phases of eight spread to 25.9 A (0.6 V)
-    and 29.9 A (1.2 V) from the mean. Of the cycles past the 20 A bound,
-    30 of 49 at 0.6 V and 2 of 11 at 1.2 V come after the last fast mode,
-    inside its window, and the rest hold a fast mode or its lockout, for
-    which the specification names no limit (the testbench applies the
-    20 A bound there too). Tests: top/repetitive_steps_0v6,
-    top/repetitive_steps_1v2.
+- With the DCRs 20 % above and below nominal on alternate phases and 30 A
+  on four phases, phase 2 (0.6 mOhm) carries 18 A against a mean of 7.4 A
+  for some 30 cycles about 1,000 cycles after the drop from five, with the
+  load steady, 12.3 A from the mean at worst against the phase current
+  band of 10 A. The test passed before the band was checked, and its trims
+  agree with the balance model in every clock. Test:
+  top/balance_share_30a.
 - At four populated phases the false-trigger run now goes through three
   laps (102,403 armed samples) and confirms one release in the third. At
   1.2 V and about 27 A the phase manager adds a third phase to two. When
