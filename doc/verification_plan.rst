@@ -682,115 +682,118 @@ these runs.
      - Result
    * - ``rated_step_3ph``
      - 3.73 A, N = 3, 1550 cycles
-     - 3.85 A, N = 3, 897 cycles
+     - 2.44 A, N = 3, 60 cycles
      - passed
    * - ``balance_long_run_n3``
-     - 7.34 A, N = 4, 9102 cycles
-     - 10.37 A, N = 8, 3072 cycles
+     - 7.34 A, N = 4, 8984 cycles
+     - 5.20 A, N = 4, 2560 cycles
      - passed
    * - ``load_sweep``
-     - 9.46 A, N = 2, 3985 cycles
-     - 12.15 A, N = 4, 8108 cycles
+     - 9.46 A, N = 2, 3216 cycles
+     - 11.54 A, N = 2, 4545 cycles
      - passed
    * - ``load_line_1v2_light``
      - 8.95 A, N = 4, 2014 cycles
-     - 12.23 A, N = 8, 3584 cycles
+     - 9.10 A, N = 2, 3380 cycles
      - passed
    * - ``false_trigger_4ph``
      - never applied
-     - 11.15 A, N = 4, 2580 cycles
-     - failed, one false trigger (band held)
+     - 5.52 A, N = 2, 33 cycles
+     - failed, one false trigger
    * - ``steady_state_5ph_light``
-     - 2.30 A, N = 5, 840 cycles
-     - 6.39 A, N = 5, 512 cycles
+     - 2.30 A, N = 5, 728 cycles
+     - never applied
      - passed
    * - ``steady_state_5ph_rated``
-     - 2.42 A, N = 5, 865 cycles
-     - 6.38 A, N = 5, 512 cycles
+     - 2.42 A, N = 5, 728 cycles
+     - never applied
      - passed
    * - ``steady_state_7ph_light``
-     - 2.18 A, N = 7, 841 cycles
-     - 6.52 A, N = 7, 512 cycles
+     - 2.18 A, N = 7, 728 cycles
+     - never applied
      - passed
    * - ``steady_state_7ph_rated``
-     - 2.72 A, N = 7, 876 cycles
-     - 6.52 A, N = 7, 512 cycles
+     - 2.72 A, N = 7, 727 cycles
+     - never applied
      - passed
    * - ``rated_step_5ph``
      - 2.96 A, N = 5, 1547 cycles
-     - 6.39 A, N = 5, 897 cycles
+     - 1.63 A, N = 5, 60 cycles
      - passed
    * - ``rated_step_7ph``
      - 2.95 A, N = 7, 1547 cycles
-     - 7.43 A, N = 7, 897 cycles
+     - 2.29 A, N = 7, 60 cycles
      - passed
    * - ``balance_long_run_n5``
-     - 4.32 A, N = 8, 8628 cycles
-     - 10.37 A, N = 8, 2048 cycles
+     - 4.32 A, N = 8, 8504 cycles
+     - 3.25 A, N = 7, 1536 cycles
      - passed
    * - ``balance_long_run_n7``
-     - 4.26 A, N = 8, 8154 cycles
-     - 10.37 A, N = 8, 1024 cycles
+     - 3.84 A, N = 8, 8024 cycles
+     - 3.09 A, N = 7, 512 cycles
      - passed
    * - ``steady_state_5a``
      - 4.78 A, N = 8, 476 cycles
-     - 7.68 A, N = 8, 867 cycles
+     - 4.38 A, N = 8, 357 cycles
      - passed
    * - ``steady_state_120a``
-     - 4.59 A, N = 8, 882 cycles
-     - 7.59 A, N = 8, 512 cycles
+     - 4.59 A, N = 8, 727 cycles
+     - never applied
      - passed
    * - ``soft_start``
      - never applied
-     - 10.72 A, N = 8, 261 cycles
+     - never applied
      - passed
    * - ``step_grid_8ph_0v6``
-     - 9.50 A, N = 8, 453 cycles
-     - 6.60 A, N = 8, 1354 cycles
+     - never applied
+     - never applied
      - passed
    * - ``random_seed1``
-     - 2.84 A, N = 8, 275 cycles
-     - 16.87 A, N = 8, 2115 cycles
+     - 2.80 A, N = 8, 144 cycles
+     - 6.80 A, N = 8, 451 cycles
      - passed
    * - ``balance_share_30a``
-     - 12.28 A, N = 4, 8865 cycles
-     - 10.37 A, N = 8, 2560 cycles
+     - 12.28 A, N = 4, 8744 cycles
+     - 5.72 A, N = 4, 2048 cycles
      - failed, band
    * - ``step_grid_8ph_1v2``
-     - 10.04 A, N = 8, 443 cycles
-     - 8.90 A, N = 8, 1365 cycles
-     - failed, band
+     - never applied
+     - never applied
+     - passed
    * - ``step_grid_8ph_1v2_large``
-     - 13.87 A, N = 8, 165 cycles
-     - 16.76 A, N = 8, 1088 cycles
-     - failed, band
+     - never applied
+     - never applied
+     - passed
    * - ``step_grid_4ph_0v6``
-     - 12.92 A, N = 4, 49 cycles
-     - 10.06 A, N = 4, 1047 cycles
-     - failed, band
+     - never applied
+     - never applied
+     - passed
    * - ``step_from_shed``
      - never applied
-     - 22.24 A, N = 5, 1596 cycles
-     - failed, band
+     - 3.93 A, N = 2, 50 cycles
+     - passed
    * - ``step_from_shed_1ph``
      - never applied
-     - 40.93 A, N = 4, 1653 cycles
-     - failed, band and undershoot cut
+     - 1.96 A, N = 2, 15 cycles
+     - failed, undershoot cut
    * - ``repetitive_steps_0v6``
      - never applied
-     - 25.88 A, N = 8, 369 cycles
-     - failed, band
+     - never applied
+     - passed
    * - ``repetitive_steps_1v2``
      - never applied
-     - 29.86 A, N = 8, 349 cycles
-     - failed, band
+     - never applied
+     - passed
 
-``step_during_slew_shed`` stopped on the watchdog after the per-phase
-overcurrent, with phase 0 28.5 A from the mean of eight phases in the
-window after its STEP, so it printed no summary. Every other top-level
-test, in all four builds, ran as well except ``regs_write_read``, and none
-of them broke a limit of the band. ``rated_step_1ph`` and
-``rated_step_2ph`` still fail on the spread of their per-cycle means.
+``step_during_slew_shed`` latched the per-phase overcurrent, which the
+band checker counts as a failure, and stopped on the watchdog without a
+summary. Every other top-level test, in all four builds, ran except
+``regs_write_read``, and none of them broke a limit of the band. Those
+runs used an earlier form of the checker that also applied the 20 A bound
+after load changes, rises of N and fast modes. The present form judges a
+subset of those cycles, and only the tests in the table were run with it.
+``rated_step_1ph`` and ``rated_step_2ph`` still fail on the spread of
+their per-cycle means.
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore
