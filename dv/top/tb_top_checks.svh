@@ -528,15 +528,21 @@ initial begin
   if ($value$plusargs("TRACE=%d", trace_every) && trace_every > 0) begin
     if (!$value$plusargs("OUTDIR=%s", dir)) dir = ".";
     trace_file = $fopen({dir, "/trace.txt"}, "w");
-    $fdisplay(trace_file, "clock vref vout_mv i_total i_load oe pwm state fault active duty");
+    $fdisplay(trace_file,
+              "clock vref vout_mv i_total i_load oe pwm state fault active duty then il trim per phase");
   end
 end
 
 always @(negedge clk) begin
-  if (trace_file != 0 && clock_count % trace_every == 0)
+  string phases;
+  if (trace_file != 0 && clock_count % trace_every == 0) begin
+    phases = "";
+    for (int k = 0; k < NumPhases; k++)
+      phases = {phases, $sformatf(" %.2f %0d", u_plant.il[k],
+                                  int'(u_dut.u_current_balance.trims_o[k]))};
     $fdisplay(
         trace_file,
-        "%0d %0d %.3f %.2f %.2f %b %b %0d %b %0d %0d",
+        "%0d %0d %.3f %.2f %.2f %b %b %0d %b %0d %0d%s",
         clock_count,
         vref,
         u_plant.vout * 1e3,
@@ -547,8 +553,10 @@ always @(negedge clk) begin
         seq_status.state,
         fault,
         u_dut.u_dpwm.active_count_i,
-        duty
+        duty,
+        phases
     );
+  end
 end
 
 logic [NumPhases-1:0] pwm_oe_q_mid = '0;

@@ -149,9 +149,10 @@ marked `known_issue`, so they run and report but do not fail CI.
   on four phases, phase 2 (0.6 mOhm) carries 18 A against a mean of 7.4 A
   for some 30 cycles about 1,000 cycles after the drop from five, with the
   load steady, 12.3 A from the mean at worst against the phase current
-  band of 10 A. The test passed before the band was checked, and its trims
-  agree with the balance model in every clock. Test:
-  top/balance_share_30a.
+  band of 10 A. Phase 2 climbs from 6 A to 18 A over about 150 cycles
+  while every trim stays within plus or minus 1 duty LSB, so the trims do
+  not cause it, and they agree with the balance model in every clock. The
+  test passed before the band was checked. Test: top/balance_share_30a.
 - At four populated phases the false-trigger run now goes through three
   laps (102,403 armed samples) and confirms one release in the third. At
   1.2 V and about 27 A the phase manager adds a third phase to two. When
