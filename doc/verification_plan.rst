@@ -134,6 +134,28 @@ Built units
        current_balance/load_line_hysteresis, model/load_line_hysteresis
    * - Balance trims in closed loop, checked in every PWM pulse
      - every top test with the balance at its reset values
+   * - Ripple canceller of the DPWM: slots, engagement, reseeds, the
+       correction only in the slot after the previous strobe's, rounding
+       and clamps, the estimates frozen outside LINEAR, bypass at one,
+       two, four and eight phases. The model is checked against hand
+       cases, and its u' decides the predicted width of every fully driven
+       PWM cycle at the top level
+     - model/canceller, and every top test through the pulse check
+   * - Phase current band: per master carrier cycle every active phase
+       within 10 A (14 A at two phases) of the mean in steady operation,
+       within 20 A in SOFT_START and in the windows after switch-on or a
+       fall of N with the load steady, no limit after a load change, a
+       rise of N or a fast mode, and no overcurrent latch in a test that
+       did not set out to cause one
+     - every top test (``tb_top_band``)
+   * - Closed-loop steady state at five and seven active phases at the
+       boot VID, populated with phase management off (a tenth of rated,
+       a quarter of rated and rated load) and shed from eight, each under
+       the phase current band
+     - top/steady_state_5ph_light, top/steady_state_5ph_rated,
+       top/steady_state_7ph_light, top/steady_state_7ph_rated,
+       top/rated_step_5ph, top/rated_step_7ph, top/balance_long_run_n5,
+       top/balance_long_run_n7
    * - Phase manager rules against a clock model from the
        specification: add at each level of the latest total and drop at
        each level of the filtered total, and one code past each,
@@ -162,7 +184,7 @@ Built units
      - top/balance_share_30a, top/balance_share_120a
    * - The same at 3, 5, 6 and 7 active phases, each count reached
        through the phase manager's own drops from eight
-     - top/balance_long_run_n3 (known issue), top/balance_long_run_n5,
+     - top/balance_long_run_n3, top/balance_long_run_n5,
        top/balance_long_run_n6, top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
@@ -174,7 +196,7 @@ Built units
        against 1 mOhm times the sensed total and the sensed total against
        the load
      - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_light (known issue), top/load_line_1v2_full
+       top/load_line_1v2_light, top/load_line_1v2_full
    * - Load sweep from 2 A to 120 A and back through every add and drop
        between one phase (the reset floor) and eight phases:
        every rise at its slot for the count before or after the latest
@@ -182,7 +204,7 @@ Built units
        longer than one spacing of each count, no phase tri-stated above
        its zero level plus half its ripple, no STEP at the pins and no
        step or release event counted by the sequencer
-     - top/load_sweep (known issue)
+     - top/load_sweep
    * - AVP with plus or minus 4 LSB of sense noise on every sample at a
        constant 60 A: ``vref_o`` does not move over 2 ms, counted from
        eight load-line filter time constants after the load arrived
@@ -426,8 +448,8 @@ any fault fails the test.
        setpoint and the means of single switching periods within 16 LSB
        (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
-     - top/rated_step_1ph to top/rated_step_8ph (known issues at one to
-       three phases)
+     - top/rated_step_1ph to top/rated_step_8ph (known issues at one and
+       two phases)
    * - ``u_max`` written so that it reaches the compensator during a STEP,
        and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
@@ -512,7 +534,9 @@ counts come from the 100,000-sample tests.
        quarter of rated and at rated load
      - 1 LSB average
      - Averages within 0.06 LSB at every count but three, where a
-       per-phase overcurrent latches soon after soft start. Spreads of 26
+       per-phase overcurrent latched soon after soft start before the
+       ripple canceller. With it, +0.017 and +0.019 LSB at three phases,
+       with spreads of 11.8 and 10.0 LSB. Spreads of 26
        and 21 LSB at one phase, 18 LSB at two, 9 and 12 LSB at four and
        4.0 to 8.0 LSB at five to eight phases
      - top/rated_step_1ph to top/rated_step_8ph
@@ -524,7 +548,8 @@ counts come from the 100,000-sample tests.
      - fewer than 1 per million samples
      - 0 in 129,468 armed samples at 8 phases and 0 in 123,744 at one
        phase. At four phases one active phase latched a per-phase
-       overcurrent after 23,218 samples
+       overcurrent after 23,218 samples. With the ripple canceller the
+       four-phase run reaches 102,403 samples and confirms one release
      - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph
        (known issue)
 
@@ -639,6 +664,145 @@ its running sum and slope estimate, as the design description says).
    * - Integrators and accumulators saturate and never wrap
      - Assertions inside the RTL units, which every top-level test runs
        with assertions on
+   * - Phase current band of the balance section, and no unplanned
+       overcurrent latch
+     - ``tb_top_band`` in every top-level test, with its verdicts per
+       cycle in the top-level testbench description
+
+Phase current band results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were read from the logs of ``python3 dv/run_tests.py
+--no-coverage`` runs of the tests named, on this tree with the ripple
+canceller of the DPWM. Each gives the largest deviation of a phase from the
+mean of the active phases in one carrier cycle, with the count and the
+number of cycles judged, under the band (10 A, 14 A at two phases) and
+under the 20 A bound of the windows and soft start. The pulse check found
+no cycle off its width predicted from the canceller model's u' in any of
+these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 26 20
+
+   * - Test
+     - Band
+     - Windows and soft start
+     - Result
+   * - ``rated_step_3ph``
+     - 3.73 A, N = 3, 1550 cycles
+     - 2.44 A, N = 3, 60 cycles
+     - passed
+   * - ``balance_long_run_n3``
+     - 7.34 A, N = 4, 8984 cycles
+     - 5.20 A, N = 4, 2560 cycles
+     - passed
+   * - ``load_sweep``
+     - 9.46 A, N = 2, 3216 cycles
+     - 11.54 A, N = 2, 4545 cycles
+     - passed
+   * - ``load_line_1v2_light``
+     - 8.95 A, N = 4, 2014 cycles
+     - 9.10 A, N = 2, 3380 cycles
+     - passed
+   * - ``false_trigger_4ph``
+     - never applied
+     - 5.52 A, N = 2, 33 cycles
+     - failed, one false trigger
+   * - ``steady_state_5ph_light``
+     - 2.30 A, N = 5, 728 cycles
+     - never applied
+     - passed
+   * - ``steady_state_5ph_rated``
+     - 2.42 A, N = 5, 728 cycles
+     - never applied
+     - passed
+   * - ``steady_state_7ph_light``
+     - 2.18 A, N = 7, 728 cycles
+     - never applied
+     - passed
+   * - ``steady_state_7ph_rated``
+     - 2.72 A, N = 7, 727 cycles
+     - never applied
+     - passed
+   * - ``rated_step_5ph``
+     - 2.96 A, N = 5, 1547 cycles
+     - 1.63 A, N = 5, 60 cycles
+     - passed
+   * - ``rated_step_7ph``
+     - 2.95 A, N = 7, 1547 cycles
+     - 2.29 A, N = 7, 60 cycles
+     - passed
+   * - ``balance_long_run_n5``
+     - 4.32 A, N = 8, 8504 cycles
+     - 3.25 A, N = 7, 1536 cycles
+     - passed
+   * - ``balance_long_run_n7``
+     - 3.84 A, N = 8, 8024 cycles
+     - 3.09 A, N = 7, 512 cycles
+     - passed
+   * - ``steady_state_5a``
+     - 4.78 A, N = 8, 476 cycles
+     - 4.38 A, N = 8, 357 cycles
+     - passed
+   * - ``steady_state_120a``
+     - 4.59 A, N = 8, 727 cycles
+     - never applied
+     - passed
+   * - ``soft_start``
+     - never applied
+     - never applied
+     - passed
+   * - ``step_grid_8ph_0v6``
+     - never applied
+     - never applied
+     - passed
+   * - ``random_seed1``
+     - 2.80 A, N = 8, 144 cycles
+     - 6.80 A, N = 8, 451 cycles
+     - passed
+   * - ``balance_share_30a``
+     - 12.28 A, N = 4, 8744 cycles
+     - 5.72 A, N = 4, 2048 cycles
+     - failed, band
+   * - ``step_grid_8ph_1v2``
+     - never applied
+     - never applied
+     - passed
+   * - ``step_grid_8ph_1v2_large``
+     - never applied
+     - never applied
+     - passed
+   * - ``step_grid_4ph_0v6``
+     - never applied
+     - never applied
+     - passed
+   * - ``step_from_shed``
+     - never applied
+     - 3.93 A, N = 2, 50 cycles
+     - passed
+   * - ``step_from_shed_1ph``
+     - never applied
+     - 1.96 A, N = 2, 15 cycles
+     - failed, undershoot cut
+   * - ``repetitive_steps_0v6``
+     - never applied
+     - never applied
+     - passed
+   * - ``repetitive_steps_1v2``
+     - never applied
+     - never applied
+     - passed
+
+``step_during_slew_shed`` latched the per-phase overcurrent, which the
+band checker counts as a failure, and stopped on the watchdog without a
+summary. Every other top-level test, in all four builds, ran except
+``regs_write_read``, and none of them broke a limit of the band. Those
+runs used an earlier form of the checker that also applied the 20 A bound
+after load changes, rises of N and fast modes. The present form judges a
+subset of those cycles, and only the tests in the table were run with it.
+``rated_step_1ph`` and ``rated_step_2ph`` still fail on the spread of
+their per-cycle means.
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore

@@ -13,6 +13,7 @@ longint unsigned cycle_limit = 4_000_000;
 
 // Faults the running test is allowed to see
 bit fault_expected = 1'b0;
+bit overcurrent_expected = 1'b0;
 
 // Stimulus random numbers, one stream per seed
 int unsigned rng_state = 32'h2545_f491;
@@ -489,9 +490,14 @@ end
 // End of test
 task automatic finish_test();
   bit scoreboard_ok;
+  bit band_ok;
 
   u_scoreboard.report(scoreboard_ok);
   if (!scoreboard_ok) fail("scoreboard reports a mismatch or compared nothing");
+  u_band.report(band_ok);
+  if (!band_ok)
+    fail($sformatf("phase current band: %0d errors, first: %s", u_band.error_count,
+                   u_band.first_error));
   if (u_monitor.error_count != 0)
     fail($sformatf(
          "PWM monitor: %0d errors, first: %s", u_monitor.error_count, u_monitor.first_error));
@@ -500,6 +506,9 @@ task automatic finish_test();
       clock_count, u_monitor.pulses, u_monitor.min_pulse, u_monitor.min_gap, u_monitor.fast_clocks);
   $display("tb_top: %0d driven PWM cycles checked (%s), %0d errors", dpwm_cycles_checked,
            dpwm_strict ? "exact dither" : "either dither bit", dpwm_errors);
+  $display("tb_top: canceller model since the last reset: %0d strobes, %0d bypassed, %0d reseeds, %0d corrected, %0d out of slot, %0d frozen",
+           canceller_ref.strobes, canceller_ref.bypassed, canceller_ref.reseeds,
+           canceller_ref.corrected, canceller_ref.out_of_slot, canceller_ref.frozen);
 
   if (fail_reason == "") begin
     $display("TEST PASSED");
@@ -519,15 +528,21 @@ initial begin
   if ($value$plusargs("TRACE=%d", trace_every) && trace_every > 0) begin
     if (!$value$plusargs("OUTDIR=%s", dir)) dir = ".";
     trace_file = $fopen({dir, "/trace.txt"}, "w");
-    $fdisplay(trace_file, "clock vref vout_mv i_total i_load oe pwm state fault");
+    $fdisplay(trace_file,
+              "clock vref vout_mv i_total i_load oe pwm state fault active duty then il trim per phase");
   end
 end
 
 always @(negedge clk) begin
-  if (trace_file != 0 && clock_count % trace_every == 0)
+  string phases;
+  if (trace_file != 0 && clock_count % trace_every == 0) begin
+    phases = "";
+    for (int k = 0; k < NumPhases; k++)
+      phases = {phases, $sformatf(" %.2f %0d", u_plant.il[k],
+                                  int'(u_dut.u_current_balance.trims_o[k]))};
     $fdisplay(
         trace_file,
-        "%0d %0d %.3f %.2f %.2f %b %b %0d %b",
+        "%0d %0d %.3f %.2f %.2f %b %b %0d %b %0d %0d%s",
         clock_count,
         vref,
         u_plant.vout * 1e3,
@@ -536,8 +551,12 @@ always @(negedge clk) begin
         pwm_oe,
         pwm,
         seq_status.state,
-        fault
+        fault,
+        u_dut.u_dpwm.active_count_i,
+        duty,
+        phases
     );
+  end
 end
 
 logic [NumPhases-1:0] pwm_oe_q_mid = '0;
@@ -547,9 +566,10 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 // start and last exactly n clocks, with n computed from the u taken at the
 // sampling point, the dither of the phase's cycle count and the final clamp.
 // Without dpwm_strict the dither bit may be either value, which still checks
-// the interleave, the integer part and the clamp in every test. The balance
-// trim of the sampling point is added to u, and the cycles around a change of
-// the active count or a fast mode are not judged, because their lengths change.
+// the interleave, the integer part and the clamp in every test. Each strobe's
+// u first goes through the ripple canceller model, and the balance trim of the
+// sampling point is added to its u'. The cycles around a change of the active
+// count or a fast mode are not judged, because their lengths change.
 localparam int DutyHistory = 4;
 localparam int TrimHistory = 8;
 localparam int CountSettleClocks = 2 * ClocksPerCycle;
@@ -574,6 +594,16 @@ longint unsigned count_settled_clock = 0;
 longint unsigned fast_seen_clock = 0;
 bit fast_seen = 1'b0;
 
+// Ripple canceller, fed from the DPWM inputs at the observation points
+bvr_ref_model_pkg::canceller_model canceller_ref = new();
+logic dpwm_switching;
+logic dpwm_cycle_start;
+int canceller_carrier = 0;
+int canceller_range_errors = 0;
+
+assign dpwm_switching = u_dut.u_dpwm.switching_i;
+assign dpwm_cycle_start = u_dut.u_dpwm.cycle_start_o;
+
 initial begin
   foreach (duty_clock[i]) begin
     duty_clock[i] = 0;
@@ -581,70 +611,6 @@ initial begin
   end
   foreach (cycle_open[k]) cycle_open[k] = 1'b0;
 end
-
-// Ripple canceller of the DPWM, so that the check takes u' as the duty
-// register does. It follows the specification from the strobe clock's
-// switching flag, active count and mode at the observation points.
-localparam int RippleSlots = 8;
-localparam int RippleSlotClocks = ClocksPerCycle / RippleSlots;
-
-longint ripple_estimate[RippleSlots];
-longint ripple_sum = 0;
-int ripple_slot_prev = 0;
-int ripple_count_prev = 0;
-bit ripple_seeded = 1'b0;
-
-initial foreach (ripple_estimate[i]) ripple_estimate[i] = 0;
-
-function automatic bit ripple_engaged(input int count);
-  return seq_status.switching === 1'b1 && (count == 3 || count == 5 || count == 6 || count == 7);
-endfunction
-
-task automatic ripple_reset();
-  foreach (ripple_estimate[i]) ripple_estimate[i] = 0;
-  ripple_sum = 0;
-  ripple_slot_prev = 0;
-  ripple_count_prev = 0;
-  ripple_seeded = 1'b0;
-endtask
-
-// Once per clock, before a strobe of the same clock
-task automatic ripple_clock(input int count);
-  if (!ripple_engaged(count) || count != ripple_count_prev) ripple_seeded = 1'b0;
-  ripple_count_prev = count;
-endtask
-
-function automatic int ripple_strobe(input int u, input int slot, input int count, input bit linear);
-  int corrected;
-  longint deviation;
-  longint correction;
-  longint updated;
-
-  corrected = u;
-  if (ripple_engaged(count) && !ripple_seeded) begin
-    foreach (ripple_estimate[i]) ripple_estimate[i] = 256 * longint'(u);
-    ripple_sum = 2048 * longint'(u);
-    ripple_seeded = 1'b1;
-  end else if (ripple_engaged(count)) begin
-    correction = 0;
-    if (slot == (ripple_slot_prev + 1) % RippleSlots) begin
-      deviation = 8 * ripple_estimate[slot] - ripple_sum + 1024;
-      correction = deviation >>> 11;
-      if (correction < -256) correction = -256;
-      if (correction > 255) correction = 255;
-    end
-    corrected = u - int'(correction);
-    if (corrected < 0) corrected = 0;
-    if (corrected > (1 << DutyW) - 1) corrected = (1 << DutyW) - 1;
-    if (linear) begin
-      updated = ripple_estimate[slot] - ((ripple_estimate[slot] + 8) >> 4) + 16 * longint'(u);
-      ripple_sum += updated - ripple_estimate[slot];
-      ripple_estimate[slot] = updated;
-    end
-  end
-  ripple_slot_prev = slot;
-  return corrected;
-endfunction
 
 function automatic int bit_reverse4(input int value);
   return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3);
@@ -692,25 +658,30 @@ always @(negedge clk) begin
   int offset;
   int sampled_duty;
 
+  if (!rst_n || clock_count < logic_start_clock) begin
+    canceller_ref.reset();
+    canceller_carrier = 0;
+  end else begin
+    if (dpwm_cycle_start === 1'b1) canceller_carrier = 0;
+    else canceller_carrier = (canceller_carrier + 1) % ClocksPerCycle;
+    canceller_ref.tick(dpwm_switching === 1'b1, int'(u_dut.u_dpwm.active_count_i),
+                       u_dut.u_fast_seq.mode_o == MODE_LINEAR, canceller_carrier,
+                       duty_valid === 1'b1, int'(duty));
+    if (!canceller_ref.range_ok && canceller_range_errors++ == 0)
+      fail("canceller model estimate left its specified range");
+  end
+
   if (!rst_n) begin
     foreach (cycle_open[k]) cycle_open[k] = 1'b0;
     foreach (duty_clock[i]) duty_clock[i] = 0;
-    ripple_reset();
   end else if (clock_count >= logic_start_clock) begin
-    active = int'(u_dut.u_dpwm.active_count_i);
-    ripple_clock(active);
     if (duty_valid === 1'b1) begin
       for (int i = DutyHistory - 1; i > 0; i--) begin
         duty_clock[i] = duty_clock[i-1];
         duty_value[i] = duty_value[i-1];
       end
       duty_clock[0] = clock_count;
-      duty_value[0] = ripple_strobe(
-          int'(duty),
-          int'((clock_count - logic_start_clock) % ClocksPerCycle) / RippleSlotClocks,
-          active,
-          u_dut.u_fast_seq.mode_o == MODE_LINEAR
-      );
+      duty_value[0] = canceller_ref.u_out;
     end
 
     for (int k = 0; k < NumPhases; k++) begin
@@ -723,6 +694,7 @@ always @(negedge clk) begin
       fast_seen_clock = clock_count;
     end
 
+    active = int'(u_dut.u_dpwm.active_count_i);
     if (active != count_seen) begin
       count_seen = active;
       count_settled_clock = clock_count + CountSettleClocks;

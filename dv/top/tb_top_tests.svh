@@ -338,6 +338,7 @@ endtask
 // Target 2: average output over 1,000 switching cycles
 task automatic test_steady_state();
   bit ok;
+  int phases;
   real load;
   real v_sum;
   real v_avg;
@@ -347,6 +348,13 @@ task automatic test_steady_state();
 
   if (!$value$plusargs("LOAD=%f", load)) load = 5.0;
   begin_test(1_000_000);
+
+  // Populated count with phase management off, so it is the active count
+  if ($value$plusargs("PHASES=%d", phases)) begin
+    set_phase_management(1'b0);
+    set_populated(phases);
+  end
+
   u_plant.set_load(load > 5.0 ? 5.0 : load);
   start_rail(ok);
   check(ok, "rail did not reach ON");
@@ -744,6 +752,7 @@ task automatic test_prot_oc_phase();
 
   clear_shadow_runs();
   fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
   u_isense.add_offset(Phase, offset, debounce);
   wait_fault_exact(6 * ClocksPerCycle, ok, fault_clock);
   check(ok, "per-phase OC did not latch at its debounce count");
@@ -792,6 +801,7 @@ task automatic test_prot_oc_total();
 
   clear_shadow_runs();
   fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
   total_oc_wave(7, boost);
   wait_fault_exact(3 * ClocksPerCycle, ok, fault_clock);
   check(ok, "total OC did not latch at its debounce count");
@@ -1024,6 +1034,7 @@ task automatic test_reset_first_clock();
   // counted. With en low the sequencer clears the fault at once (no phase
   // is driven), so we look for the pulse.
   fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
   rises = fault_rises;
   assert_reset();
   wait_clocks(4);
@@ -1039,6 +1050,7 @@ task automatic test_reset_first_clock();
   end
   check(fault_rises == rises + 1 && fault_rise_first.oc_phase,
         "current sample of the first clock after reset not counted");
+  overcurrent_expected = 1'b0;
 
   direct_err = 1'b0;
   direct_isense = 1'b0;
@@ -1180,10 +1192,12 @@ task automatic random_fault(input bit overload, inout real load);
   if (overload) begin
     target = 190.0 + real'(random_range(20));
     note($sformatf("overload to %.0f A from %.1f A", target, load));
+    overcurrent_expected = 1'b1;
     u_plant.set_load(target, OverloadSlew);
     load = target;
     wait_fault(SoftStartClocks + 40_000, ok);
     @(negedge clk);
+    overcurrent_expected = 1'b0;
     check(ok, "no fault with the load beyond the total OC level");
     check(fault_rise_first.oc_total || fault_rise_first.oc_phase, $sformatf(
           "overload gave first cause %b", fault_rise_first));
