@@ -172,7 +172,7 @@ package bvr_ref_model_pkg;
     longint    integ;
     longint    offset;
     longint    deriv_prev;
-    longint    x_prev;
+    longint    deriv_history [4];
     longint    u_hold;
     longint    u_prev;
     bit        start_pending;
@@ -197,7 +197,7 @@ package bvr_ref_model_pkg;
       integ = 0;
       offset = 0;
       deriv_prev = 0;
-      x_prev = 0;
+      foreach (deriv_history[k]) deriv_history[k] = 0;
       u_hold = 0;
       u_prev = 0;
       start_pending = 1'b1;
@@ -216,6 +216,15 @@ package bvr_ref_model_pkg;
       if (active_count == 2) return 2;
       if (active_count <= 4) return 1;
       return 0;
+    endfunction
+
+    // Span m and shift g_d of the derivative, so that m x 2^g_d = 2^g
+    static function int derivative_span(int shift);
+      return shift >= 2 ? 4 : 1;
+    endfunction
+
+    static function int derivative_shift(int shift);
+      return shift == 2 ? 0 : shift == 3 ? 1 : shift;
     endfunction
 
     // The g register, loaded in a cycle-start clock and in every hold clock.
@@ -246,6 +255,18 @@ package bvr_ref_model_pkg;
       return longint'(cfg.u_max);
     endfunction
 
+    // Every preload and stopped update fills the history with its own x
+    function void fill_history(longint x);
+      foreach (deriv_history[k]) deriv_history[k] = x;
+    endfunction
+
+    // Shifted one at a time, because a self-referencing assignment pattern
+    // gives wrong values in Verilator 5.052
+    function void push_history(longint x);
+      for (int k = 3; k > 0; k--) deriv_history[k] = deriv_history[k-1];
+      deriv_history[0] = x;
+    endfunction
+
     function longint integ_output();
       return sat(integ >>> AccFracW, u_min(), u_max());
     endfunction
@@ -271,7 +292,7 @@ package bvr_ref_model_pkg;
 
       kp = scaled(bank_coef[in.bank].kp, gain_shift);
       ki = scaled(bank_coef[in.bank].ki, gain_shift);
-      kd = scaled(bank_coef[in.bank].kd, gain_shift);
+      kd = scaled(bank_coef[in.bank].kd, derivative_shift(gain_shift));
       kf = longint'(bank_coef[in.bank].kf);
       x = longint'(in.x);
       p = (kp * x) <<< 2;
@@ -294,7 +315,7 @@ package bvr_ref_model_pkg;
           integ = 0;
           offset = 0;
           deriv_prev = 0;
-          x_prev = x;
+          fill_history(x);
           u_hold = 0;
           prev_held = 1'b0;
           start_pending = 1'b1;
@@ -312,7 +333,7 @@ package bvr_ref_model_pkg;
 
         UPDATE_NORMAL: begin
           d_int = (ki * x + 2) >>> 2;
-          dx = x - x_prev;
+          dx = x - deriv_history[derivative_span(gain_shift)-1];
           deriv = sat(
               ((kf * deriv_prev + (64'sd1 <<< 15)) >>> 16) + ((kd * dx + (64'sd1 <<< 5)) >>> 6),
               DerivMin,
@@ -343,7 +364,7 @@ package bvr_ref_model_pkg;
           out.u = sat(out.s >>> AccFracW, u_min(), u_max());
           integ = integ_new;
           deriv_prev = deriv;
-          x_prev = x;
+          push_history(x);
           prev_held = 1'b0;
         end
 
@@ -365,7 +386,7 @@ package bvr_ref_model_pkg;
           else if (out.kind == UPDATE_EXIT) offset = sat(integ_preload - (integ - offset), AccMin, AccMax);
           integ = integ_preload;
           deriv_prev = 0;
-          x_prev = x;
+          fill_history(x);
           prev_held = 1'b0;
           start_pending = 1'b0;
           out.s = p + integ;

@@ -723,6 +723,82 @@ module tb_model;
     expect_equal("g after reset", model.gain_shift, 0);
   endtask
 
+  // Derivative span and shift. With Kd = 1.0 and Kf = 0, D = (Kd * dx + 32) >>> 6 is
+  // 4 x dx at g_d = 0 and 8 x dx at g_d = 1, so a ramp of one code per update settles
+  // at D = 4 x 2^g after m updates.
+  function automatic void check_history(compensator_model model, string label,
+                                        longint expected[4]);
+    foreach (expected[k]) begin
+      expect_equal($sformatf("%s X[%0d]", label, k + 1), model.deriv_history[k], expected[k]);
+    end
+  endfunction
+
+  task automatic test_derivative_span();
+    compensator_model model;
+    int expected_span[9] = '{4, 4, 4, 1, 1, 1, 1, 1, 1};
+    int expected_shift[9] = '{1, 1, 0, 1, 1, 0, 0, 0, 0};
+    longint ramp_deriv[4][6] = '{
+        '{4, 4, 4, 4, 4, 4},
+        '{8, 8, 8, 8, 8, 8},
+        '{4, 8, 12, 16, 16, 16},
+        '{8, 16, 24, 32, 32, 32}
+    };
+    int count_of[4] = '{8, 4, 2, 1};
+
+    for (int count = 0; count <= NumPhases; count++) begin
+      int shift = compensator_model::gain_shift_of(count);
+      expect_equal($sformatf("span at %0d phases", count),
+                   compensator_model::derivative_span(shift), expected_span[count]);
+      expect_equal($sformatf("derivative shift at %0d phases", count),
+                   compensator_model::derivative_shift(shift), expected_shift[count]);
+    end
+
+    // Ramp at every gain shift, from a start that fills the history with 0
+    for (int shift = 0; shift < 4; shift++) begin
+      string what = $sformatf("g = %0d", shift);
+      model = new();
+      model.bank_coef[0] = '{kp: 16'd0, ki: 16'd0, kd: 16'd256, kf: 16'd0};
+      model.tick_gain(1'b1, count_of[shift]);
+      expect_equal({what, " shift"}, model.gain_shift, shift);
+      step(model, {what, " start"}, 0, 1, 0, 0, 0, 0, UPDATE_START, 0, 0);
+      check_history(model, {what, " start"}, '{0, 0, 0, 0});
+      for (int n = 0; n < 6; n++) begin
+        string label = $sformatf("%s ramp %0d", what, n + 1);
+        step(model, label, n + 1, 1, 0, 0, 0, 0, UPDATE_NORMAL, ramp_deriv[shift][n] >>> 4, 0);
+        check_deriv(model, label, ramp_deriv[shift][n]);
+      end
+      check_history(model, {what, " ramp"}, '{6, 5, 4, 3});
+    end
+
+    // At g = 3, a held update leaves the history alone and the exit fills it. The hold
+    // captures u_hold = I >>> 16 = 0, so the exit preloads to 0.
+    step(model, "held", 100, 1, 1, 1, 0, 0, UPDATE_HELD, 0, 0);
+    check_history(model, "held", '{6, 5, 4, 3});
+    check_deriv(model, "held", 32);
+    step(model, "exit", 7, 1, 0, 0, 0, 0, UPDATE_EXIT, 0, 0);
+    check_history(model, "exit", '{7, 7, 7, 7});
+    check_deriv(model, "exit", 0);
+
+    // dx = 9 - X[4] = 2, D = (512 * 2 + 32) >>> 6
+    step(model, "after the exit", 9, 1, 0, 0, 0, 0, UPDATE_NORMAL, 1, 0);
+    check_deriv(model, "after the exit", 16);
+    check_history(model, "after the exit", '{9, 7, 7, 7});
+
+    // A count change to g = 2 is a swap preload, which fills the history too
+    model.tick_gain(1'b1, 2);
+    step(model, "swap", -3, 1, 0, 0, 0, 0, UPDATE_SWAP, 1, 65536);
+    check_history(model, "swap", '{-3, -3, -3, -3});
+
+    // dx = -4 - X[4] = -1, D = (256 * -1 + 32) >>> 6 = -4
+    step(model, "falling", -4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 0, 65536);
+    check_deriv(model, "falling", -4);
+
+    step(model, "stopped", -5, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
+    check_history(model, "stopped", '{-5, -5, -5, -5});
+    model.reset();
+    check_history(model, "reset", '{0, 0, 0, 0});
+  endtask
+
   task automatic test_saturation();
     compensator_model model;
 
@@ -2401,6 +2477,7 @@ module tb_model;
       "front_end":    test_front_end();
       "update_kinds": test_update_kinds();
       "gain_shift":   test_gain_shift();
+      "derivative_span": test_derivative_span();
       "reg_map":      test_reg_map();
       "bus_monitor":  test_bus_monitor();
       "saturation":   test_saturation();
