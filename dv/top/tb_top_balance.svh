@@ -903,6 +903,9 @@ localparam int SenseNoiseLsb = 4;
 task automatic test_avp_noise();
   real load;
   int start_vref;
+  real total_sum;
+  longint unsigned total_count;
+  real mean_offset;
   if (!$value$plusargs("LOAD=%f", load)) load = 60.0;
   begin_test(6_000_000);
   write_setting("load_line.resistance", LoadLineCode);
@@ -913,10 +916,23 @@ task automatic test_avp_noise();
   start_vref = int'(vref);
   vref_moves = 0;
   vref_watch = 1'b1;
-  wait_us(2000);
+  total_sum = 0.0;
+  total_count = 0;
+  repeat (longint'(2000 * ClocksPerUs)) begin
+    @(negedge clk);
+    if (total_valid_seen === 1'b1) begin
+      total_sum += real'(total_seen);
+      total_count++;
+    end
+  end
   vref_watch = 1'b0;
+
+  // Exact offset S R / 320 codes of the mean total, before the floors of v
+  mean_offset = total_count == 0 ? 0.0 : total_sum / total_count * real'(LoadLineCode) / 320.0;
+  note($sformatf("mean sensed total %.3f codes over %0d strobes, exact offset %.3f codes",
+                 total_count == 0 ? 0.0 : total_sum / total_count, total_count, mean_offset));
   note($sformatf(
-       "%.0f A, sense noise +-%0d LSB: vref_o %0d (VID %0d, AVP %0d), %0d moves over 2 ms",
+       "%.4f A, sense noise +-%0d LSB: vref_o %0d (VID %0d, AVP %0d), %0d moves over 2 ms",
        load,
        SenseNoiseLsb,
        vref,
@@ -926,6 +942,7 @@ task automatic test_avp_noise();
        ));
   report_prediction("AVP under noise");
   check(start_vref < int'(cfg_shadow.ref_gen.vid), "no load line applied");
+  check(total_count > 0, "no total strobe over the watch");
   check(vref_moves == 0, $sformatf("vref_o moved %0d times at constant load", vref_moves));
   check(predict_errors == 0, "AVP code off the model");
 endtask
