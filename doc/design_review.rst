@@ -328,10 +328,13 @@ not pass yet. Test names are written as area/test.
        2 ms, and at R = 65 and 60 A, where the offset sits on a half code,
        it moves about 600 times per second.
      - low
-     - None in this release. The hysteresis hides noise only near a code
-       centre, and a wider h would cost target 2 accuracy. The AVP move is
-       slewed by the reference generator.
-     - top/avp_noise (code centre only, README known issues)
+     - The load-line filter shift resets to 9, which leaves 0.046 code of
+       noise on the offset, so the nearer band edge is 5 standard
+       deviations from a mean half a code from the held code. A wider h
+       would have cost target 2 accuracy. The AVP move is slewed by the
+       reference generator.
+     - top/avp_noise (60 A, code centre) and top/avp_noise_half_code
+       (60.3125 A, half a code above), no move of vref_o over 2 ms
    * - J
      - With one phase the default compensator crosses over at 21.5 kHz,
        just above the 10.6 kHz LC resonance, with -10.6 degrees of phase

@@ -49,6 +49,12 @@ Built units
    * - Compensator arithmetic, bit-exact, u and status at the ports
      - compensator/random, compensator/random_seed2, model/update_kinds,
        model/rounding, the scoreboard in every top test
+   * - Derivative over a span of four updates with the reduced derivative
+       shift at one and two active phases, the plain difference at three
+       and more, the history filled by stopped and preload updates and
+       left alone by held ones
+     - compensator/derivative_span, model/derivative_span, the scoreboard
+       in every top test that runs at one or two phases
    * - Output limits, conditional integration, derivative clamp
      - compensator/limits, compensator/saturation,
        compensator/integ_extreme, model/saturation
@@ -183,10 +189,15 @@ Built units
        its zero level plus half its ripple, no STEP at the pins and no
        step or release event counted by the sequencer
      - top/load_sweep (known issue)
-   * - AVP with plus or minus 4 LSB of sense noise on every sample at a
-       constant 60 A: ``vref_o`` does not move over 2 ms, counted from
-       eight load-line filter time constants after the load arrived
-     - top/avp_noise
+   * - AVP with plus or minus 4 LSB of sense noise on every sample, the
+       reset filter shift of 9 and 1 mOhm: ``vref_o`` does not move over
+       2 ms, counted from eight load-line filter time constants after the
+       load arrived. The load is 60 A, an offset at a code centre (96.0
+       codes), and 60.3125 A, whose total of 482.5 current codes puts the
+       exact offset half a code above code 96 after the rise. The test
+       prints the mean sensed total over the 2 ms and the exact offset it
+       gives
+     - top/avp_noise, top/avp_noise_half_code
    * - Without phase management the active count stays at the populated
        count and every phase stays driven through the same sweep
      - top/load_sweep_no_phase_mgmt
@@ -407,7 +418,7 @@ any fault fails the test.
        top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large,
        top/step_grid_4ph_0v6, top/step_grid_4ph_1v2,
        top/step_positions_boot, top/step_from_shed,
-       top/step_from_shed_1ph (known issue for its cut, not for this check)
+       top/step_from_shed_1ph
    * - Rated release to 0 A at 400 A/us, 120 A at eight phases and 60 A at
        four, at 0.6 and 1.2 V, with phase management off, at positions 3,
        7, 11 and 15 after a conversion, with fast mode on and then with
@@ -426,8 +437,8 @@ any fault fails the test.
        setpoint and the means of single switching periods within 16 LSB
        (10 mV) of each other, and the step between the two loads at 400 A/us with no
        fault
-     - top/rated_step_1ph to top/rated_step_8ph (known issues at one to
-       three phases)
+     - top/rated_step_1ph to top/rated_step_8ph (known issue at three
+       phases)
    * - ``u_max`` written so that it reaches the compensator during a STEP,
        and ``u_min`` during a RELEASE, each 48 duty LSB past the duty the
        rail needed before the event. Once a VID move puts the duty the load
@@ -499,8 +510,9 @@ counts come from the 100,000-sample tests.
      - 76.9 % or more from two phases. From one phase every run without
        fast mode trips ``oc_phase`` after 57 to 66 mV, and the cuts against
        that lower bound are 52.8 %, 13.6 % and 23.2 %, with 28.0, 49.6 and
-       51.1 mV of undershoot with fast mode
-     - top/step_from_shed, top/step_from_shed_1ph (known issue)
+       51.1 mV of undershoot with fast mode. These are with the plain
+       difference, and the last table has the four-sample derivative
+     - top/step_from_shed, top/step_from_shed_1ph
    * - Peak current in the recovery, largest case, fast mode on and off
      - none
      - 8 phases, 120 A at 1.2 V: 35.1 A per phase and 138.4 A total on,
@@ -513,8 +525,9 @@ counts come from the 100,000-sample tests.
      - 1 LSB average
      - Averages within 0.06 LSB at every count but three, where a
        per-phase overcurrent latches soon after soft start. Spreads of 26
-       and 21 LSB at one phase, 18 LSB at two, 9 and 12 LSB at four and
-       4.0 to 8.0 LSB at five to eight phases
+       and 21 LSB at one phase and 18 LSB at two with the plain difference
+       (the four-sample derivative is in the last table), 9 and 12 LSB at
+       four and 4.0 to 8.0 LSB at five to eight phases
      - top/rated_step_1ph to top/rated_step_8ph
    * - u at a limit written in a fast mode, longest run against the error
      - 8 updates
@@ -591,6 +604,62 @@ phases and 0.6 V, 4 to 7 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
+
+The figures below were read from the logs of ``python3 dv/run_tests.py
+-j 2 --no-coverage`` runs on the tree with the four-sample derivative at
+one and two active phases and the load-line filter shift of 9. The tests
+that ran were top/rated_step_1ph, top/rated_step_2ph, top/step_from_shed,
+top/step_from_shed_1ph, top/avp_noise, top/avp_noise_half_code,
+top/load_line_0v6_light, top/load_line_0v6_full, top/load_line_1v2_full,
+top/regs_reset, top/steady_state_5a, top/steady_state_120a,
+top/step_grid_8ph_0v6, top/step_grid_4ph_1v2, top/repetitive_steps_0v6
+and top/random_seed1, and every one passed. The rows of the tables above
+were not run again on this tree, apart from the figures that this table
+replaces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 30 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Spread of the per-cycle means at one and two phases, at a quarter
+       of rated and at rated load
+     - 16 LSB (the testbench's)
+     - 8.69 LSB (-4.42 to 4.27) and 7.89 LSB (-4.00 to 3.89) at one
+       phase, 2.71 LSB (-1.33 to 1.38) and 2.18 LSB (-1.10 to 1.08) at
+       two. Averages within 0.012 LSB
+     - top/rated_step_1ph, top/rated_step_2ph
+   * - Undershoot cut, 40 A from two and from one active phase of 8, at
+       positions 0, 6 and 11
+     - 35 %
+     - 74.2 %, 84.6 % and 70.4 % from two phases (16.3, 15.9 and 16.1 mV
+       with fast mode). From one phase every run without fast mode trips
+       ``oc_phase`` after 68.9 to 73.0 mV, and the cuts against that lower
+       bound are 63.2 %, 73.8 % and 73.1 % (25.3, 19.0 and 19.7 mV with
+       fast mode)
+     - top/step_from_shed, top/step_from_shed_1ph
+   * - Moves of ``vref_o`` over 2 ms under sense noise, 1 mOhm
+     - none
+     - 0 at 60 A (mean sensed total 480.04 codes, exact offset 96.01
+       codes) and 0 at 60.3125 A (482.55 codes, 96.51 codes), with the
+       AVP code at 96 in both
+     - top/avp_noise, top/avp_noise_half_code
+   * - Average output minus setpoint over 1,000 cycles (target 2), no
+       load line, 0.8 V
+     - 1 LSB
+     - -0.012 LSB at 5 A, -0.016 LSB at 120 A
+     - top/steady_state_5a, top/steady_state_120a
+   * - Average output minus setpoint minus load line over 1,000 cycles
+       (target 2), 1 mOhm
+     - 1 LSB
+     - -0.011 LSB at 0.6 V and 5 A, -0.037 LSB at 0.6 V and 120 A,
+       +0.006 LSB at 1.2 V and 120 A. The AVP code held still over each
+       window (8, 192 and 192)
+     - top/load_line_0v6_light, top/load_line_0v6_full,
+       top/load_line_1v2_full
 
 Whole block at the top level
 ----------------------------
@@ -972,7 +1041,7 @@ Reference model
 ---------------
 
 The model itself is checked against hand-computed cases before it judges
-the design (model/front_end, model/update_kinds, model/saturation,
+the design (model/front_end, model/update_kinds, model/derivative_span, model/saturation,
 model/rounding, model/coef_bank, model/detector_filter,
 model/detector_predict, model/detector_runs, model/detector_timing,
 model/fast_seq_modes, model/fast_seq_limits, model/fast_seq_populated,

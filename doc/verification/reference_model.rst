@@ -31,7 +31,8 @@ Model classes
    * - ``compensator_model``
      - Runs one update per decimated sample. It picks the update kind in
        the specified order (stopped, held, exit, start, swap, normal) and
-       carries I, O, D_prev, x_prev, u_hold, the previous bank, the
+       carries I, O, D_prev, the sample history X[1] to X[4], u_hold,
+       the previous bank, the
        previous gain shift and the previous u between updates. The gain
        shift g is a register of its own, which ``tick_gain()`` loads from
        the active count in a cycle-start clock. It is called after that
@@ -89,8 +90,17 @@ update with x = 4 after a
 start at ``vref`` 1280, with Kp = 6144, Ki = 1638, Kd = 7680 and
 Kf = 32768, gives P = 98304, dI = 1638, D = 480 (30 duty LSB) and u = 577.
 
-The gain shift scales Kp, Ki and Kd by 2^g and clamps each at 65535,
-while Kf is used as the bank holds it. The scaled Kp also sets the P of a
+The gain shift scales Kp and Ki by 2^g and Kd by 2^g_d, and clamps each
+at 65535, while Kf is used as the bank holds it. The derivative takes dx
+against X[m], with the span m and the derivative shift g_d of the
+specification's table (m = 4 at g = 2 and 3, g_d = 1 at g = 1 and 3). A
+normal update shifts its x into the history one element at a time,
+because a self-referencing assignment pattern gave wrong values in
+Verilator 5.052. Stopped and preload updates fill all four with their x,
+and held updates leave the history alone. For example, with Kd = 256,
+Kf = 0 and a ramp of one code per update after a start at x = 0, D runs
+8, 16, 24, 32, 32 at g = 3 and 4, 8, 12, 16, 16 at g = 2, so it settles at
+4 x 2^g as at g = 0 and 1, only m updates later. The scaled Kp also sets the P of a
 preload, so a swap preload after a count change puts I where the new g
 gives the previous u. A normal update whose loop integrator I - O lies
 past a limit while the bleed moves I towards it sets B and O to 0 and
@@ -478,6 +488,10 @@ a change of the default design does not move them.
        entries, swap with the new bank's P, stopped with and without
        hold, reset, u_hold clamped at both limits, and the order of the
        rules when a hold meets a start
+   * - ``derivative_span``
+     - Span and derivative shift at every active count, the ramp above at
+       every gain shift, a held update that leaves the history alone, the
+       fill on an exit, a swap and a stopped update, reset
    * - ``saturation``
      - Output limits with conditional integration on both sides,
        derivative clamp at both ends with Kd and Kf at 65535

@@ -118,13 +118,13 @@ coverage figures below. `doc/build.rst` gives the breakdown.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.011 LSB at 5 A and -0.020 LSB at 120 A at 0.8 V, +0.006 LSB at 0.6 V and -0.004 LSB at 1.2 V; at every populated count from 1 to 8 at 1/4 and full rated load, 0.051 LSB or less, except three phases (known issue) | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew, top/rated_step_*) |
-| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.050 LSB at 0.6 V and +0.006 LSB at 1.2 V at 120 A, +0.111 LSB at 0.6 V at 5 A. At 1.2 V and 5 A the rail sheds through three phases and faults (known issue) | `make test` (top/load_line_*) |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.012 LSB at 5 A and -0.016 LSB at 120 A at 0.8 V, +0.006 LSB at 0.6 V and -0.004 LSB at 1.2 V; at every populated count from 1 to 8 at 1/4 and full rated load, 0.051 LSB or less, except three phases (known issue) | `make test` (top/steady_state_5a, top/steady_state_120a, top/regs_vid_slew, top/rated_step_*) |
+| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.037 LSB at 0.6 V and +0.006 LSB at 1.2 V at 120 A, -0.011 LSB at 0.6 V at 5 A. At 1.2 V and 5 A the rail sheds through three phases and faults (known issue) | `make test` (top/load_line_*) |
 | Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 218.7 ns at 0.8 V, 208.3 ns at 0.6 V, 205.7 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
 | Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 54.3 % or more at 0.6 V, 55.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
 | Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 61.0 % or more at 0.6 V, 58.7 % or more at 1.2 V. 120 A: 69.5 % and 67.9 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 47.4 % and 54.1 % or more. 60 A: 58.3 % and 58.9 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
-| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 76.9 % or more. From one: 52.8 %, 13.6 % and 23.2 % against a lower bound, because the runs without fast mode trip the per-phase overcurrent (known issue) | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
+| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 70.4 % or more. From one: 63.2 %, 73.8 % and 73.1 % against a lower bound, because the runs without fast mode trip the per-phase overcurrent | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
 | False triggers under ripple and noise, closed loop with shedding on, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 4,097,331 armed samples (below 0.73 per million at 95 %): 2,015,556 at one populated phase and 2,060,413 at eight, in four runs of about one million. Four phases: 0 in 21,362 samples, then the run faulted (known issue) | `make false-triggers`, `make test` (top/false_trigger_*) |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 14.8 dB or more, every closed-loop pole inside radius 0.984 with the ripple canceller bypassed. With it engaged at 3, 5, 6 and 7 phases: 49.7 degrees and 16.2 dB or more, pole radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees (the specification's) | within 0.7 % and 0.2 degree of that model, 2.1 % to 3.3 % from the design model at 3 and 4 phases and 0.3 % or less at 7 and 8. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
@@ -155,15 +155,6 @@ marked `known_issue`, so they run and report but do not fail CI.
   samples, because that run sheds through three phases and faults (the
   item above). The full count is therefore 4.08 million samples at one and eight
   populated phases only. Test: `make false-triggers`.
-- A 40 A step from one active phase of eight cuts the undershoot by only
-  13.6 % and 23.2 % at two of three positions against a lower bound (the
-  runs without fast mode trip the per-phase overcurrent), and the fast
-  response leaves about 50 mV against 15 mV from two active phases. Test:
-  top/step_from_shed_1ph.
-- At one and two populated phases the per-cycle mean of the output spreads
-  over 26 and 18 LSB against the testbench's own limit of 16 LSB, while the
-  average is within 0.051 LSB. Tests: top/rated_step_1ph,
-  top/rated_step_2ph.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). Two follow-on rules were tried
@@ -179,11 +170,6 @@ marked `known_issue`, so they run and report but do not fail CI.
   of 40,000, after two reductions (the shared balance and telemetry
   datapaths and two compensator multipliers instead of five), so `make
   pnr` runs unit by unit.
-- The load-line hysteresis hides sense noise only where the filtered
-  offset sits near a code centre. Half a code away, noise of plus or minus
-  4 codes per phase sample moves `vref_o` up to about 600 times a second
-  (design review row I, shown by calculation). top/avp_noise runs at a
-  code centre only.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion and its formal proof only.
