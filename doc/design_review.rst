@@ -24,7 +24,11 @@ came from the top-level runs of the merged design. Rows AG to AN come from
 one independent review of its fix (the ripple canceller of the DPWM), of
 the balance trims in soft start and of the phase current band, which read
 only the requirements and the changed sections and worked the rules
-through a bit-level copy of the canceller. A covering
+through a bit-level copy of the canceller. Row AO came from the first
+top-level runs of the band. Rows AP to AR come from one independent review
+of the four-sample derivative at one and two phases and of the reset
+load-line filter shift, which read only the requirements and the changed
+sections. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -536,7 +540,16 @@ not pass yet. Test names are written as area/test.
        reference. Clearing the re-entry block on a sample at
        ``step_level`` does not help either, because the step run of the
        detector has not ended and raises no new ``step_event``. The 60 to
-       80 A steps keep one STEP and the linear loop.
+       80 A steps keep one STEP and the linear loop. Four more rules
+       were worked through against the detector's figures in the same
+       plant and none was taken: a smaller margin gives 40 A steps a
+       second STEP, a threshold on d has a 2-count margin against the
+       plus or minus 8 of noise, a follow-on of the size less Q is 6 to 8
+       clocks long, and holding the exit while d stays at the relock level
+       serves 56 A of 80 A and lengthens every 40 A STEP. Nothing at the
+       probe tells an 80 A ramp from a 40 A step. The miss is listed in
+       the README, and the 80 A and 120 A steps at the top level meet
+       target 3.
      - fast_seq/ramp_82a (known issue, the STEP delivers 38.9 A of 80 A)
    * - AA
      - u_hold = 820 and u_max is lowered to 700 during a STEP. The exit
@@ -571,8 +584,9 @@ not pass yet. Test names are written as area/test.
      - The default OV level is 250 (156.25 mV), above the physical bound
        of about 150 mV, and an error code of -256 is still beyond it. The
        specification states the release peaks and the bound.
-     - protection/ov (150 mV held without a fault), top/step_grid_8ph_0v6
-       (not yet run with the new level)
+     - protection/ov (150 mV held without a fault), and the releases at
+       400 A/us of top/release_rated_* (measured 142.4 mV at 0.6 V and
+       eight phases with fast mode on, 148.2 mV with it off, no fault)
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
        populated. An add uses the total snapshotted one switching cycle
@@ -610,15 +624,19 @@ not pass yet. Test names are written as area/test.
        ripple phase and the offset does not arise. Five, six and seven
        phases are exposed in the same way, with less gain shift.
      - high
-     - None in this release. A private copy that fed every channel the u
-       of one sampling point removed the circulating current, but it adds
-       up to one cycle of delay for the later phases and changes the DPWM
-       specification. Faster balance gains alone still peaked near 40 A in
-       a behavioural estimate. The fix is open and the affected tests are
-       known issues.
-     - current_balance/share_counts (the trims are as specified),
-       top/rated_step_3ph, top/balance_long_run_n3, top/load_sweep,
-       top/false_trigger_4ph, top/step_during_slew_shed (known issues)
+     - The DPWM removes the aliased pattern with a ripple canceller at
+       three, five, six and seven phases. It keeps a slow estimate of u
+       for each of the eight update slots of the carrier and subtracts
+       from each new u its slot's deviation from the mean of the eight,
+       with no added clock. Feeding every channel the u of one sampling
+       point was rejected because it adds up to one cycle of delay for the
+       later phases (phase margin 37.6 to 40.2 degrees), and a smaller
+       derivative gain at three phases left 19.3 degrees. Rows AG to AN
+       review the fix.
+     - dpwm/ripple_* (unit), model/canceller, the top-level pulse check
+       through the canceller model, top/rated_step_3ph,
+       top/balance_long_run_n3, top/load_sweep, top/load_line_1v2_light,
+       top/steady_state_5ph_*, top/steady_state_7ph_*
    * - AG
      - The band's settling windows hide the row AF fault. With duty
        offsets of 10 to 20 LSB between phases, a phase at a 15 A share
@@ -716,3 +734,53 @@ not pass yet. Test names are written as area/test.
        the master carrier cycle with the active count of that cycle.
      - dpwm unit tests and the top-level canceller model in the pulse
        check
+   * - AO
+     - The first band applied in every steady cycle of ON, also after a
+       load step without fast mode, and the 20 A bound applied after every
+       count change and fast mode. The step grids without fast mode left
+       one phase 10.0 to 13.9 A from the mean while the linear loop took
+       up the step, two phases added to two during a 40 A step sat 20 to
+       22 A above the mean of five, and repetitive steps at 1 MHz reached
+       29.9 A. None of these is a fault of sharing.
+     - medium
+     - The band holds at steady load only (not within 384 cycles of a load
+       change), and the 20 A bound holds in soft start and after switch-on
+       and drops, where a circulating current has no other cause. An
+       undeclared overcurrent latch fails the band in every case.
+     - the phase current band in top/step_grid_*, top/repetitive_steps_*,
+       top/step_from_shed
+   * - AP
+     - At one phase a phase takes u once in eight updates, so derivative
+       noise folds down from every multiple of 750 kHz, and a span of four
+       has zeros only at the multiples of 1.5 MHz. The folded noise falls
+       by about 2.7 times at the default Kf, not to zero, and the text
+       claimed the span keeps the noise out.
+     - medium
+     - The text states the partial cut at one phase and the measured
+       spread (8.7 LSB at 3.75 A against 26 before).
+     - top/rated_step_1ph (spread within 16 LSB)
+   * - AQ
+     - The specification gave only C(z) with Kd (1 - z^-1), while at gain
+       shifts 2 and 3 the fixed-point derivative is 2^g_d Kd (1 - z^-4) /
+       (1 - Kf z^-1). Checked against C(z) times 2^g, target 1 would fail
+       at one and two phases (9 degrees more lag at 100 kHz, no gain at
+       1.5 MHz).
+     - medium
+     - The specification states C_g(z) for every gain shift, target 1 is
+       measured at g = 0, and the margins use C_g.
+     - compensator/freq_response (g = 0), compensator/default_design
+       (margins with C_g at every count)
+   * - AR
+     - The load line's stillness at f = 9 holds only at the reset
+       resistance. The noise of the filtered offset grows with R, and with
+       the mean 0.45 code from the held code the offset moves 2.4 times a
+       second at R = 129 and 76 times at R = 193. "Still at every offset"
+       was also too strong where the held code came to rest 0.5 to 0.75
+       code from the mean.
+     - medium
+     - The specification states the stillness at R = 64, the filter shift
+       a larger resistance needs (11 up to 192, 12 up to 255) with the
+       floor bias at 12 and above, the one late move after a load change,
+       and that target 2 with the load line is judged against the AVP
+       offset in force.
+     - top/avp_noise, top/avp_noise_half_code, top/load_line_*
