@@ -215,13 +215,27 @@ samples at mid on-time.
 
 No cause latched in any of these cases, with fast mode on or off. The
 total stays at least 20 A under its level everywhere. The per-phase peaks
-are another matter. STEP starts and ends with the phases at different
-points of their carriers, so the surplus does not split evenly, and at
+of the table are peaks of the inductor current with its ripple, and at
 1.2 V one phase passes 31.25 A with fast mode on (34.6 A at eight phases,
-36.1 A at four) while the mean stays near 17 A. Those phases are past the
-level for fewer than six samples in a row, because ``oc_phase`` did not
-latch. The grids do not report the longest run, so how much of the
-debounce is left is not measured.
+36.1 A at four) while the mean stays near 17 A. The sense does not see
+those peaks, because it takes each phase at mid on-time, where the
+current is at its cycle mean.
+
+The rule for the sense is stricter. In the recovery of every rated step
+with fast mode on (the step grids at four and eight phases, 0.6 and
+1.2 V, every position, and the steps from one and two active phases), no
+sensed sample of any phase reaches the per-phase level, so no rated step
+depends on the debounce. The cycle mean of a phase in the recovery is its
+share of the new load (15 A at rated load), its share of the surplus that
+sizes the STEP to end with (about 8.5 A in all at 120 A, so 1 A a phase at
+eight phases), and the extra on-time that STEP gives the phases whose own
+on-window it does not overlap (at most one on-window, about 9.5 A at 1.2 V
+and 120 A). From phases that share equally that is at most about 25.5 A
+(code 204), and a phase that carried more than the mean before the step
+carries that excess on top, which the phase current band of the balance
+limits at steady load. The step tests assert the rule and print the
+largest sample of each test. The largest is 222 (27.75 A) in
+``top/step_grid_8ph_1v2_large``, and no other grid passes 189.
 
 We cannot buy headroom with the level, because the sense saturates at 255
 (31.875 A) and a level of 255 would turn the check off. At 250 a saturated
@@ -242,11 +256,9 @@ That an overload past the levels still latches is shown at the unit by
 ``protection/oc_total`` and ``protection/ov`` (the second sample of -251),
 and through the pins by ``top/prot_oc_phase`` and ``top/prot_oc_total``.
 
-The rule is not met everywhere yet. A step from phases that the phase
-manager has shed latches UV from two active phases and OV from one
-(``top/step_from_shed`` and ``top/step_from_shed_1ph``, known issues), and
-``top/rated_step_1ph`` to ``top/rated_step_4ph`` are known issues for
-reasons outside protection.
+A step from phases that the phase manager has shed is judged the same way
+(``top/step_from_shed`` and ``top/step_from_shed_1ph``), and the largest
+sample there is 143 (17.9 A).
 
 Release overshoot
 ~~~~~~~~~~~~~~~~~
