@@ -34,13 +34,15 @@ rst_ni      ->|                                                              |
   boundary. Preloads at start, fast-mode exit and bank swap hand the loop
   over without a bump. u follows its sample by 9 clocks, and two shared
   multipliers serve the five products of an update.
-- Loop gain scaled with the active phase count by a power of two (Kp, Ki
-  and Kd times 8, 4, 2 or 1 for one, two, three or four, and five to eight
-  phases), handed over with a preload. The default compensator is designed
-  from the reference plant and keeps a phase margin of 49.1 degrees and a
-  gain margin of 14.8 dB or more at every active and populated count, 0.6
-  and 1.2 V, no load and rated load (`make test`,
-  compensator/default_design).
+- Loop gain scaled with the active phase count by a power of two (times
+  8, 4, 2 or 1 for one, two, three or four, and five to eight phases),
+  handed over with a preload. At one and two phases the derivative is taken
+  over four updates and keeps only the rest of the shift, so ADC noise does
+  not fold into the duty where a phase latches u once in eight or four
+  updates. The default compensator is designed from the reference plant
+  and keeps a phase margin of 49.1 degrees and a gain margin of 12.9 dB or
+  more at every active and populated count, 0.6 and 1.2 V, no load and
+  rated load (`make test`, compensator/default_design).
 - Load-step detector on every raw sample: the predicted error response to
   reference motion is removed, and a moving-average difference d = S_M[n] -
   S_M[n-D] with exact integer sums feeds separate step and release
@@ -54,7 +56,8 @@ rst_ni      ->|                                                              |
 - Current balance with exact zero-sum share errors N I_k - sum(I), mean
   removal, rounded trims and a trim limit, computed by one datapath shared
   over the phases once per switching cycle, and a load line that turns the
-  filtered total current into the AVP offset.
+  filtered total current into the AVP offset, filtered enough at reset
+  that sense noise does not move the reference.
 - Phase management that sheds phases at light load down to a settable
   floor (`PH_MIN_ACTIVE`, default one phase), adds at one cycle start every
   phase that the load needs, and steers a leaving phase's current to zero
@@ -73,7 +76,12 @@ rst_ni      ->|                                                              |
 - Eight-channel DPWM: 512-count carrier, interleave offsets for one to eight
   phases, 4-bit dither over 16 cycles for 13-bit duty, clamping after the
   dither, minimum on and off times on every pulse, offset changes without a
-  skipped or doubled pulse, and fault and fast-mode overrides.
+  skipped or doubled pulse, and fault and fast-mode overrides. A ripple
+  canceller keeps a slow estimate of u for each of the eight update slots
+  of the carrier and removes each slot's deviation from their mean at
+  three, five, six and seven phases, where the phases sample u at
+  different points of the aliased output ripple, so every phase gets the
+  same average duty at every count.
 - I2C target (7-bit address from a strap, 8-bit register pointer, 16-bit
   registers, auto-increment, repeated START, clock stretching, 50 ns spike
   filter, up to 1 MHz) and a register file that reaches every setting,
