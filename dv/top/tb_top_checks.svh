@@ -521,6 +521,7 @@ endtask
 
 // Optional trace of the plant, +TRACE=<clocks between lines>
 int trace_every = 0;
+int phase_sampled_duty[NumPhases];
 int trace_file = 0;
 
 initial begin
@@ -529,7 +530,7 @@ initial begin
     if (!$value$plusargs("OUTDIR=%s", dir)) dir = ".";
     trace_file = $fopen({dir, "/trace.txt"}, "w");
     $fdisplay(trace_file,
-              "clock vref vout_mv i_total i_load oe pwm state fault active duty then il trim per phase");
+              "clock vref vout_mv i_total i_load oe pwm state fault active dropping duty then il trim sampled per phase");
   end
 end
 
@@ -538,11 +539,11 @@ always @(negedge clk) begin
   if (trace_file != 0 && clock_count % trace_every == 0) begin
     phases = "";
     for (int k = 0; k < NumPhases; k++)
-      phases = {phases, $sformatf(" %.2f %0d", u_plant.il[k],
-                                  int'(u_dut.u_current_balance.trims_o[k]))};
+      phases = {phases, $sformatf(" %.2f %0d %0d", u_plant.il[k],
+                                  int'(u_dut.u_current_balance.trims_o[k]), phase_sampled_duty[k])};
     $fdisplay(
         trace_file,
-        "%0d %0d %.3f %.2f %.2f %b %b %0d %b %0d %0d%s",
+        "%0d %0d %.3f %.2f %.2f %b %b %0d %b %0d %b %0d%s",
         clock_count,
         vref,
         u_plant.vout * 1e3,
@@ -553,6 +554,7 @@ always @(negedge clk) begin
         seq_status.state,
         fault,
         u_dut.u_dpwm.active_count_i,
+        u_dut.u_current_balance.dropping_i,
         duty,
         phases
     );
@@ -735,6 +737,7 @@ always @(negedge clk) begin
         // five clocks before the pin rises here
         sampled_duty = trimmed_duty(duty_before(clock_count - 4),
                                     trim_history[(clock_count-5)%TrimHistory][k]);
+        phase_sampled_duty[k] = sampled_duty;
         if (dpwm_strict) begin
           cycle_expect_a[k] = pulse_count(sampled_duty, int'(cycle), 0);
           cycle_expect_b[k] = cycle_expect_a[k];
