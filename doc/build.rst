@@ -208,35 +208,93 @@ the unit and model areas is built with coverage. An area whose
 ``tests.txt`` tags any test ``coverage`` (today only ``dv/top``) builds only
 the tagged tests with coverage, in a build of their own for each parameter
 set (``build/tests/top/default_coverage/`` next to
-``build/tests/top/default/``), and the other tests without it. A tagged test
+``build/tests/top/default/``), and the other tests without it. A parameter
+set whose tests are all tagged has no plain build. A tagged test
 runs once, in its coverage build, and is checked there like any other. The
-mutant copies are built without coverage. ``--no-coverage`` builds the
-working tree without it too, and no data files are written then. The
-runner then compiles the precompiled headers, each object file and the
-link as separate jobs, through the makefile Verilator wrote.
+mutant copies are built the same way. ``--no-coverage`` builds without
+coverage, and no data files are written then.
 
-In ``dv/unit/phase_mgr`` a C++ file over 4 MB is compiled at ``-O0`` and
-without the precompiled header (whose flags must match), while every other
-file keeps Verilator's ``-Os``. The testbench starts one process per test
-group, and Verilator writes each group to its own file of up to 9 MB. Those
-processes run once per test, and the optimizer spends minutes on them for
-no gain. In the coverage build the 8.7 MB file of one group compiled in 62
-CPU seconds at ``-O0``, while the files of 3.4 to 3.9 MB took 64 to 81
-CPU seconds each at ``-Os``, and one of them took 12 at ``-O0``. The rule is kept to that
-area because it does not pay everywhere. The 10 MB file of
-``tb_i2c_target`` compiles in about a fifth of the time at ``-O0``, but its
-bus tasks run all the time and its tests take 2.5 to 5 times longer.
+The runner then compiles the precompiled headers, the object files and the
+link as separate jobs, through the makefile Verilator wrote. Files under
+100 kB (the model classes, the symbol table, ``main`` and the like) spend
+most of their compile time starting the compiler and loading the header, so
+the small files of each kind (fast and slow) are compiled as one file that
+includes them (``V<top>__Grouped_fast.cpp`` and ``V<top>__Grouped_slow.cpp``
+in the build folder). In the default top-level build the 34 small files
+took 17.3 CPU seconds one by one and 3.3 in two groups.
+
+The generated code of ``dv/top`` and ``dv/unit/i2c_target`` is compiled at
+``-O1``, and that of every other area at ``-O0`` (``OPT_FAST``, one level
+for every fast file of a build, so that the precompiled header matches).
+Verilator's own default is ``-Os``. The files that run once (``OPT_SLOW``)
+stay at ``-O0`` and Verilator's run-time library at ``-Os``. The figures
+below were measured one file at a time, or one area at a time with ``-j 2``,
+on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build and tests
+     - ``-Os``
+     - ``-O1``
+     - ``-O0`` or ``-O2``
+   * - default top-level build, compile of every file
+     - 195 s
+     - 150 s
+     - 293 s at ``-O2``
+   * - ``regs_write_read``, ``balance_share_30a`` and
+       ``random_whole_seed12`` on that build
+     - 159 s
+     - 146 s
+     - 133 s at ``-O2``
+   * - 11 unit and model areas without ``phase_mgr`` and ``i2c_target``,
+       compile of the fast files
+     -
+     - 335 s
+     - 141 s at ``-O0``
+   * - their tests
+     -
+     - 109 s
+     - 179 s at ``-O0``
+   * - ``phase_mgr`` build and tests
+     - 306 s and 2 s
+     -
+     - 85 s and 4 s at ``-O0``
+   * - ``i2c_target`` tests
+     - 460 s
+     - 417 s
+     - 1,124 s at ``-O0``
+
+At the top level ``-O1`` is quicker both to compile and to run than
+``-Os``, and ``-O2`` gains less at run time than it costs to compile. The
+unit and model tests take seconds, so there the compile time decides, and
+``-O0`` also makes the files that a mutant changes cheaper to rebuild. The
+``phase_mgr`` testbench starts one process per test group, and Verilator
+writes each group to a file of up to 9 MB that runs once per test. The I2C
+target is the exception among the units, because its bus tasks run all the
+time. Neither Verilator nor its makefile notices a change of these options,
+so the runner keeps them in ``compile_options.txt`` in the build folder and
+deletes the objects when they differ.
 
 Every compile goes through ccache (``OBJCACHE=ccache`` in Verilator's
 makefile) when the command is found, and ``.ci/run`` installs it where it
 is missing. Its cache is ``build/ccache/`` (``CCACHE_DIR``), so a fresh
 clone starts empty and the home folder is not used. Verilator's run-time
-library (``verilated.o`` and its companions, about 17 CPU seconds) is then
-compiled once and taken from the cache in every other build. A rerun of an
-unchanged tree and the mutant copies, which share most files with the
-unchanged testbench, compile only what changed. In a run of the five
-``bvr_protection`` mutants with their baselines, 31 of 54 compiles came from
-the cache.
+library (``verilated.o`` and its companions, about 13 CPU seconds) is
+compiled once for the plain builds and once for the coverage builds and
+taken from the cache in every other build. A rerun of an unchanged tree
+compiles only what changed.
+
+A mutant copy compiles only the one to three files that its mutant
+changes, and takes the rest from the cache. For that, each copy's build
+waits until the unchanged build of the same area and parameters (in the
+working tree, or in the baseline copy of ``make mutants``) has compiled its
+objects. Without the wait the copies of an area compiled at the same time
+as the unchanged build and found nothing in the cache. In the last run
+before this rule only 29 % of the compiles were cache hits, and the builds
+of the 51 mutant copies took 1,842 CPU seconds. After it, in a run of nine
+mutants and their baselines, each copy took 3 to 12 CPU seconds to build.
 
 Every Verilator run, compile, link and test is one job, and at most ``-j``
 jobs run at once. The next job is always the one with the longest estimated
@@ -358,7 +416,11 @@ Every test named in the table also runs on an unchanged copy of its area
 mutants errors. With ``--with-tests`` the whole test suite runs in the
 working tree instead and its results serve as the baselines. All copies go
 into one queue, so the mutants of a large testbench start first and small
-ones fill the gaps. A finished copy keeps only its logs.
+ones fill the gaps. A copy is built like the working tree, coverage
+included, and takes every file that its mutant does not change from the
+cache (see Tests). Once a test has killed a mutant, the tests of its copy
+that have not started are called off, and a build of the copy whose tests
+are all called off is skipped. A finished copy keeps only its logs.
 
 .. list-table::
    :header-rows: 1
@@ -378,8 +440,9 @@ ones fill the gaps. A finished copy keeps only its logs.
    * - waived
      - survived, with a reason in the table
    * - error
-     - the mutant does not build, its line has moved, no test ran, or a test
-       hit the wall-clock time-out
+     - the mutant does not build, its line has moved, no test ran, a test
+       hit the wall-clock time-out, or a test passed without writing its
+       coverage data
 
 The run fails on any survivor without a waiver and on any error.
 
@@ -398,7 +461,10 @@ and one ``random`` test of each shipped build, two register tests
 tests ``regs_write_read`` and ``regs_refused`` run without coverage, because
 with it they took 14 and 9 minutes, and the register and I2C cover points
 are bound into the units and hit in ``regfile`` and ``i2c_target`` unit
-tests as well. Each test of a coverage
+tests as well. The untagged tests of the three other shipped builds keep
+their plain builds. With coverage those six tests took 460 CPU seconds
+against 114 without, more than the three plain builds (about 110 CPU
+seconds each) that they would save. Each test of a coverage
 build writes its counts to ``build/tests/out/<area>/<test>/coverage.dat``.
 Verilator writes that file only at ``$finish``, so a test that stops on a
 failed check leaves none.

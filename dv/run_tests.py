@@ -11,6 +11,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
 import threading
 import time
 import zlib
@@ -39,15 +40,19 @@ RESULT_FILE = "result.txt"
 DEFAULT_TIMEOUT = 600
 BUILD_TIMEOUT = 2400
 RESULT_LINE = re.compile(r"TEST (PASSED|FAILED)")
+NO_DATA = "no coverage data in"
 
-# In these areas a C++ file this large is one long test process that runs
-# once, and the optimizer takes minutes on it for no gain at run time. It is
-# compiled with LARGE_SOURCE_OPT and without the precompiled header, whose
-# flags must match. The I2C target's large file is left out on purpose: its
-# bus tasks run all the time and its tests take about 2.5 times longer at -O0.
-LARGE_SOURCE_AREAS = ("phase_mgr",)
-LARGE_SOURCE_BYTES = 4_000_000
-LARGE_SOURCE_OPT = "-O0"
+# Optimization of the generated C++ (OPT_FAST), the same for every file of a
+# build so that the precompiled header matches. The unit and model tests take
+# seconds, so their testbenches compile at -O0. The top level and the I2C
+# target, whose tests run for minutes, compile at -O1, which is both quicker
+# to compile and quicker to run than Verilator's -Os. The files that run once
+# (OPT_SLOW) stay at -O0 and Verilator's own library at its -Os.
+FAST_OPT = "-O0"
+AREA_FAST_OPT = {"top": "-O1", "i2c_target": "-O1"}
+# Files below this size spend most of their compile time starting up, so the
+# small files of each kind (fast or slow) are compiled together as one
+GROUP_BYTES = 100_000
 
 # Rough cost figures that only set the order of the work
 COMPILE_SECONDS_PER_MB = 30.0
@@ -66,11 +71,14 @@ class Build:
     coverage: bool = False
     ok: bool = False
     reason: str = ""
-    objects: list = field(default_factory=list)
-    fast_objects: set = field(default_factory=set)
+    objects: dict = field(default_factory=dict)
+    variables: list = field(default_factory=list)
     waiting: int = 0
     tail: float = 0.0
     tests_left: int = 0
+    # A build of the same code, whose compiles this one takes from the cache
+    leader: object = field(default=None, repr=False, compare=False)
+    followers: list = field(default_factory=list, repr=False, compare=False)
 
 
 @dataclass
@@ -189,13 +197,21 @@ class Usage:
 
 
 USAGE = Usage()
+LOG_LOCK = threading.Lock()
 
 
 def run_logged(command, log, cwd, timeout, mode="a", kind="build"):
-    """Run a command in its own process group, return (exit code or None on time-out)."""
-    with open(log, mode) as out:
-        out.write("$ " + " ".join(str(c) for c in command) + "\n")
-        out.flush()
+    """Run a command in its own process group, return (exit code or None on time-out).
+
+    The steps of one build run at once, so a build step writes to a file of its
+    own, which is added to the log in one piece with its command and times.
+    """
+    header = "$ " + " ".join(str(c) for c in command) + "\n"
+    buffered = kind == "build"
+    with tempfile.TemporaryFile("w+", errors="replace") if buffered else open(log, mode) as out:
+        if not buffered:
+            out.write(header)
+            out.flush()
         process = subprocess.Popen(
             [str(c) for c in command],
             cwd=cwd,
@@ -219,14 +235,19 @@ def run_logged(command, log, cwd, timeout, mode="a", kind="build"):
         timer.cancel()
         process.returncode = os.waitstatus_to_exitcode(status)
         USAGE.add(kind, rusage)
-        out.write(
+        footer = (
             f"exit {process.returncode}, {rusage.ru_utime + rusage.ru_stime:.1f} s CPU, "
             f"{time.monotonic() - started:.1f} s wall-clock time\n"
         )
         if expired.is_set():
-            out.write(f"\nkilled after {timeout} s wall-clock time-out\n")
-            return None
-        return process.returncode
+            footer += f"\nkilled after {timeout} s wall-clock time-out\n"
+        if buffered:
+            out.seek(0)
+            with LOG_LOCK, open(log, mode) as shared:
+                shared.write(header + out.read() + footer)
+        else:
+            out.write(footer)
+        return None if expired.is_set() else process.returncode
 
 
 class Scheduler:
@@ -286,6 +307,27 @@ def make_variables(directory, top, names):
     return dict(zip(names, values))
 
 
+def group_small_files(directory, top, variables):
+    """Make variables that compile the small files of each kind as one file,
+    which includes them, and the size of the sources of every object."""
+    overrides, objects = [], {}
+    for kind in ("fast", "slow"):
+        names = variables[f"VM_CLASSES_{kind.upper()}"].split()
+        names += variables[f"VM_SUPPORT_{kind.upper()}"].split()
+        sizes = {name: (directory / f"{name}.cpp").stat().st_size for name in names}
+        small = [name for name in names if sizes[name] < GROUP_BYTES]
+        if len(small) > 1:
+            group = f"V{top}__Grouped_{kind}"
+            (directory / f"{group}.cpp").write_text(
+                "".join(f'#include "{name}.cpp"\n' for name in small)
+            )
+            names = [name for name in names if name not in small] + [group]
+            sizes[group] = sum(sizes[name] for name in small)
+        overrides += [f"VM_CLASSES_{kind.upper()}={' '.join(names)}", f"VM_SUPPORT_{kind.upper()}="]
+        objects.update({f"{name}.o": (kind, sizes[name]) for name in names})
+    return overrides, objects
+
+
 def use_ccache(directory):
     """Make variables that send every compile through ccache, when it is there.
 
@@ -304,7 +346,7 @@ class Runner:
     link) and tests, all from one queue, so that no more than the given number
     of compilers and simulators run at once and the largest files go first."""
 
-    def __init__(self, tests, builds, jobs, objcache, quiet=None, finished=None):
+    def __init__(self, tests, builds, jobs, objcache, quiet=None, finished=None, cancel=None):
         self.tests = tests
         self.builds = builds
         self.objcache = objcache
@@ -312,19 +354,33 @@ class Runner:
         self.print_lock = threading.Lock()
         self.quiet = quiet or (lambda test: False)
         self.finished = finished
+        self.cancel = cancel or (lambda test: False)
 
     def run(self):
         # A test that does not finish in this run must not leave the files of an earlier one
         for test in self.tests:
             for name in (RESULT_FILE, COVERAGE_FILE):
                 (test.outdir / name).unlink(missing_ok=True)
+
+        # A build with a leader in this run starts once the leader's objects are
+        # in the cache, so that it compiles only the files that differ
+        present = {id(build) for build in self.builds}
         for build in self.builds:
             members = self.members(build)
             build.tests_left = len(members)
             build.tail = max(test_estimate(test) for test in members)
-            self.scheduler.submit(1e8 + build.tail, self.verilate, build)
+            if build.leader is not None and id(build.leader) in present:
+                build.leader.followers.append(build)
+            else:
+                self.scheduler.submit(1e8 + build.tail, self.verilate, build)
         self.scheduler.run()
         return self.scheduler.errors
+
+    def release(self, build):
+        with self.scheduler.condition:
+            followers, build.followers = build.followers, []
+        for follower in followers:
+            self.scheduler.submit(1e8 + follower.tail, self.verilate, follower)
 
     def members(self, build):
         return [test for test in self.tests if test.build is build]
@@ -342,6 +398,7 @@ class Runner:
             test.status, test.reason = "fail", reason
             write_result(test)
             self.show(test)
+        self.release(build)
         if self.finished:
             self.finished(build)
 
@@ -360,13 +417,25 @@ class Runner:
             return False
         return True
 
-    def make(self, build, *targets, variables=()):
+    def options(self, build):
+        optimization = AREA_FAST_OPT.get(build.area, FAST_OPT)
+        return [*self.objcache, f"OPT_FAST={optimization}", *build.variables]
+
+    def make(self, build, *targets):
         return [
-            "make", "--no-print-directory", "-C", build.directory,
-            "-f", f"V{build.top}.mk", *self.objcache, *variables, *targets,
+            "make", "--no-print-directory", "-C", build.directory, "-f", f"V{build.top}.mk",
+            *self.options(build), *targets,
         ]
 
     def verilate(self, build):
+        # Nothing to build when every test of it is called off
+        members = self.members(build)
+        if all(self.cancel(test) for test in members):
+            for test in members:
+                self.skip(test)
+            if self.finished:
+                self.finished(build)
+            return
         build.directory.mkdir(parents=True, exist_ok=True)
         (build.directory / "build.log").write_text("")
         tb_list = (build.folder / "tb.f").relative_to(build.root)
@@ -377,18 +446,24 @@ class Runner:
         if not self.step(build, command, "verilator"):
             return
 
-        names = ["VK_OBJS", "VK_OBJS_FAST", "VK_OBJS_SLOW", "VK_PCH_H"]
+        names = [f"VM_{group}_{kind}" for group in ("CLASSES", "SUPPORT") for kind in ("FAST", "SLOW")]
         try:
-            variables = make_variables(build.directory, build.top, names)
+            variables = make_variables(build.directory, build.top, names + ["VK_PCH_H"])
+            build.variables, build.objects = group_small_files(build.directory, build.top, variables)
         except (OSError, subprocess.CalledProcessError) as error:
             self.fail_build(build, f"cannot read the generated makefile: {error}")
             return
-        build.objects = variables["VK_OBJS"].split()
-        build.fast_objects = set(variables["VK_OBJS_FAST"].split())
-        headers = []
-        for kind in ("FAST", "SLOW"):
-            if set(build.objects) & set(variables[f"VK_OBJS_{kind}"].split()):
-                headers.append(f"{variables['VK_PCH_H']}.{kind.lower()}.gch")
+        # Neither Verilator nor the makefile sees a change of the compile
+        # options, so the objects of other options are deleted
+        options = build.directory / "compile_options.txt"
+        wanted = " ".join(self.options(build)) + "\n"
+        if not options.is_file() or options.read_text() != wanted:
+            for pattern in ("*.o", "*.gch", "*.a", "sim"):
+                for path in build.directory.glob(pattern):
+                    path.unlink()
+            options.write_text(wanted)
+        kinds = {kind for kind, _ in build.objects.values()}
+        headers = [f"{variables['VK_PCH_H']}.{kind}.gch" for kind in ("fast", "slow") if kind in kinds]
 
         # Headers first, then the objects, largest first
         build.waiting = len(headers)
@@ -397,8 +472,8 @@ class Runner:
         for header in headers:
             self.scheduler.submit(1e7 + build.tail, self.compile_header, build, header)
 
-    def compile(self, build, target, variables=()):
-        return self.step(build, self.make(build, target, variables=variables), f"compile of {target}")
+    def compile(self, build, target):
+        return self.step(build, self.make(build, target), f"compile of {target}")
 
     def compile_header(self, build, header):
         if build.reason:
@@ -412,34 +487,28 @@ class Runner:
             self.queue_objects(build)
 
     def queue_objects(self, build):
-        sources = {path.name: path.stat().st_size for path in build.directory.glob("*.cpp")}
         jobs = []
-        for target in build.objects:
-            size = sources.get(target[:-2] + ".cpp", sum(sources.values()))
-            variables = []
-            large = size > LARGE_SOURCE_BYTES and build.area in LARGE_SOURCE_AREAS
-            if large and target in build.fast_objects:
-                variables = [f"OPT_FAST={LARGE_SOURCE_OPT}", "VK_PCH_I_FAST="]
-                size /= 4
-            jobs.append((size / 1e6 * COMPILE_SECONDS_PER_MB, target, variables))
+        for target, (_, size) in build.objects.items():
+            jobs.append((size / 1e6 * COMPILE_SECONDS_PER_MB, target))
 
         # Every object of a build shares the priority of its largest one, so
         # the small files do not wait behind tests once the large one is done
-        longest = max((seconds for seconds, _, _ in jobs), default=0.0)
+        longest = max((seconds for seconds, _ in jobs), default=0.0)
         build.waiting = len(jobs)
-        for seconds, target, variables in jobs:
+        for seconds, target in jobs:
             priority = longest + build.tail + seconds / 1000
-            self.scheduler.submit(priority, self.compile_object, build, target, variables)
+            self.scheduler.submit(priority, self.compile_object, build, target)
 
-    def compile_object(self, build, target, variables):
+    def compile_object(self, build, target):
         if build.reason:
             return
-        if not self.compile(build, target, variables):
+        if not self.compile(build, target):
             return
         with self.scheduler.condition:
             build.waiting -= 1
             last = build.waiting == 0
         if last:
+            self.release(build)
             self.scheduler.submit(1e7 + build.tail, self.link, build)
 
     def link(self, build):
@@ -450,10 +519,16 @@ class Runner:
         for test in self.members(build):
             self.scheduler.submit(test_estimate(test), self.test, test)
 
+    def skip(self, test):
+        test.status, test.reason = "skipped", "called off"
+
     def test(self, test):
-        do_test(test.build.root, test)
-        write_result(test)
-        self.show(test)
+        if self.cancel(test):
+            self.skip(test)
+        else:
+            do_test(test.build.root, test)
+            write_result(test)
+            self.show(test)
         with self.scheduler.condition:
             test.build.tests_left -= 1
             last = test.build.tests_left == 0
@@ -509,7 +584,7 @@ def run_test(root, test):
     elif code != 0:
         test.status, test.reason = "fail", f"TEST PASSED printed but exit code {code}"
     elif test.build.coverage and not data.is_file():
-        test.status, test.reason = "fail", f"no coverage data in {data.relative_to(root)}"
+        test.status, test.reason = "fail", f"{NO_DATA} {data.relative_to(root)}"
     else:
         test.status = "pass"
 

@@ -71,7 +71,7 @@ def copy_tree(target):
     shutil.copytree(ROOT / "include", target / "include", ignore=ignore)
 
 
-def suite(copy, pattern, errors=None, coverage=False):
+def suite(copy, pattern, errors=None, coverage=True):
     """Builds and tests of a copy whose names match the pattern."""
     builds, tests = run_tests.parse_tests(copy, [] if errors is None else errors, coverage)
     regex = re.compile(pattern)
@@ -83,13 +83,18 @@ def suite(copy, pattern, errors=None, coverage=False):
 
 
 def results(tests, pattern):
-    """{name: result} of the tests that match the pattern, known issues left out."""
+    """{name: result} of the tests that match the pattern and ran, known issues left out."""
     regex = re.compile(pattern)
     return {
         name: result
         for name, result in run_tests.results_of(tests).items()
-        if regex.search(name) and not result["known_issue"]
+        if regex.search(name) and not result["known_issue"] and result["status"] != "skipped"
     }
+
+
+def no_data(result):
+    """A test that passed its checks and failed only for a missing coverage data file."""
+    return result["reason"].startswith(run_tests.NO_DATA)
 
 
 def prune_copy(build):
@@ -156,12 +161,17 @@ def judge(row, copy, found, proofs):
         return "error", f"no test of {row['test']} ran"
     if not all(result["build_ok"] for result in found.values()):
         return "error", "mutant does not build"
-    caught = [n for n, r in found.items() if r["status"] != "pass" and not r["timed_out"]]
+    caught = [
+        n for n, r in found.items() if r["status"] != "pass" and not r["timed_out"] and not no_data(r)
+    ]
     if caught:
         return "killed", caught[0]
     timed_out = [n for n, r in found.items() if r["timed_out"]]
     if timed_out:
         return "error", f"wall-clock time-out in {timed_out[0]}"
+    unjudged = [n for n, r in found.items() if no_data(r)]
+    if unjudged:
+        return "error", f"{unjudged[0]} passed without its coverage data"
     if row["waiver"].startswith(EQUIVALENT):
         proof = proofs[row["id"]] if row["id"] in proofs else prove_equivalent(row, copy)
         if proof:
@@ -227,8 +237,7 @@ def main():
     catching = sorted({row["test"] for row in selected})
     suite_errors = []
     if args.with_tests:
-        # Only the working tree's builds collect coverage, the copies run plain
-        root_builds, root_tests = suite(ROOT, "", suite_errors, coverage=True)
+        root_builds, root_tests = suite(ROOT, "", suite_errors)
         for error in suite_errors:
             print(f"ERROR {error}")
         if not root_tests:
@@ -261,9 +270,36 @@ def main():
         tests += suite_tests
         mutant_tests[row["id"]] = suite_tests
 
+    # The copies are built like the working tree, coverage included, and each
+    # waits for the unchanged build of its area, so that only the files the
+    # mutant changes are compiled and the rest come from the cache
+    unchanged = {}
+    for build in builds:
+        if build.root == ROOT or build.root.name.startswith("baseline_"):
+            unchanged.setdefault((build.area, build.params, build.coverage), build)
+    for build in builds:
+        if build.root.parent == work and not build.root.name.startswith("baseline_"):
+            build.leader = unchanged.get((build.area, build.params, build.coverage))
+
     quiet = {id(test) for suite_tests in mutant_tests.values() for test in suite_tests}
     if not args.with_tests:
         quiet |= {id(test) for test in baseline_tests}
+
+    # Once a test has killed a mutant, its other tests are called off
+    siblings = {id(test): suite_tests for suite_tests in mutant_tests.values() for test in suite_tests}
+
+    def kills(test):
+        result = run_tests.results_of([test])[test.full_name]
+        return (
+            result["status"] == "fail"
+            and not result["known_issue"]
+            and not result["timed_out"]
+            and not no_data(result)
+        )
+
+    def cancel(test):
+        return any(kills(other) for other in siblings.get(id(test), ()) if other is not test)
+
     # A proof starts as soon as its mutant has survived, not after the queue
     proofs = {}
     proof_lock = threading.Lock()
@@ -285,7 +321,7 @@ def main():
 
     objcache = run_tests.use_ccache(ROOT / "build" / "ccache")
     runner = run_tests.Runner(
-        tests, builds, args.jobs, objcache, lambda test: id(test) in quiet, finished
+        tests, builds, args.jobs, objcache, lambda test: id(test) in quiet, finished, cancel
     )
     started = time.monotonic()
     errors = runner.run() if builds else []
