@@ -28,7 +28,8 @@ through a bit-level copy of the canceller. Row AO came from the first
 top-level runs of the band. Rows AP to AR come from one independent review
 of the four-sample derivative at one and two phases and of the reset
 load-line filter shift, which read only the requirements and the changed
-sections. A covering
+sections. Rows AS to AU came from tracing the top-level tests that
+still fail, and carry no fix in this release. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -784,3 +785,52 @@ not pass yet. Test names are written as area/test.
        and that target 2 with the load line is judged against the AVP
        offset in force.
      - top/avp_noise, top/avp_noise_half_code, top/load_line_*
+   * - AS
+     - Four active phases at 30 A with DCRs alternating plus and minus
+       20 % (0.4 to 0.6 mOhm). At steady load phase 2 carries 17.5 to
+       18.4 A against a mean of 7.4 A for about 30 cycles, 12.3 A from the
+       mean. Each phase's sampled duty differs from the mean of the four
+       by about 22 LSB per cycle, nearly white, which walks the phase
+       currents apart by 2.4 to 3.3 A (standard deviation), and the
+       one-LSB toggling of the trims adds 1.6 to 2.5 A. A first-order model
+       of each phase driven by the traced duties reproduces the distances
+       with a correlation of 0.98. The band assumed 2.4 A in all, and the
+       spread grows as one over the square root of R.
+     - medium
+     - None in this release. In a private copy each phase taking the mean
+       of the last two u' updates at four phases cut the worst distance to
+       6.6 to 8.1 A on three noise seeds, at 32 clocks more delay whose
+       margin has not been computed. Dithering the trim or restating the
+       band with the resistance spread are the other ways open.
+     - top/balance_share_30a (known issue)
+   * - AT
+     - An add from two to three phases at 1.2 V and 27 A. The gain shift
+       changes one carrier cycle after the count, the new phase pulls the
+       output up, D swings to -359 and u to 430, and the swap preload of
+       the gain change takes u_prev, so I = u_prev - P folds the derivative
+       kick into the integrator for good (I loses 385 LSB and recovers at
+       0.06 LSB per update). The output sank 84 mV and a release was
+       confirmed before the four-sample derivative. On this design the
+       same adds lose 50 to 120 LSB of I, and the add from one to two
+       phases 207 LSB.
+     - medium
+     - None in this release. Keeping I at a swap caused only by a change
+       of the gain shift removed the loss in a private copy, but breaks the
+       1 LSB bound of a preload and needs its own review.
+     - top/false_trigger_4ph (passes on this design), top/step_during_slew_shed
+       (known issue)
+   * - AU
+     - A 40 A step from one active phase of eight in the middle of a VID
+       slew up. At one phase u sits at its upper limit for four updates
+       and phase 0 alone carries the charging current (39 to 44 A at a
+       5 A load). The adds to two and three phases lose integrator as in
+       row AT, the added phases start from 0 A and sink 5 to 9 A, and the
+       output lags the ramp by 104 mV when the step comes. STEP adds the
+       same on-time to every phase, so phase 0 keeps its surplus, and UV
+       latches.
+     - medium
+     - None in this release. In a private copy, every populated phase
+       active while the reference slews up (and not down, where all eight
+       phases sink 57 A at u = 0) passed all six step positions, with or
+       without the row AT change.
+     - top/step_during_slew_shed (known issue)
