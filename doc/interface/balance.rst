@@ -240,7 +240,13 @@ is 4, so about 40 LSB of noise in u gives about 5.5 A per phase and 3.9 A
 standard deviation between a phase and the mean of two. B_2 sits 3.6
 standard deviations out. At three and four phases the factor is 2 and the
 deviation about 2.4 A (at three phases the canceller's high-pass cuts it
-further), so B = 10 A sits more than four standard deviations out.
+further), so B = 10 A sits more than four standard deviations out with
+equal resistances. With resistances spread by plus or minus 20 % the
+walk is larger, because it grows as one over the square root of R and
+the one-LSB toggling of the trims adds to it. At four phases and 30 A it
+measured up to 3.8 A (standard deviation), so the band is only about
+three standard deviations out there, and a long run can leave it (design
+review row AS).
 
 The band is a property of steady operation. It applies in ON while the
 phases switch, in LINEAR, and not
