@@ -818,11 +818,14 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 46,700-cell netlist of the present RTL
-(the cell count of the ``make synth`` report), from an empty
-``build/gate/``, on an 8-core machine shared with a layout flow and other
-builds. Both tests passed. The whole target took 245 CPU seconds and 326 s
-of wall-clock time.
+The last ``make gate`` ran on the 48,655-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +1105.4 ps at
+the slow corner), from an empty ``build/gate/``, on an 8-core machine
+shared with a layout flow and other builds. Both tests passed. The table
+gives the times of the run before, on the 46,700-cell netlist of the RTL
+without the ripple canceller. On the present netlist ``reset_x`` took
+76 CPU seconds, the Verilator build 118 and ``soft_start_step`` 19, with
+the same figures of the test as below.
 
 .. list-table::
    :header-rows: 1
