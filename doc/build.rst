@@ -145,23 +145,27 @@ for the number of parallel jobs.
 CI run time
 -----------
 
-The aim is about half an hour for ``.ci/run`` on an 8-core machine. The
-last measured run of ``.ci/run`` (which runs ``make ci``) was from a fresh
-clone with an empty home folder and an empty ccache, on an 8-core machine
-that was also running two layout flows and a gate-level simulation. It
-took 32 minutes 14 seconds of wall-clock time for everything: lint,
-elaboration, the 10 formal proofs, 336 tests (18 of them in coverage
-builds of the top level), 51 mutants in their own copies and the coverage
-report. The runner counted 7,827 CPU seconds of Verilator runs, compiles
-and links and 4,299 of tests. It gave 326 tests passed and 10 known
-issues failed, 50 mutants killed and 1 proved equivalent, every proof
-passed and every coverage check met. On an idle machine the run should be
-shorter, but that has not been measured.
+CI must finish on a machine with as few as two cores within its limit of
+120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
+system time of every process). The last measured run of ``.ci/run`` (which
+runs ``make ci``) was from a fresh clone with an empty home folder and an
+empty ccache, on an 8-core machine that was also running a layout flow
+(four threads). It used 4,939 CPU seconds (4,783 user and 156 system) and
+took 15 minutes 22 seconds of wall-clock time for everything: lint,
+elaboration, the 10 formal proofs, 363 tests (18 of them in coverage
+builds of the top level), 53 mutants in their own copies and the coverage
+report. The runner counted 1,855 CPU seconds of Verilator runs, compiles
+and links and 3,021 of tests and mutant runs. On two cores the same work
+would take a little over 40 minutes.
 
-The earlier flow took 25 minutes for less work. It compiled the
-top-level test process as one 6 MB file, compiled Verilator's library in
-every build and every mutant copy, rebuilt every unchanged file of each
-mutant and ran the mutants only after the tests.
+The run before these changes used about 9,200 CPU seconds for fewer
+tests. The savings come from the compile options (unit and model
+testbenches at ``-O0``, the top level and the I2C target at ``-O1``, the
+small files of a build compiled as one), from mutant copies that are built
+with the same options as the working tree and start only once the
+unchanged build of their area is in the cache, so that each copy compiles
+only the files its mutant changes, and from calling off the remaining
+tests of a mutant once one has killed it.
 
 False-trigger count
 -------------------
