@@ -155,8 +155,8 @@ took 15 minutes 22 seconds of wall-clock time for everything: lint,
 elaboration, the 10 formal proofs, 363 tests (18 of them in coverage
 builds of the top level), 53 mutants in their own copies and the coverage
 report. The runner counted 1,855 CPU seconds of Verilator runs, compiles
-and links and 3,021 of tests and mutant runs. On two cores the same work
-would take a little over 40 minutes.
+and links and 3,021 of tests and mutant runs. Spread over two fully used cores
+that is about 41 minutes, which has not been measured.
 
 The run before these changes used about 9,200 CPU seconds for fewer
 tests. The savings come from the compile options (unit and model
