@@ -5,8 +5,11 @@ Bourges-VRC regulates one GPU core rail with eight interleaved buck phases.
 An external windowed ADC digitizes e = setpoint - Vout, and an external DAC
 turns the block's reference code into the setpoint. Everything runs on one
 384 MHz clock. The error feeds the linear loop, which decimates it by four
-and runs a PID once per 64 clocks to set a common duty command. Each DPWM
-channel latches that command at its own cycle start, adds its balance trim
+and runs a PID once per 64 clocks to set a common duty command. At three,
+five, six and seven phases a ripple canceller in the DPWM first takes out
+the part of that command that the aliased output ripple puts into each
+update slot, so every phase sees the same average duty. Each DPWM
+channel latches the command at its own cycle start, adds its balance trim
 and a dither count, clamps the result into the legal pulse range and drives
 its power stage. The sequencer and the protection unit decide when the
 channels switch at all.
@@ -17,7 +20,7 @@ Data flow
 .. code-block:: text
 
    err pins -> front end -> raw samples --------> protection, sequencer
-                         \-> decimated x -> compensator -> u -> DPWM -> pwm pins
+                         \-> decimated x -> compensator -> u -> canceller -> u' -> DPWM -> pwm pins
                                              ^      ^             ^
                               coefficient banks    vref      fault, switching
    isense pins ---------------------------------------------> protection
@@ -55,6 +58,9 @@ Fixed-point formats
    * - Duty u
      - unsigned 13, 9.4
      - 9 bits compared against the carrier, 4 dithered
+   * - Canceller estimate E
+     - unsigned 21, 8 fraction bits
+     - One per update slot, 256 u when settled, sum exact in 24 bits
    * - Reference r
      - unsigned 27, 16 fraction bits
      - Integer part drives the DAC
