@@ -707,8 +707,43 @@ corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-No flat layout of the present design has finished yet, so ``make pnr``
-has no result here.
+The last ``make pnr`` ran on the present RTL (48,655 cells after
+synthesis) on an 8-core machine shared with other builds, with four
+threads. The flow took 89 minutes of wall-clock time, 57 of them in
+detailed routing, which peaked at 16.4 GB of memory and needed two
+optimization iterations after the first pass to clear its 12,266
+violations. The target passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Cells without fill and tap cells
+     - 54,154
+   * - Standard-cell area
+     - 7,068.3 um2
+   * - Core area
+     - 16,621.6 um2
+   * - Utilization
+     - 42.5 %
+   * - Worst setup slack, WC
+     - +619.6 ps
+   * - Worst hold slack, WC
+     - +61.2 ps
+   * - Worst setup slack, BC
+     - +1663.7 ps
+   * - Worst hold slack, BC
+     - +25.3 ps
+   * - Router DRC violations
+     - 0
+   * - Unrouted nets
+     - 0
+
+The worst setup path at WC is the accumulator add of the current balance
+(from ``step_q`` to ``acc_q``), and the reset's worst recovery check at
+WC keeps 1545.8 ps.
 
 Gate-level simulation
 ---------------------

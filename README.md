@@ -24,6 +24,16 @@ rst_ni      ->|                                                              |
               +------------------------------------------------------------------+
 ```
 
+## Release 1.0
+
+This is release 1.0 of the block. Every feature of the requirements is in
+the RTL, every CI check passes, the whole block is laid out flat at
+384 MHz on ASAP7 with every net routed and no negative slack at either
+corner (`make pnr`), and the synthesized netlist passes its gate-level
+checks (`make gate`). The results below were measured on this RTL. The
+known issues at the end are corner cases and a missed sub-target, none of
+them a missing feature, a data corruption or a hang.
+
 ## Features
 
 - Error front end with a strobe spacing check, ADC-lost detection and a
@@ -143,7 +153,7 @@ gives the breakdown.
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,273 of 2,274 (99.96 %), branches 2,626 of 2,636 (99.6 %), 305 of 305 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1105.4 ps, 48,655 cells | `make synth` |
-| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | PNR_RESULT | `make pnr` |
+| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 54,154 cells, 7,068 um2 of cells in a 16,622 um2 core (42.5 % utilization), worst setup slack +619.6 ps at WC and +1663.7 ps at BC, worst hold slack +61.2 ps at WC and +25.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
 | Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 48,655-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.5 mV | `make gate` |
 
 ## Known issues
