@@ -27,7 +27,8 @@ rst_ni      ->|                                                              |
 ## Release 1.0
 
 This is release 1.0 of the block. Every feature of the requirements is in
-the RTL, every CI check passes, the whole block is laid out flat at
+the RTL, every CI check passes (the known-issue tests below run in it
+and are reported), the whole block is laid out flat at
 384 MHz on ASAP7 with every net routed and no negative slack at either
 corner (`make pnr`), and the synthesized netlist passes its gate-level
 checks (`make gate`). The results below were measured on this RTL. The
