@@ -747,8 +747,9 @@ Phase current band results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The figures below were read from the logs of ``python3 dv/run_tests.py
---no-coverage`` runs of the tests named, on this tree with the ripple
-canceller of the DPWM. Each gives the largest deviation of a phase from the
+--no-coverage`` runs of the tests named, on the tree with the ripple
+canceller of the DPWM and before the four-sample derivative at one and two
+phases (which changes the loop at those counts only). Each gives the largest deviation of a phase from the
 mean of the active phases in one carrier cycle, with the count and the
 number of cycles judged, under the band (10 A, 14 A at two phases) and
 under the 20 A bound of the windows and soft start. The pulse check found
@@ -782,7 +783,7 @@ these runs.
    * - ``false_trigger_4ph``
      - never applied
      - 5.52 A, N = 2, 33 cycles
-     - failed, one false trigger
+     - failed, one false trigger (passes with the four-sample derivative)
    * - ``steady_state_5ph_light``
      - 2.30 A, N = 5, 728 cycles
      - never applied
