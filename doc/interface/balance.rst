@@ -397,7 +397,7 @@ shows in the next clock.
      - Condition
      - Action
    * - 1
-     - ``set_all_i`` high
+     - ``set_all_i`` or ``vid_rise_i`` high
      - N = P, dropping cleared, dwell restarts
    * - 2
      - state not ON, or ``phase.enable`` 0
@@ -483,7 +483,15 @@ cycle start with no dwell, drops take at most one per dwell, and there is never 
 an add in the same clock. ``set_all_i`` is high in every clock in which
 the fast response is in STEP, so every populated phase is active from the
 clock after STEP begins and stays active afterwards until a drop takes it
-out. ``freeze_i`` is high while a fast mode or a lockout is active. Until
+out. ``vid_rise_i`` is the reference generator's ``vid_rise_o``, so
+every populated phase is active from the clock after a VID rise starts
+until it ends, and the dwell starts afresh when it ends (see VID rise).
+The charging current of a rise is then shared by every phase, and a load
+step during the rise finds them all carrying it (design review row AU).
+Rises are rare next to the dwell, so the cost at light load is one dwell
+at the populated count and the drops back after it. A VID slew down
+keeps the count, because at u = 0 every added phase would sink current
+instead. ``freeze_i`` is high while a fast mode or a lockout is active. Until
 the fast-response sequencer is built both are held low.
 
 The ``dropping`` output is the flag. ``status_o.active`` is the active count
@@ -657,6 +665,10 @@ Phase manager ports
      - in
      - logic
      - Fast mode or lockout in progress
+   * - ``vid_rise_i``
+     - in
+     - logic
+     - VID slew up in progress, from the reference generator
    * - ``active_count_o``
      - out
      - ``phase_count_t``

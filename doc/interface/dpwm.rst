@@ -133,13 +133,14 @@ asserts that spacing. No estimate wraps. E_s stays within 0 to
 256 x 8191 + 7, because E - ((E + 8) >> 4) + 16 u cannot leave that range
 for any u from 0 to 8191, and F stays below 2^24.
 
-The duty register holds u', and every rule below (and the sampling point
-above) that reads u reads u'. The correction of a strobe depends only on
+The duty register holds u' (or the pair average below), and every rule
+below (and the sampling point above) that reads u reads u'. The correction of a strobe depends only on
 state that was in place before it, so the canceller adds no clock between a
 strobe and the cycles that use it. A count change, a stop or a fault that
 stops switching restarts the estimates from the present u, and the
-canceller is bypassed at one, two, four and eight phases, so those counts
-see exactly the u of the compensator.
+canceller is bypassed at one, two, four and eight phases, so one, two and
+eight phases see exactly the u of the compensator, and four phases its
+pair average.
 
 For example, at N = 3 with a steady pattern of u = 540, 552, 561, 548,
 536, 528, 532, 536 in slots 0 to 7, the mean is 541.625. The estimates
@@ -164,11 +165,58 @@ phases as u + 3.5 r, which is the mean of the carrier cycle. Target 1 is
 measured at u, before the canceller. The loop margins at three, five, six
 and seven phases include it (see Compensator).
 
+Pair average at four phases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At four active phases the sampling points lie 128 clocks apart, so each
+phase takes one of the eight updates of u in a carrier cycle, the four
+phases take every second update, and the other four reach no phase. The ADC noise of the
+four taken updates is independent, so each phase gets its own noise in
+its duty, and the phase currents walk apart by several amperes at steady
+load (design review row AS). At four phases the duty register therefore
+holds the mean of the last two canceller outputs, and each phase sees the
+noise of two updates, which are shared by no other phase.
+
+The average is *engaged* in clock t when ``switching_i`` is high, the
+active count N(t) is 4 and ``mode_i`` is LINEAR (which includes the
+lockout after a fast mode). Its state, cleared by reset, is the previous
+canceller output u'_p (13 bits unsigned) and a flag *paired*. In every
+clock in which the average is not engaged, or N differs from N of the
+previous clock, paired is cleared, and a strobe in that clock sees it
+cleared. Every strobe, with u' the canceller output of that strobe, writes
+the duty register with
+
+.. code-block:: text
+
+   w = (u' + u'_p + 1) >> 1     if engaged and paired set
+     = u'                       otherwise
+
+where the sum is formed exactly in 14 bits, so w is the mean rounded to
+nearest with halves upward and lies in 0 to 8191. In every case u'_p
+becomes u', and paired is set when the average is engaged. So the first
+strobe at four phases, the first after a fast mode and the first after
+switching starts go out unaveraged, and the average adds no clock between
+a strobe and the cycles that use it. At N = 4 the canceller is bypassed,
+so u' is u there.
+
+Seen from the loop, the average is w = ((1 + z^-1) / 2) u at 6 MHz while it
+is engaged. Its gain is cos(pi f / 6 MHz), so -0.002 dB at 85 kHz, and its
+delay is half a strobe (32 clocks), 2.6 degrees of phase at 85 kHz. It
+passes DC unchanged and notches 3 MHz. The loop margins at four phases
+include it (see Compensator). At the other counts the duty register holds
+u' as before, because the phase current band holds there in the tests and
+the shorter delay is kept.
+
+For example, at N = 4 with paired clear and strobes u = 1001, 1000,
+1003, 998, the duty register holds 1001 (the first strobe goes out
+unaveraged), then 1001 ((1001 + 1000 + 1) >> 1), 1002 and 1001.
+
 Duty latch, dither and clamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The DPWM keeps the latest corrected output u' (it takes each
-``duty_valid`` strobe). At its sampling point phase k computes its count
+The DPWM keeps the latest corrected output in its duty register (it takes
+each ``duty_valid`` strobe). Below, u' names the duty register, which is
+the canceller output, or at four phases the pair average w. At its sampling point phase k computes its count
 for the next cycle:
 
 .. code-block:: text

@@ -187,3 +187,28 @@ After reset r is 0, the VID is the boot VID and the applied AVP offset is
      - r of the previous clock differs from r one clock before it
    * - ``vid_range_error``
      - ``ref_gen.vid`` of the previous clock lies outside 960 to 1920
+
+VID rise
+~~~~~~~~
+
+A VID slew up draws the charging current of the output capacitance on top
+of the load, about 35 A at the reset slew rate, and with phases shed that
+current lands on the active phases alone. The generator therefore tells
+the phase manager while a rise of the VID is under way, on its output
+``vid_rise_o``, and the phase manager keeps every populated phase active
+for as long (see Phase manager). AVP moves do not raise it.
+
+``vid_rise_o`` is a register, cleared by reset. When the VID stage takes a
+higher VID in clock t + 1 (a setting of clock t above the VID in force,
+and in range), a pulse marks clock t + 2, the clock in which the target
+changes. ``vid_rise_o`` is then high in clock c + 1 for every clock c in
+which the command is REF_TRACK and either c is that marked clock and r is
+below its goal, or ``vid_rise_o`` is high in c and r is below its goal. So
+it rises in the clock after the first step of r toward the new target and
+falls in the clock after r reaches the goal. A VID lowered again to r or
+below ends it in the same way, and a command other than REF_TRACK ends it
+in the next clock. For example, with the reset slew rate of 683 and a VID
+written from 1280 to 1600 in clock t, r takes ceil(320 x 65536 / 683) =
+30706 steps, computed in clocks t + 2 to t + 30707, and ``vid_rise_o`` is
+high from clock t + 3 to clock t + 30708 and low in t + 30709. An AVP move
+during the rise changes the goal and so the end of the rise.
