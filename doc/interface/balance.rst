@@ -40,7 +40,7 @@ signed 10-bit value in duty LSB. It is registered, so ``trims_o`` shows
 in clock c + 1 the rounding of the accumulator of clock c. Rounding
 matters here because one duty LSB moves several amperes (see Sharing
 accuracy), and a floor would turn the smallest negative accumulator into
-a full -1. The DPWM adds the trim to u' (the canceller output) at the phase's sampling point (see
+a full -1. The DPWM adds the trim to its duty register d (see Multiphase DPWM) at the phase's sampling point (see
 Multiphase DPWM).
 
 A *pass* updates the accumulators once per switching cycle. A pass starts

@@ -40,8 +40,9 @@ Sampling point
 
 Everything that decides a cycle of phase k is taken at its *sampling
 point*, the clock in which p_k = L_k - 4, four clocks before the cycle
-start (L_k is the length of the cycle that is ending). These are u' (the
-output of the ripple canceller below), the
+start (L_k is the length of the cycle that is ending). These are the duty
+register d (the output of the ripple canceller below, or at four phases
+its pair average), the
 phase's trim, the active count, ``switching_i`` and ``fault_i``. The
 settings ``dither_en`` and ``toff_min`` are read two clocks later and
 ``ton_min`` three clocks later, so a settings write applies in full to every
@@ -133,8 +134,8 @@ asserts that spacing. No estimate wraps. E_s stays within 0 to
 256 x 8191 + 7, because E - ((E + 8) >> 4) + 16 u cannot leave that range
 for any u from 0 to 8191, and F stays below 2^24.
 
-The duty register holds u' (or the pair average below), and every rule
-below (and the sampling point above) that reads u reads u'. The correction of a strobe depends only on
+The duty register d holds u', or at four phases the pair average below,
+and every rule below (and the sampling point above) reads d. The correction of a strobe depends only on
 state that was in place before it, so the canceller adds no clock between a
 strobe and the cycles that use it. A count change, a stop or a fault that
 stops switching restarts the estimates from the present u, and the
@@ -184,7 +185,7 @@ canceller output u'_p (13 bits unsigned) and a flag *paired*. In every
 clock in which the average is not engaged, or N differs from N of the
 previous clock, paired is cleared, and a strobe in that clock sees it
 cleared. Every strobe, with u' the canceller output of that strobe, writes
-the duty register with
+the duty register with d = w, where
 
 .. code-block:: text
 
@@ -200,12 +201,13 @@ a strobe and the cycles that use it. At N = 4 the canceller is bypassed,
 so u' is u there.
 
 Seen from the loop, the average is w = ((1 + z^-1) / 2) u at 6 MHz while it
-is engaged. Its gain is cos(pi f / 6 MHz), so -0.002 dB at 85 kHz, and its
-delay is half a strobe (32 clocks), 2.6 degrees of phase at 85 kHz. It
+is engaged. Its gain is cos(pi f / 6 MHz), so -0.009 dB at 85 kHz, and its
+delay is half a strobe (32 clocks), 2.55 degrees of phase at 85 kHz. It
 passes DC unchanged and notches 3 MHz. The loop margins at four phases
-include it (see Compensator). At the other counts the duty register holds
-u' as before, because the phase current band holds there in the tests and
-the shorter delay is kept.
+include it (see Compensator). At the other counts d is u' as before,
+because the phase current band holds there in the tests that run with
+spread phase resistances (three to eight phases), and the shorter delay
+is kept.
 
 For example, at N = 4 with paired clear and strobes u = 1001, 1000,
 1003, 998, the duty register holds 1001 (the first strobe goes out
@@ -214,14 +216,12 @@ unaveraged), then 1001 ((1001 + 1000 + 1) >> 1), 1002 and 1001.
 Duty latch, dither and clamp
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The DPWM keeps the latest corrected output in its duty register (it takes
-each ``duty_valid`` strobe). Below, u' names the duty register, which is
-the canceller output, or at four phases the pair average w. At its sampling point phase k computes its count
-for the next cycle:
+The duty register d takes every ``duty_valid`` strobe as above. At its
+sampling point phase k computes its count for the next cycle:
 
 .. code-block:: text
 
-   v      = sat(u' + trim_k, 0, 8191)
+   v      = sat(d + trim_k, 0, 8191)
    dither = 1 if dither_en and (v mod 16) > bitrev4(c_k) else 0
    n      = (v >>> 4) + dither
    n      = 0                    if n = 0
