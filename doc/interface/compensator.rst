@@ -162,8 +162,9 @@ in this order:
    (start): a preload with u_target = sat((vref_i * kff) >>> 16, u_min,
    u_max), with ``vref_i`` from the entry clock. A held or exit update that
    comes first uses up the start, so no start preload follows it.
-5. The bank or the gain shift differs from the previous update's (swap): a
-   preload with u_target = sat(u_prev, u_min, u_max).
+5. The bank differs from the previous update's (swap): a preload with
+   u_target = sat(u_prev, u_min, u_max). A change of the gain shift alone
+   is no swap (see Phase-count gain).
 6. Otherwise a normal update.
 
 A preload update sets D = 0, D_prev = 0, X[1] to X[4] = x, I = sat((u_target
@@ -200,9 +201,8 @@ no held update at all) is seen first by the exit update. That update
 clamps u to the new limit as any update does after a limit write, and it
 is the only case in which an exit moves u by more than 1 LSB.
 
-The previous bank and gain shift for rule 5 are those of the previous
-update of any kind, and before the first update after reset they are
-bank 0 and g = 0.
+The previous bank for rule 5 is that of the previous update of any kind,
+and before the first update after reset it is bank 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
 exactly 9 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
@@ -277,18 +277,35 @@ per-cycle spread of the output at one phase is reduced rather than
 removed (the design description gives the measured figures). Its phase lag is
 included in the margins below.
 
-g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high
-it takes the value for ``active_count_i`` of that clock, and the new value
-is used from the next clock on, so an update whose entry clock is such a
-clock still uses the old g. In other clocks g holds, whatever the count
-does. The first update after a change of g is a swap preload (rule 5), so
-u moves by at most 1 LSB at a count change (exactly 0 when the previous u
-lies between u_min and u_max of the update), the derivative restarts from
-that sample, and O is kept as at a bank swap. A count change and a bank
-swap that reach the same update give one swap preload. A change of g that
-reaches an exit or start update is absorbed by that preload, since rules 3
-and 4 come first, and the update records its g, so no second preload
-follows. Counts that map to the same g (6 and 7, say) cause no preload.
+g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high,
+and in every clock in which ``active_count_i`` is above its value of the
+previous clock, it takes the value for ``active_count_i`` of that clock,
+and the new value is used from the next clock on, so an update whose entry
+clock is such a clock still uses the old g. In other clocks g holds,
+whatever the count does. So a drop reaches g at the next cycle start,
+after the leaving phase has ended its last pulse, and an add reaches it at
+once, because the added phases start at their own first cycle starts
+under the new offsets, within one carrier cycle. Waiting for the master
+cycle start there would run up to 511 clocks of the added phases under
+the gain of the old count (a VID rise from one phase of eight, with g = 3
+for eight phases, overshot the reference by 105 mV that way). The first update after a change of g is a normal update under the
+new g, with I, O, D_prev and X[1] to X[4] as they are. I is the duty the
+loop holds in steady state, which does not depend on the count, while P
+and D are the correction of the moment, and a duty deviation drives a
+current slope that grows with the number of phases that take it. So
+scaling P and D with the new g and keeping I keeps the current that the
+loop asks for continuous across the count change, and u steps by the
+change of P and D (for example, from one phase to eight, with g from 3 to
+0, P = 370 and D = 370 give a step of about -650 LSB, and eight phases
+each 46 LSB above the steady duty drive the same total current slope as
+one phase 370 LSB above it). A preload there would keep u within 1 LSB
+instead and hand P and D over to I for good. At an add during a load ramp
+D is far from zero, and an add from two to three phases lost 385 LSB of
+integrator that way (design review row AT). D_prev keeps the scale of the
+old g, so the filtered derivative finds the new scale within a few
+updates. A count change and a bank swap that reach the same update give
+one swap preload under the new g. A change of g that reaches an exit or
+start update is absorbed by that preload, since rules 3 and 4 come first.
 In ``bvr_top``, ``active_count_i`` is the active count that the DPWM uses
 and ``cycle_start_i`` is the DPWM's ``cycle_start_o``. The testbench may
 read ``u_compensator.cycle_start_i`` and ``u_compensator.active_count_i``
@@ -300,7 +317,7 @@ clock after the STEP begins, in the middle of a cycle, and the count stays
 there after the STEP until the phase manager drops phases again. g follows
 in the next clock, because ``hold_i`` is high through the STEP. Every
 update in a hold is held and uses no coefficients, so the exit preload
-runs under the new g with u exact, and no swap preload follows. This also
+runs under the new g with u exact. This also
 holds for a short STEP that begins and ends between two cycle starts. For
 example, with one phase active and eight populated, a 40-clock STEP that
 begins 100 clocks after a cycle start ends with an exit preload under
@@ -309,10 +326,11 @@ count alone, so g keeps its value through it, and a count change that
 does fall in a RELEASE (a phase drop ending in it) is taken in the same
 way as in a STEP.
 
-When the count changes in the first clock after the hold (``hold_i`` low
+When the count falls in the first clock after the hold (``hold_i`` low
 and no cycle start), g keeps the value of the last hold clock. The exit
 preload uses that g, and the change reaches g at the next cycle start,
-where the next update is a swap preload as usual. A count change in the
+where the next update runs under the new g as at any count change. A
+count that rises in that clock reaches g at once. A count change in the
 last clock of the hold is taken by g and absorbed by the exit preload.
 
 Coefficient banks

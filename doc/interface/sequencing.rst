@@ -192,8 +192,11 @@ VID rise
 ~~~~~~~~
 
 A VID slew up draws the charging current of the output capacitance on top
-of the load, about 35 A at the reset slew rate, and with phases shed that
-current lands on the active phases alone. The generator therefore tells
+of the load, 30 A at the reset slew rate of 5461 (20 mV/us into 1.5 mF),
+and with phases shed that current lands on the active phases alone. From
+one phase of eight at 5 A, that phase carried 39 to 45 A before the adds
+of the phase manager came and took it over only slowly (design review row
+AU). The generator therefore tells
 the phase manager while a rise of the VID is under way, on its output
 ``vid_rise_o``, and the phase manager keeps every populated phase active
 for as long (see Phase manager). AVP moves do not raise it.
@@ -202,13 +205,17 @@ for as long (see Phase manager). AVP moves do not raise it.
 higher VID in clock t + 1 (a setting of clock t above the VID in force,
 and in range), a pulse marks clock t + 2, the clock in which the target
 changes. ``vid_rise_o`` is then high in clock c + 1 for every clock c in
-which the command is REF_TRACK and either c is that marked clock and r is
-below its goal, or ``vid_rise_o`` is high in c and r is below its goal. So
-it rises in the clock after the first step of r toward the new target and
-falls in the clock after r reaches the goal. A VID lowered again to r or
-below ends it in the same way, and a command other than REF_TRACK ends it
-in the next clock. For example, with the reset slew rate of 683 and a VID
-written from 1280 to 1600 in clock t, r takes ceil(320 x 65536 / 683) =
-30706 steps, computed in clocks t + 2 to t + 30707, and ``vid_rise_o`` is
-high from clock t + 3 to clock t + 30708 and low in t + 30709. An AVP move
+which the command is REF_TRACK or REF_SOFT_START, r is below its goal, and
+either c is that marked clock or ``vid_rise_o`` is high in c. So
+``vid_rise_o`` is high from the first clock in which r holds a value
+stepped toward the new target to the first clock in which r equals the
+goal, both included. A VID lowered again to r or below ends it in the same
+way, and any other command ends it in the next clock. A rise that starts
+in soft start is carried into ON (in soft start the phase manager keeps
+every populated phase anyway). For example, with a slew rate of 683 and
+a VID written from 1280 to 1600 in clock t in ON, r takes
+ceil(320 x 65536 / 683) = 30706 steps, computed in clocks t + 2 to
+t + 30707, and ``vid_rise_o`` is high from clock t + 3 to clock t + 30708
+and low in t + 30709. At the reset rate of 5461 the same rise takes 3841
+steps, and ``vid_rise_o`` is high from t + 3 to t + 3843. An AVP move
 during the rise changes the goal and so the end of the rise.
