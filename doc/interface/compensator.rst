@@ -81,7 +81,8 @@ carries and the gain shift g of the update (see Phase-count gain below):
    dx    = x - X[m]                                 (X before this update)
    D     = sat(((Kf * D_prev + 2^15) >>> 16) + ((Kd * dx + 2^5) >>> 6),
                -2^15, 2^15 - 1)
-   B     = O >>> 2
+   B     = O                  if g differs from the previous update's g
+         = O >>> 2            otherwise
    T     = (I - O) >>> 16
    if (T > u_max and B < 0) or (T < u_min and B > 0):
        B = 0, O = 0                                 (offset dropped)
@@ -201,8 +202,9 @@ no held update at all) is seen first by the exit update. That update
 clamps u to the new limit as any update does after a limit write, and it
 is the only case in which an exit moves u by more than 1 LSB.
 
-The previous bank for rule 5 is that of the previous update of any kind,
-and before the first update after reset it is bank 0.
+The previous bank for rule 5 and the previous g of a normal update are
+those of the previous update of any kind, and before the first update
+after reset they are bank 0 and g = 0.
 
 Every update produces one ``duty_valid_o`` strobe with u on ``duty_o``,
 exactly 9 clocks after its ``x_valid_i`` strobe. ``duty_o`` keeps u until
@@ -279,7 +281,7 @@ included in the margins below.
 
 g is a register. In every clock with ``cycle_start_i`` or ``hold_i`` high,
 and in every clock in which ``active_count_i`` is above its value of the
-previous clock, it takes the value for ``active_count_i`` of that clock,
+previous clock (8 before the first clock after reset), it takes the value for ``active_count_i`` of that clock,
 and the new value is used from the next clock on, so an update whose entry
 clock is such a clock still uses the old g. In other clocks g holds,
 whatever the count does. So a drop reaches g at the next cycle start,
@@ -296,14 +298,20 @@ current slope that grows with the number of phases that take it. So
 scaling P and D with the new g and keeping I keeps the current that the
 loop asks for continuous across the count change, and u steps by the
 change of P and D (for example, from one phase to eight, with g from 3 to
-0, P = 370 and D = 370 give a step of about -650 LSB, and eight phases
+0, P = 370 and D = 370 give a step of about -650 LSB with Kf = 0, and
+eight phases
 each 46 LSB above the steady duty drive the same total current slope as
 one phase 370 LSB above it). A preload there would keep u within 1 LSB
 instead and hand P and D over to I for good. At an add during a load ramp
 D is far from zero, and an add from two to three phases lost 385 LSB of
 integrator that way (design review row AT). D_prev keeps the scale of the
 old g, so the filtered derivative finds the new scale within a few
-updates. A count change and a bank swap that reach the same update give
+updates. That update also takes the whole hand-back offset out (B = O,
+and O becomes 0), so I returns to the loop's own integrator I - O at once. The
+offset cancels the P of the exit under the old g and no longer matches
+the new one, and for example two phases that leave a RELEASE at x = -80
+and rise to eight would otherwise step u up by 70 LSB while the output
+is still above the reference. A count change and a bank swap that reach the same update give
 one swap preload under the new g. A change of g that reaches an exit or
 start update is absorbed by that preload, since rules 3 and 4 come first.
 In ``bvr_top``, ``active_count_i`` is the active count that the DPWM uses
@@ -328,7 +336,9 @@ way as in a STEP.
 
 When the count falls in the first clock after the hold (``hold_i`` low
 and no cycle start), g keeps the value of the last hold clock. The exit
-preload uses that g, and the change reaches g at the next cycle start,
+preload uses the g of its entry clock, which is that value unless a cycle
+start came between, and otherwise the change reaches g at the next cycle
+start,
 where the next update runs under the new g as at any count change. A
 count that rises in that clock reaches g at once. A count change in the
 last clock of the hold is taken by g and absorbed by the exit preload.
