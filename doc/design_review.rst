@@ -29,7 +29,11 @@ top-level runs of the band. Rows AP to AR come from one independent review
 of the four-sample derivative at one and two phases and of the reset
 load-line filter shift, which read only the requirements and the changed
 sections. Rows AS to AU came from tracing the top-level tests that
-still fail, and carry no fix in this release. A covering
+still failed. Rows AV to BE come from one independent review of their
+fixes for rows AS and AU (the pair average at four phases and the VID
+rise), and rows BF to BI from one independent review of the fix for row
+AT (the gain shift), each of which read only the requirements and the
+changed sections and worked the cases through small integer models. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -797,12 +801,13 @@ not pass yet. Test names are written as area/test.
        with a correlation of 0.98. The band assumed 2.4 A in all, and the
        spread grows as one over the square root of R.
      - medium
-     - None in this release. In a private copy each phase taking the mean
-       of the last two u' updates at four phases cut the worst distance to
-       6.6 to 8.1 A on three noise seeds, at 32 clocks more delay whose
-       margin has not been computed. Dithering the trim or restating the
-       band with the resistance spread are the other ways open.
-     - top/balance_share_30a (known issue)
+     - At four phases the DPWM duty register holds the mean of the last
+       two canceller outputs (the pair average), so each phase takes the
+       noise of two updates that no other phase takes. It adds half a
+       strobe of delay, 2.55 degrees at 85 kHz, and the design script
+       includes it in the margins at four phases.
+     - top/balance_share_30a (7.98 A), top/loop_gain_4ph_1v2 (8.35 A),
+       model/pair_average, dpwm unit tests of the average
    * - AT
      - An add from two to three phases at 1.2 V and 27 A. The gain shift
        changes one carrier cycle after the count, the new phase pulls the
@@ -814,11 +819,13 @@ not pass yet. Test names are written as area/test.
        same adds lose 50 to 120 LSB of I, and the add from one to two
        phases 207 LSB.
      - medium
-     - None in this release. Keeping I at a swap caused only by a change
-       of the gain shift removed the loss in a private copy, but breaks the
-       1 LSB bound of a preload and needs its own review.
-     - top/false_trigger_4ph (passes on this design), top/step_during_slew_shed
-       (known issue)
+     - A change of the gain shift alone is no swap. The first update under
+       the new g is a normal update with I, D_prev and the sample history
+       kept and the hand-back offset taken out, so P and D take the new
+       scale at once and the integrator stays. A rising count reaches g in
+       the next clock instead of at the next cycle start.
+     - compensator unit tests of the gain change, top/false_trigger_4ph,
+       top/step_during_slew_shed, top/vid_rise_shed
    * - AU
      - A 40 A step from one active phase of eight in the middle of a VID
        slew up. At one phase u sits at its upper limit for four updates
@@ -829,8 +836,127 @@ not pass yet. Test names are written as area/test.
        same on-time to every phase, so phase 0 keeps its surplus, and UV
        latches.
      - medium
-     - None in this release. In a private copy, every populated phase
-       active while the reference slews up (and not down, where all eight
-       phases sink 57 A at u = 0) passed all six step positions, with or
-       without the row AT change.
-     - top/step_during_slew_shed (known issue)
+     - The reference generator raises ``vid_rise_o`` while a VID rise is
+       under way, and the phase manager keeps every populated phase active
+       for as long (rule 1). AVP moves and slews down leave the count
+       alone, because at u = 0 every added phase would sink current.
+     - top/step_during_slew_shed, top/vid_rise_shed, top/vid_fall_shed,
+       top/avp_move_shed, ref_gen and phase_mgr unit tests of the rise
+   * - AV
+     - The VID rise text gave about 35 A of charging current at "the reset
+       slew rate of 683". 683 is the soft-start rate, and it gives 2.5
+       mV/us and 3.75 A, below one add level. At the reset slew rate of
+       5461 (20 mV/us) the charging current is 30 A, and one phase of
+       eight carried 39 to 45 A in the traced run.
+     - low
+     - The text gives 30 A at the reset rate of 5461 with its derivation
+       and the traced figures. The example keeps the rate of 683 and
+       gives the figures at 5461 too.
+     - top/step_during_slew_shed (reset rate), ref_gen unit test of the
+       example
+   * - AW
+     - At a slew rate of 1 a rise of 320 codes takes 54.6 ms, and every
+       populated phase stays active for all of it for a charging current
+       of 5.5 mA. A rate of 0 cannot be written.
+     - low
+     - None. The rule keys on the rise, not on its current, because the
+       block does not know the output capacitance. The specification
+       states the cost, and software that slews slowly can raise the
+       floor or accept it.
+     - none at a rate of 1 (ref_gen unit tests cover the end of a rise)
+   * - AX
+     - At 5 A after a rise from one phase, the count steps back from 8 to 1
+       by one phase per dwell (about 7 ms), and a rise every 5 ms keeps
+       the rail at four phases or more.
+     - low
+     - None. The specification states the cost of one dwell and the
+       drops after it. ``phase.dwell_cycles`` sets the pace.
+     - top/vid_rise_shed (drops resume after the rise)
+   * - AY
+     - Every rise from light load now changes the count from 1 to 8 in the
+       middle of the ramp, and under the rules of row AT that change was a
+       swap preload that folds D into I. The top-level rise from one phase
+       overshot the reference by 105 mV, because g also waited 253 clocks
+       for the cycle start with eight phases running at the gain of one.
+     - medium
+     - The row AT fix (no preload at a change of g alone, and a rising
+       count reaching g in the next clock).
+     - top/vid_rise_shed
+   * - AZ
+     - By the figures of row AS, averaging two updates cuts the walk by
+       about 1/sqrt(2) and leaves the one-LSB toggling of the trims, so
+       the distance might stay above the band.
+     - medium
+     - Measured with the average: the worst distance is 7.98 A at 30 A
+       and 8.35 A in the loop-gain run (8.08 and 6.59 A, 8.58 and 7.97 A
+       on two more noise seeds), inside the 10 A band.
+     - top/balance_share_30a, top/loop_gain_4ph_1v2
+   * - BA
+     - Each phase takes its own independent update at every count from 2
+       to 8, not only at four, so the walk should be about as large at
+       five to eight phases.
+     - medium
+     - The average stays at four phases, where the band failed. The tests
+       with resistances spread by plus or minus 20 % pass the band at
+       three, five, six and seven phases (with the canceller) and at eight.
+       Two phases run with the spread in top/balance_long_run_n2.
+     - top/balance_long_run_n3, _n5, _n6, _n7, top/balance_share_120a,
+       top/balance_long_run_n2
+   * - BB
+     - The gain of the average at 85 kHz was given as -0.002 dB. It is
+       -0.009 dB.
+     - low
+     - Corrected.
+     - compensator/default_design (margins with the average)
+   * - BC
+     - u' named the canceller output in one section and the duty register
+       in another, so an implementation could skip the average at the
+       sampling point.
+     - low
+     - The duty register is named d, and the sampling point, the clamp
+       and every guard read d.
+     - model/pair_average, the top-level pulse check
+   * - BD
+     - The start and end of ``vid_rise_o`` were worded against two
+       different clocks of r.
+     - low
+     - The text says it is high from the first clock in which r holds a
+       stepped value to the first clock in which r equals the goal, both
+       included.
+     - ref_gen unit test of the example
+   * - BE
+     - A VID raised so late in soft start that its marked clock falls in
+       SOFT_START lost its rise, and the rest of the ramp ran in ON with
+       the count free to drop.
+     - low
+     - The rise also runs under REF_SOFT_START and carries into ON.
+     - ref_gen unit test of a rise across the hand-over
+   * - BF
+     - The hand-back offset O cancels the P of an exit under the old g. Two
+       phases leave a RELEASE at x = -80 and the count rises to eight
+       within the bleed: the next update steps u up by 70 LSB while the
+       output is above the reference (145 LSB from one phase).
+     - low
+     - The first update under a new g takes the whole offset out (B = O).
+     - compensator unit test of the offset at a gain change
+   * - BG
+     - The example of the step of u at a change of g held only with
+       Kf = 0, because D_prev keeps the old scale.
+     - low
+     - The example says Kf = 0.
+     - none (text)
+   * - BH
+     - The text said that an exit after a count fall in the first clock
+       after a hold runs under the g of the last hold clock, which is wrong
+       when a cycle start comes first.
+     - low
+     - The exit runs under the g of its entry clock, as the register rule
+       gives.
+     - compensator unit tests of the gain shift in a hold
+   * - BI
+     - The previous count of the rising-count rule had no reset value, so
+       a unit test that leaves reset at one phase could see g = 3 at once
+       or at the first cycle start.
+     - low
+     - The previous count resets to 8.
+     - compensator unit test of the reset value

@@ -488,8 +488,12 @@ every populated phase is active from the clock after a VID rise starts
 until it ends, and the dwell starts afresh when it ends (see VID rise).
 The charging current of a rise is then shared by every phase, and a load
 step during the rise finds them all carrying it (design review row AU).
-Rises are rare next to the dwell, so the cost at light load is one dwell
-at the populated count and the drops back after it. A VID slew down
+The cost at light load is one dwell at the populated count and the drops
+back after it, about 7 ms from eight phases back to one with the reset
+dwell, and a slow rise keeps every phase for all of its length (at a rate
+of 1, a rise of 320 codes takes 55 ms). The rule keys on the rise and not
+on its charging current, because the block does not know the output
+capacitance. A VID slew down
 keeps the count, because at u = 0 every added phase would sink current
 instead. ``freeze_i`` is high while a fast mode or a lockout is active. Until
 the fast-response sequencer is built both are held low.
