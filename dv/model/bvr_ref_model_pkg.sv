@@ -1134,4 +1134,58 @@ package bvr_ref_model_pkg;
     endfunction
   endclass
 
+  // Pair average of the DPWM duty register at four phases
+  localparam int PairAverageCount = 4;
+
+  class pair_average_model;
+    int     previous_u;
+    bit     paired;
+    int     previous_active;
+
+    // Latest strobe
+    int     duty;
+    bit     averaged;
+
+    // Counts since reset
+    longint strobes;
+    longint averages;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      previous_u = 0;
+      paired = 1'b0;
+      previous_active = 0;
+      duty = 0;
+      averaged = 1'b0;
+      strobes = 0;
+      averages = 0;
+    endfunction
+
+    // One clock out of reset with the inputs of that clock. With a strobe, u is
+    // the canceller output u' of that strobe and duty is what the duty register
+    // takes from it.
+    function void tick(bit switching, int active, bit linear, bit strobe, int u);
+      bit engaged;
+
+      engaged = switching && active == PairAverageCount && linear;
+      if (!engaged || active != previous_active) paired = 1'b0;
+      previous_active = active;
+      if (!strobe) return;
+
+      strobes++;
+      averaged = engaged && paired;
+      if (averaged) begin
+        duty = (u + previous_u + 1) >> 1;
+        averages++;
+      end else begin
+        duty = u;
+      end
+      previous_u = u;
+      if (engaged) paired = 1'b1;
+    endfunction
+  endclass
+
 endpackage

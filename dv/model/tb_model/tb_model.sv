@@ -2601,6 +2601,129 @@ module tb_model;
     expect_equal("corrected after the reseed", int'(model.action), int'(CANCEL_CORRECTED));
   endtask
 
+  // Pair average at four phases
+  localparam int PairExample[4] = '{1001, 1000, 1003, 998};
+  localparam int PairExampleDuty[4] = '{1001, 1001, 1002, 1001};
+
+  // One strobe after the 63 clocks before it, all with the same inputs
+  function automatic int pair_strobe(pair_average_model model, int u, int active = 4,
+                                     bit linear = 1'b1, bit switching = 1'b1);
+    for (int clock = 0; clock < 63; clock++) model.tick(switching, active, linear, 1'b0, 0);
+    model.tick(switching, active, linear, 1'b1, u);
+    return model.duty;
+  endfunction
+
+  task automatic test_pair_average();
+    pair_average_model model;
+    canceller_model    canceller;
+    int                seen;
+    int                previous;
+    int                u;
+    int                low;
+    int                high;
+
+    model = new();
+
+    // Example of the specification
+    foreach (PairExample[i]) begin
+      seen = pair_strobe(model, PairExample[i]);
+      expect_equal($sformatf("example strobe %0d", i), seen, PairExampleDuty[i]);
+      expect_equal($sformatf("example strobe %0d averaged", i), model.averaged, i > 0);
+    end
+    expect_equal("example averages", model.averages, 3);
+
+    // Rounding, halves upward, and both ends of the range
+    model.reset();
+    void'(pair_strobe(model, 1000));
+    expect_equal("even sum", pair_strobe(model, 1002), 1001);
+    expect_equal("odd sum rounds up", pair_strobe(model, 1001), 1002);
+    expect_equal("odd sum rounds up, falling", pair_strobe(model, 1000), 1001);
+    void'(pair_strobe(model, 8191));
+    expect_equal("top of the range", pair_strobe(model, 8191), 8191);
+    expect_equal("8191 and 8190", pair_strobe(model, 8190), 8191);
+    void'(pair_strobe(model, 0));
+    expect_equal("bottom of the range", pair_strobe(model, 0), 0);
+    expect_equal("0 and 1", pair_strobe(model, 1), 1);
+    expect_equal("full swing up", pair_strobe(model, 8191), 4096);
+    expect_equal("full swing down", pair_strobe(model, 0), 4096);
+
+    // Other counts pass u' and leave paired clear
+    for (int active = 1; active <= 8; active++) begin
+      if (active == 4) continue;
+      model.reset();
+      void'(pair_strobe(model, 500, active));
+      seen = pair_strobe(model, 700, active);
+      expect_equal($sformatf("u' passes at N = %0d", active), seen, 700);
+      expect_equal($sformatf("paired clear at N = %0d", active), model.paired, 0);
+    end
+    expect_equal("no average at other counts", model.averages, 0);
+
+    // Fast mode: unaveraged in it and in the first LINEAR strobe after it
+    model.reset();
+    void'(pair_strobe(model, 600));
+    void'(pair_strobe(model, 610));
+    expect_equal("outside LINEAR", pair_strobe(model, 900, 4, 1'b0), 900);
+    expect_equal("paired cleared outside LINEAR", model.paired, 0);
+    expect_equal("first LINEAR strobe after a fast mode", pair_strobe(model, 640), 640);
+    expect_equal("second LINEAR strobe after a fast mode", pair_strobe(model, 650), 645);
+
+    // A fast mode between strobes, one clock long
+    for (int clock = 0; clock < 20; clock++) model.tick(1'b1, 4, 1'b1, 1'b0, 0);
+    model.tick(1'b1, 4, 1'b0, 1'b0, 0);
+    expect_equal("fast mode between strobes", pair_strobe(model, 700), 700);
+
+    // Fast mode in the strobe clock only
+    for (int clock = 0; clock < 63; clock++) model.tick(1'b1, 4, 1'b1, 1'b0, 0);
+    model.tick(1'b1, 4, 1'b0, 1'b1, 720);
+    expect_equal("fast mode in the strobe clock", model.duty, 720);
+    expect_equal("after the fast-mode strobe", pair_strobe(model, 730), 730);
+    expect_equal("paired again", pair_strobe(model, 741), 736);
+
+    // Not switching, and the first strobes after switching starts
+    expect_equal("not switching", pair_strobe(model, 300, 4, 1'b1, 1'b0), 300);
+    expect_equal("first strobe switching", pair_strobe(model, 320), 320);
+    expect_equal("second strobe switching", pair_strobe(model, 330), 325);
+
+    // Count changes: into four, a glitch between strobes, one in the strobe clock
+    model.reset();
+    void'(pair_strobe(model, 500, 3));
+    expect_equal("first strobe at four phases", pair_strobe(model, 600), 600);
+    expect_equal("second strobe at four phases", pair_strobe(model, 700), 650);
+    for (int clock = 0; clock < 20; clock++) model.tick(1'b1, 4, 1'b1, 1'b0, 0);
+    model.tick(1'b1, 5, 1'b1, 1'b0, 0);
+    expect_equal("count away and back", pair_strobe(model, 800), 800);
+    for (int clock = 0; clock < 63; clock++) model.tick(1'b1, 5, 1'b1, 1'b0, 0);
+    model.tick(1'b1, 4, 1'b1, 1'b1, 900);
+    expect_equal("count change in the strobe clock", model.duty, 900);
+    expect_equal("paired after the change", pair_strobe(model, 1000), 950);
+
+    // Random strobes against the mean of each pair
+    model.reset();
+    previous = 4000;
+    void'(pair_strobe(model, previous));
+    for (int i = 0; i < 20000; i++) begin
+      u = (i % 64 == 0) ? ((i % 128 == 0) ? 0 : 8191) : int'($urandom_range(0, 8191));
+      seen = pair_strobe(model, u);
+      low = u < previous ? u : previous;
+      high = u < previous ? previous : u;
+      if (2 * seen - (u + previous) < 0 || 2 * seen - (u + previous) > 1 || seen < low || seen > high)
+        fail($sformatf("average of %0d and %0d is %0d", previous, u, seen));
+      previous = u;
+    end
+    expect_equal("random averages", model.averages, 20000);
+
+    // Behind the canceller at four phases, which passes u
+    model.reset();
+    canceller = new();
+    foreach (PairExample[i]) begin
+      for (int clock = 0; clock < 64; clock++) begin
+        canceller.tick(1'b1, 4, 1'b1, clock * 8, clock == 63, PairExample[i]);
+        model.tick(1'b1, 4, 1'b1, clock == 63, canceller.u_out);
+      end
+      expect_equal($sformatf("canceller and average, strobe %0d", i), model.duty, PairExampleDuty[i]);
+    end
+  endtask
+
   initial begin
     standin_active = 1'b0;
     injected_at = 0;
@@ -2636,6 +2759,7 @@ module tb_model;
       "load_line_hysteresis": test_load_line_hysteresis();
       "scoreboard":   test_scoreboard();
       "canceller":    test_canceller();
+      "pair_average": test_pair_average();
       default:        fail({"unknown test ", test_name});
     endcase
 
