@@ -182,12 +182,32 @@ def canceller_tf():
     return num, den
 
 
-def controller_tf(coef, phases, canceller=True):
-    """PID, followed by the ripple canceller where it is engaged at this active count."""
+# Pair average of the DPWM
+# At four phases the duty register holds the mean of the last two canceller outputs, which is
+# (1 + z^-1) / 2 at the strobe rate.
+PAIR_AVERAGE_COUNTS = (4,)
+
+
+def pair_average_tf():
+    """(1 + z^-1) / 2 of the pair average, polynomials in z^-1."""
+    return np.array([0.5, 0.5]), np.array([1.0])
+
+
+def dpwm_filter_tf(phases):
+    """Filter between u and the duty register at this active count, None where u passes."""
+    if phases in CANCELLER_COUNTS:
+        return canceller_tf()
+    if phases in PAIR_AVERAGE_COUNTS:
+        return pair_average_tf()
+    return None
+
+
+def controller_tf(coef, phases, filters=True):
+    """PID, followed by the ripple canceller or the pair average where the DPWM engages one."""
     c_num, c_den = pid_tf(*coef)
-    if canceller and phases in CANCELLER_COUNTS:
-        r_num, r_den = canceller_tf()
-        c_num, c_den = np.polymul(c_num, r_num), np.polymul(c_den, r_den)
+    dpwm = dpwm_filter_tf(phases) if filters else None
+    if dpwm is not None:
+        c_num, c_den = np.polymul(c_num, dpwm[0]), np.polymul(c_den, dpwm[1])
     return c_num, c_den
 
 
@@ -195,9 +215,9 @@ FREQ = np.logspace(2, np.log10(3e6), 20000)
 OMEGA = 2 * np.pi * FREQ * T_UPDATE
 
 
-def corner_figures(coef, vout, load, phases=PHASES, canceller=True):
+def corner_figures(coef, vout, load, phases=PHASES, filters=True):
     """Crossover, margins and pole radius at one corner, for each latch wait and winding resistance."""
-    c_num, c_den = controller_tf(coef, phases, canceller)
+    c_num, c_den = controller_tf(coef, phases, filters)
     controller = response(c_num, c_den, OMEGA)
     for wait in LATCH_WAITS:
         for dcr in DCR_CORNERS:
@@ -207,7 +227,7 @@ def corner_figures(coef, vout, load, phases=PHASES, canceller=True):
             yield wait, dcr, fc, pm, gm, radius
 
 
-def count_figures(coef, shifts, canceller=True):
+def count_figures(coef, shifts, filters=True):
     """Worst loop figures for each active count, over populated count, Vout, load, wait and DCR."""
     figures = {}
     for count, shift in shifts.items():
@@ -215,7 +235,7 @@ def count_figures(coef, shifts, canceller=True):
         worst = {"fc": [], "pm": np.inf, "gm": np.inf, "radius": 0.0, "where": {}}
         for vout in VOUT_CORNERS:
             for load in loads:
-                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(count, shift), vout, load, count, canceller):
+                for wait, dcr, fc, pm, gm, radius in corner_figures(coef(count, shift), vout, load, count, filters):
                     corner = f"{count} phases, {vout} V, {load:.0f} A, wait {wait}, DCR {dcr * 1e3:.1f} mOhm"
                     if fc is None:
                         pm = -np.inf
@@ -249,23 +269,25 @@ def print_counts(figures, shifts):
         )
 
 
-def canceller_title(canceller):
+def filters_title(filters):
     counts = ", ".join(str(count) for count in CANCELLER_COUNTS)
-    return f"ripple canceller {'engaged' if canceller else 'bypassed'} at {counts} phases"
+    pairs = ", ".join(str(count) for count in PAIR_AVERAGE_COUNTS)
+    state = "engaged" if filters else "bypassed"
+    return f"ripple canceller at {counts} phases and pair average at {pairs} phases {state}"
 
 
 def check_counts(coef, shifts):
-    """Count table with and without the ripple canceller, and the margins that each must keep."""
+    """Count table with and without the DPWM filters, and the margins that each must keep."""
     problems = []
-    for canceller in (True, False):
-        figures = count_figures(coef, shifts, canceller)
+    for filters in (True, False):
+        figures = count_figures(coef, shifts, filters)
         print("worst figures for each active count N, at every populated count from N to 8, both Vout,")
         print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR,")
-        print(canceller_title(canceller))
+        print(filters_title(filters))
         print_counts(figures, shifts)
         for count, worst in figures.items():
             where = worst["where"]
-            label = ", canceller bypassed" if count in CANCELLER_COUNTS and not canceller else ""
+            label = ", DPWM filter bypassed" if dpwm_filter_tf(count) is not None and not filters else ""
             if worst["pm"] < PHASE_MARGIN_MIN:
                 problems.append(f"phase margin {worst['pm']:.1f} deg at {where['pm']}{label}")
             if worst["gm"] < GAIN_MARGIN_MIN:
@@ -412,9 +434,9 @@ def main():
         KF,
         DERIVATIVE_SPAN[shift],
     )
-    for canceller in (True, False):
-        print(f"worst figures for each active count N with its gain shift, {canceller_title(canceller)}")
-        print_counts(count_figures(design_coef, GAIN_SHIFT, canceller), GAIN_SHIFT)
+    for filters in (True, False):
+        print(f"worst figures for each active count N with its gain shift, {filters_title(filters)}")
+        print_counts(count_figures(design_coef, GAIN_SHIFT, filters), GAIN_SHIFT)
 
     registers = quantize()
     print("PidCoefDefault: " + ", ".join(f"{name} {code}" for name, code in registers.items()))
