@@ -17,7 +17,18 @@ PHASE_MARGIN_TOLERANCE = 2.0
 CROSSOVER_SE_MAX = 0.008
 PHASE_MARGIN_SE_MAX = 0.5
 
-HEADER = ("phases", "vref_code", "load_a", "dcr_ohm", "amplitude_lsb", "wait_mean", "wait_min", "wait_max")
+HEADER = (
+    "phases",
+    "vref_code",
+    "load_a",
+    "dcr_ohm",
+    "amplitude_lsb",
+    "wait_mean",
+    "wait_min",
+    "wait_max",
+    "strobes",
+    "averaged_strobes",
+)
 
 
 def fail(message):
@@ -66,27 +77,28 @@ def package_coef(count):
     return [code / 2 ** design.FORMATS[name] for code, name in zip(codes, ("kp", "ki", "kd", "kf"))]
 
 
-def model_loop(count, vout, wait, dcr, canceller, omega):
+def model_loop(count, vout, wait, dcr, filters, omega):
     # The testbench load is a current source, which adds no damping, so the
     # plant is the one of no load at the same output voltage
-    c_num, c_den = design.controller_tf(package_coef(count), count, canceller)
+    c_num, c_den = design.controller_tf(package_coef(count), count, filters)
     p_num, p_den = design.plant_tf(vout, 0.0, wait, count, dcr)
     return design.response(c_num, c_den, omega) * design.response(p_num, p_den, omega)
 
 
-def harmonic_loop(count, vout, dcr, slots, canceller, freq):
+def harmonic_loop(count, vout, dcr, slots, filters, freq):
     """Loop gain seen at the injection with each phase's own slot and wait.
 
     Phase k latches the strobe of slot s_k and takes it after w_k clocks, so
     the modulator is periodic in the carrier cycle and couples f with
-    f + m x 750 kHz. With P_w the design plant at wait w and H the controller,
-    the decimated error at f_m = f + m x 750 kHz obeys
+    f + m x 750 kHz. With P_w the design plant at wait w and H the controller
+    with the DPWM filter of the count, which acts at the strobe rate ahead of
+    the latches, the decimated error at f_m = f + m x 750 kHz obeys
     X_m + sum_n M_mn X_n = D_m with
     M_mn = (1/N) sum_k P_wk(f_m) H(f_n) exp(-2 pi i (m - n) s_k / 8),
     and the injection alone at f gives T = D_0 / X_0 - 1.
     """
     slots_per_cycle = design.CARRIER_CLOCKS // design.UPDATE_CLOCKS
-    c_num, c_den = design.controller_tf(package_coef(count), count, canceller)
+    c_num, c_den = design.controller_tf(package_coef(count), count, filters)
     plants = {wait: design.plant_tf(vout, 0.0, wait, count, dcr) for _, wait in slots}
     index = np.arange(slots_per_cycle)
     loop = []
@@ -178,6 +190,14 @@ def main():
     )
     print("slot and wait of each phase: " + ", ".join(f"{slot}/{wait}" for slot, wait in slots))
 
+    # Every strobe of the sweep goes through the pair average at four phases, and none at the others
+    strobes = int(values["strobes"])
+    averaged = int(values["averaged_strobes"])
+    expected = strobes if count in design.PAIR_AVERAGE_COUNTS else 0
+    print(f"pair average model: {averaged} of {strobes} strobes of the sweep averaged")
+    if strobes == 0 or averaged != expected:
+        fail(f"{averaged} of {strobes} strobes averaged at {count} phases, expected {expected}")
+
     # Loop gain at the points
     model = model_loop(count, vout, wait, dcr, True, omega)
     harmonic = harmonic_loop(count, vout, dcr, slots, True, freq)
@@ -205,15 +225,15 @@ def main():
             f"measurement too noisy (standard errors {100 * fc_se:.2f} % and {pm_se:.2f} deg, "
             f"limits {100 * CROSSOVER_SE_MAX:.1f} % and {PHASE_MARGIN_SE_MAX:.1f} deg)"
         )
-    for canceller in (True, False):
-        if count not in design.CANCELLER_COUNTS and not canceller:
+    for filters in (True, False):
+        if design.dpwm_filter_tf(count) is None and not filters:
             continue
         fc_lti, pm_lti, gm_lti = design.margins(
-            model_loop(count, vout, wait, dcr, canceller, design.OMEGA), design.FREQ
+            model_loop(count, vout, wait, dcr, filters, design.OMEGA), design.FREQ
         )
-        label = f"design model{', canceller bypassed' if not canceller else ''}"
+        label = f"design model{', DPWM filter bypassed' if not filters else ''}"
         figures(label, fc_lti, pm_lti)
-        if canceller:
+        if filters:
             fc_design, pm_design = fc_lti, pm_lti
     dense = np.geomspace(0.7 * fc_design, 1.4 * fc_design, 300)
     fc_slotted, pm_slotted, _ = crossing(dense, harmonic_loop(count, vout, dcr, slots, True, dense))

@@ -509,6 +509,8 @@ task automatic finish_test();
   $display("tb_top: canceller model since the last reset: %0d strobes, %0d bypassed, %0d reseeds, %0d corrected, %0d out of slot, %0d frozen",
            canceller_ref.strobes, canceller_ref.bypassed, canceller_ref.reseeds,
            canceller_ref.corrected, canceller_ref.out_of_slot, canceller_ref.frozen);
+  $display("tb_top: pair average model since the last reset: %0d strobes, %0d averaged",
+           pair_average_ref.strobes, pair_average_ref.averages);
 
   if (fail_reason == "") begin
     $display("TEST PASSED");
@@ -569,9 +571,10 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 // sampling point, the dither of the phase's cycle count and the final clamp.
 // Without dpwm_strict the dither bit may be either value, which still checks
 // the interleave, the integer part and the clamp in every test. Each strobe's
-// u first goes through the ripple canceller model, and the balance trim of the
-// sampling point is added to its u'. The cycles around a change of the active
-// count or a fast mode are not judged, because their lengths change.
+// u goes through the ripple canceller and pair average models to the duty
+// register, and the balance trim of the sampling point is added to that. The
+// cycles around a change of the active count or a fast mode are not judged,
+// because their lengths change.
 localparam int DutyHistory = 4;
 localparam int TrimHistory = 8;
 localparam int CountSettleClocks = 2 * ClocksPerCycle;
@@ -596,15 +599,20 @@ longint unsigned count_settled_clock = 0;
 longint unsigned fast_seen_clock = 0;
 bit fast_seen = 1'b0;
 
-// Ripple canceller, fed from the DPWM inputs at the observation points
+// Ripple canceller and pair average, fed from the DPWM inputs at the observation points
 bvr_ref_model_pkg::canceller_model canceller_ref = new();
+bvr_ref_model_pkg::pair_average_model pair_average_ref = new();
 logic dpwm_switching;
 logic dpwm_cycle_start;
+logic dpwm_linear;
+int dpwm_active;
 int canceller_carrier = 0;
 int canceller_range_errors = 0;
 
 assign dpwm_switching = u_dut.u_dpwm.switching_i;
 assign dpwm_cycle_start = u_dut.u_dpwm.cycle_start_o;
+assign dpwm_linear = u_dut.u_fast_seq.mode_o == MODE_LINEAR;
+assign dpwm_active = int'(u_dut.u_dpwm.active_count_i);
 
 initial begin
   foreach (duty_clock[i]) begin
@@ -662,13 +670,15 @@ always @(negedge clk) begin
 
   if (!rst_n || clock_count < logic_start_clock) begin
     canceller_ref.reset();
+    pair_average_ref.reset();
     canceller_carrier = 0;
   end else begin
     if (dpwm_cycle_start === 1'b1) canceller_carrier = 0;
     else canceller_carrier = (canceller_carrier + 1) % ClocksPerCycle;
-    canceller_ref.tick(dpwm_switching === 1'b1, int'(u_dut.u_dpwm.active_count_i),
-                       u_dut.u_fast_seq.mode_o == MODE_LINEAR, canceller_carrier,
-                       duty_valid === 1'b1, int'(duty));
+    canceller_ref.tick(dpwm_switching === 1'b1, dpwm_active, dpwm_linear === 1'b1,
+                       canceller_carrier, duty_valid === 1'b1, int'(duty));
+    pair_average_ref.tick(dpwm_switching === 1'b1, dpwm_active, dpwm_linear === 1'b1,
+                          duty_valid === 1'b1, canceller_ref.u_out);
     if (!canceller_ref.range_ok && canceller_range_errors++ == 0)
       fail("canceller model estimate left its specified range");
   end
@@ -683,7 +693,7 @@ always @(negedge clk) begin
         duty_value[i] = duty_value[i-1];
       end
       duty_clock[0] = clock_count;
-      duty_value[0] = canceller_ref.u_out;
+      duty_value[0] = pair_average_ref.duty;
     end
 
     for (int k = 0; k < NumPhases; k++) begin

@@ -51,6 +51,10 @@ bit loop_phase_moved[NumPhases];
 bit loop_strobe_off_grid = 1'b0;
 logic [NumPhases-1:0] loop_pwm_q = '0;
 
+// Strobes of the sweep and those that the pair average model averaged
+longint loop_pair_strobes = 0;
+longint loop_pair_averaged = 0;
+
 task automatic loop_wait_start();
   loop_slot_origin = 0;
   loop_wait_sum = 0;
@@ -287,6 +291,8 @@ task automatic test_loop_gain();
   rises = pins_fast_rises;
   loop_broken = 1'b0;
   loop_wait_start();
+  loop_pair_strobes = -pair_average_ref.strobes;
+  loop_pair_averaged = -pair_average_ref.averages;
   origin = loop_conversion_at(u_adc.clock_count + 2 * SampleSpacing);
   fork
     begin
@@ -308,6 +314,8 @@ task automatic test_loop_gain();
     end
   join_any
   loop_wait_on = 1'b0;
+  loop_pair_strobes += pair_average_ref.strobes;
+  loop_pair_averaged += pair_average_ref.averages;
   u_adc.perturb_amplitude = 0.0;
   u_adc.perturb_switch = 1'b0;
   check(!loop_broken, "loop gain: pgood fell, a fault latched or the count changed in the sweep");
@@ -337,6 +345,8 @@ task automatic test_loop_gain();
   $fdisplay(file, "wait_mean %.3f", real'(loop_wait_sum) / real'(loop_wait_count));
   $fdisplay(file, "wait_min %0d", loop_wait_min);
   $fdisplay(file, "wait_max %0d", loop_wait_max);
+  $fdisplay(file, "strobes %0d", loop_pair_strobes);
+  $fdisplay(file, "averaged_strobes %0d", loop_pair_averaged);
   for (int k = 0; k < phases; k++)
     $fdisplay(file, "phase %0d %0d %0d", k, loop_phase_slot[k], loop_phase_wait[k]);
   foreach (points[i])
