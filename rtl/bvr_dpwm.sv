@@ -1,8 +1,8 @@
 // Multiphase DPWM.
 // A free-running 512-count carrier sets the switching-cycle boundary, and the duty register keeps
-// the latest compensator output after the ripple canceller. The active count selects each
-// phase's offset from the constant table, and eight channels turn carrier, duty and offset into
-// the tri-state PWM pins.
+// the latest compensator output after the ripple canceller, or at four phases the mean of the
+// last two. The active count selects each phase's offset from the constant table, and eight
+// channels turn carrier, duty and offset into the tri-state PWM pins.
 module bvr_dpwm
   import bvr_pkg::*;
 (
@@ -40,7 +40,7 @@ count_t carrier_q, carrier_d;
   assign carrier_d = carrier_q + count_t'(1);
   assign cycle_start_d = carrier_d == '0;
 
-  // Ripple canceller
+  // Ripple canceller and pair average
   bvr_dpwm_ripple u_ripple (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

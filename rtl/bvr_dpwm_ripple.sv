@@ -1,9 +1,10 @@
-// Ripple canceller of the DPWM duty.
+// Ripple canceller and pair average of the DPWM duty.
 // We keep a slow estimate of u for each of the eight 64-clock slots of the carrier and subtract
 // from each new u its slot's deviation from the mean of the eight, so phases that sample u in
 // different slots see the same duty. The correction of the expected slot waits in a register, so
 // the strobe clock only subtracts and saturates, and the estimate update and the next correction
-// run in a pipeline behind the strobe.
+// run in a pipeline behind the strobe. At four phases the output is instead the rounded mean of
+// this and the previous canceller output, so no two phases share the noise of one update.
 module bvr_dpwm_ripple
   import bvr_pkg::*;
 (
@@ -33,6 +34,8 @@ module bvr_dpwm_ripple
   localparam int unsigned CorrectedW = DutyW + 2;
   localparam int unsigned GainShift = 4;
   localparam int unsigned StepW = DutyW + GainShift + 1;
+  localparam int unsigned PairSumW = DutyW + 1;
+  localparam phase_count_t PairCount = phase_count_t'(4);
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [EstimateW-1:0] estimate_t;
@@ -43,6 +46,7 @@ module bvr_dpwm_ripple
   typedef logic signed [CorrectionW-1:0] correction_t;
   typedef logic signed [CorrectedW-1:0] corrected_t;
   typedef logic signed [StepW-1:0] step_t;
+  typedef logic [PairSumW-1:0] pair_sum_t;
 
   localparam estimate_t EstimateMax = estimate_t'((1 << EstimateW) - (1 << EstimateFracW) + 7);
   localparam estimate_sum_t EstimateSumMax = estimate_sum_t'(Slots * EstimateMax);
@@ -88,6 +92,14 @@ module bvr_dpwm_ripple
   rounded_t clamped;
   correction_t correction_q, correction_d;
 
+  // Pair average at four phases
+  duty_t canceller_duty;
+  logic pair_engaged;
+  logic pair;
+  pair_sum_t pair_sum;
+  duty_t previous_q, previous_d;
+  logic paired_q, paired_d;
+
   // Engagement and slot
   assign unused_carrier = ^carrier_i[CarrierW-SlotW-1:0];
   assign slot = carrier_i[CarrierW-1-:SlotW];
@@ -113,7 +125,18 @@ module bvr_dpwm_ripple
     end
   end
 
-  assign duty_o = apply ? duty_t'(corrected) : duty_i;
+  assign canceller_duty = apply ? duty_t'(corrected) : duty_i;
+
+  // Pair average. The canceller is bypassed at four phases, so we add u itself rather than u',
+  // which keeps the add beside the subtract instead of behind it.
+  assign pair_engaged = switching_i && active_count_i == PairCount && mode_i == MODE_LINEAR;
+  assign pair = paired_q && pair_engaged;
+  assign pair_sum = pair_sum_t'(duty_i) + pair_sum_t'(previous_q) + pair_sum_t'(1);
+  assign duty_o = pair ? duty_t'(pair_sum >> 1) : canceller_duty;
+
+  assign previous_d = duty_valid_i ? canceller_duty : previous_q;
+  // Only four phases engage the average, so a set flag already means N held at four
+  assign paired_d = pair_engaged && (duty_valid_i || paired_q);
 
   // Strobe state
   assign seeded_d = engaged && (duty_valid_i || (seeded_q && count_steady));
@@ -172,6 +195,8 @@ module bvr_dpwm_ripple
       next_estimate_q <= '0;
       deviation_q <= '0;
       correction_q <= '0;
+      previous_q <= '0;
+      paired_q <= 1'b0;
     end else begin
       count_q <= active_count_i;
       seeded_q <= seeded_d;
@@ -187,14 +212,18 @@ module bvr_dpwm_ripple
       next_estimate_q <= estimate_q[expected_q];
       deviation_q <= deviation_d;
       correction_q <= correction_d;
+      previous_q <= previous_d;
+      paired_q <= paired_d;
     end
   end
 
 `ifndef SYNTHESIS
-  // Clocks since the last strobe, saturated, and the sum of the estimates
+  // Clocks since the last strobe, saturated, the sum of the estimates and the pair bounds
   localparam int unsigned StrobeSpacing = 64;
   logic [7:0] since_strobe_q;
   logic [EstimateSumW+1:0] estimate_total;
+  duty_t pair_low;
+  duty_t pair_high;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,6 +241,9 @@ module bvr_dpwm_ripple
       estimate_total = estimate_total + (EstimateSumW + 2)'(estimate_q[index]);
     end
   end
+
+  assign pair_low  = duty_i < previous_q ? duty_i : previous_q;
+  assign pair_high = duty_i < previous_q ? previous_q : duty_i;
 `endif
 
   `BVR_ASSERT(a_strobe_spacing, duty_valid_i |-> since_strobe_q >= 8'(StrobeSpacing))
@@ -219,9 +251,12 @@ module bvr_dpwm_ripple
   `BVR_ASSERT(a_sum_matches, estimate_total == (EstimateSumW + 2)'(sum_q))
   `BVR_ASSERT(a_correction_range, clamped >= CorrectionMin && clamped <= CorrectionMax)
   `BVR_ASSERT(a_corrected_range, duty_valid_i |-> (corrected >= 0 && corrected <= DutyMax))
-  `BVR_ASSERT(a_bypass_exact, (duty_valid_i && !apply) |-> duty_o == duty_i)
+  `BVR_ASSERT(a_bypass_exact, (duty_valid_i && !apply && !pair) |-> duty_o == duty_i)
+  `BVR_ASSERT(a_paired_at_four, paired_q |-> count_q == PairCount)
+  `BVR_ASSERT(a_pair_bypassed, pair |-> !apply && canceller_duty == duty_i)
+  `BVR_ASSERT(a_pair_between, (duty_valid_i && pair) |-> duty_o >= pair_low && duty_o <= pair_high)
   `BVR_ASSERT(a_duty_known, duty_valid_i |-> !$isunknown(duty_o))
-  `BVR_ASSERT_KNOWN(a_state_known, {seeded_q, expected_q, correction_q})
+  `BVR_ASSERT_KNOWN(a_state_known, {seeded_q, expected_q, correction_q, paired_q, previous_q})
 
   for (genvar index = 0; index < Slots; index++) begin : g_estimate_check
     `BVR_ASSERT(a_estimate_range, estimate_q[index] <= EstimateMax)

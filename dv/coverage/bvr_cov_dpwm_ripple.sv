@@ -1,15 +1,17 @@
-// Cover points of the DPWM ripple canceller
+// Cover points of the DPWM ripple canceller and pair average
 module bvr_cov_dpwm_ripple
   import bvr_pkg::*;
 #(
     parameter int unsigned RoundedW   = 14,
-    parameter int unsigned CorrectedW = DutyW + 2
+    parameter int unsigned CorrectedW = DutyW + 2,
+    parameter int unsigned PairSumW   = DutyW + 1
 ) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         duty_valid_i,
     input fast_mode_e                   mode_i,
     input logic                         switching_i,
+    input phase_count_t                 active_count_i,
     // Internal to the canceller
     input logic                         engaged,
     input logic                         count_steady,
@@ -19,7 +21,12 @@ module bvr_cov_dpwm_ripple
     input logic                         reseed,
     input logic signed [  RoundedW-1:0] rounded,
     input logic signed [  RoundedW-1:0] clamped,
-    input logic signed [CorrectedW-1:0] difference
+    input logic signed [CorrectedW-1:0] difference,
+    // Internal to the pair average
+    input logic                         pair_engaged,
+    input logic                         pair,
+    input logic                         paired_q,
+    input logic        [  PairSumW-1:0] pair_sum
 );
 
   localparam logic signed [CorrectedW-1:0] DutyMax = CorrectedW'((1 << DutyW) - 1);
@@ -50,24 +57,49 @@ module bvr_cov_dpwm_ripple
   c_corrected_saturate_high : cover property (@(posedge clk_i) disable iff (!rst_ni)
     duty_valid_i && seeded_now && in_slot && difference > DutyMax);
 
+  // Pair average at four phases
+  c_pair_average : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && pair);
+  c_pair_round_up : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && pair && !pair_sum[0]);
+  c_pair_first : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && pair_engaged && !paired_q);
+  c_pair_count_change : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && pair_engaged && !count_steady);
+  c_pair_fast_mode : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && switching_i && active_count_i == phase_count_t'(4) &&
+    mode_i != MODE_LINEAR);
+  c_pair_stopped : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && !switching_i && active_count_i == phase_count_t'(4));
+  c_pair_floor : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && pair && pair_sum[PairSumW-1:1] == '0);
+  c_pair_ceiling : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    duty_valid_i && pair && pair_sum[PairSumW-1:1] == '1);
+
 endmodule
 
 bind bvr_dpwm_ripple bvr_cov_dpwm_ripple #(
     .RoundedW  (RoundedW),
-    .CorrectedW(CorrectedW)
+    .CorrectedW(CorrectedW),
+    .PairSumW  (PairSumW)
 ) u_cov_dpwm_ripple (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .duty_valid_i(duty_valid_i),
-    .mode_i      (mode_i),
-    .switching_i (switching_i),
-    .engaged     (engaged),
-    .count_steady(count_steady),
-    .seeded_q    (seeded_q),
-    .seeded_now  (seeded_now),
-    .in_slot     (in_slot),
-    .reseed      (reseed),
-    .rounded     (rounded),
-    .clamped     (clamped),
-    .difference  (difference)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .duty_valid_i  (duty_valid_i),
+    .mode_i        (mode_i),
+    .switching_i   (switching_i),
+    .active_count_i(active_count_i),
+    .engaged       (engaged),
+    .count_steady  (count_steady),
+    .seeded_q      (seeded_q),
+    .seeded_now    (seeded_now),
+    .in_slot       (in_slot),
+    .reseed        (reseed),
+    .rounded       (rounded),
+    .clamped       (clamped),
+    .difference    (difference),
+    .pair_engaged  (pair_engaged),
+    .pair          (pair),
+    .paired_q      (paired_q),
+    .pair_sum      (pair_sum)
 );

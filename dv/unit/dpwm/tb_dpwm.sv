@@ -113,6 +113,15 @@ module tb_dpwm;
       "ripple_saturation": test_ripple_saturation();
       "ripple_bypass": test_ripple_bypass();
       "ripple_random", "ripple_random_seed2": test_ripple_random();
+      "average_example": test_average_example();
+      "average_count": test_average_count();
+      "average_fast": test_average_fast();
+      "average_switching": test_average_switching();
+      "average_bounds": test_average_bounds();
+      "average_random": begin
+        pair_focus = 1'b1;
+        test_ripple_random();
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -64,6 +64,12 @@ module tb_dpwm_model
   int in_slot;
   int out_of_slot;
 
+  // Pair average state, and what the strobes did
+  int previous_output;
+  bit paired;
+  int averaged;
+  int unaveraged;
+
   function automatic int spec_offset(int count, int phase);
     if (count < 1 || count > NumPhases || phase >= count) return 0;
     return (2 * phase * Period + count) / (2 * count);
@@ -137,6 +143,8 @@ module tb_dpwm_model
       previous_slot = 0;
       previous_count = 0;
       seeded = 0;
+      previous_output = 0;
+      paired = 0;
       duty_register <= '0;
       for (int k = 0; k < NumPhases; k++) begin
         pin[k] = PIN_TRI;
@@ -163,16 +171,30 @@ module tb_dpwm_model
       int latest;
       bit run;
       bit engaged;
+      bit pair_engaged;
       carrier = now % Period;
       run = switching && !fault;
 
-      // Ripple canceller, ahead of the duty register
+      // Ripple canceller and pair average, ahead of the duty register
       engaged = switching && canceller_count(int'(active_count));
+      pair_engaged = switching && int'(active_count) == 4 && mode == MODE_LINEAR;
       if (!engaged || int'(active_count) != previous_count) seeded = 0;
+      if (!pair_engaged || int'(active_count) != previous_count) paired = 0;
       previous_count = int'(active_count);
       latest = int'(duty_held);
       if (duty_valid) begin
-        latest = ripple_strobe(int'(duty), carrier / SlotClocks, engaged, mode == MODE_LINEAR);
+        int canceller_output;
+        canceller_output = ripple_strobe(int'(duty), carrier / SlotClocks, engaged,
+                                         mode == MODE_LINEAR);
+        if (pair_engaged && paired) begin
+          latest = (canceller_output + previous_output + 1) >> 1;
+          averaged++;
+        end else begin
+          latest = canceller_output;
+          if (int'(active_count) == 4) unaveraged++;
+        end
+        previous_output = canceller_output;
+        if (pair_engaged) paired = 1;
       end
 
       for (int k = 0; k < NumPhases; k++) begin

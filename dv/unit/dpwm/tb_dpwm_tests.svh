@@ -942,25 +942,33 @@ task automatic test_ripple_saturation();
   if (last_seen() != 8191) mismatch("u' from c = -256", last_seen(), 8191);
 endtask
 
-// One, two, four and eight phases see u exactly
+// One, two and eight phases see u exactly, four phases the pair average of u
 task automatic test_ripple_bypass();
   int counts[4] = '{1, 2, 4, 8};
   foreach (counts[index]) begin
+    int previous = -1;
     start_canceller(counts[index]);
     for (int strobe = 0; strobe < 8 * 40; strobe++) begin
       int slot = strobe % 8;
       int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
+      int expected = value;
+      if (counts[index] == 4 && previous >= 0) expected = (value + previous + 1) >> 1;
+      previous = value;
       strobe_slot(slot, value);
-      if (last_seen() != value) begin
-        fail($sformatf("N=%0d: u' %0d, expected u %0d", counts[index], last_seen(), value));
+      if (last_seen() != expected) begin
+        fail($sformatf("N=%0d: u' %0d, expected %0d from u %0d", counts[index], last_seen(),
+                       expected, value));
       end
     end
   end
 endtask
 
-// Mostly a count at which the canceller is engaged
+// Mostly a count at which the canceller is engaged, or half of the time four phases
+bit pair_focus;
+
 function automatic phase_count_t random_count();
   int engaged_counts[4] = '{3, 5, 6, 7};
+  if (pair_focus && $urandom_range(0, 1) != 0) return phase_count_t'(4);
   if ($urandom_range(0, 3) != 0) return phase_count_t'(engaged_counts[$urandom_range(0, 3)]);
   return phase_count_t'($urandom_range(1, NumPhases));
 endfunction
@@ -1025,6 +1033,183 @@ task automatic test_ripple_random();
   end
   $display("strobes: %0d bypassed, %0d reseeds, %0d in slot, %0d out of slot", model.bypassed,
            model.reseeds, model.in_slot, model.out_of_slot);
-  if (model.in_slot < 1000 || model.out_of_slot < 20 || model.reseeds < 20 || model.bypassed < 20)
+  if (pair_focus) begin
+    $display("at four phases: %0d averaged, %0d unaveraged", model.averaged, model.unaveraged);
+    if (model.averaged < 1000 || model.unaveraged < 20 || model.in_slot < 300)
+      fail("too few strobes of some kind");
+  end else if (model.in_slot < 1000 || model.out_of_slot < 20 || model.reseeds < 20 ||
+               model.bypassed < 20) begin
     fail("too few strobes of some kind");
+  end
+endtask
+
+// Pair average at four phases
+
+// Strobe u as soon as the spacing allows and read the duty register
+task automatic strobe_read(int value);
+  strobe_duty(value);
+  ripple_seen.push_back(int'(dut.duty_q));
+  ripple_slot_of.push_back((last_strobe % Period) / SlotClocks);
+endtask
+
+task automatic expect_register(int value, int expected, string what);
+  strobe_read(value);
+  if (last_seen() != expected) begin
+    fail($sformatf("%s: strobe of %0d left %0d in the duty register, expected %0d", what, value,
+                   last_seen(), expected));
+  end
+endtask
+
+// Wait until a strobe is allowed, so the next strobe_read comes in the present clock
+task automatic wait_strobe_allowed();
+  while (clock_count - last_strobe < StrobeSpacing) @(negedge clk);
+endtask
+
+task automatic test_average_example();
+  int values[4] = '{1001, 1000, 1003, 998};
+  int expected[4] = '{1001, 1001, 1002, 1001};
+  start_canceller(4);
+  foreach (values[index]) expect_register(values[index], expected[index], "example");
+
+  // The mean of 1600 and 1632 is 1616, 101 counts with nothing to dither, where 1632 alone
+  // would give 102
+  expect_register(1600, 1299, "pin check");
+  expect_register(1632, 1616, "pin check");
+  clear_logs();
+  begin
+    int strobe = last_strobe;
+    int starts[4];
+    for (int k = 0; k < 4; k++) starts[k] = first_start_after(strobe, spec_offset(4, k));
+    wait_clock(strobe + 2 * Period);
+    for (int k = 0; k < 4; k++) check_cycle(k, starts[k], 101, "pair average at the pins");
+  end
+endtask
+
+task automatic test_average_count();
+  start_canceller(4);
+  expect_register(2000, 2000, "first at four");
+  expect_register(2001, 2001, "paired");
+  expect_register(2010, 2006, "paired");
+
+  // Out to eight and back between strobes
+  wait_clocks(10);
+  active_count = phase_count_t'(8);
+  expect_register(2100, 2100, "at eight");
+  wait_clocks(10);
+  active_count = phase_count_t'(4);
+  expect_register(2200, 2200, "first back at four");
+  expect_register(2203, 2202, "paired again");
+
+  // Three for one clock between strobes
+  wait_clocks(5);
+  active_count = phase_count_t'(3);
+  wait_clocks(1);
+  active_count = phase_count_t'(4);
+  expect_register(2300, 2300, "4 to 3 and back");
+  expect_register(2301, 2301, "paired after 4 to 3 and back");
+
+  // Count changes in the strobe clock itself
+  wait_strobe_allowed();
+  active_count = phase_count_t'(8);
+  expect_register(2400, 2400, "to eight in the strobe clock");
+  wait_strobe_allowed();
+  active_count = phase_count_t'(4);
+  expect_register(2500, 2500, "to four in the strobe clock");
+  expect_register(2503, 2502, "paired after a change in the strobe clock");
+  wait_strobe_allowed();
+  active_count = phase_count_t'(5);
+  expect_register(2600, 2600, "to five in the strobe clock");
+  expect_register(2610, 2610, "at five");
+  wait_strobe_allowed();
+  active_count = phase_count_t'(4);
+  expect_register(2620, 2620, "five to four in the strobe clock");
+  expect_register(2625, 2623, "paired with a strobe that came in at four");
+endtask
+
+task automatic test_average_fast();
+  start_canceller(4);
+  expect_register(3000, 3000, "first");
+  expect_register(3010, 3005, "paired");
+
+  // STEP between strobes clears the pair
+  wait_clocks(10);
+  mode = MODE_STEP;
+  wait_clocks(20);
+  mode = MODE_LINEAR;
+  expect_register(3020, 3020, "first after STEP");
+  expect_register(3021, 3021, "paired after STEP");
+
+  // A strobe during STEP, and the first one after it, go out unaveraged
+  wait_clocks(10);
+  mode = MODE_STEP;
+  expect_register(3100, 3100, "in STEP");
+  wait_clocks(5);
+  mode = MODE_LINEAR;
+  expect_register(3101, 3101, "first after a strobe in STEP");
+  expect_register(3103, 3102, "paired after a strobe in STEP");
+
+  // RELEASE, left in the clock after its strobe
+  mode = MODE_RELEASE;
+  expect_register(2900, 2900, "in RELEASE");
+  mode = MODE_LINEAR;
+  expect_register(2950, 2950, "first after RELEASE");
+  expect_register(2951, 2951, "paired after RELEASE");
+
+  // LINEAR again in the strobe clock, and STEP entered in the strobe clock
+  mode = MODE_STEP;
+  wait_strobe_allowed();
+  mode = MODE_LINEAR;
+  expect_register(3300, 3300, "LINEAR in the strobe clock");
+  expect_register(3302, 3301, "paired after LINEAR in the strobe clock");
+  wait_strobe_allowed();
+  mode = MODE_STEP;
+  expect_register(3400, 3400, "STEP in the strobe clock");
+  mode = MODE_LINEAR;
+  expect_register(3404, 3404, "first after STEP in the strobe clock");
+  expect_register(3408, 3406, "paired after STEP in the strobe clock");
+endtask
+
+task automatic test_average_switching();
+  start_canceller(4);
+  expect_register(4000, 4000, "first");
+  expect_register(4002, 4001, "paired");
+
+  // Stopped: strobes pass, and the first after the restart too
+  wait_clocks(10);
+  switching = 1'b0;
+  expect_register(4100, 4100, "stopped");
+  expect_register(4104, 4104, "stopped");
+  wait_clocks(50);
+  switching = 1'b1;
+  expect_register(4200, 4200, "first after the restart");
+  expect_register(4201, 4201, "paired after the restart");
+
+  // Off for one clock between strobes
+  wait_clocks(20);
+  switching = 1'b0;
+  wait_clocks(1);
+  switching = 1'b1;
+  expect_register(4300, 4300, "first after a one-clock stop");
+  expect_register(4310, 4305, "paired after a one-clock stop");
+
+  // Restart in the strobe clock
+  switching = 1'b0;
+  wait_strobe_allowed();
+  switching = 1'b1;
+  expect_register(4400, 4400, "restart in the strobe clock");
+  expect_register(4401, 4401, "paired after a restart in the strobe clock");
+
+  // Reset clears the pair
+  apply_reset();
+  expect_register(4500, 4500, "first after reset");
+  expect_register(4520, 4510, "paired after reset");
+endtask
+
+// The mean stays in 0 to 8191 and rounds halves upward
+task automatic test_average_bounds();
+  int values[11] = '{0, 0, 8191, 8191, 8191, 0, 1, 0, 8190, 8191, 8190};
+  int expected[11] = '{0, 0, 4096, 8191, 8191, 4096, 1, 1, 4095, 8191, 8191};
+  start_canceller(4);
+  foreach (values[index]) expect_register(values[index], expected[index], "bounds");
+  wait_clocks(2 * Period);
 endtask
