@@ -425,7 +425,8 @@ span and shift of g, and evaluates every
 active count N against every populated count from N to 8, at 0.6 and
 1.2 V, at no load and at 15 A per populated phase, at both waits and
 with and without winding resistance. The table gives the worst figures
-for each N with the ripple canceller of the DPWM bypassed, as
+for each N with the ripple canceller and the pair average of the DPWM
+bypassed, as
 compensator/default_design prints them, and the test fails
 when a phase margin falls below 45 degrees, a gain margin below 6 dB or a
 pole radius reaches 1. The gain margin counts the -180 degree crossings
@@ -560,8 +561,9 @@ in the closed loop as the slow modes in which the pattern is learnt
 (about 21 us), so the largest pole radius at these counts is 0.9923. The
 notches at the multiples of 750 kHz lie where the loop gain is below
 -15 dB. The table gives the worst figures with the canceller engaged, as
-compensator/default_design prints them. At one, two, four and eight phases
-the canceller is bypassed, and the table above applies.
+compensator/default_design prints them. At one, two and eight phases the
+DPWM passes u unchanged, and the table above applies. At four phases the
+pair average below is in the loop instead.
 
 .. list-table::
    :header-rows: 1
@@ -597,6 +599,51 @@ the canceller is bypassed, and the table above applies.
      - 56.3 deg
      - 16.2 dB
      - 0.9923
+
+Pair average in the loop
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+At four active phases the phases take every second strobe between them,
+one each. The DPWM writes the mean of the last two canceller outputs to
+the duty register there, so that each phase sees the noise of two strobes
+and no two phases share one. The canceller is bypassed
+at four phases, so the loop gain there is C(z) A(z) P(z) with
+
+.. code-block:: text
+
+   A(z) = (1 + z^-1) / 2
+
+at 6 MHz, apart from the rounding of the mean. Its gain is
+cos(pi f / 6 MHz), -0.009 dB at 85 kHz, and its delay of half a strobe
+(32 clocks) costs 2.6 degrees there. It notches 3 MHz, which is where the
+phases that take every second strobe fold the loop back onto itself (see
+the next section). The first strobe after a count change, a fast mode or
+the start of switching goes out unaveraged, so ``comp_design.py`` checks
+four phases both with the average and without it, like the canceller.
+
+With the average the crossover falls by 0.1 kHz, the phase margin by
+2.6 degrees and the gain margin by 1.0 dB. The worst corner stays at
+1.2 V, no load, the longest wait and no winding resistance. The table
+gives the worst figures at four phases with the average engaged, as
+compensator/default_design prints them, over every populated count from
+four to eight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 26 16 16 18
+
+   * - N
+     - g
+     - Crossover
+     - Phase margin
+     - Gain margin
+     - Pole radius
+   * - 4
+     - 1
+     - 77.0 to 84.5 kHz
+     - 53.6 deg
+     - 14.5 dB
+     - 0.9781
 
 Loop gain in closed loop
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -642,10 +689,11 @@ With a current-sink load, such as a GPU, the no-load rows apply, and they
 are the lower ones.
 
 The second model keeps the slot and the wait of each phase, which the
-test records. Phase k drives the plant with 8 / N times the u of its own
-slot, after its own wait, so u at f also drives the plant at
+test records. Phase k drives the plant with 8 / N times the duty register
+of its own slot, after its own wait, so u at f also drives the plant at
 f + m x 750 kHz, and the loop feeds that back to f. With P_w the design
-plant at wait w, H the compensator with the canceller, and X_m the
+plant at wait w, H the compensator with the DPWM filter of the count (the
+canceller, or the pair average at four phases), and X_m the
 decimated error at f_m = f + m x 750 kHz (m = 0 to 7), the injection at f
 alone gives
 
@@ -658,9 +706,17 @@ alone gives
 where phase k takes slot s_k after w_k clocks and i is the imaginary
 unit. With eight phases M is
 diagonal and T is the design loop gain. With four, the phases take every
-other strobe and T = L(f) / (1 + L(f + 3 MHz)). L(f + 3 MHz) is about
-0.03 at 165 degrees, so T lies 0.26 dB above the design figure near the
-crossover.
+other strobe and T = L(f) / (1 + L(f + 3 MHz)). Without the pair average
+L(f + 3 MHz) would be about 0.03 at 165 degrees near the crossover, and T
+would lie 0.26 dB above the design figure. The average has its zero at
+3 MHz, which leaves L(f + 3 MHz) at about 0.0014, so the two models agree
+within 0.1 % and 0.1 degree.
+
+Both models include the pair average at four phases only. The test counts
+the strobes of the sweep that the pair average model of the DPWM pulse
+check averaged, and the script fails unless that is every strobe at four
+phases and none at the other counts. The pulse check itself compares every
+driven cycle with the duty that this model gives.
 
 The measured crossover must lie within 3 % and the phase margin within
 2 degrees of this model. Against the design figures the tolerance is the
@@ -678,12 +734,14 @@ follows:
   the same points, moves by at most 0.2 % and 0.1 degree.
 * The models work on the decimated error, the test on every sample. The
   images near 6 MHz that pass the boxcar change T by about 0.1 %.
-* Duty rounding, the DPWM count and dither, the canceller's rounding and
-  the balance trims are in neither model. With u swinging by 20 to
+* Duty rounding, the DPWM count and dither, the rounding of the canceller
+  and of the pair average, and the balance trims are in neither model. With u swinging by 20 to
   30 duty LSB they are small.
 
-The results below come from the top/loop_gain_* tests of ``make test``.
-The test name gives the
+The results below come from the top/loop_gain_* tests. The four-phase
+row is from a run of top/loop_gain_4ph_1v2 with the pair average in the
+RTL and in both models. The average does not act at the other counts, and
+their rows are from an earlier ``make test``. The test name gives the
 count, the voltage and the load (no load where none is named). Each cell
 gives the crossover and the phase margin.
 
@@ -707,10 +765,10 @@ gives the crossover and the phase margin.
      - 64.94 kHz, 55.42 deg
      - 0.61 %, 0.37 deg
    * - top/loop_gain_4ph_1v2
-     - 84.37 kHz, 58.16 deg
-     - 86.60 kHz, 58.08 deg
-     - 87.17 kHz, 58.03 deg
-     - 0.49 %, 0.23 deg
+     - 84.28 kHz, 55.61 deg
+     - 84.33 kHz, 55.69 deg
+     - 84.49 kHz, 55.70 deg
+     - 0.11 %, 0.06 deg
    * - top/loop_gain_7ph_1v2
      - 80.96 kHz, 58.94 deg
      - 80.88 kHz, 58.94 deg
@@ -729,8 +787,11 @@ gives the crossover and the phase margin.
 
 Every run stays within 0.7 % and 0.2 degree of the slot model. At three
 phases the slots put the crossover 1.7 to 3.0 % below the design figure,
-and at four phases 2.6 % above it, while the phase margin moves by less
-than 0.8 degree, so the design figures hold within the tolerance. The
+while the phase margin moves by less than 0.8 degree, so the design
+figures hold within the tolerance. At four phases the two models agree,
+and the run lands 0.25 % and 0.09 degree from the design figure. Without
+the average the same run measured 87.17 kHz and 58.03 degrees, so the
+average costs 2.3 degrees there, close to the 2.6 degrees of its delay. The
 canceller raises the seven-phase crossover by 2.2 % in the design model,
 and both seven-phase runs land within 0.2 % of the figure with the
 canceller engaged. The lowest measured phase margin is 53.6 degrees, at
@@ -812,8 +873,8 @@ assertion checks.
      - The package registers and gain shifts equal the design, and
        ``dv/scripts/comp_design.py`` checks crossover, phase margin and
        gain margin at the four eight-phase corners and the margins at
-       every active and populated count, with the ripple canceller
-       engaged and bypassed
+       every active and populated count, with the ripple canceller and
+       the pair average engaged and bypassed
 
 ``make formal`` proves the saturation properties of the accumulators by
 k-induction (``dv/formal/compensator.sby``). The property modules are bound
