@@ -88,7 +88,8 @@ ready in ``correction_q``. A strobe clock therefore does only this:
 The subtract is 15 bits and the saturation a compare on the sign and the
 top bits, so the path from ``duty_i`` through the canceller, the duty mux
 and the channel's trim add and saturation (``level_sum``) into
-``level_q`` holds two 15-bit adds, two saturations and three muxes. The
+``level_q`` holds two 15-bit adds, two saturations and four muxes (the
+fourth is the pair average's, below). The
 engagement decode (``switching_i`` and N in 3, 5, 6, 7, N equal to
 ``count_q``) and the 3-bit slot compare run beside the subtract and only
 steer the canceller's output mux.
@@ -136,6 +137,15 @@ next strobe, which comes at least 64 clocks later.
 
 The estimates take 168 of the unit's flops. The unit has not been
 synthesized on its own.
+
+The pair average at four phases is the last stage of ``bvr_dpwm_ripple``.
+It keeps the previous output in ``previous_q`` and the flag in
+``paired_q``, and in the strobe clock it forms u + ``previous_q`` + 1 and
+halves it. We add u and not u', because the canceller is bypassed at four
+phases, and so the 14-bit add runs beside the canceller's subtract and
+only its output mux is added in series. ``paired_q`` needs no separate
+test for a count change, because only a count of four sets it, and a
+clock at any other count clears it (``a_paired_at_four`` checks this).
 
 Phase counter
 ^^^^^^^^^^^^^
