@@ -180,6 +180,7 @@ package bvr_ref_model_pkg;
     bit        prev_bank;
     int        gain_shift;
     int        prev_gain_shift;
+    int        prev_active_count;
     bit        sat_high;
     bit        sat_low;
     bit        offset_dropped;
@@ -205,6 +206,7 @@ package bvr_ref_model_pkg;
       prev_bank = 1'b0;
       gain_shift = 0;
       prev_gain_shift = 0;
+      prev_active_count = NumPhases;
       sat_high = 1'b0;
       sat_low = 1'b0;
       offset_dropped = 1'b0;
@@ -227,11 +229,13 @@ package bvr_ref_model_pkg;
       return shift == 2 ? 0 : shift == 3 ? 1 : shift;
     endfunction
 
-    // The g register, loaded in a cycle-start clock and in every hold clock.
-    // Call once per clock after that clock's update, because an update in a
-    // loading clock still uses the old shift.
+    // The g register, loaded in a cycle-start clock, in every hold clock and
+    // in every clock whose count is above that of the clock before. Call once
+    // per clock after that clock's update, because an update in a loading clock
+    // still uses the old shift.
     function void tick_gain(bit load, int active_count);
-      if (load) gain_shift = gain_shift_of(active_count);
+      if (load || active_count > prev_active_count) gain_shift = gain_shift_of(active_count);
+      prev_active_count = active_count;
     endfunction
 
     static function longint scaled(coef_t value, int shift);
@@ -308,7 +312,7 @@ package bvr_ref_model_pkg;
       else if (in.hold) out.kind = UPDATE_HELD;
       else if (prev_held || in.hold_seen) out.kind = UPDATE_EXIT;
       else if (start_pending) out.kind = UPDATE_START;
-      else if (in.bank != prev_bank || gain_shift != prev_gain_shift) out.kind = UPDATE_SWAP;
+      else if (in.bank != prev_bank) out.kind = UPDATE_SWAP;
 
       case (out.kind)
         UPDATE_STOPPED: begin
@@ -340,9 +344,10 @@ package bvr_ref_model_pkg;
               DerivMax
           );
           // The hand-back offset of the last exit bleeds out a quarter at a time,
-          // unless the loop's own integrator I - O already lies past the limit
-          // that the bleed moves I towards
-          bleed = offset >>> 2;
+          // and whole at a change of g, because it matches the P of the old g.
+          // Neither is done when the loop's own integrator I - O already lies
+          // past the limit that the bleed moves I towards.
+          bleed = gain_shift != prev_gain_shift ? offset : offset >>> 2;
           loop_u = (integ - offset) >>> AccFracW;
           if ((loop_u > u_max() && bleed < 0) || (loop_u < u_min() && bleed > 0)) begin
             bleed = 0;

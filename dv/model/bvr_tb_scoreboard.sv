@@ -598,6 +598,8 @@ module bvr_tb_scoreboard
 
     if (hold_i) hold_since_entry = 1'b1;
     if (x_valid_i) enter_update();
+    // The model keeps the count of the previous clock for the rising-count load
+    // of g, so it is called in every clock out of reset
     comp.tick_gain(cycle_start_i === 1'b1 || hold_i === 1'b1, int'(active_count_i));
     check_duty();
 

@@ -665,62 +665,155 @@ module tb_model;
     expect_equal("STOPs", bus.stops, 4);
   endtask
 
-  // Phase-count gain: Kp, Ki and Kd scaled by 2^g, g taken at a cycle start
+  // Phase-count gain: Kp, Ki and Kd scaled by 2^g, g taken at a cycle start,
+  // in a hold and at a rising count
   task automatic test_gain_shift();
     compensator_model model;
     int expected_shift[9] = '{3, 3, 2, 1, 1, 0, 0, 0, 0};
+    int expected_loads[8] = '{0, 2, 2, 3, 3, 1, 1, 0};
+    int loads[$];
 
     for (int count = 0; count <= NumPhases; count++) begin
       expect_equal($sformatf("gain shift at %0d phases", count),
                    compensator_model::gain_shift_of(count), expected_shift[count]);
     end
 
-    // The shift waits for a cycle start, and the update after it is a swap.
-    // At g = 3, P = 49152 * 4 * 4 (12 LSB), so the preload holds u = 577.
+    // A falling count waits for a cycle start, and the update after it is a
+    // normal update under the new g with I kept. At g = 3, P = 49152 * 4 * 4
+    // (12 LSB), dI = 13104, dx = 4 - X[4] = 4 and D = 240 + 960 = 1200 (75 LSB).
     model = hand_model();
     step(model, "start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
     model.tick_gain(1'b0, 1);
+    expect_equal("g before the cycle start", model.gain_shift, 0);
     step(model, "normal at g = 0", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 577, 35784294);
     model.tick_gain(1'b1, 1);
     expect_equal("g after the cycle start", model.gain_shift, 3);
-    step(model, "count change", 4, 1, 0, 0, 0, 0, UPDATE_SWAP, 577, 37027840);
+    step(model, "count change", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 633, 35797398);
+    check_deriv(model, "count change", 1200);
     expect_equal("count change O", model.offset, 0);
-
-    // dI = (13104 * 4 + 2) >>> 2 = 13104
-    step(model, "normal at g = 3", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 577, 37040944);
+    step(model, "normal at g = 3", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 655, 35810502);
 
     // Counts with the same shift change nothing
     model.tick_gain(1'b1, 1);
     model.tick_gain(1'b1, 0);
-    step(model, "same shift", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 577, 37054048);
+    step(model, "same shift", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 667, 35823606);
 
-    // A change that reaches an exit is absorbed by the exit preload
-    step(model, "held before the change", 4, 1, 1, 1, 0, 0, UPDATE_HELD, 565, 37054048);
+    // A change that reaches an exit is absorbed by the exit preload, which
+    // records g, so the next update bleeds a quarter of the offset only:
+    // O = 35684352 - 35823606 = -139254, B = -34814
+    step(model, "held before the change", 4, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35823606);
     model.tick_gain(1'b1, 8);
-    step(model, "exit at g = 0", 4, 1, 0, 0, 0, 0, UPDATE_EXIT, 565, 36929536);
-    step(model, "no swap after the exit", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 565, 36962302);
+    step(model, "exit at g = 0", 4, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 35684352);
+    expect_equal("exit O", model.offset, -139254);
+    step(model, "normal after the exit", 4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 546, 35720804);
+    expect_equal("O after a quarter", model.offset, -104440);
 
     // And a change that reaches a start by the start preload
     step(model, "stopped", 0, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
     model.tick_gain(1'b1, 4);
     step(model, "start at g = 1", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
-    step(model, "no swap after the start", 0, 1, 0, 0, 0, 0, UPDATE_NORMAL, 546, 35782656);
+    step(model, "normal after the start", 0, 1, 0, 0, 0, 0, UPDATE_NORMAL, 546, 35782656);
 
-    // A bank swap and a count change in one update give one swap preload
-    model.bank_coef[1] = HandCoef;
+    // Gain change both ways with Kp = Kd = 1.0, no integral and Kf = 0, so I stays
+    // at 546 LSB and u = 546 + P + D. At x = 40 P is 10 LSB x 2^g. The history is
+    // kept, so the first dx over four samples reaches back to the start's 0.
+    model = new();
+    model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd256, kf: 16'd0};
+    step(model, "ramp start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "P and D at g = 0", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 566, 35782656);
+    step(model, "P at g = 0", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 556, 35782656);
+    check_history(model, "before the rise of g", '{40, 40, 0, 0});
+    model.tick_gain(1'b1, 1);
+    step(model, "g up to 3", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 646, 35782656);
+    check_deriv(model, "g up to 3", 320);
+    step(model, "g = 3, X[4] still 0", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 646, 35782656);
+    step(model, "g = 3, history full", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 626, 35782656);
+    model.tick_gain(1'b0, 8);
+    expect_equal("g after a rise to eight", model.gain_shift, 0);
+    step(model, "g down to 0", 40, 1, 0, 0, 0, 0, UPDATE_NORMAL, 556, 35782656);
+
+    // The offset comes out whole at a change of g. The exit at x = 80 (P = 20)
+    // leaves O = -20 LSB, and the update at g = 2 (P = 80) has I back at 546.
+    model = new();
+    model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd0, kf: 16'd0};
+    step(model, "offset start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "offset held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "offset exit", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34471936);
+    expect_equal("exit O", model.offset, -1310720);
     model.tick_gain(1'b1, 2);
-    step(model, "swap and count change", 0, 1, 0, 0, 1, 0, UPDATE_SWAP, 546, 35782656);
-    step(model, "after both", 0, 1, 0, 0, 1, 0, UPDATE_NORMAL, 546, 35782656);
+    step(model, "whole offset out", 80, 1, 0, 0, 0, 0, UPDATE_NORMAL, 626, 35782656);
+    expect_equal("O after the change of g", model.offset, 0);
+    step(model, "after the whole offset", 80, 1, 0, 0, 0, 0, UPDATE_NORMAL, 626, 35782656);
+
+    // With u_max lowered to 500 in the hold, I - O = 546 lies past it and B = O
+    // moves I up towards it, so the offset is dropped instead and I stays at 480
+    model = new();
+    model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd0, kf: 16'd0};
+    step(model, "drop start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "drop held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    model.cfg.u_max = 13'd500;
+    step(model, "drop exit", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 500, 31457280);
+    expect_equal("drop exit O", model.offset, -4325376);
+    model.tick_gain(1'b1, 2);
+    step(model, "offset dropped at the change of g", 80, 1, 0, 0, 0, 0, UPDATE_NORMAL, 500, 31457280);
+    expect_equal("O dropped", model.offset, 0);
+    if (!model.offset_dropped) fail("offset not reported dropped at the change of g");
+
+    // A bank swap and a count change in one update give one swap preload under
+    // the new g (P = 8192 x 2 x 80 x 4, 80 LSB). It keeps O, and the next update
+    // bleeds a quarter: B = -5 LSB, u = 80 + 466 + 5.
+    model = new();
+    model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd0, kf: 16'd0};
+    model.bank_coef[1] = '{kp: 16'd8192, ki: 16'd0, kd: 16'd0, kf: 16'd0};
+    step(model, "swap start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
+    step(model, "swap held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "swap exit", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34471936);
+    model.tick_gain(1'b1, 4);
+    step(model, "swap and count change", 80, 1, 0, 0, 1, 0, UPDATE_SWAP, 546, 30539776);
+    expect_equal("O kept by the swap", model.offset, -1310720);
+    step(model, "after both", 80, 1, 0, 0, 1, 0, UPDATE_NORMAL, 551, 30867456);
+    expect_equal("O after a quarter", model.offset, -983040);
+
+    // Rising counts load g in any clock. After reset the previous count is 8,
+    // so a first count of 1 is no rise and leaves g at 0.
+    model = new();
+    model.tick_gain(1'b0, 1);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b0, 2);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b0, 1);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b1, 1);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b0, 0);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b0, 4);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b0, 3);
+    loads.push_back(model.gain_shift);
+    model.tick_gain(1'b0, 8);
+    loads.push_back(model.gain_shift);
+    expect_equal("count steps", loads.size(), 8);
+    foreach (loads[k]) begin
+      expect_equal($sformatf("g after count step %0d", k + 1), loads[k], expected_loads[k]);
+    end
+
+    // Reset puts the previous count back to 8, so 1 then 2 is a rise only on
+    // the second clock
+    model.tick_gain(1'b1, 1);
+    model.reset();
+    expect_equal("g after reset", model.gain_shift, 0);
+    model.tick_gain(1'b0, 2);
+    expect_equal("2 after reset", model.gain_shift, 0);
+    model.tick_gain(1'b0, 1);
+    model.tick_gain(1'b0, 2);
+    expect_equal("1 then 2 after reset", model.gain_shift, 2);
 
     // Scaled coefficients clamp at 65535: P = 65535 * 4 * 4
     model = new();
     model.bank_coef[0].kp = 16'd10000;
     model.tick_gain(1'b1, 1);
     step(model, "start with a clamped Kp", 4, 1, 0, 0, 0, 0, UPDATE_START, 0, -1048560);
-
-    // Reset returns g to 0
-    model.reset();
-    expect_equal("g after reset", model.gain_shift, 0);
   endtask
 
   // Derivative span and shift. With Kd = 1.0 and Kf = 0, D = (Kd * dx + 32) >>> 6 is
@@ -784,14 +877,17 @@ module tb_model;
     check_deriv(model, "after the exit", 16);
     check_history(model, "after the exit", '{9, 7, 7, 7});
 
-    // A count change to g = 2 is a swap preload, which fills the history too
+    // A count change to g = 2 is a normal update over the history as it is:
+    // dx = -3 - X[4] = -10, D = (256 * -10 + 32) >>> 6 = -40
     model.tick_gain(1'b1, 2);
-    step(model, "swap", -3, 1, 0, 0, 0, 0, UPDATE_SWAP, 1, 65536);
-    check_history(model, "swap", '{-3, -3, -3, -3});
+    step(model, "count change", -3, 1, 0, 0, 0, 0, UPDATE_NORMAL, 0, 0);
+    check_deriv(model, "count change", -40);
+    check_history(model, "count change", '{-3, 9, 7, 7});
 
-    // dx = -4 - X[4] = -1, D = (256 * -1 + 32) >>> 6 = -4
-    step(model, "falling", -4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 0, 65536);
-    check_deriv(model, "falling", -4);
+    // dx = -4 - X[4] = -11, D = (256 * -11 + 32) >>> 6 = -44
+    step(model, "falling", -4, 1, 0, 0, 0, 0, UPDATE_NORMAL, 0, 0);
+    check_deriv(model, "falling", -44);
+    check_history(model, "falling", '{-4, -3, 9, 7});
 
     step(model, "stopped", -5, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
     check_history(model, "stopped", '{-5, -5, -5, -5});
