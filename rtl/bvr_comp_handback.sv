@@ -3,8 +3,9 @@
 // Picks the preload target of an exit, start or swap update and turns it into
 // the integrator value I = u_target << 16 - P. It also keeps the hand-back
 // offset O that an exit preload leaves in the integrator. A normal update
-// gets I - B from here, with B = O >>> 2, unless that bleed would carry the
-// integrator past a limit, in which case the offset is dropped.
+// gets I - B from here, with B = O >>> 2, or B = O on the first update under
+// a new gain shift, unless that bleed would carry the integrator past a limit,
+// in which case the offset is dropped.
 module bvr_comp_handback
   import bvr_pkg::*;
   import bvr_comp_pkg::*;
@@ -13,6 +14,7 @@ module bvr_comp_handback
     input  logic               rst_ni,
     input  logic         [8:2] stage_valid_i,
     input  update_kind_e       kind_i,
+    input  logic               shift_changed_i,
     input  limits_t            limits_i,
     input  acc_t               integral_i,
     input  duty_t              u_prev_i,
@@ -28,12 +30,14 @@ module bvr_comp_handback
   acc_t  offset_q;
 
   // Stage 2: bleed, read from the state like the integrator
+  // The offset cancels the P of the exit under the old gain shift, so a new shift takes it out
+  // whole. The select comes from an entry register and only adds a mux ahead of the subtract.
   acc_t  bleed;
   wide_t integral_base_q;
   wide_t integral_true_q;
   acc_t  offset_bled_q;
 
-  assign bleed = offset_q >>> HandbackShift;
+  assign bleed = shift_changed_i ? offset_q : offset_q >>> HandbackShift;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,8 +62,7 @@ module bvr_comp_handback
   assign integral_true_int = wide_int_t'(integral_true_q >>> AccFracW);
   assign offset_dropped =
       (integral_true_int > wide_int_t'({1'b0, limits_i.u_max}) && offset_q < 0) ||
-      (integral_true_int < wide_int_t'({1'b0, limits_i.u_min}) &&
-       (offset_q >>> HandbackShift) > 0);
+      (integral_true_int < wide_int_t'({1'b0, limits_i.u_min}) && bleed > 0);
 
   always_comb begin
     unique case (kind_i)
@@ -165,5 +168,7 @@ module bvr_comp_handback
               stage_valid_i[5] |-> integral_preload == acc_t'(preload_difference_q))
   `BVR_ASSERT(a_offset_drop_clears, stage_valid_i[7] && kind_i == UPDATE_NORMAL &&
               offset_dropped_q |-> offset_final == '0)
+  `BVR_ASSERT(a_offset_out_whole, stage_valid_i[7] && kind_i == UPDATE_NORMAL && shift_changed_i
+              |-> offset_final == '0)
 
 endmodule

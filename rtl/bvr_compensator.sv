@@ -6,10 +6,10 @@
 // scaled coefficients are fixed in the entry clock and held for the update,
 // while the PID datapath, the derivative filter and the preload and hand-back
 // control walk it down eight stages. The loop gain is scaled by a power of
-// two taken from the active phase count at each cycle start and through every
-// hold, on Kp and Ki directly and on the derivative partly as a difference
-// over up to four samples, and a change of that shift is handed over with a
-// preload like a bank swap.
+// two taken from the active phase count at each cycle start, through every
+// hold and at once when the count rises, on Kp and Ki directly and on the
+// derivative partly as a difference over up to four samples. The first update
+// under a new shift keeps the integrator and takes the hand-back offset out.
 module bvr_compensator
   import bvr_pkg::*;
   import bvr_comp_pkg::*;
@@ -59,15 +59,25 @@ module bvr_compensator
   logic hold_seen_q, hold_seen_d;
   gain_shift_t gain_shift_q;
   gain_shift_t prev_shift_q, prev_shift_d;
+  phase_count_t count_prev_q;
+  logic count_rise;
 
   // Gain shift
   // Also loaded while held, so the count raised by the STEP set-all reaches the exit preload
-  // even when the STEP falls between two cycle starts.
+  // even when the STEP falls between two cycle starts. A rising count is taken at once, because
+  // the added phases start within one carrier cycle, while a falling one waits for the cycle
+  // start after the leaving phase has ended its last pulse.
+  assign count_rise = active_count_i > count_prev_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      count_prev_q <= phase_count_t'(NumPhases);
       gain_shift_q <= '0;
-    end else if (cycle_start_i || hold_i) begin
-      gain_shift_q <= comp_gain_shift(active_count_i);
+    end else begin
+      count_prev_q <= active_count_i;
+      if (cycle_start_i || hold_i || count_rise) begin
+        gain_shift_q <= comp_gain_shift(active_count_i);
+      end
     end
   end
 
@@ -83,7 +93,7 @@ module bvr_compensator
       entry_kind = UPDATE_EXIT;
     end else if (start_pending_q) begin
       entry_kind = UPDATE_START;
-    end else if (active_bank_i != prev_bank_q || gain_shift_q != prev_shift_q) begin
+    end else if (active_bank_i != prev_bank_q) begin
       entry_kind = UPDATE_SWAP;
     end else begin
       entry_kind = UPDATE_NORMAL;
@@ -152,6 +162,7 @@ module bvr_compensator
   limits_t limits_q;
   logic bank_q;
   logic hold_stored_q;
+  logic shift_changed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,6 +171,7 @@ module bvr_compensator
       limits_q <= '0;
       bank_q <= 1'b0;
       hold_stored_q <= 1'b0;
+      shift_changed_q <= 1'b0;
     end else begin
       stage_valid_q <= {stage_valid_q[PipelineStages-1:1], x_valid_i};
       if (x_valid_i) begin
@@ -167,6 +179,7 @@ module bvr_compensator
         limits_q <= '{u_min: cfg_i.u_min, u_max: cfg_i.u_max};
         bank_q <= active_bank_i;
         hold_stored_q <= prev_held_q;
+        shift_changed_q <= gain_shift_q != prev_shift_q;
       end
     end
   end
@@ -205,6 +218,7 @@ module bvr_compensator
       .rst_ni            (rst_ni),
       .stage_valid_i     (stage_valid_q[8:2]),
       .kind_i            (kind_q),
+      .shift_changed_i   (shift_changed_q),
       .limits_i          (limits_q),
       .integral_i        (integral),
       .u_prev_i          (u_prev_q),
@@ -307,13 +321,16 @@ module bvr_compensator
   `BVR_ASSERT_KNOWN(a_duty_valid_known, duty_valid_o)
   `BVR_ASSERT(a_x_known, x_valid_i |-> !$isunknown({x_data_i, run_i, hold_i, active_bank_i}))
   `BVR_ASSERT(a_duty_known, duty_valid_o |-> !$isunknown(duty_o))
-  `BVR_ASSERT(a_shift_change_preloads,
-              x_valid_i && run_i && gain_shift_q != prev_shift_q |-> entry_kind != UPDATE_NORMAL)
+  `BVR_ASSERT(a_swap_on_bank_only,
+              x_valid_i && entry_kind == UPDATE_SWAP |-> active_bank_i != prev_bank_q)
   `BVR_ASSERT(a_preload_step, stage_valid_q[8] && step_checked |-> step_size <= duty_t'(1))
   `BVR_ASSERT(a_exit_step, stage_valid_q[8] && kind_q == UPDATE_EXIT && limits_ordered &&
               limits_q == limits_prev_q && kind_prev_q != UPDATE_STOPPED
               |-> step_size <= duty_t'(1))
   `BVR_ASSERT(a_hold_loads_shift, hold_i |=> gain_shift_q == comp_gain_shift($past(active_count_i)))
+  `BVR_ASSERT(a_rise_loads_shift,
+              count_rise |=> gain_shift_q == comp_gain_shift($past(active_count_i)))
+  `BVR_ASSERT(a_shift_waits, !cycle_start_i && !hold_i && !count_rise |=> $stable(gain_shift_q))
   `BVR_ASSERT(a_latency, duty_valid_o == (since_entry_q == SinceW'(CompLatency - 1)))
   `BVR_ASSERT(a_x_spacing, x_valid_i |-> since_entry_q >= SinceW'(SampleSpacing - 1))
 

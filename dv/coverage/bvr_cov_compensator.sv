@@ -10,14 +10,25 @@ module bvr_cov_compensator
     input logic        hold_i,
     // Internal to the compensator
     input gain_shift_t gain_shift_q,
-    input gain_shift_t prev_shift_q
+    input gain_shift_t prev_shift_q,
+    input logic        count_rise,
+    input logic        active_bank_i,
+    input logic        prev_bank_q
 );
 
-  // Gain shift changed between two updates, taken over with a preload
+  // Gain shift changed between two updates
   c_gain_shift_raised : cover property (@(posedge clk_i) disable iff (!rst_ni)
     x_valid_i && run_i && !hold_i && gain_shift_q > prev_shift_q);
   c_gain_shift_lowered : cover property (@(posedge clk_i) disable iff (!rst_ni)
     x_valid_i && run_i && !hold_i && gain_shift_q < prev_shift_q);
+
+  // Gain shift change on the update of a bank swap
+  c_gain_shift_with_swap : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    x_valid_i && run_i && !hold_i && gain_shift_q != prev_shift_q && active_bank_i != prev_bank_q);
+
+  // Shift loaded on a rising count between two cycle starts
+  c_gain_shift_on_rise : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(count_rise && !hold_i && !cycle_start_i) && gain_shift_q != $past(gain_shift_q));
 
   // Shift loaded in a hold clock between two cycle starts
   c_gain_shift_in_hold : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -45,5 +56,8 @@ bind bvr_compensator bvr_cov_compensator u_cov_compensator (
     .run_i        (run_i),
     .hold_i       (hold_i),
     .gain_shift_q (gain_shift_q),
-    .prev_shift_q (prev_shift_q)
+    .prev_shift_q (prev_shift_q),
+    .count_rise   (count_rise),
+    .active_bank_i(active_bank_i),
+    .prev_bank_q  (prev_bank_q)
 );

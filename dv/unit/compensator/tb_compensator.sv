@@ -25,6 +25,7 @@ module tb_compensator;
     bit sat_low;
     bit bank;
     update_kind_e kind;
+    int shift;
     longint u_before;
     bit step_checked;
     longint integ;
@@ -150,6 +151,7 @@ module tb_compensator;
     in.bank = comp_bank;
     in.vref = int'(vref);
     result.u_before = model.u_prev;
+    result.shift = model.gain_shift;
     out = model.update(in);
 
     result.u = out.u;
@@ -175,6 +177,7 @@ module tb_compensator;
   expect_t pending[$];
   longint outputs[$];
   update_kind_e kinds[$];
+  int shifts[$];
   longint integ_min_seen = AccMax;
   longint integ_max_seen = AccMin;
   longint deriv_peak = 0;
@@ -235,6 +238,7 @@ module tb_compensator;
           if (expected.integ > integ_max_seen) integ_max_seen = expected.integ;
           outputs.push_back(longint'(duty));
           kinds.push_back(expected.kind);
+          shifts.push_back(expected.shift);
         end
       end
       if (pending.size() > 0 && cycle - pending[0].entry_cycle > Latency) begin
@@ -839,7 +843,7 @@ module tb_compensator;
     end
   endtask
 
-  // Count changes at cycle starts, alone and on the update of a swap, a hold, an exit or a start
+  // Count changes, alone and on the update of a swap, a hold, an exit or a start
   task automatic test_count_change();
     int steps[] = '{1, 8, 2, 1, 3, 8, 4, 5, 6, 7, 8, 0, 8};
     tb_coef = {PidCoefDefault, PidCoefDefault};
@@ -848,15 +852,24 @@ module tb_compensator;
     run = 1'b1;
     settle_random(10, 100);
 
-    // Each count in turn, with the cycle start in the entry clock or after it
+    // Each count in turn, with the cycle start in the entry clock or after it. A rise reaches
+    // the entry at once, and a fall only the update after the cycle start.
     foreach (steps[k]) begin
-      bit changes = expected_shift(steps[k]) != model.gain_shift;
+      int shift_then = model.gain_shift;
+      int shift_new = expected_shift(steps[k]);
+      bit rises = steps[k] > int'(active_count);
       active_count = phase_count_t'(steps[k]);
       send_with_start(rand_range(-200, 200), k % 2 == 0 ? 0 : rand_range(1, 40));
       send(rand_range(-200, 200));
       drain();
-      if (kinds[$-1] != UPDATE_NORMAL) fail("count change taken before the cycle start");
-      check_kind(changes ? UPDATE_SWAP : UPDATE_NORMAL, "update after a count change");
+      if (kinds[$-1] != UPDATE_NORMAL || kinds[$] != UPDATE_NORMAL) begin
+        fail($sformatf("count change to %0d: updates %s and %s, expected normal", steps[k],
+                       kind_name(kinds[$-1]), kind_name(kinds[$])));
+      end
+      if (shifts[$-1] != (rises ? shift_new : shift_then) || shifts[$] != shift_new) begin
+        fail($sformatf("count change to %0d: g %0d then %0d, expected %0d then %0d", steps[k],
+                       shifts[$-1], shifts[$], rises ? shift_new : shift_then, shift_new));
+      end
       settle_random(6, 200);
     end
 
@@ -864,16 +877,23 @@ module tb_compensator;
       int count = trial % 2 == 0 ? (model.gain_shift == 3 ? 8 : 1) : rand_range(0, 8);
       active_count = phase_count_t'(count);
       case (trial % 4)
-        // With a bank swap on the same update
+        // With a bank swap on the same update, under the new g for a rise and the old one for
+        // a fall, which then reaches the update after the cycle start
         0: begin
+          int shift_new = expected_shift(count);
+          int shift_swap = count == 8 ? shift_new : model.gain_shift;
           tb_bank = !tb_bank;
           send_with_start(rand_range(-200, 200), rand_range(1, 40));
           send(rand_range(-200, 200));
           drain();
-          check_kind(UPDATE_SWAP, "swap with a count change");
-          send(rand_range(-200, 200));
-          drain();
-          check_kind(UPDATE_NORMAL, "update after a swap with a count change");
+          if (kinds[$-1] != UPDATE_SWAP || kinds[$] != UPDATE_NORMAL) begin
+            fail($sformatf("swap with a count change to %0d: updates %s and %s", count,
+                           kind_name(kinds[$-1]), kind_name(kinds[$])));
+          end
+          if (shifts[$-1] != shift_swap || shifts[$] != shift_new) begin
+            fail($sformatf("swap with a count change to %0d: g %0d then %0d, expected %0d then %0d",
+                           count, shifts[$-1], shifts[$], shift_swap, shift_new));
+          end
         end
         // Inside a hold, taken up by the exit
         1: begin
@@ -1101,13 +1121,16 @@ module tb_compensator;
   endtask
 
   // Count changes at the end of a hold. A change in the last hold clock is taken by g and
-  // absorbed by the exit, and one in the first clock after it waits for the next cycle start.
+  // absorbed by the exit. In the first clock after it a rise is taken at once, and a fall
+  // waits for the next cycle start.
   task automatic hold_edge_case(bit last_hold_clock, int count, string what);
-    bit changes;
+    int shift_then;
+    int shift_new = expected_shift(count);
+    bit at_once = last_hold_clock || count > int'(active_count);
     hold = 1'b1;
     send(rand_range(-300, 300));
     clocks(rand_range(0, 20));
-    changes = expected_shift(count) != model.gain_shift;
+    shift_then = model.gain_shift;
     active_count = phase_count_t'(count);
     if (last_hold_clock) @(negedge clk);
     hold = 1'b0;
@@ -1117,11 +1140,16 @@ module tb_compensator;
     send(rand_range(-100, 100));
     drain();
     check_kind(UPDATE_NORMAL, {what, ", update after the exit"});
+    if (shifts[$-1] != (at_once ? shift_new : shift_then) || shifts[$] != shifts[$-1]) begin
+      fail($sformatf("%s: g %0d at the exit and %0d after it, expected %0d", what, shifts[$-1],
+                     shifts[$], at_once ? shift_new : shift_then));
+    end
     pulse_cycle_start();
     send(rand_range(-100, 100));
     drain();
-    check_kind(!last_hold_clock && changes ? UPDATE_SWAP : UPDATE_NORMAL,
-               {what, ", update after the next cycle start"});
+    check_kind(UPDATE_NORMAL, {what, ", update after the next cycle start"});
+    if (shifts[$] != shift_new) fail($sformatf("%s: g %0d after the next cycle start", what,
+                                               shifts[$]));
     settle_random(3, 100);
   endtask
 
@@ -1129,10 +1157,15 @@ module tb_compensator;
     tb_coef = {PidCoefDefault, PidCoefDefault};
     start_at_820();
     for (int trial = 0; trial < 8; trial++) begin
+      bit rise = trial % 2;
       int count = model.gain_shift == 0 ? rand_range(1, 2) : 8;
       hold_edge_case(1'b1, count, "count change in the last hold clock");
-      count = model.gain_shift == 0 ? rand_range(1, 4) : 8;
-      hold_edge_case(1'b0, count, "count change in the clock after the hold");
+      active_count = rise ? 4'd1 : 4'd8;
+      pulse_cycle_start();
+      settle_random(2, 100);
+      count = rise ? 8 : rand_range(1, 4);
+      hold_edge_case(1'b0, count, rise ? "count rise in the clock after the hold" :
+                                         "count fall in the clock after the hold");
     end
 
     // RELEASE with the count unchanged
@@ -1151,6 +1184,225 @@ module tb_compensator;
       drain();
       check_kind(UPDATE_NORMAL, "update after a RELEASE and a cycle start");
     end
+  endtask
+
+  // Hand calculation of the loop from the formulas of the specification, for cases that stay
+  // inside u_min = 0 and u_max = 2047 and never drop the offset
+  localparam pid_coef_t OtherCoef = '{kp: 16'd2560, ki: 16'd3000, kd: 16'd2000, kf: 16'd20000};
+
+  longint hand_integ;
+  longint hand_offset;
+  longint hand_deriv;
+  longint hand_u;
+  longint hand_history[4];
+  int hand_shift_prev;
+
+  function automatic longint hand_scaled(coef_t value, int shift);
+    return sat(longint'(value) <<< shift, 0, 65535);
+  endfunction
+
+  function automatic longint hand_p(pid_coef_t coef, int shift, int x);
+    return (hand_scaled(coef.kp, shift) * x) <<< 2;
+  endfunction
+
+  function automatic void hand_start(longint u_start, int shift);
+    hand_integ = u_start <<< 16;
+    hand_offset = 0;
+    hand_deriv = 0;
+    hand_u = u_start;
+    foreach (hand_history[k]) hand_history[k] = 0;
+    hand_shift_prev = shift;
+  endfunction
+
+  function automatic void hand_normal(int x, int shift, pid_coef_t coef, string what);
+    int span = shift >= 2 ? 4 : 1;
+    int kd_shift = shift == 1 || shift == 3 ? 1 : 0;
+    longint p = hand_p(coef, shift, x);
+    longint integ_step = (hand_scaled(coef.ki, shift) * x + 2) >>> 2;
+    longint kd = hand_scaled(coef.kd, kd_shift);
+    longint bleed = shift != hand_shift_prev ? hand_offset : hand_offset >>> 2;
+    longint loop_u = (hand_integ - hand_offset) >>> 16;
+    longint sum;
+    hand_deriv = sat(((longint'(coef.kf) * hand_deriv + (64'sd1 <<< 15)) >>> 16) +
+                     ((kd * (x - hand_history[span-1]) + 32) >>> 6), -32768, 32767);
+    if ((loop_u > 2047 && bleed < 0) || (loop_u < 0 && bleed > 0)) begin
+      fail($sformatf("%s: the hand calculation would drop the offset", what));
+    end
+    hand_integ = hand_integ - bleed + integ_step;
+    hand_offset = hand_offset - bleed;
+    sum = (p + hand_integ + (hand_deriv <<< 12)) >>> 16;
+    if (sum < 0 || sum > 2047) fail($sformatf("%s: the hand calculation left the limits", what));
+    hand_u = sum;
+    for (int k = 3; k > 0; k--) hand_history[k] = hand_history[k-1];
+    hand_history[0] = x;
+    hand_shift_prev = shift;
+  endfunction
+
+  // Exit or swap preload to the previous u
+  function automatic void hand_preload(int x, int shift, pid_coef_t coef, bit is_exit);
+    longint integ_preload = (hand_u <<< 16) - hand_p(coef, shift, x);
+    if (is_exit) hand_offset = integ_preload - (hand_integ - hand_offset);
+    hand_integ = integ_preload;
+    hand_deriv = 0;
+    foreach (hand_history[k]) hand_history[k] = x;
+    hand_shift_prev = shift;
+  endfunction
+
+  // Held update, u = I >>> 16 within the limits
+  function automatic void hand_held();
+    hand_u = sat(hand_integ >>> 16, 0, 2047);
+  endfunction
+
+  // One update, checked against the hand calculation and its gain shift
+  task automatic hand_check(update_kind_e kind, int shift, string what);
+    drain();
+    check_kind(kind, what);
+    if (outputs[$] != hand_u) begin
+      fail($sformatf("%s: u %0d, %0d expected by hand with g = %0d", what, outputs[$], hand_u,
+                     shift));
+    end
+    if (shifts[$] != shift) fail($sformatf("%s: g %0d, expected %0d", what, shifts[$], shift));
+    if (model.integ != hand_integ || model.offset != hand_offset) begin
+      fail($sformatf("%s: model I %0d O %0d, %0d and %0d by hand", what, model.integ,
+                     model.offset, hand_integ, hand_offset));
+    end
+  endtask
+
+  task automatic hand_send(int x, int shift, pid_coef_t coef, string what);
+    send(x);
+    hand_normal(x, shift, coef, what);
+    hand_check(UPDATE_NORMAL, shift, what);
+  endtask
+
+  // One update whose count changes in its entry clock (lead 0) or lead clocks before it
+  task automatic send_with_count(int x, int count, int lead);
+    @(negedge clk);
+    active_count = phase_count_t'(count);
+    if (lead > 0) clocks(lead);
+    x_valid = 1'b1;
+    x_data  = dec_t'(x);
+    @(negedge clk);
+    x_valid = 1'b0;
+    clocks(UpdateClocks - 2 - lead);
+  endtask
+
+  // Holds at x_hold, then exits at x_exit, and gives back the offset in duty LSB
+  task automatic hand_hold_exit(int x_hold, int x_exit, int shift, pid_coef_t coef,
+                                string what);
+    hold = 1'b1;
+    send(x_hold);
+    hand_held();
+    hand_check(UPDATE_HELD, shift, {what, ", held update"});
+    hold = 1'b0;
+    send(x_exit);
+    hand_preload(x_exit, shift, coef, 1'b1);
+    hand_check(UPDATE_EXIT, shift, {what, ", exit"});
+    if (hand_offset > -(longint'(8) <<< 16) && hand_offset < (longint'(8) <<< 16)) begin
+      fail($sformatf("%s: offset %0d too small to tell a whole take-out apart", what,
+                     hand_offset >>> 16));
+    end
+  endtask
+
+  // Gain shift changes worked by hand: rise and fall of the count alone with I kept, a rise in
+  // and just before the entry clock, the offset taken out whole, a bank swap on the same update
+  // and the previous count of 8 after reset
+  task automatic test_gain_change();
+    longint u_before;
+    longint integ_before;
+    tb_coef = {OtherCoef, PidCoefDefault};
+    tb_bank = 1'b0;
+
+    // One phase, g = 3
+    active_count = 4'd1;
+    pulse_cycle_start();
+    start_at_820();
+    hand_start(820, 3);
+    repeat (3) hand_send(40, 3, PidCoefDefault, "one phase");
+
+    // Rise to eight in the middle of a cycle, g = 0 from the next clock on
+    @(negedge clk);
+    active_count = 4'd8;
+    u_before = hand_u;
+    integ_before = hand_integ;
+    hand_send(40, 0, PidCoefDefault, "rise from one phase to eight");
+    if (hand_integ != integ_before + ((PidCoefDefault.ki * 40 + 2) >>> 2)) begin
+      fail("rise from one phase to eight: I not kept");
+    end
+    $display("rise 1 to 8: u %0d to %0d, I kept at %0d", u_before, hand_u, hand_integ >>> 16);
+    repeat (2) hand_send(40, 0, PidCoefDefault, "eight phases");
+
+    // Fall to one waits for the cycle start, also one in the entry clock
+    @(negedge clk);
+    active_count = 4'd1;
+    hand_send(-10, 0, PidCoefDefault, "fall to one phase, before the cycle start");
+    send_with_start(-10, 0);
+    hand_normal(-10, 0, PidCoefDefault, "fall, cycle start in the entry clock");
+    hand_check(UPDATE_NORMAL, 0, "fall, cycle start in the entry clock");
+    u_before = hand_u;
+    hand_send(-10, 3, PidCoefDefault, "fall to one phase, after the cycle start");
+    $display("fall 8 to 1: u %0d to %0d", u_before, hand_u);
+    repeat (3) hand_send(-10, 3, PidCoefDefault, "one phase again");
+
+    // Rise in the entry clock is seen by the next update only, one a clock earlier at once
+    send_with_count(25, 2, 0);
+    hand_normal(25, 3, PidCoefDefault, "rise to two in the entry clock");
+    hand_check(UPDATE_NORMAL, 3, "rise to two in the entry clock");
+    hand_send(25, 2, PidCoefDefault, "update after the rise to two");
+    send_with_count(25, 4, 1);
+    hand_normal(25, 1, PidCoefDefault, "rise to four one clock before the entry");
+    hand_check(UPDATE_NORMAL, 1, "rise to four one clock before the entry");
+    hand_send(25, 1, PidCoefDefault, "four phases");
+
+    // Offset taken out whole at a rise, then nothing left to bleed
+    hand_hold_exit(300, 200, 1, PidCoefDefault, "exit at four phases");
+    send_with_count(190, 8, 3);
+    hand_normal(190, 0, PidCoefDefault, "rise to eight after an exit");
+    hand_check(UPDATE_NORMAL, 0, "rise to eight after an exit");
+    if (hand_offset != 0) fail("offset left after the gain change");
+    hand_send(190, 0, PidCoefDefault, "eight phases after the take-out");
+
+    // And at a fall, after one update that bleeds a quarter
+    hand_hold_exit(-300, -200, 0, PidCoefDefault, "exit at eight phases");
+    @(negedge clk);
+    active_count = 4'd2;
+    send_with_start(-190, 5);
+    hand_normal(-190, 0, PidCoefDefault, "fall to two, cycle start after the entry");
+    hand_check(UPDATE_NORMAL, 0, "fall to two, cycle start after the entry");
+    hand_send(-190, 2, PidCoefDefault, "fall to two after an exit");
+    if (hand_offset != 0) fail("offset left after the gain change");
+
+    // Bank swap on the update of a count rise, one swap preload under the new g that keeps O,
+    // then a quarter bleed
+    hand_hold_exit(300, 150, 2, PidCoefDefault, "exit at two phases");
+    @(negedge clk);
+    active_count = 4'd8;
+    tb_bank = 1'b1;
+    u_before = hand_u;
+    send(30);
+    hand_preload(30, 0, OtherCoef, 1'b0);
+    hand_check(UPDATE_SWAP, 0, "bank swap with a rise to eight");
+    if (outputs[$] != u_before) fail("bank swap with a count change moved u");
+    hand_send(30, 0, OtherCoef, "update after the swap");
+    hand_send(30, 0, OtherCoef, "second update after the swap");
+
+    // After reset the previous count is 8, so a count held low through reset is no rise
+    // and waits for the cycle start, while a rise in the first clocks after reset is taken
+    tb_bank = 1'b0;
+    tb_coef = {PidCoefDefault, PidCoefDefault};
+    active_count = 4'd3;
+    apply_reset();
+    start_at_820();
+    hand_start(820, 0);
+    hand_send(40, 0, PidCoefDefault, "three phases through reset");
+    pulse_cycle_start();
+    hand_send(40, 1, PidCoefDefault, "three phases after the cycle start");
+    active_count = 4'd1;
+    apply_reset();
+    @(negedge clk);
+    active_count = 4'd3;
+    start_at_820();
+    hand_start(820, 1);
+    hand_send(40, 1, PidCoefDefault, "rise to three after reset");
   endtask
 
   task automatic test_limit_write(bit in_release);
@@ -1596,6 +1848,7 @@ module tb_compensator;
       "short_step": test_short_step();
       "derivative_span": test_derivative_span();
       "hold_count_edge": test_hold_count_edge();
+      "gain_change": test_gain_change();
       default: fail({"unknown test ", test_name});
     endcase
     drain();
