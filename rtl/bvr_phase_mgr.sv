@@ -4,8 +4,9 @@
 // or starts a drop after the dwell when the phases that stay would carry
 // less than the drop level each. A drop keeps the leaving phase active while
 // the balance steers its current away, and removes it once a sample shows it
-// near zero or the time-out runs out. STEP sets every populated phase at
-// once, and a fast mode or lockout holds the count and restarts the dwell.
+// near zero or the time-out runs out. STEP and a VID rise set every
+// populated phase at once, and a fast mode or lockout holds the count and
+// restarts the dwell.
 module bvr_phase_mgr
   import bvr_pkg::*;
 (
@@ -23,6 +24,7 @@ module bvr_phase_mgr
     input  isense_array_t isense_data_i,
     input  logic          set_all_i,
     input  logic          freeze_i,
+    input  logic          vid_rise_i,
     output phase_count_t  active_count_o,
     output logic          dropping_o,
     output phase_status_t status_o
@@ -124,7 +126,7 @@ module bvr_phase_mgr
     zero_seen_d = zero_seen_q || leaving_zero;
     dwell_restart = 1'b0;
 
-    if (set_all_i || !running || count_q > populated_i) begin
+    if (set_all_i || vid_rise_i || !running || count_q > populated_i) begin
       count_d = populated_i;
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
@@ -184,17 +186,19 @@ module bvr_phase_mgr
               cycle_start_i && !dropping_q && dropping_d |-> count_q > floor_count)
   `BVR_ASSERT(
       a_one_drop,
-      (count_d >= count_q) || set_all_i || !running || (count_q > populated_i) || (count_d == count_q - 1'b1))
+      (count_d >= count_q) || set_all_i || vid_rise_i || !running || (count_q > populated_i) || (count_d == count_q - 1'b1))
   `BVR_ASSERT(a_add_within_populated, (count_d > count_q) |-> count_d <= populated_i)
   `BVR_ASSERT(
       a_changes_at_cycle_start,
-      (count_d != count_q) |-> cycle_start_i || set_all_i || !running || (count_q > populated_i))
+      (count_d != count_q) |-> cycle_start_i || set_all_i || vid_rise_i || !running || (count_q > populated_i))
   // Filter and counters saturate, never wrap
   `BVR_ASSERT(a_filter_in_range, filter_q <= filter_t'({{IsenseSumW{1'b1}}, {FilterFracW{1'b0}}}))
   `BVR_ASSERT(a_dwell_saturates, !dwell_restart |-> dwell_d >= dwell_q)
   `BVR_ASSERT(a_timeout_saturates, dropping_q && dropping_d |-> timeout_d >= timeout_q)
   `BVR_ASSERT(a_set_all, set_all_i |=> count_q == $past(populated_i))
+  `BVR_ASSERT(a_vid_rise, vid_rise_i |=> count_q == $past(populated_i) && !dropping_q)
   `BVR_ASSERT_KNOWN(a_count_known, {active_count_o, dropping_o})
-  `BVR_ASSERT_KNOWN(a_controls_known, {set_all_i, freeze_i, cycle_start_i, total_valid_i})
+  `BVR_ASSERT_KNOWN(a_controls_known, {
+                    set_all_i, vid_rise_i, freeze_i, cycle_start_i, total_valid_i})
 
 endmodule

@@ -2,7 +2,9 @@
 // on r, which carries 16 fraction bits and moves toward its goal by the
 // rate of the current command without passing it. The target (VID minus the
 // applied AVP offset) is registered a stage ahead of the limiter, and
-// vref_o and the status come from an output register behind it.
+// vref_o and the status come from an output register behind it. A higher VID
+// marks the clock in which the target changes, and vid_rise_o then stays high
+// while r climbs toward the target under REF_TRACK.
 module bvr_ref_gen
   import bvr_pkg::*;
 (
@@ -14,7 +16,8 @@ module bvr_ref_gen
     input  ref_cmd_e    cmd_i,
     input  avp_t        avp_offset_i,
     output vref_t       vref_o,
-    output ref_status_t status_o
+    output ref_status_t status_o,
+    output logic        vid_rise_o
 );
 
   `include "bvr_assert.svh"
@@ -57,6 +60,12 @@ module bvr_ref_gen
   ref_step_t overshoot_down;
   logic reach_up;
   logic reach_down;
+
+  // VID rise
+  logic vid_up_q, vid_up_d;
+  logic rise_mark_q;
+  logic vid_rise_q, vid_rise_d;
+  logic  below_target;
 
   // Output register
   vref_t vref_q;
@@ -137,6 +146,14 @@ module bvr_ref_gen
 
   assign at_target_d = r_q == {target_q, RefFracW'(0)};
 
+  // Higher VID taken, marked in the clock the target changes
+  assign vid_up_d = !vid_range_error_d && cfg_i.vid > vid_q;
+
+  // Under REF_TRACK the goal is the target with a zero fraction, so the integer
+  // part of r tells whether r is below it, without the goal select
+  assign below_target = r_q[RefW-1:RefFracW] < target_q;
+  assign vid_rise_d = cmd_i == REF_TRACK && (rise_mark_q || vid_rise_q) && below_target;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vid_q             <= BootVid;
@@ -150,6 +167,9 @@ module bvr_ref_gen
       status_target_q   <= BootVid;
       at_target_q       <= 1'b0;
       status_moving_q   <= 1'b0;
+      vid_up_q          <= 1'b0;
+      rise_mark_q       <= 1'b0;
+      vid_rise_q        <= 1'b0;
     end else begin
       vid_q             <= vid_d;
       vid_range_error_q <= vid_range_error_d;
@@ -162,6 +182,9 @@ module bvr_ref_gen
       status_target_q   <= target_q;
       at_target_q       <= at_target_d;
       status_moving_q   <= moving_q;
+      vid_up_q          <= vid_up_d;
+      rise_mark_q       <= vid_up_q;
+      vid_rise_q        <= vid_rise_d;
     end
   end
 
@@ -173,11 +196,13 @@ module bvr_ref_gen
           moving: status_moving_q,
           vid_range_error: vid_range_error_q
       };
+  assign vid_rise_o = vid_rise_q;
 
   `BVR_ASSERT(a_no_overshoot_up, $past(move_up) |-> r_q <= $past(goal))
   `BVR_ASSERT(a_no_overshoot_down, $past(move_down) |-> r_q >= $past(goal))
   `BVR_ASSERT(a_vid_in_range, vid_q >= VidMin && vid_q <= VidMax)
+  `BVR_ASSERT(a_vid_rise_climbs, vid_rise_o |-> $past(cmd_i == REF_TRACK && move_up))
   `BVR_ASSERT_KNOWN(a_cmd_known, cmd_i)
-  `BVR_ASSERT_KNOWN(a_vref_known, vref_o)
+  `BVR_ASSERT_KNOWN(a_vref_known, {vref_o, vid_rise_o})
 
 endmodule

@@ -59,6 +59,7 @@ module bvr_top
   avp_t avp_offset;
   vref_t vref;
   ref_status_t ref_status;
+  logic vid_rise;
 
   logic switching;
   logic ov_arm;
@@ -212,7 +213,8 @@ module bvr_top
       .cmd_i       (ref_cmd),
       .avp_offset_i(avp_offset),
       .vref_o      (vref),
-      .status_o    (ref_status)
+      .status_o    (ref_status),
+      .vid_rise_o  (vid_rise)
   );
 
   bvr_power_seq u_power_seq (
@@ -352,6 +354,7 @@ module bvr_top
         .isense_data_i (isense_data_i),
         .set_all_i     (fast_set_all),
         .freeze_i      (fast_freeze),
+        .vid_rise_i    (vid_rise),
         .active_count_o(active_count),
         .dropping_o    (dropping),
         .status_o      (phase_status)
@@ -362,7 +365,7 @@ module bvr_top
     assign active_count = cfg.dpwm.populated;
     assign dropping = 1'b0;
     assign phase_status = '{active: cfg.dpwm.populated, dropping: 1'b0};
-    assign unused_set_all = ^{fast_set_all, cfg.phase};
+    assign unused_set_all = ^{fast_set_all, vid_rise, cfg.phase};
   end
 
   bvr_telemetry #(

@@ -11,6 +11,7 @@ module bvr_cov_phase_mgr
     input isense_array_t isense_data_i,
     input logic          set_all_i,
     input logic          freeze_i,
+    input logic          vid_rise_i,
     input phase_count_t  active_count_o,
     input logic          dropping_o
 );
@@ -26,6 +27,8 @@ module bvr_cov_phase_mgr
   logic running;
   logic running_q;
   logic set_all_q;
+  logic vid_rise_q;
+  logic after_rise_q;
   phase_count_t floor_count;
   logic added;
   logic drop_ended;
@@ -42,6 +45,8 @@ module bvr_cov_phase_mgr
       count_q <= '0;
       running_q <= 1'b0;
       set_all_q <= 1'b0;
+      vid_rise_q <= 1'b0;
+      after_rise_q <= 1'b0;
     end else begin
       zero_seen_q <= dropping_o && (zero_seen_q || leaving_zero);
       seen_before_q <= zero_seen_q;
@@ -49,13 +54,16 @@ module bvr_cov_phase_mgr
       count_q <= active_count_o;
       running_q <= running;
       set_all_q <= set_all_i;
+      vid_rise_q <= vid_rise_i;
+      after_rise_q <= vid_rise_i || (after_rise_q && !set_all_i && !dropping_o);
     end
   end
 
-  // Adds of the manager itself, not the set-all of a STEP or the populated count outside ON
+  // Adds of the manager itself, not the set-all of a STEP or a VID rise, nor the populated
+  // count outside ON
   assign running = seq_state_i == SEQ_ON && cfg_i.enable;
   assign floor_count = cfg_i.min_active < populated_i ? cfg_i.min_active : populated_i;
-  assign added = running && running_q && !set_all_q && active_count_o > count_q;
+  assign added = running && running_q && !set_all_q && !vid_rise_q && active_count_o > count_q;
 
   assign drop_ended = dropping_q && !dropping_o && active_count_o == count_q - 1'b1;
 
@@ -67,10 +75,18 @@ module bvr_cov_phase_mgr
   c_drop_ended_by_timeout : cover property (@(posedge clk_i) disable iff (!rst_ni)
     drop_ended && !seen_before_q);
   c_drop_cancelled_by_add : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    $past(dropping_o && !set_all_i && !freeze_i) && !dropping_o
+    $past(dropping_o && !set_all_i && !vid_rise_i && !freeze_i) && !dropping_o
       && active_count_o == $past(active_count_o));
   c_drop_cancelled_by_fast_mode : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $past(dropping_o && (set_all_i || freeze_i)) && !dropping_o);
+
+  // VID rise from a shed count, through a drop, and the first drop start after it
+  c_vid_rise_from_shed : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    vid_rise_i && running && active_count_o < populated_i);
+  c_drop_cancelled_by_vid_rise : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(dropping_o && vid_rise_i && !set_all_i) && !dropping_o);
+  c_drop_after_vid_rise : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    after_rise_q && !dropping_q && dropping_o);
 
   // Adds of more than one phase, and adds up to the floor
   c_add_several : cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -129,6 +145,7 @@ bind bvr_phase_mgr bvr_cov_phase_mgr u_cov_phase_mgr (
     .isense_data_i (isense_data_i),
     .set_all_i     (set_all_i),
     .freeze_i      (freeze_i),
+    .vid_rise_i    (vid_rise_i),
     .active_count_o(active_count_o),
     .dropping_o    (dropping_o)
 );

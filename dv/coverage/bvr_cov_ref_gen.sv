@@ -5,7 +5,8 @@ module bvr_cov_ref_gen
     input logic        clk_i,
     input logic        rst_ni,
     input ref_cmd_e    cmd_i,
-    input ref_status_t status_o
+    input ref_status_t status_o,
+    input logic        vid_rise_o
 );
 
   // Each goal reached
@@ -20,11 +21,22 @@ module bvr_cov_ref_gen
   c_vid_out_of_range : cover property (@(posedge clk_i) disable iff (!rst_ni)
     status_o.vid_range_error);
 
+  // VID rise, and each way it ends
+  c_vid_rise : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(vid_rise_o));
+  c_vid_rise_reached : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(vid_rise_o) && $past(cmd_i == REF_TRACK) && status_o.at_target);
+  c_vid_rise_overtaken : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(vid_rise_o) && $past(cmd_i == REF_TRACK) && !status_o.at_target);
+  c_vid_rise_command : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $fell(vid_rise_o) && $past(cmd_i != REF_TRACK));
+
 endmodule
 
 bind bvr_ref_gen bvr_cov_ref_gen u_cov_ref_gen (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .cmd_i   (cmd_i),
-    .status_o(status_o)
+    .status_o(status_o),
+    .vid_rise_o(vid_rise_o)
 );

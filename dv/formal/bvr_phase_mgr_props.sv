@@ -9,6 +9,7 @@ module bvr_phase_mgr_props
     input seq_state_e   seq_state_i,
     input logic         cycle_start_i,
     input logic         set_all_i,
+    input logic         vid_rise_i,
     input logic         total_valid_i,
     input isense_sum_t  total_i,
     input phase_count_t active_count_o,
@@ -29,6 +30,7 @@ module bvr_phase_mgr_props
   logic running;
   logic running_q;
   logic set_all_q;
+  logic vid_rise_q;
   logic cycle_start_q;
   logic dropping_q;
   phase_count_t active_q;
@@ -62,6 +64,7 @@ module bvr_phase_mgr_props
     if (!rst_ni) begin
       running_q <= 1'b0;
       set_all_q <= 1'b0;
+      vid_rise_q <= 1'b0;
       cycle_start_q <= 1'b0;
       dropping_q <= 1'b0;
       active_q <= '0;
@@ -73,6 +76,7 @@ module bvr_phase_mgr_props
     end else begin
       running_q <= running;
       set_all_q <= set_all_i;
+      vid_rise_q <= vid_rise_i;
       cycle_start_q <= cycle_start_i;
       dropping_q <= dropping_o;
       active_q <= active_count_o;
@@ -88,12 +92,12 @@ module bvr_phase_mgr_props
     end
   end
 
-  // A move of the count by the add and drop rules, the set-all and the bound aside
+  // A move of the count by the add and drop rules, the set-all, the VID rise and the bound aside
   logic count_moved;
   logic count_added;
   logic count_dropped;
 
-  assign count_moved = running && running_q && !set_all_q && active_q <= populated_q &&
+  assign count_moved = running && running_q && !set_all_q && !vid_rise_q && active_q <= populated_q &&
       active_count_o != active_q;
   assign count_added = count_moved && active_count_o > active_q;
   assign count_dropped = count_moved && active_count_o < active_q;
@@ -132,6 +136,8 @@ module bvr_phase_mgr_props
       p_drop_one : assert (!count_dropped || (dropping_q && active_count_o == active_q - 1'b1));
       p_add_target : assert (!count_added || active_count_o == add_target_q);
       p_set_all : assert (!(set_all_q && active_count_o != populated_i && populated_i == populated_q));
+      p_vid_rise : assert (!(vid_rise_q && (dropping_o ||
+                             (active_count_o != populated_i && populated_i == populated_q))));
       p_drop_time_out : assert (!(drop_expired_q && dropping_o));
       p_drop_at_cycle_start : assert (!(dropping_o && !dropping_q) || cycle_start_q);
     end
@@ -143,6 +149,8 @@ module bvr_phase_mgr_props
   `BVR_ASSERT(p_drop_one, count_dropped |-> dropping_q && active_count_o == active_q - 1'b1)
   `BVR_ASSERT(p_add_target, count_added |-> active_count_o == add_target_q)
   `BVR_ASSERT(p_set_all, set_all_i ##1 $stable(populated_i) |-> active_count_o == populated_i)
+  `BVR_ASSERT(p_vid_rise, vid_rise_i |=> !dropping_o && ($changed(populated_i) ||
+              active_count_o == populated_i))
   `BVR_ASSERT(p_drop_time_out, drop_expiring |=> !dropping_o)
   `BVR_ASSERT(p_drop_at_cycle_start, $rose(dropping_o) |-> $past(cycle_start_i))
 `endif

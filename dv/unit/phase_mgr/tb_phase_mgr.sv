@@ -20,6 +20,7 @@ module tb_phase_mgr;
   isense_array_t isense_data;
   logic set_all;
   logic freeze;
+  logic vid_rise;
   phase_count_t active_count;
   logic dropping;
   phase_status_t status;
@@ -37,6 +38,7 @@ module tb_phase_mgr;
       .isense_data_i (isense_data),
       .set_all_i     (set_all),
       .freeze_i      (freeze),
+      .vid_rise_i    (vid_rise),
       .active_count_o(active_count),
       .dropping_o    (dropping),
       .status_o      (status)
@@ -65,6 +67,7 @@ module tb_phase_mgr;
   int cancels = 0;
   int set_alls = 0;
   int freezes = 0;
+  int rise_clocks = 0;
   int bounds = 0;
   longint unsigned last_drop_start = 0;
   longint unsigned last_count_change = 0;
@@ -83,7 +86,8 @@ module tb_phase_mgr;
     in.total = int'(total);
     in.isense_valid = isense_valid;
     foreach (in.isense[k]) in.isense[k] = int'(isense_data[k]);
-    in.set_all = set_all;
+    // Rule 1 takes a VID rise as it takes a set-all
+    in.set_all = set_all || vid_rise;
     in.freeze = freeze;
     return in;
   endfunction
@@ -129,7 +133,8 @@ module tb_phase_mgr;
         last_count_change = tick_count;
         change_cycle = cycle_index;
       end
-      if (model.rule == 1) set_alls++;
+      if (model.rule == 1 && set_all) set_alls++;
+      if (model.rule == 1 && vid_rise) rise_clocks++;
       if (model.rule == 3) bounds++;
       if (model.rule == 4) freezes++;
       if (model.drop_cancelled) cancels++;
@@ -183,6 +188,7 @@ module tb_phase_mgr;
     isense_data = '0;
     set_all = 1'b0;
     freeze = 1'b0;
+    vid_rise = 1'b0;
   endtask
 
   function automatic int clip_code(int value);
@@ -361,8 +367,8 @@ module tb_phase_mgr;
 
     wait_clocks(4);
     $display("%0d clocks compared, %0d mismatches", compared, mismatches);
-    $display("adds %0d, drops %0d (%0d timed out), drop starts %0d, cancels %0d, set-all %0d, freeze clocks %0d, bound %0d",
-             adds, drops, timeouts, drop_starts, cancels, set_alls, freezes, bounds);
+    $display("adds %0d, drops %0d (%0d timed out), drop starts %0d, cancels %0d, set-all %0d, VID rise %0d, freeze clocks %0d, bound %0d",
+             adds, drops, timeouts, drop_starts, cancels, set_alls, rise_clocks, freezes, bounds);
     check(compared > 0, "nothing compared");
     finish_test();
   end

@@ -438,6 +438,145 @@ task automatic test_reset_mid_drop();
   end
 endtask
 
+// A VID rise sets every populated phase for as long as it lasts, and the
+// dwell starts afresh at its end
+task automatic test_vid_rise();
+  int seen;
+  int starts_before;
+  cfg.dwell_cycles = 16'd5;
+  cfg.drop_timeout_cycles = 8'd50;
+  restart();
+  reach_count(3);
+
+  // Into a drop in progress, away from any cycle start
+  settle_filter(0);
+  single_cycle_start();
+  wait_cycles_alone(5);
+  expect_state(3, 1, "drop in progress");
+  wait_clocks(5);
+  vid_rise = 1'b1;
+  step();
+  expect_state(NumPhases, 0, "clock after the rise starts");
+
+  // Held over cycle starts with no load, no drop starts
+  starts_before = drop_starts;
+  cycles_on = 1'b1;
+  cycle_phase = 5;
+  wait_cycles(12);
+  expect_state(NumPhases, 0, "rise held over twelve cycle starts");
+  check(drop_starts == starts_before, "a drop started during the rise");
+
+  // The earliest drop comes at the dwell-th cycle start after the end
+  vid_rise = 1'b0;
+  wait_cycles(4);
+  expect_state(NumPhases, 0, "four cycle starts after the rise");
+  wait_cycles(1);
+  expect_state(NumPhases, 1, "drop at the fifth cycle start after the rise");
+
+  // A one-clock rise in the cycle-start clock ends that drop
+  wait_clocks(3);
+  while (cycle_phase != cycle_clocks - 1) step();
+  vid_rise = 1'b1;
+  step();
+  vid_rise = 1'b0;
+  check(cycle_start === 1'b1, "the one-clock rise missed the cycle start");
+  expect_state(NumPhases, 0, "one-clock rise at a cycle start");
+  seen = 0;
+  while (!model.dropping && seen < 100) begin
+    wait_cycle_start();
+    seen++;
+  end
+  check(seen == 5, $sformatf("drop at cycle start %0d after a one-clock rise, expected 5", seen));
+  cycles_on = 1'b0;
+  wait_clocks(2);
+
+  // Over a freeze, and with a lower populated count
+  reach_count(2);
+  populated = 4'd6;
+  freeze = 1'b1;
+  step();
+  expect_state(2, 0, "frozen at two phases");
+  vid_rise = 1'b1;
+  step();
+  expect_state(6, 0, "rise during a freeze with six populated");
+  set_all = 1'b1;
+  wait_clocks(3);
+  set_all = 1'b0;
+  vid_rise = 1'b0;
+  wait_clocks(3);
+  freeze = 1'b0;
+  populated = 4'd8;
+  wait_cycles_alone(2);
+  expect_state(6, 0, "populated raised after the rise, no load");
+  populated = 4'd4;
+  vid_rise = 1'b1;
+  step();
+  vid_rise = 1'b0;
+  expect_state(4, 0, "rise with the count above the populated count");
+  wait_clocks(2);
+endtask
+
+// The floor under and after a VID rise
+task automatic test_vid_rise_floor();
+  cfg.dwell_cycles = 16'd1;
+  cfg.drop_timeout_cycles = 8'd2;
+  cfg.min_active = 4'd3;
+  restart();
+  reach_count(3);
+
+  // From the floor to every phase, and shed back to the floor only
+  vid_rise = 1'b1;
+  step();
+  vid_rise = 1'b0;
+  expect_state(NumPhases, 0, "rise from the floor");
+  settle_filter(0);
+  cycles_on = 1'b1;
+  wait_cycles(60);
+  cycles_on = 1'b0;
+  wait_clocks(2);
+  expect_state(3, 0, "shed back to the floor after the rise");
+
+  // A rise in the cycle-start clock of an add to a raised floor wins
+  cfg.min_active = 4'd5;
+  step();
+  request_cycle_start = 1'b1;
+  vid_rise = 1'b1;
+  step();
+  vid_rise = 1'b0;
+  expect_state(NumPhases, 0, "rise at a cycle start under a raised floor");
+  cycles_on = 1'b1;
+  wait_cycles(60);
+  cycles_on = 1'b0;
+  wait_clocks(2);
+  expect_state(5, 0, "shed back to the raised floor");
+
+  // A floor above the populated count
+  cfg.min_active = 4'd8;
+  populated = 4'd6;
+  step();
+  expect_state(5, 0, "floor of 8 with six populated, before a cycle start");
+  vid_rise = 1'b1;
+  step();
+  vid_rise = 1'b0;
+  expect_state(6, 0, "rise with the floor above six populated");
+  wait_cycles_alone(4);
+  expect_state(6, 0, "held at the populated count after the rise");
+
+  // Floor of one
+  cfg.min_active = 4'd1;
+  populated = 4'd8;
+  reach_count(1);
+  vid_rise = 1'b1;
+  cycles_on = 1'b1;
+  wait_cycles(3);
+  vid_rise = 1'b0;
+  expect_state(NumPhases, 0, "rise held from one phase");
+  wait_cycles(80);
+  cycles_on = 1'b0;
+  wait_clocks(2);
+  expect_state(1, 0, "shed back to one phase after the rise");
+endtask
+
 // Random stimulus against the model
 task automatic test_random();
   int runs;
@@ -445,8 +584,10 @@ task automatic test_random();
   int level;
   int ramp_to;
   bit floor_on;
+  bit rise_on;
   if (!$value$plusargs("RUNS=%d", runs)) runs = 400;
   if (!$value$plusargs("FLOOR=%d", floor_on)) floor_on = 1'b0;
+  if (!$value$plusargs("RISE=%d", rise_on)) rise_on = 1'b0;
   cycle_clocks = 16 + int'(random_below(24));
   phase_jitter = 4;
   restart();
@@ -515,12 +656,19 @@ task automatic test_random();
         request_total = 1'b1;
         request_total_code = int'(random_below(2048));
       end
+    end else if (rise_on && pick < 88) begin
+      // VID rise of any length, at any clock
+      vid_rise = 1'b1;
+      wait_clocks(1 + random_below(pick < 84 ? 4 : 20 * cycle_clocks));
+      vid_rise = 1'b0;
+      wait_cycles(random_below(4));
     end else begin
       wait_cycles(1 + random_below(10));
     end
   end
   cycles_on = 1'b0;
   wait_clocks(4);
+  check(!rise_on || rise_clocks > 0, "random run had no VID rise");
   check(adds > 10 && drops > 10 && drop_starts > 10 && set_alls > 0 && freezes > 0,
         "random run did not reach every rule");
   check(timeouts > 0 && drops > timeouts && cancels > 0,
@@ -720,6 +868,15 @@ task automatic run_bound_test(input string name, output bit found);
   endcase
 endtask
 
+task automatic run_rise_test(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "vid_rise": test_vid_rise();
+    "vid_rise_floor": test_vid_rise_floor();
+    default: found = 1'b0;
+  endcase
+endtask
+
 task automatic run_state_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -752,6 +909,7 @@ task automatic run_test(input string name);
   bit in_hold;
   bit in_bound;
   bit in_state;
+  bit in_rise;
   bit in_floor;
   bit in_random;
   int claims;
@@ -764,11 +922,13 @@ task automatic run_test(input string name);
     run_hold_test(name, in_hold);
     run_bound_test(name, in_bound);
     run_state_test(name, in_state);
+    run_rise_test(name, in_rise);
     run_floor_test(name, in_floor);
     run_random_test(name, in_random);
   join
 
-  claims = in_level + in_dwell + in_drop + in_step + in_hold + in_bound + in_state + in_floor + in_random;
+  claims = in_level + in_dwell + in_drop + in_step + in_hold + in_bound + in_state + in_rise +
+      in_floor + in_random;
   if (claims == 0) fail($sformatf("unknown test %s", name));
   if (claims > 1) fail($sformatf("test %s is known to %0d groups", name, claims));
 endtask

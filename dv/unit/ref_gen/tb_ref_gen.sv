@@ -21,9 +21,11 @@ module tb_ref_gen;
   avp_t avp = '0;
   vref_t vref;
   ref_status_t status;
+  logic vid_rise;
 
   longint unsigned cycle = 0;
   int checked_cycles = 0;
+  int rise_clocks = 0;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -42,7 +44,8 @@ module tb_ref_gen;
       .cmd_i       (cmd),
       .avp_offset_i(avp),
       .vref_o      (vref),
-      .status_o    (status)
+      .status_o    (status),
+      .vid_rise_o  (vid_rise)
   );
 
   `include "bvr_tb_report.svh"
@@ -93,6 +96,9 @@ module tb_ref_gen;
   int m_target_out;
   logic m_at_target_out;
   logic m_moving_out;
+  logic m_vid_up;
+  logic m_rise_mark;
+  logic m_vid_rise;
 
   function automatic longint approach(input longint r, input longint goal, input longint rate);
     if (r < goal) return (r + rate > goal) ? goal : r + rate;
@@ -117,12 +123,22 @@ module tb_ref_gen;
       m_target_out = BootVid;
       m_at_target_out = 1'b0;
       m_moving_out = 1'b0;
+      m_vid_up = 1'b0;
+      m_rise_mark = 1'b0;
+      m_vid_rise = 1'b0;
     end else begin
       // Output stage first, from the old values
       m_vref_out = int'(m_r / One);
       m_target_out = m_target;
       m_at_target_out = m_r == longint'(m_target) * One;
       m_moving_out = m_moving;
+
+      // VID rise from the r, target and VID of the ending clock
+      m_vid_rise = cmd == REF_TRACK && (m_rise_mark || m_vid_rise) &&
+          m_r < longint'(m_target) * One;
+      m_rise_mark = m_vid_up;
+      vid_in = int'(cfg.vid);
+      m_vid_up = vid_in >= VidLow && vid_in <= VidHigh && vid_in > m_vid;
 
       case (cmd)
         REF_ZERO: next_r = 0;
@@ -155,12 +171,12 @@ module tb_ref_gen;
     if (!dut_rst_n) begin
       if (vref !== '0 || status.vref !== '0 || status.at_target !== 1'b0 ||
           status.moving !== 1'b0 || status.vid_range_error !== 1'b0 ||
-          status.target !== BootVid) begin
+          status.target !== BootVid || vid_rise !== 1'b0) begin
         fail($sformatf("outputs not at reset values during reset, cycle %0d", cycle));
       end
     end else begin
       checked_cycles++;
-      if ($isunknown({vref, status})) fail($sformatf("unknown output, cycle %0d", cycle));
+      if ($isunknown({vref, status, vid_rise})) fail($sformatf("unknown output, cycle %0d", cycle));
       if (int'(vref) != m_vref_out || int'(status.vref) != m_vref_out) begin
         fail($sformatf("vref %0d, expected %0d, cycle %0d", vref, m_vref_out, cycle));
       end
@@ -177,6 +193,10 @@ module tb_ref_gen;
       if (status.vid_range_error != m_range_error) begin
         mismatch("vid_range_error", int'(status.vid_range_error), int'(m_range_error));
       end
+      if (vid_rise != m_vid_rise) begin
+        fail($sformatf("vid_rise %b, expected %b, cycle %0d", vid_rise, m_vid_rise, cycle));
+      end
+      if (vid_rise) rise_clocks++;
     end
   end
 
@@ -460,6 +480,269 @@ module tb_ref_gen;
     end
   endtask
 
+  // Clocks with vid_rise_o high after clock rise_from
+  longint unsigned rise_from = 0;
+  longint unsigned rise_first = 0;
+  longint unsigned rise_last = 0;
+  longint unsigned rise_high = 0;
+
+  always @(negedge clk) begin
+    if (dut_rst_n && vid_rise && cycle > rise_from) begin
+      if (rise_high == 0) rise_first = cycle;
+      rise_last = cycle;
+      rise_high++;
+    end
+  end
+
+  // Counts rises from the present clock on
+  task automatic watch_rise();
+    rise_from  = cycle;
+    rise_first = 0;
+    rise_last  = 0;
+    rise_high  = 0;
+  endtask
+
+  // One unbroken rise from clock from to clock to, both relative to start
+  task automatic expect_rise(input longint unsigned start, input longint from, input longint to,
+                             input string where);
+    while (cycle < start + to + 4) step();
+    if (rise_high != to - from + 1 || rise_first != start + from || rise_last != start + to) begin
+      fail($sformatf(
+           "%s: vid_rise high %0d clocks from t + %0d to t + %0d, expected t + %0d to t + %0d",
+           where,
+           rise_high,
+           rise_first - start,
+           rise_last - start,
+           from,
+           to
+           ));
+    end
+  endtask
+
+  task automatic expect_no_rise(input longint unsigned last_clock, input string where);
+    watch_rise();
+    while (cycle < last_clock) step();
+    if (rise_high != 0) fail($sformatf("%s: vid_rise high for %0d clocks", where, rise_high));
+  endtask
+
+  // The status lags r by a clock, and the target by two after a VID write
+  task automatic settle_at_target();
+    step(4);
+    while (!status.at_target) step();
+    step(4);
+  endtask
+
+  // The example of the specification, and the same rise at the reset rate
+  task automatic test_vid_rise_example();
+    longint unsigned start;
+    longint steps;
+    start_at_target();
+    cfg.slew_rate = 16'd683;
+    set_vid(1600);
+    start = cycle;
+    watch_rise();
+    expect_rise(start, 3, 30708, "1280 to 1600 at rate 683");
+    if (int'(vref) != 1600 || !status.at_target) fail("not at 1600 after the rise");
+
+    cfg.slew_rate = CfgDefault.ref_gen.slew_rate;
+    set_vid(VidHigh);
+    start = cycle;
+    watch_rise();
+    steps = ramp_clocks(longint'(VidHigh - 1600) * One, longint'(cfg.slew_rate));
+    expect_rise(start, 3, steps + 2, "1600 to 1920 at the reset rate");
+
+    // Down, and a VID written again to the value in force
+    set_vid(1280);
+    expect_no_rise(cycle + 8000, "slew down to 1280");
+    settle_at_target();
+    set_vid(1280);
+    expect_no_rise(cycle + 20, "VID written to its own value");
+
+    // One code at the largest rate takes two steps
+    cfg.slew_rate = 16'd65535;
+    set_vid(1281);
+    start = cycle;
+    watch_rise();
+    expect_rise(start, 3, ramp_clocks(One, longint'(cfg.slew_rate)) + 2, "one code at rate 65535");
+  endtask
+
+  // AVP moves never start a rise, and move the end of one under way
+  task automatic test_vid_rise_avp();
+    longint unsigned start;
+    longint unsigned moved;
+    start_at_target();
+    cfg.slew_rate = CfgDefault.ref_gen.slew_rate;
+    cfg.avp_hysteresis = 4'd0;
+
+    avp = 9'd200;
+    expect_no_rise(cycle + 3000, "AVP 200, target down");
+    avp = 9'd0;
+    expect_no_rise(cycle + 500, "AVP back to 0, target up");
+
+    // A VID out of range is not a higher VID, even with r below the goal
+    set_vid(VidHigh + 50);
+    expect_no_rise(cycle + 500, "VID 1970 while the AVP move climbs");
+    set_vid(1280);
+    expect_no_rise(cycle + 2000, "VID 1280 written again");
+    settle_at_target();
+
+    // Goal lowered during the rise, still above r
+    set_vid(1600);
+    start = cycle;
+    watch_rise();
+    step(1000);
+    avp = 9'd100;
+    expect_rise(start, 3, ramp_clocks(220 * One, longint'(cfg.slew_rate)) + 2,
+                "rise to 1600 cut to 1500 by AVP 100");
+    settle_at_target();
+
+    // Goal raised during the rise
+    set_vid(1280);
+    settle_at_target();
+    set_vid(1600);
+    start = cycle;
+    watch_rise();
+    step(500);
+    avp = 9'd0;
+    expect_rise(start, 3, ramp_clocks(420 * One, longint'(cfg.slew_rate)) + 2,
+                "rise from 1180 to 1500 raised to 1600 by AVP 0");
+    settle_at_target();
+
+    // Goal taken below r, the rise ends in the clock after the target changes
+    set_vid(1280);
+    settle_at_target();
+    set_vid(1600);
+    step(2000);
+    @(negedge clk);
+    avp   = 9'd300;
+    moved = cycle;
+    step(2);
+    if (!vid_rise) fail("rise ended before the AVP move reached the target");
+    step(1);
+    if (vid_rise) fail("rise did not end after an AVP move below r");
+    expect_no_rise(moved + 4000, "after the AVP move below r");
+  endtask
+
+  // A VID lowered or raised again during the rise
+  task automatic test_vid_rise_lowered();
+    longint unsigned start;
+    longint unsigned lowered;
+    start_at_target();
+    cfg.slew_rate = CfgDefault.ref_gen.slew_rate;
+
+    // Below r, the rise ends in the clock after the target changes
+    set_vid(1600);
+    step(1000);
+    set_vid(1300);
+    lowered = cycle;
+    step(2);
+    if (!vid_rise) fail("rise ended before the lower VID reached the target");
+    step(1);
+    if (vid_rise) fail("rise did not end after the VID fell below r");
+    expect_no_rise(lowered + 2000, "slew down after the lowered VID");
+    settle_at_target();
+
+    // A new rise after the slew down
+    set_vid(1400);
+    step(500);
+    if (!vid_rise) fail("no rise from 1300 to 1400");
+    settle_at_target();
+
+    // Still above r, the rise goes on to the lower goal
+    set_vid(1600);
+    start = cycle;
+    watch_rise();
+    step(300);
+    set_vid(1500);
+    expect_rise(start, 3, ramp_clocks(100 * One, longint'(cfg.slew_rate)) + 2,
+                "rise to 1600 lowered to 1500");
+    settle_at_target();
+
+    // Raised again, and an out-of-range VID that is not taken
+    set_vid(1600);
+    start = cycle;
+    watch_rise();
+    step(300);
+    set_vid(1700);
+    step(300);
+    set_vid(VidHigh + 100);
+    step(300);
+    set_vid(VidLow - 10);
+    expect_rise(start, 3, ramp_clocks(200 * One, longint'(cfg.slew_rate)) + 2,
+                "rise to 1600 raised to 1700, then out-of-range VIDs");
+  endtask
+
+  // A command other than REF_TRACK ends the rise and never starts one
+  task automatic test_vid_rise_command();
+    longint unsigned start;
+    longint unsigned held;
+    ref_cmd_e others[4] = '{REF_ZERO, REF_SOFT_START, REF_SOFT_STOP, REF_HOLD};
+    start_at_target();
+    cfg.slew_rate = CfgDefault.ref_gen.slew_rate;
+
+    // Hold ends it in the next clock, and tracking again does not bring it back
+    set_vid(1600);
+    step(500);
+    set_cmd(REF_HOLD);
+    held = cycle;
+    if (!vid_rise) fail("no rise before the hold");
+    step(1);
+    if (vid_rise) fail("rise did not end in the clock after REF_HOLD");
+    step(100);
+    set_cmd(REF_TRACK);
+    expect_no_rise(held + 5000, "track again after the hold");
+    if (!status.at_target) fail("not at 1600 after the hold");
+
+    // VID raised under REF_HOLD, tracked from the marked clock on
+    set_cmd(REF_HOLD);
+    set_vid(1700);
+    start = cycle;
+    watch_rise();
+    step(2);
+    cmd = REF_TRACK;
+    expect_rise(start, 3, ramp_clocks(100 * One, longint'(cfg.slew_rate)) + 2,
+                "REF_TRACK from the marked clock");
+    settle_at_target();
+
+    // One clock later misses the mark
+    set_cmd(REF_HOLD);
+    set_vid(1800);
+    start = cycle;
+    watch_rise();
+    step(3);
+    cmd = REF_TRACK;
+    expect_no_rise(start + 3000, "REF_TRACK one clock after the marked clock");
+    settle_at_target();
+
+    // Rises under soft start and soft stop
+    set_cmd(REF_ZERO);
+    set_vid(1280);
+    step(5);
+    cfg.soft_start_rate = 16'd30000;
+    set_cmd(REF_SOFT_START);
+    step(500);
+    set_vid(1500);
+    expect_no_rise(cycle + 3000, "VID raised during soft start");
+    set_cmd(REF_SOFT_STOP);
+    step(100);
+    set_vid(1600);
+    expect_no_rise(cycle + 3000, "VID raised during soft stop");
+
+    // A rise under way when the command changes to each of the others
+    for (int other = 0; other < 4; other++) begin
+      start_at_target();
+      set_vid(other[0] ? 1280 : 1600);
+      settle_at_target();
+      set_vid(other[0] ? 1600 : 1900);
+      step(200);
+      if (!vid_rise) fail($sformatf("no rise before %s", others[other].name()));
+      set_cmd(others[other]);
+      step(1);
+      if (vid_rise) fail($sformatf("rise did not end in the clock after %s", others[other].name()));
+      expect_no_rise(cycle + 100, others[other].name());
+    end
+  endtask
+
   task automatic test_random();
     ref_cmd_e cmds[] = '{REF_ZERO, REF_SOFT_START, REF_TRACK, REF_SOFT_STOP, REF_HOLD};
     for (int i = 0; i < 3000; i++) begin
@@ -502,12 +785,17 @@ module tb_ref_gen;
       "vid_range": test_vid_range();
       "avp_hysteresis": test_avp_hysteresis();
       "reset_mid_ramp": test_reset_mid_ramp();
+      "vid_rise_example": test_vid_rise_example();
+      "vid_rise_avp": test_vid_rise_avp();
+      "vid_rise_lowered": test_vid_rise_lowered();
+      "vid_rise_command": test_vid_rise_command();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     step(8);
     if (checked_cycles == 0) fail("no clock was checked");
+    $display("%0d clocks checked, %0d with vid_rise_o high", checked_cycles, rise_clocks);
     finish_test();
   end
 
