@@ -5,7 +5,6 @@ localparam int VidRiseHigh = 1600;
 localparam real VidRiseLoad = 5.0;
 localparam int VidRiseDwell = 24;
 localparam int VidRiseTimeout = 16;
-localparam int VidRiseSamplePoint = ClocksPerCycle - 4;
 localparam real VidRiseTrackLimit = 40e-3;
 localparam int AvpResistance = 128;
 localparam int AvpFilterShift = 5;
@@ -23,14 +22,6 @@ function automatic longint unsigned cycle_start_from(input longint unsigned cloc
   longint unsigned first;
   first = clock + longint'((ClocksPerCycle - carrier_at(clock)) % ClocksPerCycle);
   return first + longint'(n - 1) * ClocksPerCycle;
-endfunction
-
-// Offset move of a phase that joins from offset 0, wrapped into -256 to 255
-function automatic int join_delta(input int phase, input int count);
-  int delta;
-  delta = PhaseOffsetTable[count][phase];
-  if (delta > ClocksPerCycle / 2 - 1) delta -= ClocksPerCycle;
-  return delta;
 endfunction
 
 function automatic longint unsigned ref_steps(input int codes);
@@ -136,23 +127,24 @@ task automatic check_slew_clocks(input longint unsigned applied, input int codes
 endtask
 
 // VID rise from one active phase of eight
-// With the write's setting in clock t, vid_rise_o is high from t + 3, N = 8
-// from t + 4, and each joining phase k starts at its first cycle start under
-// the new offset. Its sampling point at carrier 508 first sees N = 8 in clock
-// S >= t + 4, the transition cycle starts at S + 4 and lasts 512 + delta_k, so
-// the pin rises in S + 517 + delta_k, at most t + 1224 (phase 3). The rise
-// ends with r at the goal in clock E - 1, and the dwell restarts in every
-// clock before E. A drop can start at the dwell-th cycle start from E and
-// remove a phase one cycle start later at the earliest, so N stays 8 through
-// that cycle start, and the first drop lands by the time-out after it.
+// With the write's setting in clock t, vid_rise_o is high from t + 3 and N = 8
+// from t + 4. A tri-stated phase follows the offset of the present count, so
+// phase k starts at its first cycle start whose sampling point (o_k - 4) comes
+// in t + 4 or later, and its pin rises one clock after it, by t + 520. The
+// rise ends with r at the goal in clock E - 1, and the dwell restarts in
+// every clock before E. A drop can start at the dwell-th cycle start from E
+// and remove a phase one cycle start later at the earliest, so N stays 8
+// through that cycle start, and the first drop lands by the time-out after it.
 task automatic test_vid_rise_shed();
   bit ok;
   real mean;
-  real worst;
+  real above;
+  real below;
   real diff;
   longint unsigned applied;
   longint unsigned count_clock;
   longint unsigned sample_clock;
+  int sample_point;
   longint unsigned rise_end;
   longint unsigned hold_until;
   longint unsigned drop_deadline;
@@ -162,7 +154,8 @@ task automatic test_vid_rise_shed();
   longint unsigned first_drop;
   longint unsigned expected_start[NumPhases];
   longint unsigned seen_start[NumPhases];
-  longint unsigned fast_before;
+  longint unsigned steps_before;
+  longint unsigned releases_before;
   int gaps;
   int count_errors;
   int early;
@@ -176,23 +169,26 @@ task automatic test_vid_rise_shed();
   shed_to_one("before the rise");
   settle_output(200, "at one phase", mean);
 
-  fast_before = step_entries + release_entries;
+  steps_before = step_entries;
+  releases_before = release_entries;
+  above = 0.0;
+  below = 0.0;
   start_vid_write(VidRiseHigh, applied);
   count_clock = applied + 4;
-  sample_clock = count_clock;
-  while (carrier_at(sample_clock) != VidRiseSamplePoint) sample_clock++;
   seen_start[0] = 0;
   expected_start[0] = 0;
   for (int k = 1; k < NumPhases; k++) begin
+    sample_point = (int'(PhaseOffsetTable[NumPhases][k]) + ClocksPerCycle - 4) % ClocksPerCycle;
+    sample_clock = count_clock;
+    while (carrier_at(sample_clock) != sample_point) sample_clock++;
     seen_start[k] = 0;
-    expected_start[k] = sample_clock + 4 + ClocksPerCycle + longint'(join_delta(k, NumPhases)) + 1;
+    expected_start[k] = sample_clock + 5;
   end
   rise_end = applied + 3 + ref_steps(VidRiseHigh - VidRiseLow);
   hold_until = cycle_start_from(rise_end, VidRiseDwell + 1);
   drop_deadline = cycle_start_from(rise_end, VidRiseDwell + VidRiseTimeout) + 1;
 
   // Rise, then the dwell at eight phases
-  worst = 0.0;
   gaps = 0;
   early = 0;
   count_errors = 0;
@@ -219,8 +215,8 @@ task automatic test_vid_rise_shed();
     if (first_move == 0 && int'(vref) == VidRiseLow + 1) first_move = clock_count;
     if (arrival == 0 && int'(vref) == VidRiseHigh) arrival = clock_count;
     diff = u_plant.vout - setpoint();
-    if (diff < 0.0) diff = -diff;
-    if (diff > worst) worst = diff;
+    if (diff > above) above = diff;
+    if (-diff > below) below = -diff;
     @(negedge clk);
   end while (clock_count <= hold_until);
 
@@ -236,12 +232,14 @@ task automatic test_vid_rise_shed();
           "phase %0d first driven at t + %0d, expected t + %0d", k,
           seen_start[k] == 0 ? -1 : longint'(seen_start[k] - applied),
           expected_start[k] - applied));
-  note($sformatf("worst |vout - vref| from the write to the end of the dwell: %.2f mV", worst * 1e3));
-  check(worst <= VidRiseTrackLimit, $sformatf(
-        "vout off the reference by %.2f mV during the rise (limit %.0f mV)", worst * 1e3,
-        VidRiseTrackLimit * 1e3));
-  check(step_entries + release_entries == fast_before, $sformatf(
-        "%0d fast-mode entries during the rise", step_entries + release_entries - fast_before));
+  note($sformatf("from the write to the end of the dwell vout went %.2f mV above and %.2f mV below vref_o",
+                 above * 1e3, below * 1e3));
+  check(above <= VidRiseTrackLimit && below <= VidRiseTrackLimit, $sformatf(
+        "vout off the reference by +%.2f / -%.2f mV during the rise (limit %.0f mV)", above * 1e3,
+        below * 1e3, VidRiseTrackLimit * 1e3));
+  check(step_entries == steps_before && release_entries == releases_before, $sformatf(
+        "%0d STEP and %0d RELEASE entries during the rise", step_entries - steps_before,
+        release_entries - releases_before));
 
   // Drops resume after the dwell
   first_drop = 0;
