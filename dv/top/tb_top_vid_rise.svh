@@ -344,7 +344,7 @@ task automatic test_vid_fall_shed();
   note($sformatf("%0d adds after the fall, each asked for by the add rule, %0d active now",
                  add_judge_adds, observed_active()));
   settle_output(200, "at 0.8 V after the fall", mean);
-  track_output(20 * ClocksPerUs, 10e-3, "one phase at 0.8 V");
+  track_output(20 * ClocksPerUs, 10e-3, "at 0.8 V after the fall");
 endtask
 
 // AVP moves at one active phase
