@@ -149,10 +149,12 @@ module bvr_ref_gen
   // Higher VID taken, marked in the clock the target changes
   assign vid_up_d = !vid_range_error_d && cfg_i.vid > vid_q;
 
-  // Under REF_TRACK the goal is the target with a zero fraction, so the integer
-  // part of r tells whether r is below it, without the goal select
+  // Under REF_TRACK and REF_SOFT_START the goal is the target with a zero
+  // fraction, so the integer part of r tells whether r is below it, without
+  // the goal select. A rise that starts in soft start carries into ON.
   assign below_target = r_q[RefW-1:RefFracW] < target_q;
-  assign vid_rise_d = cmd_i == REF_TRACK && (rise_mark_q || vid_rise_q) && below_target;
+  assign vid_rise_d = (cmd_i == REF_TRACK || cmd_i == REF_SOFT_START)
+      && (rise_mark_q || vid_rise_q) && below_target;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,7 +203,8 @@ module bvr_ref_gen
   `BVR_ASSERT(a_no_overshoot_up, $past(move_up) |-> r_q <= $past(goal))
   `BVR_ASSERT(a_no_overshoot_down, $past(move_down) |-> r_q >= $past(goal))
   `BVR_ASSERT(a_vid_in_range, vid_q >= VidMin && vid_q <= VidMax)
-  `BVR_ASSERT(a_vid_rise_climbs, vid_rise_o |-> $past(cmd_i == REF_TRACK && move_up))
+  `BVR_ASSERT(a_vid_rise_climbs,
+              vid_rise_o |-> $past((cmd_i == REF_TRACK || cmd_i == REF_SOFT_START) && below_target))
   `BVR_ASSERT_KNOWN(a_cmd_known, cmd_i)
   `BVR_ASSERT_KNOWN(a_vref_known, {vref_o, vid_rise_o})
 

@@ -29,7 +29,9 @@ module bvr_cov_ref_gen
   c_vid_rise_overtaken : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $fell(vid_rise_o) && $past(cmd_i == REF_TRACK) && !status_o.at_target);
   c_vid_rise_command : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    $fell(vid_rise_o) && $past(cmd_i != REF_TRACK));
+    $fell(vid_rise_o) && $past(cmd_i != REF_TRACK && cmd_i != REF_SOFT_START));
+  c_vid_rise_into_on : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    vid_rise_o && $past(cmd_i == REF_SOFT_START) && cmd_i == REF_TRACK);
 
 endmodule
 

@@ -134,7 +134,7 @@ module tb_ref_gen;
       m_moving_out = m_moving;
 
       // VID rise from the r, target and VID of the ending clock
-      m_vid_rise = cmd == REF_TRACK && (m_rise_mark || m_vid_rise) &&
+      m_vid_rise = (cmd == REF_TRACK || cmd == REF_SOFT_START) && (m_rise_mark || m_vid_rise) &&
           m_r < longint'(m_target) * One;
       m_rise_mark = m_vid_up;
       vid_in = int'(cfg.vid);
@@ -672,7 +672,7 @@ module tb_ref_gen;
                 "rise to 1600 raised to 1700, then out-of-range VIDs");
   endtask
 
-  // A command other than REF_TRACK ends the rise and never starts one
+  // A command other than REF_TRACK or REF_SOFT_START ends the rise and never starts one
   task automatic test_vid_rise_command();
     longint unsigned start;
     longint unsigned held;
@@ -722,7 +722,12 @@ module tb_ref_gen;
     set_cmd(REF_SOFT_START);
     step(500);
     set_vid(1500);
-    expect_no_rise(cycle + 3000, "VID raised during soft start");
+    step(3);
+    if (!vid_rise) fail("no rise from a VID raised during soft start");
+    set_cmd(REF_TRACK);
+    while (vid_rise) step(1);
+    if (vref != vref_t'(1500)) fail($sformatf("soft-start rise ended at %0d, not at 1500", vref));
+    settle_at_target();
     set_cmd(REF_SOFT_STOP);
     step(100);
     set_vid(1600);
@@ -738,8 +743,12 @@ module tb_ref_gen;
       if (!vid_rise) fail($sformatf("no rise before %s", others[other].name()));
       set_cmd(others[other]);
       step(1);
-      if (vid_rise) fail($sformatf("rise did not end in the clock after %s", others[other].name()));
-      expect_no_rise(cycle + 100, others[other].name());
+      if (others[other] == REF_SOFT_START) begin
+        if (!vid_rise) fail("rise did not carry through REF_SOFT_START");
+      end else begin
+        if (vid_rise) fail($sformatf("rise did not end in the clock after %s", others[other].name()));
+        expect_no_rise(cycle + 100, others[other].name());
+      end
     end
   endtask
 
