@@ -70,6 +70,16 @@ Built units
        thirty exits with a large error leave the integrator where it was
      - compensator/handback_bleed, compensator/swap_handback,
        compensator/random, compensator/random_seed2, model/update_kinds
+   * - Gain shift loaded at every cycle start, in every hold clock and in
+       the clock after a rise of the active count (the previous count 8
+       after reset). The first update under a new gain shift is a normal
+       update that keeps I, D_prev and the sample history and takes the
+       hand-back offset out whole (B = O), a count change on the update
+       of a bank swap gives one swap preload under the new gain shift,
+       and one on an exit or start update is absorbed by its preload
+     - compensator/gain_change (worked by hand), compensator/count_change,
+       compensator/hold_count_edge, compensator/short_step,
+       model/gain_shift, the scoreboard in every top test
    * - Bank swap at a cycle start, writes to the active bank refused
      - compensator/bank_swap, compensator/bank_write, compensator/bank_link,
        model/coef_bank
@@ -81,21 +91,32 @@ Built units
        100 kHz, phase margin of at least 45 degrees and gain margin of at
        least 6 dB at 0.6 and 1.2 V, 0 and 120 A
      - compensator/default_design, checked by ``comp_design.py``
-   * - Margins at every active count with the ripple canceller engaged and
-       bypassed, and crossover and phase margin measured in closed loop
-       within 3 % and 2 degrees of the model with the phases' own slots
-       (plus that model's distance from the design figures) at three,
-       four, seven and eight phases
+   * - Margins at every active count with the ripple canceller and the
+       pair average engaged and bypassed, and crossover and phase margin
+       measured in closed loop within 3 % and 2 degrees of the model with
+       the phases' own slots (plus that model's distance from the design
+       figures) at three, four, seven and eight phases, with every strobe
+       of the sweep averaged at four phases and none at the other counts
      - compensator/default_design, top/loop_gain_3ph_1v2,
        top/loop_gain_3ph_0v6_45a, top/loop_gain_7ph_1v2,
-       top/loop_gain_7ph_0v6_105a, top/loop_gain_4ph_1v2 (known issue of
-       the phase current band, its loop gain is within tolerance),
+       top/loop_gain_7ph_0v6_105a, top/loop_gain_4ph_1v2,
        top/loop_gain_8ph_1v2, checked by ``check_loop_gain.py``
    * - Reference ramps, exact rate, VID range, AVP hysteresis
      - ref_gen/soft_start_ramp, ref_gen/exact_rate, ref_gen/vid_slew,
        ref_gen/retarget_ramp, ref_gen/soft_stop, ref_gen/zero_hold,
        ref_gen/vid_range, ref_gen/avp_hysteresis, ref_gen/random,
        ref_gen/random_seed22
+   * - ``vid_rise_o`` in every clock against the testbench model: high
+       from t + 3 for a higher in-range VID set in clock t, low again in
+       the clock after r reaches the goal, the example of the
+       specification, no rise from a slew down, an AVP move or an
+       out-of-range VID, the end moved by AVP moves and by a VID lowered
+       above r, the rise ended by a VID or AVP move below r and by any
+       command other than REF_TRACK and REF_SOFT_START, and a rise from
+       soft start carried into ON
+     - ref_gen/vid_rise_example, ref_gen/vid_rise_avp,
+       ref_gen/vid_rise_lowered, ref_gen/vid_rise_command, and every
+       other ref_gen test through the model
    * - Sequencer states, pre-bias start, fresh-sample rule
      - power_seq/prebias, power_seq/enable_drop, power_seq/reenable,
        power_seq/operation_off, power_seq/duty_latency, power_seq/random,
@@ -148,6 +169,19 @@ Built units
        cases, and its u' decides the predicted width of every fully driven
        PWM cycle at the top level
      - model/canceller, and every top test through the pulse check
+   * - Pair average of the DPWM at four phases: engaged only while
+       switching at N = 4 in LINEAR, the first strobe unaveraged after a
+       count change (also one clock long or in the strobe clock), a fast
+       mode, a stop and a reset, the mean rounded with halves upward
+       within 0 to 8191, the example of the specification and its widths
+       at the pins, u passed exactly at one, two and eight phases. The
+       model is checked against hand cases, and its duty register decides
+       the predicted width of every fully driven PWM cycle at the top
+       level
+     - dpwm/average_example, dpwm/average_count, dpwm/average_fast,
+       dpwm/average_switching, dpwm/average_bounds, dpwm/average_random,
+       dpwm/ripple_bypass, model/pair_average, and every top test through
+       the pulse check
    * - Phase current band: per master carrier cycle every active phase
        within 10 A (14 A at two phases) of the mean in steady operation,
        within 20 A in SOFT_START and in the windows after switch-on or a
@@ -179,6 +213,13 @@ Built units
        phase_mgr/populated_bound, phase_mgr/not_on,
        phase_mgr/reset_mid_drop, phase_mgr/random,
        phase_mgr/random_seed2, phase_mgr/random_seed3
+   * - Rule 1 under a VID rise: every populated phase from the clock after
+       ``vid_rise_i`` rises, a drop in progress cancelled, no drop during
+       the rise, the dwell restarted at its end, rises in a cycle-start
+       clock, during a freeze, above the populated count and against the
+       floor, and random rises of any length
+     - phase_mgr/vid_rise, phase_mgr/vid_rise_floor,
+       phase_mgr/random_rise
    * - Latest codes, totals, trims, AVP code and active count at the top
        level, compared in every clock with the models of
        ``bvr_balance_model_pkg`` fed from the pins and observation points,
@@ -188,12 +229,12 @@ Built units
    * - Sharing with the DCRs 20 % above and below nominal on alternate
        phases, judged 4096 cycles after the last count change: every
        active phase within 2 A of the mean over 4096 cycles
-     - top/balance_share_30a (known issue of the phase current band,
-       design review row AS), top/balance_share_120a
-   * - The same at 3, 5, 6 and 7 active phases, each count reached
+     - top/balance_share_30a, top/balance_share_120a
+   * - The same at 2, 3, 5, 6 and 7 active phases, each count reached
        through the phase manager's own drops from eight
-     - top/balance_long_run_n3, top/balance_long_run_n5,
-       top/balance_long_run_n6, top/balance_long_run_n7
+     - top/balance_long_run_n2, top/balance_long_run_n3,
+       top/balance_long_run_n5, top/balance_long_run_n6,
+       top/balance_long_run_n7
    * - Target 2 with a 1 mOhm load line: average output over 1,000
        cycles within plus or minus 1 LSB of the VID less 1 mOhm times the
        true load current, at 0.6 V and 1.2 V, 5 A and 120 A. The window
@@ -225,6 +266,25 @@ Built units
    * - Without phase management the active count stays at the populated
        count and every phase stays driven through the same sweep
      - top/load_sweep_no_phase_mgmt
+   * - VID rise from 0.8 to 1.0 V at 5 A from one active phase of eight:
+       the active count at eight from t + 4 for a write whose setting
+       holds from clock t, each added phase first driven at its first
+       cycle start under the eight-phase offsets, no phase tri-stated
+       during the rise or the dwell after it, ``vref_o`` at its slew
+       timing, the output within 40 mV of the setpoint and no STEP or
+       RELEASE from the write to the end of the dwell, the first drop
+       within the time-out after the dwell and drops back to two phases
+     - top/vid_rise_shed (known issue)
+   * - VID slew down from 1.0 to 0.8 V at one active phase: phase 0 alone
+       driven and the count at one through the slew, ``vref_o`` at its
+       slew timing, every add in the dwell after it one that the add rule
+       asks for, the output inside the OV and UV levels
+     - top/vid_fall_shed
+   * - AVP moves at one active phase (load line at 2 mOhm, load from 2 A
+       to 7 A and back): the reference falls and rises by 12 codes or
+       more without a VID write, phase 0 alone driven and the count at
+       one, with the pin total at or under the add level
+     - top/avp_move_shed
    * - Plant model against hand calculation
      - top/plant_open_loop
    * - Closed-loop regulation (target 2)
@@ -476,7 +536,7 @@ any fault fails the test.
        top/slew_no_trigger_8ph
    * - A 40 A step at the start, middle and end of a slew, each way,
        detected within 250 ns
-     - top/step_during_slew_shed (known issue), top/step_during_slew_4ph,
+     - top/step_during_slew_shed, top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Relock: a step during RELEASE, during its lockout and after it
      - top/release_then_step
@@ -1016,7 +1076,7 @@ Invariants and corner cases
        u where a limit did change. ``preload_bumpless`` asserts the same
        rule, swap preloads included, in every top test
    * - Load step during a VID slew
-     - top/step_during_slew_shed (known issue), top/step_during_slew_4ph,
+     - top/step_during_slew_shed, top/step_during_slew_4ph,
        top/step_during_slew_8ph
    * - Release coinciding with a phase drop
      - top/release_at_drop
@@ -1175,11 +1235,16 @@ left to the unit tests. The environment assumptions are:
        populated count drops aside).
    * -
      - ``p_count_at_cycle_start``
-     - Outside set-all and a populated-count drop, the count changes only
-       in the clock after a cycle start, and by one.
+     - Outside set-all, a VID rise and a populated-count drop, the count
+       changes only in the clock after a cycle start, and by one.
    * -
      - ``p_set_all``
      - After set-all the count is the populated count.
+   * -
+     - ``p_vid_rise``
+     - After a clock with ``vid_rise_i`` high no drop is in progress, and
+       the count is the populated count unless that count has just
+       changed.
    * -
      - ``p_drop_time_out``, ``p_drop_at_cycle_start``
      - A drop starts at a cycle start and ends by the cycle start that
@@ -1216,7 +1281,8 @@ model/rounding, model/coef_bank, model/detector_filter,
 model/detector_predict, model/detector_runs, model/detector_timing,
 model/fast_seq_modes, model/fast_seq_limits, model/fast_seq_populated,
 model/balance_pass_clear, model/balance_count_change,
-model/load_line_hysteresis). The scoreboard is checked
+model/load_line_hysteresis, model/gain_shift, model/canceller,
+model/pair_average). The scoreboard is checked
 against a behavioural stand-in whose duty output comes from a second
 implementation of the update rules, and whose detector and sequencer
 outputs come from a second copy of their models, with one injected duty
@@ -1234,13 +1300,18 @@ the ``tb.f`` of every testbench that holds the unit, so the same point counts
 in the unit test and at the top level. The bind modules read the unit's ports
 and keep what little state they need themselves (the request in flight, the
 clocks spent in STEP, whether the leaving phase was seen near zero), so a
-renamed internal signal does not break them. There are two exceptions. The
+renamed internal signal does not break them. There are a few exceptions. The
 DPWM channel's clamp and dither stages have no port, so its bind module
 reads ``cycle_end``, ``count_raw_q``, ``limit_q`` and ``dither_cycle_q`` and
 the local parameters ``LengthW`` and ``DitherW``. The sequencer's follow-on
 STEP is only visible inside it, so its bind module reads ``follow_q`` and
 ``enter_follow``. The compensator's gain shift is not a port either, and its
-bind module reads ``gain_shift_q`` and ``prev_shift_q``.
+bind module reads ``gain_shift_q``, ``prev_shift_q``, ``prev_bank_q`` and
+``count_rise``. The ripple canceller and the pair average of the DPWM keep
+their decisions inside, so their bind module reads ``engaged``,
+``count_steady``, ``seeded_q``, ``seeded_now``, ``in_slot``, ``reseed``,
+``rounded``, ``clamped`` and ``difference`` of the canceller and
+``pair_engaged``, ``pair``, ``paired_q`` and ``pair_sum`` of the average.
 
 ``make coverage`` sums every point over all tests and fails if one of them
 was never hit. Line and branch coverage of the RTL must reach 90 % each, with
@@ -1259,8 +1330,10 @@ DPWM channels are added up on purpose.
      - Cover points
    * - Compensator
      - Each gain shift 0 to 3 in use at an update, the shift raised and
-       lowered between two updates, and the shift loaded in a hold clock
-       between two cycle starts
+       lowered between two updates, a change of the shift on the update
+       of a bank swap, the shift loaded in a hold clock between two cycle
+       starts, and the shift loaded on a rising count between two cycle
+       starts outside a hold
    * - Front end
      - A strobe 15 clocks after the last one and one 16 clocks after it,
        the spacing-error count at 255, ADC lost asserted and dropped again
@@ -1271,7 +1344,10 @@ DPWM channels are added up on purpose.
        the target and at it, OV armed before switch-on
    * - Reference generator
      - The soft-start, tracking and soft-stop goals reached, HOLD with the
-       reference still, VID out of range
+       reference still, VID out of range, a VID rise started, a rise ended
+       under REF_TRACK at the goal and with the goal taken below r, a rise
+       ended by a command other than REF_TRACK and REF_SOFT_START, and a
+       rise carried from soft start into ON
    * - Fast-response sequencer
      - Each mode change (LINEAR to STEP, LINEAR to RELEASE, STEP to LINEAR,
        RELEASE to LINEAR, and relock from RELEASE to STEP), disarming in a
@@ -1291,9 +1367,11 @@ DPWM channels are added up on purpose.
        of several phases at one cycle start, an add from below the floor
        (``min_active``), a drop started, a drop ended by a
        near-zero sample of the leaving phase and one ended by the time-out,
-       a drop cancelled by an add and one cancelled by a fast mode. Adds
-       are counted only in ON with phase management enabled and never in
-       the clock after a set-all.
+       a drop cancelled by an add and one cancelled by a fast mode, a VID
+       rise from a shed count in ON, a drop cancelled by a VID rise, and
+       the first drop started after a VID rise. Adds are counted only in
+       ON with phase management enabled and never in the clock after a
+       set-all or a VID rise.
    * - Protection
      - Each of the five causes latched, each latched as a second cause,
        clear granted, clear refused, clear requested with no fault, OV
@@ -1316,6 +1394,15 @@ DPWM channels are added up on purpose.
      - Each clamp branch of the on-count (zero, ``ton_min``, ``toff_min``,
        within limits), each of the 16 dither positions while switching,
        STEP entry on a high and on a low pin, a fault on a high pin
+   * - DPWM ripple canceller and pair average
+     - A strobe bypassed while switching, a reseed on engagement and on a
+       count change, a strobe in its slot in LINEAR and one out of its
+       slot, a strobe with the estimates frozen in STEP and in RELEASE,
+       the correction clamped at each end, u' saturated at 0 and at 8191.
+       At four phases an averaged strobe, an average rounded up from a
+       half, the first strobe of a pair, a strobe in the clock of a count
+       change, a strobe in a fast mode and one while not switching, and
+       averages of 0 and 8191
 
 The balance and the load line have no cover properties, and their
 behaviour is measured by line and branch coverage only. The integrator

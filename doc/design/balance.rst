@@ -231,8 +231,8 @@ The phase manager has its own filter of the total with a fixed shift of 4
 the levels, the dwell and the drop time-out keep it from chattering. The
 rules run every clock in one priority chain:
 
-1. ``set_all_i``, outside ON, or a populated count below N: N takes the
-   populated count.
+1. ``set_all_i``, ``vid_rise_i``, outside ON, or a populated count below
+   N: N takes the populated count.
 2. ``freeze_i``: N holds, a drop in progress is cancelled and the dwell
    restarts.
 3. At a cycle start: the cancel of a drop (by the add level or the floor),
@@ -273,6 +273,24 @@ cancels a drop in progress once N is at or below it, and raises N by one
 per cycle start while N is below it. The cancel sits ahead of the drop's
 end in the chain, so a floor raised in the cycle in which the leaving phase
 becomes ready still keeps the phase.
+
+During a VID rise, rule 1 keeps every populated phase active, so the
+charging current of the output capacitance is shared by all of them and a
+load step during the rise finds them all carrying it (design review row
+AU). ``vid_rise_i`` is the registered ``vid_rise_o`` of the reference
+generator, wired straight across in the top level, and it joins
+``set_all_i`` at the head of the chain, so it costs one more input on an
+OR. Like the set-all, it cancels a drop in progress and restarts the
+dwell in every clock in which it is high, so the dwell starts afresh when
+the rise ends. The count follows in the clock after ``vid_rise_o`` rises,
+which is t + 4 for a VID setting of clock t. A rise from one phase of
+eight therefore takes the count to eight in the middle of a carrier cycle,
+the added phases start at their own first cycle starts under the
+eight-phase offsets, and the compensator's gain shift follows in the next
+clock (see the compensator). ``a_vid_rise`` checks that the count is the
+populated count, with no drop, in the clock after every clock with
+``vid_rise_i`` high. A VID slew down and AVP moves leave the count alone,
+because at u = 0 every added phase would sink current.
 
 One phase used to be out of reach because the default compensator
 oscillated with the inductance of a single phase, eight times that of the
@@ -342,7 +360,18 @@ from the specification. The floor is exercised by ``phase_mgr/shed_to_one``
 (two phases to one and back up under a rising load),
 ``phase_mgr/min_active`` (a floor written above and below the count, during
 a drop, above the populated count and during a freeze) and
-``phase_mgr/random_floor``. The testbench dispatches its tests in groups,
+``phase_mgr/random_floor``. Rule 1 under a VID rise is exercised by
+``phase_mgr/vid_rise`` (a rise into a drop in progress, held over twelve
+cycle starts with no load, the first drop at the dwell-th cycle start
+after it, a one-clock rise in a cycle-start clock, and rises during a
+freeze and above the populated count), ``phase_mgr/vid_rise_floor`` (rises
+from the floor and back down to it, a rise in the cycle-start clock of an
+add to a raised floor, a floor above the populated count and a floor of
+one) and ``phase_mgr/random_rise`` (random rises of any length at any
+clock, with random floors). The testbench model takes a VID rise as it
+takes a set-all. At the top level, top/vid_rise_shed, top/vid_fall_shed
+and top/avp_move_shed run a rise, a slew down and AVP moves from one
+active phase. The testbench dispatches its tests in groups,
 each in a process of its own, so that no generated C++ file grows past a
 few megabytes. The top-level tests run with the balance and the
 phase manager at their reset values, and the PWM pulse check there adds

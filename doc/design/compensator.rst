@@ -31,7 +31,7 @@ output register. Three modules inside it do the arithmetic.
      - D and D_prev, and the multiplier for Kd dx and Kf D_prev
    * - ``bvr_comp_handback``
      - Preload target and integrator, the hand-back offset O with its
-       bleed and drop
+       bleed, take-out and drop
    * - ``bvr_comp_pkg``
      - Update kinds, widths and the saturation functions they share
 
@@ -111,8 +111,8 @@ and its multiplier. The widest is 17 x 16 bits for Kf D_prev, as before.
      - Work
    * - entry
      - Update kind, dx = x - X[m] from the sample history, bank mux of the
-       coefficients and their gain shift, capture of the settings and
-       ``vref_i``
+       coefficients and their gain shift, capture of the settings,
+       ``vref_i`` and the gain-change flag
    * - 1
      - Products Ki x and Kd dx
    * - 2
@@ -188,11 +188,18 @@ flags are updated at entry too, and the arithmetic state at stage 8.
      - Bank of the previous update
    * - ``gain_shift_q``
      - 0
-     - Gain shift g, loaded from the active count at every cycle start
-       and in every clock with ``hold_i`` high
+     - Gain shift g, loaded from the active count at every cycle start,
+       in every clock with ``hold_i`` high and in every clock in which the
+       count rises
+   * - ``count_prev_q``
+     - 8
+     - Active count of the previous clock, for the rise test
    * - ``prev_shift_q``
      - 0
      - g of the previous update
+   * - ``shift_changed_q``
+     - 0
+     - g of this update differs from ``prev_shift_q``, captured at entry
    * - ``hold_seen_q``
      - 0
      - ``hold_i`` was 1 since the previous entry
@@ -210,7 +217,7 @@ repeated load steps the exits mostly come with the output above the
 setpoint (P < 0), and the integrator climbed by a few hundred duty LSB per
 step until OV latched at 0.6 V. We therefore keep the hand-back offset O,
 the part of I that the last exit preload put there, and bleed a quarter of
-it back out on every normal update (``HandbackShift`` = 2 in ``bvr_pkg``).
+it back out on each normal update (``HandbackShift`` = 2 in ``bvr_pkg``).
 The exit itself stays bumpless, and with a time constant of about 3.5
 updates (0.58 us) the integrator returns to where the loop would have had
 it. A swap preload leaves O alone. Its shift of I matches the new bank's
@@ -223,6 +230,18 @@ a half also passed the repeated-step runs (in scratch runs of
 top/repetitive_steps_0v6 and _1v2 with the scoreboard comparison off, the
 error stayed within -66.3 to +18.0 mV at 0.6 V and -35.0 to +34.9 mV at
 1.2 V with a quarter).
+
+The first normal update under a new gain shift takes the whole offset out
+instead (B = O, so O becomes 0). The offset cancels the P of the exit
+under the old g, and it no longer matches the P of the new one. Without
+the take-out, two phases that left a RELEASE at x = -80 and rose to eight
+within the bleed stepped u up by 70 LSB while the output was still above
+the reference (design review row BF). The entry clock stores whether g
+differs from ``prev_shift_q`` in ``shift_changed_q``, and in stage 2 that
+register selects O or O >>> 2 as B. Because the select comes from a
+register, it adds one mux ahead of the subtract and no stage. The drop
+test below reads the same B, so O ends at 0 after such an update in any
+case, which ``a_offset_out_whole`` checks.
 
 The bleed assumes that I - O, the integrator it heads for, lies inside the
 limits. A limit written during a fast mode can break that. With the
@@ -258,9 +277,10 @@ written to 1000 during a STEP, the held updates after the write report
 output clamp of the other kinds, on a 13-bit value, and costs no stage.
 
 The step assertion ``a_preload_step`` checks that an exit or swap preload
-moves u by at most 1 LSB, which covers every count change, since
-``a_shift_change_preloads`` shows that no normal update ever runs with a
-new g. It only checks an update whose u_min and u_max equal those of the
+moves u by at most 1 LSB. A count change alone is no preload and moves u
+by the change of P and D (see Gain shift), and ``a_swap_on_bank_only``
+shows that a swap preload comes from a bank change only. The step
+assertion only checks an update whose u_min and u_max equal those of the
 previous update and whose previous u lies inside them. ``a_exit_step``
 checks every exit whose limits are ordered and equal to the previous
 update's and whose previous update was not stopped (a stopped update gives
@@ -315,14 +335,26 @@ changed the recovery from fast mode enough that one phase reached 37.7 A
 after a 60 A step in top/step_grid_4ph_1v2 and latched the per-phase
 overcurrent, so g = 1 keeps the plain difference with Kd x 2.
 
-``gain_shift_q`` loads at every cycle start, like the active bank, and in
-every clock with ``hold_i`` high. An update whose g differs from
-``prev_shift_q`` becomes a swap preload. The
-preload keeps u, resets the derivative and leaves the hand-back offset
-alone, exactly as a bank swap does, so the new gain only acts on the error
-from that update on. For example, when the phase manager sheds from two
-phases to one at x = 8 (2 ADC LSB) with u = 410, P goes from 10 to 20 duty
-LSB and the preload sets I = 390 so that u stays at 410.
+``gain_shift_q`` loads from the active count at every cycle start, like
+the active bank, in every clock with ``hold_i`` high, and in every clock
+in which the count is above that of the previous clock. The first update
+under a new g is a normal update. It keeps I, D_prev and the sample
+history, scales P and D with the new g and takes the hand-back offset out
+whole (see above). I is the duty that the loop holds in steady state,
+which does not depend on the count, so u steps only by the change of P and
+D. For example, when the phase manager sheds from two phases to one with
+the error steady at x = 8 (2 ADC LSB) and D decayed, P goes from 10 to 20
+duty LSB and u rises by about 10 LSB, from 410 to 420, while I stays where it
+was apart from the integration step of the update.
+
+We used to hand a change of g over with a swap preload, which keeps u
+within 1 LSB but folds P and D into I for good. At an add during a load
+ramp D is far from zero, and an add from two to three phases at 27 A lost
+385 LSB of integrator that way (design review row AT). A count change on
+the update of a bank swap still gives one swap preload, under the new g,
+and a change of g that reaches an exit or start update is absorbed by that
+preload. Both record their g in ``prev_shift_q``, so the update after
+them bleeds a quarter of O as usual.
 
 Loading g during a hold matters for the STEP from one active phase. The
 set-all raises the count to the populated count in the clock after the
@@ -330,11 +362,26 @@ STEP begins, and a STEP lasts 8 to 96 clocks at one phase, so it mostly
 begins and ends between two cycle starts. With g loaded only at cycle
 starts, the exit preload and up to eight updates after it ran g = 3 on
 eight phases, eight times the design gain (18.1 dB) and past its 15.5 dB
-gain margin, with the largest error of the transient. Every update in a hold is held,
-so the new g reaches the exit preload and no swap preload follows. The
-assertion ``a_hold_loads_shift`` checks the load. A count change in the
-first clock after the hold is not taken until the next cycle start, where
-it gives a swap preload as usual.
+gain margin, with the largest error of the transient. Every update in a
+hold is held, so the new g reaches the exit preload with u exact.
+
+A rising count reaches g in the next clock for a similar reason. The
+added phases start at their own first cycle starts under the new offsets,
+within one carrier cycle, while the master cycle start can be up to 511
+clocks away. A VID rise from one phase of eight raises the count in the
+middle of a carrier cycle (see the phase manager), and with g waiting for
+the cycle start, eight phases ran for 253 clocks at the gain of one and
+the output overshot the reference by 105 mV (design review row AY). A
+falling count still waits for the cycle start, because the leaving phase
+runs its last pulse until then. The rise test is a 4-bit compare of
+``active_count_i`` with ``count_prev_q`` that joins the cycle start and
+``hold_i`` in the load enable.
+``count_prev_q`` resets to 8, so a count held low through reset is no rise
+and reaches g at the first cycle start. ``a_hold_loads_shift`` and
+``a_rise_loads_shift`` check the loads, and ``a_shift_waits`` checks that
+g holds in every other clock. After a hold, a count that falls in its
+first clock reaches g at the next cycle start, and one that rises reaches
+it in the next clock.
 
 Coefficient banks
 ^^^^^^^^^^^^^^^^^
@@ -845,19 +892,34 @@ assertion checks.
      - STEP from one active phase with eight populated, between two cycle
        starts, with and without a held update. The exit keeps u = 820,
        the next update at x = 40 is checked by hand against g = 0, and the
-       cycle start after it gives no swap preload
+       update after the next cycle start is a normal update
    * - ``derivative_span``
      - u of six normal updates after a start preload at one, two, three,
        four and eight phases, worked from the formulas with the span and
        derivative shift of each count
    * - ``hold_count_edge``
-     - Count change in the last clock of a hold (taken by the exit) and in
-       the clock after it (swap preload at the next cycle start), and
-       RELEASE holds with the count unchanged
+     - Count change in the last clock of a hold (taken by the exit), a
+       rise in the clock after it (taken by the exit) and a fall there
+       (taken at the next cycle start, where the update is a normal one),
+       with g checked at every update, and RELEASE holds with the count
+       unchanged
    * - ``count_change``
      - Every count in turn with the cycle start in and after the entry
-       clock, count changes together with a swap, inside a hold, on the
-       exit update and while stopped, then random counts, holds and swaps
+       clock. Both updates are normal, a rise reaches the first of them
+       and a fall only the one after the cycle start. Then count changes
+       together with a swap (one swap preload, under the new g for a rise
+       and the old g for a fall, and a normal update under the new g),
+       inside a hold, on the exit update and while stopped, then random
+       counts, holds and swaps
+   * - ``gain_change``
+     - Updates worked by hand from the formulas of the specification: a
+       rise from one phase to eight in mid-cycle with I kept, a fall that
+       waits for the cycle start (also one in the entry clock), a rise in
+       the entry clock (taken by the next update) and one clock before it
+       (taken at once), the hand-back offset taken out whole at a rise and
+       at a fall, a bank swap on the update of a rise (one swap preload
+       under the new g that keeps O, then a quarter bleed), and the
+       previous count of 8 after reset
    * - ``bank_swap``, ``bank_write``
      - Swap timing around cycle starts, merged requests, writes and refusals
    * - ``bank_link``

@@ -33,6 +33,9 @@ Ports
      - out
      - ``vref``, ``target``, ``at_target``, ``moving``,
        ``vid_range_error``
+   * - ``vid_rise_o``
+     - out
+     - VID rise under way, to the phase manager
 
 Fixed-point format
 ^^^^^^^^^^^^^^^^^^
@@ -79,6 +82,15 @@ Registers
        ``status_moving_q``
      - 11, 11, 1, 1
      - Output register, all describing the same clock of r
+   * - ``vid_up_q``
+     - 1
+     - ``vid_q`` took a higher VID at the last edge
+   * - ``rise_mark_q``
+     - 1
+     - ``vid_up_q`` one clock later, when ``target_q`` shows the new VID
+   * - ``vid_rise_q``
+     - 1
+     - VID rise under way, drives ``vid_rise_o``
 
 Target stage
 ^^^^^^^^^^^^
@@ -187,19 +199,58 @@ The sequencer relies on two facts here. A new soft start shows ``vref`` 0
 two clocks after the command, and ``at_target`` can still show the
 previous ramp in those two clocks.
 
+VID rise
+^^^^^^^^
+
+A VID slew up draws the charging current of the output capacitance on top
+of the load, about 30 A at the reset slew rate, and with phases shed it
+lands on the active phases alone. The generator therefore tells the phase
+manager while a rise is under way, and the phase manager keeps every
+populated phase active for as long (rule 1, see the phase manager).
+
+Three registers carry the rise. ``vid_up_q`` is set at the edge at which
+``vid_q`` takes an in-range VID above the one in force, so a setting of
+clock t shows in it at t + 1. ``rise_mark_q`` delays it to t + 2, the
+clock in which ``target_q`` first shows the new VID. ``vid_rise_q`` is set
+from the mark, then holds itself, for as long as the command is REF_TRACK
+or REF_SOFT_START and r is below the target, and it drives ``vid_rise_o``
+directly. So ``vid_rise_o`` rises in t + 3, the first clock in which
+``r_q`` holds a stepped value, and falls in the clock after the one in
+which ``r_q`` reaches the goal. The specification gives a worked example.
+
+Under both commands the goal is the target with a zero fraction, so r lies
+below the goal exactly when the integer part of ``r_q`` lies below
+``target_q``. We compare those 11 bits instead of r with the selected
+goal, which keeps the goal mux out of the path. The path into
+``vid_rise_q`` is then the command decode, that compare and an AND-OR.
+
+The other ways a rise ends follow from the same terms. A VID lowered to r
+or below, or an AVP move that takes the target below r, ends it in the
+clock after ``target_q`` changes, while one that leaves the target above r
+only moves its end. Any other command clears it in the next clock, and a
+return to REF_TRACK does not bring it back, because only the one-clock
+mark can set it. An AVP move never sets it, since only ``vid_q`` feeds the
+mark. The soft-start ramp from 0 raises no rise of its own, but a VID
+raised during soft start does, and that rise runs on into ON when the
+command changes to REF_TRACK. In the top level ``vid_rise_o`` goes straight
+to ``vid_rise_i`` of the phase manager, and the build without phase
+management leaves it unused.
+
 Assertions
 ^^^^^^^^^^
 
 The module checks that r never passes the goal in the direction it was
-moving, that the accepted VID is always in range, and that the command
-and ``vref_o`` are never unknown outside reset.
+moving, that the accepted VID is always in range, that ``vid_rise_o`` is
+high only after a clock with REF_TRACK or REF_SOFT_START and r below the
+target (``a_vid_rise_climbs``), and that the command, ``vref_o`` and
+``vid_rise_o`` are never unknown outside reset.
 
 Unit tests
 ^^^^^^^^^^
 
 The testbench in ``dv/unit/ref_gen`` runs a behavioural model of the
 three stages in 64-bit integer arithmetic and compares every output in
-every clock. The directed tests also check clock counts against
+every clock, ``vid_rise_o`` included. The directed tests also check clock counts against
 ceil(d / rate), worked out in the testbench, and watch that ``vref_o``
 never moves backwards or past its goal during a ramp.
 
@@ -231,6 +282,25 @@ never moves backwards or past its goal during a ramp.
    * - ``avp_hysteresis``
      - One-code changes ignored and two-code changes applied at hysteresis
        1, hysteresis 0 and 15, the largest offset
+   * - ``vid_rise_example``
+     - The example of the specification (1280 to 1600 at a rate of 683,
+       high from t + 3 to t + 30708), the same rise at the reset rate, no
+       rise on a slew down or a VID written to its own value, one code at
+       rate 65535
+   * - ``vid_rise_avp``
+     - AVP moves raise no rise, an out-of-range VID neither, and AVP moves
+       during a rise lower its goal, raise it, or take it below r, which
+       ends the rise in the clock after the target changes
+   * - ``vid_rise_lowered``
+     - A VID lowered below r during a rise (ends it) and above r (the rise
+       runs to the lower goal), a new rise after the slew down, a VID
+       raised again and out-of-range VIDs during a rise
+   * - ``vid_rise_command``
+     - REF_HOLD ends a rise and REF_TRACK after it does not bring it back,
+       REF_TRACK from the marked clock starts one and a clock later
+       misses it, a VID raised in soft start rises into ON, none in soft
+       stop, and a rise cut by each other command (carried through
+       REF_SOFT_START)
    * - ``reset_mid_ramp``
      - Reset at random points, outputs cleared at once, a soft start in
        the first clock after reset
