@@ -387,7 +387,22 @@ against it.
      - Patterns of 0 and 8191 that clamp c at both ends, u' saturated at 0
        and 8191
    * - ``ripple_bypass``
-     - N = 1, 2, 4 and 8 with a slot pattern, u' = u at every strobe
+     - N = 1, 2, 4 and 8 with a slot pattern, u' = u at every strobe, and
+       the pair average of u at four phases
+   * - ``average_example``
+     - The example of the specification (1001, 1001, 1002, 1001) and the
+       pulse width it gives
+   * - ``average_count``
+     - Count changes 4 to 8 to 4 and 4 to 3 to 4 for one clock, also in
+       the strobe clock
+   * - ``average_fast``
+     - STEP and RELEASE entered and left, also in the strobe clock
+   * - ``average_switching``
+     - Stops, a one-clock stop, a restart in the strobe clock, and reset
+   * - ``average_bounds``
+     - Sums at 0 and 8191 and halves rounded upward
+   * - ``average_random``
+     - The random run with half its counts at four phases
    * - ``ripple_random``
      - Two seeds of 300,000 clocks of strobe streams with late and missing
        strobes, count changes, stops, fast modes and resets
