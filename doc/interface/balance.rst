@@ -244,9 +244,11 @@ further), so B = 10 A sits more than four standard deviations out with
 equal resistances. With resistances spread by plus or minus 20 % the
 walk is larger, because it grows as one over the square root of R and
 the one-LSB toggling of the trims adds to it. At four phases and 30 A it
-measured up to 3.8 A (standard deviation), so the band is only about
-three standard deviations out there, and a long run can leave it (design
-review row AS).
+measured up to 3.8 A (standard deviation) with every phase taking a
+single update of u, and one phase left the band for some 30 cycles. So
+at four phases each phase takes the mean of two updates (the pair average
+of the DPWM), and the worst distance from the mean measured 8.5 A there
+(design review rows AS and AZ).
 
 The band is a property of steady operation. It applies in ON while the
 phases switch, in LINEAR, and not

@@ -46,8 +46,10 @@ them a missing feature, a data corruption or a hang.
   over without a bump. u follows its sample by 9 clocks, and two shared
   multipliers serve the five products of an update.
 - Loop gain scaled with the active phase count by a power of two (times
-  8, 4, 2 or 1 for one, two, three or four, and five to eight phases),
-  handed over with a preload. At one and two phases the derivative is taken
+  8, 4, 2 or 1 for one, two, three or four, and five to eight phases).
+  At a count change the integrator is kept and P and D take the new scale
+  at the next update, so the current that the loop asks for stays
+  continuous. At one and two phases the derivative is taken
   over four updates and keeps only the rest of the shift, so ADC noise does
   not fold into the duty where a phase latches u once in eight or four
   updates. The default compensator is designed from the reference plant
@@ -73,10 +75,12 @@ them a missing feature, a data corruption or a hang.
   floor (`PH_MIN_ACTIVE`, default one phase), adds at one cycle start every
   phase that the load needs, and steers a leaving phase's current to zero
   through its balance share before it is tri-stated. STEP sets every
-  populated phase active at once. The `PHASE_MGMT=0` build leaves the unit
-  out.
+  populated phase active at once, and so does a VID rise for as long as
+  it lasts, so the charging current of the output capacitors is shared
+  from the start. The `PHASE_MGMT=0` build leaves the unit out.
 - Reference generator with one slew limiter for soft start, VID slew, soft
-  stop and AVP moves, a VID range check and AVP hysteresis.
+  stop and AVP moves, a VID range check, AVP hysteresis and a flag for the
+  phase manager while the VID rises.
 - Sequencer (OFF, SOFT_START, ON, SOFT_STOP, FAULT) that never discharges a
   pre-biased output and switches on only after a fresh sample.
 - Protection: per-phase and total overcurrent, over- and undervoltage and
@@ -92,7 +96,9 @@ them a missing feature, a data corruption or a hang.
   of the carrier and removes each slot's deviation from their mean at
   three, five, six and seven phases, where the phases sample u at
   different points of the aliased output ripple, so every phase gets the
-  same average duty at every count.
+  same average duty at every count. At four phases the duty register
+  holds the mean of the last two updates, so each phase takes noise that
+  no other phase takes, and the phase currents do not walk apart.
 - I2C target (7-bit address from a strap, 8-bit register pointer, 16-bit
   registers, auto-increment, repeated START, clock stretching, 50 ns spike
   filter, up to 1 MHz) and a register file that reaches every setting,
@@ -139,53 +145,37 @@ gives the breakdown.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.012 LSB at 5 A and -0.016 LSB at 120 A at 0.8 V, +0.002 LSB at 0.6 V and -0.008 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.024 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
-| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.011 LSB at 5 A and -0.037 LSB at 120 A at 0.6 V, +0.004 LSB at 5 A and +0.006 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
-| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 208.3 ns at 0.8 V and 0.6 V, 203.1 ns at 1.2 V. 80 A and 120 A, 8 phases: 203.1 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.012 LSB at 5 A and -0.016 LSB at 120 A at 0.8 V, +0.002 LSB at 0.6 V and -0.028 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.020 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
+| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.009 LSB at 5 A and -0.037 LSB at 120 A at 0.6 V, +0.001 LSB at 5 A and +0.006 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
+| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 208.3 ns at 0.8 V and 0.6 V, 203.1 ns at 1.2 V. 80 A and 120 A, 8 phases: 203.1 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
 | Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.9 % or more at 0.6 V, 55.4 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
 | Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.4 % or more at 0.6 V, 61.1 % or more at 1.2 V. 120 A: 68.5 % and 68.0 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
-| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 53.3 % and 55.4 % or more. 60 A: 57.0 % and 52.5 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
-| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 70.4 % or more. From one: 63.2 % or more against a lower bound, because the runs without fast mode trip the per-phase overcurrent | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 222 (27.75 A) at 120 A, 8 phases, 1.2 V. 189 or less at 4 phases, 85 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
-| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.4 mV at 120 A, 8 phases, 0.6 V, and 95.5 mV at 1.2 V. 83.9 and 55.2 mV for 60 A at 4 phases. Fast mode cuts the peak by 14.9 % or more at 1.2 V and 8 phases, by only 2.8 % at 0.6 V and 8 phases, and at 4 phases and 0.6 V it raises it by up to 4 % | `make test` (top/release_rated_*) |
+| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 57.2 % and 57.0 % or more. 60 A: 59.0 % and 53.2 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
+| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.6 % or more. From one: 62.6 % or more against a lower bound, because the runs without fast mode trip the per-phase overcurrent | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 8.53 A at steady load (top/balance_share_30a, four phases, resistances spread by plus or minus 20 %), 10.92 A in the windows, no cycle past its limit in the 116 top-level tests | `make test` (every top/ test) |
+| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 222 (27.75 A) at 120 A, 8 phases, 1.2 V. 216 (27.0 A) or less at 4 phases, 88 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
+| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.4 mV at 120 A, 8 phases, 0.6 V, and 95.5 mV at 1.2 V. 81.2 and 55.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 14.9 % or more at 1.2 V and 8 phases, by only 2.8 % at 0.6 V and 8 phases, and at 4 phases by 0.2 % or more at 0.6 V and 7.1 % or more at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,531 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,327 at four and 1,030,367 at eight | `make false-triggers` |
-| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.9 dB or more, with the ripple canceller engaged at 3, 5, 6 and 7 phases and with it bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
-| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.7 % and 0.2 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
+| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.9 dB or more, with the ripple canceller engaged at 3, 5, 6 and 7 phases and the pair average at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
+| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.12 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,273 of 2,274 (99.96 %), branches 2,626 of 2,636 (99.6 %), 305 of 305 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
-| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1105.4 ps, 48,655 cells | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1066.7 ps, 48,688 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 54,154 cells, 7,068 um2 of cells in a 16,622 um2 core (42.5 % utilization), worst setup slack +619.6 ps at WC and +1663.7 ps at BC, worst hold slack +61.2 ps at WC and +25.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 48,655-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.5 mV | `make gate` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 48,688-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.5 mV | `make gate` |
 
 ## Known issues
 
 Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
-- At four active phases with the phase resistances spread by plus or
-  minus 20 %, the phase currents walk apart by up to 3.8 A (standard
-  deviation), because each phase takes the noisy u at its own sampling
-  point and the trims toggle by one LSB, and one phase leaves the phase
-  current band of 10 A for some 30 cycles at steady load (12.3 A from the
-  mean). The same walk takes one phase 10.1 A from the mean at no load in
-  the four-phase loop-gain run. A two-update average of u at four phases
-  removed it in a private copy and was not taken, because its margin and
-  its review are not done (design review row AS). Tests:
-  top/balance_share_30a, top/loop_gain_4ph_1v2.
-- A 40 A step from one active phase of eight in the middle of a VID slew
-  up latches UV. At one phase u sits at its limit during the slew and
-  phase 0 alone carries the charging current, and the adds to two and
-  three phases lose integrator at the preload of the gain change, so the
-  output lags the ramp by about 100 mV when the step comes (design review
-  rows AT and AU). Steps during slews at four and eight phases pass. Test:
-  top/step_during_slew_shed.
-- The preload at a change of the gain shift folds the derivative into the
-  integrator. At an add from two to three phases this loses 50 to 120 LSB
-  of integrator on this design, and it cost one false trigger in 102,403
-  samples before the four-sample derivative (design review row AT). The
-  four-phase false-trigger tests pass on this design, so no test fails on
-  it now (top/false_trigger_4ph and `make false-triggers` run through such
-  adds).
+- A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
+  slew rate, 5 A) lags the reference by up to 42.4 mV against the test's
+  limit of 40 mV. The same rise at eight fixed phases lags by 30.1 mV.
+  Every populated phase is active from four clocks into the rise, and no
+  fault or fast mode occurs. Before the VID rise rule the same rise lagged
+  by 77.8 mV, and with the rule but the earlier gain-shift hand-over it
+  overshot by 105 mV. Test: top/vid_rise_shed.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). Two follow-on rules were tried
@@ -194,12 +184,12 @@ marked `known_issue`, so they run and report but do not fail CI.
   58.4 % or more. Test: fast_seq/ramp_82a.
 - RELEASE ends at its maximum time (1023 clocks) while the inductors still
   carry about 18 A at 0.6 V and eight phases, so fast mode cuts the release
-  overshoot there by only 2.8 to 4.9 %, and at four phases and 0.6 V it
-  raises it by up to 4 % at two of four positions. At eight phases and
+  overshoot there by only 2.8 to 4.9 %, and at four phases and 0.6 V by
+  0.2 to 6.0 %. At eight phases and
   0.6 V the sinking current after a release also pulls the output down
   fast enough for four to seven STEP entries in the recovery. No release
   faults. Tests: top/release_rated_*.
-- The block is 48,655 cells after synthesis (`make synth`) against the aim
+- The block is 48,688 cells after synthesis (`make synth`) against the aim
   of 40,000, after two reductions (the shared balance and telemetry
   datapaths and two compensator multipliers instead of five) and the
   ripple canceller that came after them.
