@@ -171,9 +171,14 @@ marked `known_issue`, so they run and report but do not fail CI.
 
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
   slew rate, 5 A) lags the reference by up to 42.4 mV against the test's
-  limit of 40 mV. The same rise at eight fixed phases lags by 30.1 mV.
+  limit of 40 mV. The same rise at eight fixed phases lags by 29.9 mV.
   Every populated phase is active from four clocks into the rise, and no
-  fault or fast mode occurs. Before the VID rise rule the same rise lagged
+  fault or fast mode occurs. At one phase, phase 0 latches u where the
+  aliased output ripple holds D near its peak, so the integrator settles
+  about 40 duty LSB below the duty that eight phases need. The integrator
+  is kept at the count change, so P makes up the difference through the
+  rise, at about 20 mV of extra lag. A preload from a slow average of the
+  latched duties was not tried. Before the VID rise rule the same rise lagged
   by 77.8 mV, and with the rule but the earlier gain-shift hand-over it
   overshot by 105 mV. Test: top/vid_rise_shed.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
