@@ -33,7 +33,7 @@ still failed. Rows AV to BE come from one independent review of their
 fixes for rows AS and AU (the pair average at four phases and the VID
 rise), and rows BF to BI from one independent review of the fix for row
 AT (the gain shift), each of which read only the requirements and the
-changed sections and worked the cases through small integer models. A covering
+changed sections and worked the cases through small integer models. Row BJ came from tracing the top-level VID rise test that still fails. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -960,3 +960,17 @@ not pass yet. Test names are written as area/test.
      - low
      - The previous count resets to 8.
      - compensator unit test of the reset value
+   * - BJ
+     - A VID rise from one active phase of eight at 5 A (0.8 to 1.0 V at
+       20 mV/us). At one phase, phase 0 latches u where the aliased ripple
+       holds D near its peak (D swings from -138 to +125 in a cycle), so
+       I settles about 40 duty LSB below the duty of eight phases. The
+       integrator is kept at the count change to eight, and P carries the
+       40 LSB through the rise, which lags by 42.4 mV against 29.9 mV at
+       eight fixed phases.
+     - low
+     - None in this release. Raising I by 40 LSB at the count change
+       brought the lag to 31.1 mV in a trace. A preload of I from a slow
+       average of the latched duties would do that, and needs its own
+       rule and review.
+     - top/vid_rise_shed (known issue)
