@@ -33,7 +33,8 @@ still failed. Rows AV to BE come from one independent review of their
 fixes for rows AS and AU (the pair average at four phases and the VID
 rise), and rows BF to BI from one independent review of the fix for row
 AT (the gain shift), each of which read only the requirements and the
-changed sections and worked the cases through small integer models. Row BJ came from tracing the top-level VID rise test that still fails. A covering
+changed sections and worked the cases through small integer models. Row
+BJ came from tracing the top-level VID rise test that still fails. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
