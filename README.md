@@ -155,7 +155,7 @@ gives the breakdown.
 | Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 8.53 A at steady load (top/balance_share_30a, four phases, resistances spread by plus or minus 20 %), 10.92 A in the windows, no cycle past its limit in the 116 top-level tests | `make test` (every top/ test) |
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 222 (27.75 A) at 120 A, 8 phases, 1.2 V. 216 (27.0 A) or less at 4 phases, 88 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
 | Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.4 mV at 120 A, 8 phases, 0.6 V, and 95.5 mV at 1.2 V. 81.2 and 55.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 14.9 % or more at 1.2 V and 8 phases, by only 2.8 % at 0.6 V and 8 phases, and at 4 phases by 0.2 % or more at 0.6 V and 7.1 % or more at 1.2 V | `make test` (top/release_rated_*) |
-| False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,531 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,327 at four and 1,030,367 at eight | `make false-triggers` |
+| False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,442 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,217 at four and 1,030,388 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.9 dB or more, with the ripple canceller engaged at 3, 5, 6 and 7 phases and the pair average at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.12 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,273 of 2,274 (99.96 %), branches 2,626 of 2,636 (99.6 %), 305 of 305 cover points hit | `make coverage` |
