@@ -857,13 +857,13 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 48,655-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +1105.4 ps at
+The last ``make gate`` ran on the 48,688-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +1066.7 ps at
 the slow corner), from an empty ``build/gate/``, on an 8-core machine
 shared with a layout flow and other builds. Both tests passed. The table
-gives the times of the run before, on the 46,700-cell netlist of the RTL
+gives the times of an earlier run, on the 46,700-cell netlist of the RTL
 without the ripple canceller. On the present netlist ``reset_x`` took
-76 CPU seconds, the Verilator build 118 and ``soft_start_step`` 19, with
+71 CPU seconds, the Verilator build 131 and ``soft_start_step`` 35, with
 the same figures of the test as below.
 
 .. list-table::

@@ -84,7 +84,7 @@ Cells per unit
 kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 (``syn/unit_cells.py`` reads the statistics). The flat synthesis of
 ``make synth`` optimizes across the unit boundaries, so its total is
-smaller than the sum here (46,700 cells against 54,236 for the design before the ripple canceller, which brought ``make synth`` to 48,655 cells). The first column
+smaller than the sum here (46,700 cells against 54,236 for the design before the ripple canceller, which brought ``make synth`` to 48,655 cells, and the pair average, the VID rise and the gain-shift rule after it to 48,688). The first column
 is the design before the balance and telemetry datapaths were shared and
 the compensator's five multipliers were cut to two, the second is the
 present design. The phase manager and the sequencer grew with the

@@ -627,7 +627,7 @@ counts come from the 100,000-sample tests.
        four-phase run reached 102,403 samples and confirmed one release,
        and with the four-sample derivative as well it passes. ``make
        false-triggers`` on the present design: 0 in 1,008,837 samples at
-       one populated phase, 1,029,327 at four and 1,030,367 at eight
+       one populated phase, 1,029,217 at four and 1,030,388 at eight
      - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph,
        ``make false-triggers``
 
