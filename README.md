@@ -131,14 +131,13 @@ mutants`). In the last run 52 were caught by the tests and 1 was proved
 equivalent to the original design by eqy.
 
 The last full `.ci/run` from a clean clone with an empty home folder used
-4,939 CPU seconds (user and system) and took 15 minutes 22 seconds of
+5,314 CPU seconds (user and system) and took 14 minutes 5 seconds of
 wall-clock time on an 8-core machine that was also running a layout. It
-gave 359 tests passed and 4 failed, 3 of them known issues. The fourth,
-top/loop_gain_4ph_1v2, failed the phase current band and has been marked
-a known issue since (below). Lint and elaboration were clean in every
-build, all 10 formal proofs passed, 52 mutants were killed and 1 was
-proved equivalent, and coverage gave the figures below. `doc/build.rst`
-gives the breakdown.
+gave 380 tests passed and 0 failed, and the 2 known-issue tests below ran
+and failed as listed. Lint and elaboration were clean in every build, all
+10 formal proofs passed, 52 mutants were killed and 1 was proved
+equivalent, and coverage gave the figures below. `doc/build.rst` gives
+the breakdown.
 
 ## Measured results
 
@@ -158,7 +157,7 @@ gives the breakdown.
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,442 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,217 at four and 1,030,388 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.9 dB or more, with the ripple canceller engaged at 3, 5, 6 and 7 phases and the pair average at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.12 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
-| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,273 of 2,274 (99.96 %), branches 2,626 of 2,636 (99.6 %), 305 of 305 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,293 of 2,294 (99.96 %), branches 2,652 of 2,662 (99.6 %), 323 of 323 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1066.7 ps, 48,688 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 54,154 cells, 7,068 um2 of cells in a 16,622 um2 core (42.5 % utilization), worst setup slack +619.6 ps at WC and +1663.7 ps at BC, worst hold slack +61.2 ps at WC and +25.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
