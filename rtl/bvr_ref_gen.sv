@@ -4,7 +4,7 @@
 // applied AVP offset) is registered a stage ahead of the limiter, and
 // vref_o and the status come from an output register behind it. A higher VID
 // marks the clock in which the target changes, and vid_rise_o then stays high
-// while r climbs toward the target under REF_TRACK.
+// while r climbs toward the target under REF_TRACK or REF_SOFT_START.
 module bvr_ref_gen
   import bvr_pkg::*;
 (
@@ -65,7 +65,7 @@ module bvr_ref_gen
   logic vid_up_q, vid_up_d;
   logic rise_mark_q;
   logic vid_rise_q, vid_rise_d;
-  logic  below_target;
+  logic below_target;
 
   // Output register
   vref_t vref_q;
