@@ -709,11 +709,12 @@ corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the present RTL (48,655 cells after
-synthesis) on an 8-core machine shared with other builds, with four
-threads. The flow took 89 minutes of wall-clock time, 57 of them in
-detailed routing, which peaked at 16.4 GB of memory and needed two
-optimization iterations after the first pass to clear its 12,266
+The last ``make pnr`` ran on the present RTL (48,688 cells after
+synthesis, the tree differing from this one only in a comment of the
+reference generator) on an 8-core machine shared with other builds, with
+four threads. The flow took 80 minutes of wall-clock time, 56 of them in
+detailed routing, which peaked at 16.2 GB of memory and needed four
+optimization iterations after the first pass to clear its 12,309
 violations. The target passed.
 
 .. list-table::
@@ -723,21 +724,21 @@ violations. The target passed.
    * - Figure
      - Value
    * - Cells without fill and tap cells
-     - 54,154
+     - 54,275
    * - Standard-cell area
-     - 7,068.3 um2
+     - 7,084.6 um2
    * - Core area
-     - 16,621.6 um2
+     - 16,628.6 um2
    * - Utilization
-     - 42.5 %
+     - 42.6 %
    * - Worst setup slack, WC
-     - +619.6 ps
+     - +514.6 ps
    * - Worst hold slack, WC
-     - +61.2 ps
+     - +56.6 ps
    * - Worst setup slack, BC
-     - +1663.7 ps
+     - +1629.2 ps
    * - Worst hold slack, BC
-     - +25.3 ps
+     - +21.3 ps
    * - Router DRC violations
      - 0
    * - Unrouted nets

@@ -160,7 +160,7 @@ the breakdown.
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,293 of 2,294 (99.96 %), branches 2,652 of 2,662 (99.6 %), 323 of 323 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1066.7 ps, 48,688 cells | `make synth` |
-| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 54,154 cells, 7,068 um2 of cells in a 16,622 um2 core (42.5 % utilization), worst setup slack +619.6 ps at WC and +1663.7 ps at BC, worst hold slack +61.2 ps at WC and +25.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
+| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 54,275 cells, 7,085 um2 of cells in a 16,629 um2 core (42.6 % utilization), worst setup slack +514.6 ps at WC and +1629.2 ps at BC, worst hold slack +56.6 ps at WC and +21.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
 | Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 48,688-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.5 mV | `make gate` |
 
 ## Known issues
