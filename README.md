@@ -180,6 +180,12 @@ marked `known_issue`, so they run and report but do not fail CI.
   latched duties was not tried. Before the VID rise rule the same rise lagged
   by 77.8 mV, and with the rule but the earlier gain-shift hand-over it
   overshot by 105 mV. Test: top/vid_rise_shed.
+- A load ramp of about 15 A/us from one active phase of eight, too slow
+  for the step detector, can carry that phase to about 52 A before the
+  first add 1.33 to 2.67 us later, and the added phases start from 0 A, so
+  such a ramp can trip the per-phase overcurrent (specification, phase
+  manager default levels). This comes from working the rules through, and
+  no test runs such a ramp.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). Two follow-on rules were tried
