@@ -131,9 +131,10 @@ mutants`). In the last run 52 were caught by the tests and 1 was proved
 equivalent to the original design by eqy.
 
 The last full `.ci/run` from a clean clone with an empty home folder used
-5,314 CPU seconds (user and system) and took 14 minutes 5 seconds of
-wall-clock time on an 8-core machine that was also running a layout. It
-gave 380 tests passed and 0 failed, and the 2 known-issue tests below ran
+6,691 CPU seconds (user and system) and took 15 minutes 17 seconds of
+wall-clock time on an 8-core machine with no other build running (a run
+of the same tests and checks one documentation commit earlier, beside a
+layout, used 5,314). It gave 380 tests passed and 0 failed, and the 2 known-issue tests below ran
 and failed as listed. Lint and elaboration were clean in every build, all
 10 formal proofs passed, 52 mutants were killed and 1 was proved
 equivalent, and coverage gave the figures below. `doc/build.rst` gives
