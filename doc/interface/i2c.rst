@@ -237,6 +237,11 @@ The limits are at the target's pins, at its input thresholds.
    * - Repeated START set-up time (SCL rise to SDA fall)
      - >= 10 ns
      -
+   * - SDA high before a repeated START
+     - >= 60 ns
+     - Passes the filter. After a bit that the target drove, SCL low time
+       plus repeated START set-up time must therefore be at least 245 ns
+       plus the SDA rise time
    * - STOP set-up time (SCL rise to SDA rise)
      - >= 10 ns
      -
