@@ -31,7 +31,7 @@ accepted strobe (with the reset value, the 64th clock after a strobe with
 no newer accepted strobe). It drops again with the next accepted strobe.
 In clock terms, with N = ``front_end.adc_lost_clocks`` and the last
 accepted strobe at the pins in clock t, ``adc_lost_o`` is high from clock
-t + N on. An accepted strobe at the pins in clock t' clears it in clock
+t + N on (N as it stands in the clock before). An accepted strobe at the pins in clock t' clears it in clock
 t' + 1, the clock in which that strobe appears on ``raw_valid_o``. A
 dropped strobe does not clear it. With a setting of 16 or less,
 ``adc_lost_o`` is therefore high for at least one clock in every normal
