@@ -312,7 +312,7 @@ Here h is ``load_line.hysteresis`` in sixteenths of a code, and c is the
 output register ``avp_offset_o`` (reset 0). When v lies within half a code
 plus h/16 of c, c is held. Otherwise it takes v rounded to nearest.
 
-The new y holds from clock s + 2, p is formed in clock s + 2 with R of that
+The new y, with f of clock s, holds from clock s + 2, p is formed in clock s + 2 with R of that
 clock, the comparison uses c and h of clock s + 4, and ``avp_offset_o``
 shows the result from clock s + 5. The filter runs in every state and
 whatever the enable. In every clock in which ``load_line.enable`` is 0 the
