@@ -232,8 +232,10 @@ sampling point phase k computes its count for the next cycle:
 where c_k is the phase's 4-bit cycle count, bitrev4 reverses its bits, and
 L_k is the length of the cycle being computed (512 except in a transition
 cycle). c_k is 0 after reset and counts one up at each of the phase's
-cycle starts (every clock with p_k = 0, also while it is tri-stated), after
-its use. With a steady active count, the cycle of phase k that starts in
+cycle starts (every clock with p_k = 0, also while it is tri-stated,
+except the cycle start at which the phase is tri-stated after its sampling
+point saw it inactive), after its use. With a steady active count, the
+cycle of phase k that starts in
 clock o_k + 512 m after reset therefore uses c_k = m mod 16. Over any 16
 consecutive cycles the dither adds exactly (v mod 16) counts, so the
 average duty has 13 bits. Clamping comes after the dither, so dither can never produce a pulse
@@ -295,7 +297,9 @@ In priority order, each clock:
 
 When a fast mode ends, each phase resumes its carrier. A phase that is high
 and inside its on-window (p_k < n) stays high, any other high phase falls at
-once, and its off-time count starts from that fall. A phase that STEP drove
+once, and its off-time count starts from that fall. This applies to the
+phases that STEP drove in its last clock. Every other phase keeps its pulse
+and guards. A phase that STEP drove
 without being active keeps switching until its next sampling point, where
 the active count decides as in Offset changes.
 
