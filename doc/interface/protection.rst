@@ -6,7 +6,7 @@ Fault detectors
 
 Each detector counts consecutive samples beyond its level (the count
 saturates at 15), and a fault latches in the clock after the sample that
-brings the count to the detector's debounce setting (a setting of 0 acts
+brings the count to or past the detector's debounce setting (a setting of 0 acts
 as 1). A sample inside the level resets the count. Comparisons are strict:
 a sample exactly at the level is inside.
 
@@ -332,8 +332,9 @@ latched together). ``fault_o`` is the latch, one clock later at the pin.
 While the fault is latched no PWM pin rises. A pulse that is high ends at
 the later of now and its minimum on time. Then, if OV is among the latched
 causes and no raw sample has yet shown -e < ``ov_clear_level``, the phases
-are held low (driven, ``pwm_o`` 0). The hold starts in the clock in which
-OV latches, also when another cause latched before it. It ends in the
+are held low (driven, ``pwm_o`` 0). The hold starts only in the clock in
+which OV enters the latch, also when another cause latched before it. An
+OV run while OV is already latched starts no new hold. It ends in the
 clock after the first raw sample with -e < ``ov_clear_level`` (a sample
 exactly at the clear level keeps it), and the phases are then tri-stated
 and stay tri-stated. For every other cause they are tri-stated at once.
