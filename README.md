@@ -170,17 +170,19 @@ Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
-  slew rate, 5 A) lags the reference by up to 42.4 mV against the test's
-  limit of 40 mV. The same rise at eight fixed phases lags by 29.9 mV.
+  slew rate, 5 A) lags the reference by 42.4 mV against the test's
+  limit of 40 mV. This figure holds for the testbench's ADC, which
+  converts in every 16th clock (strobe position 0) and sends each code
+  16 clocks after its conversion, with noise seed 1. At one phase the lag
+  depends on where the ADC samples the output ripple, so other conversion
+  delays and strobe positions give other figures. The same rise at eight
+  fixed phases lags by 29.9 mV.
   Every populated phase is active from four clocks into the rise, and no
   fault or fast mode occurs. At one phase, phase 0 latches u where the
   aliased output ripple holds D near its peak, so the integrator settles
   about 40 duty LSB below the duty that eight phases need. The integrator
   is kept at the count change, so P makes up the difference through the
-  rise, at about 20 mV of extra lag. A preload from a slow average of the
-  latched duties was not tried. Before the VID rise rule the same rise lagged
-  by 77.8 mV, and with the rule but the earlier gain-shift hand-over it
-  overshot by 105 mV. Test: top/vid_rise_shed.
+  rise, at about 20 mV of extra lag. Test: top/vid_rise_shed.
 - A load ramp of about 15 A/us from one active phase of eight, too slow
   for the step detector, can carry that phase to about 52 A before the
   first add 1.33 to 2.67 us later, and the added phases start from 0 A, so
@@ -189,9 +191,7 @@ marked `known_issue`, so they run and report but do not fail CI.
   no test runs such a ramp.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
-  the linear loop (design review row Z). Two follow-on rules were tried
-  in simulation and four more were worked through against the detector's
-  figures, and none was taken, so this miss stays at its best figure. At the top level the 80 A steps meet target 3 with a cut of
+  the linear loop (design review row Z). At the top level the 80 A steps meet target 3 with a cut of
   58.4 % or more. Test: fast_seq/ramp_82a.
 - RELEASE ends at its maximum time (1023 clocks) while the inductors still
   carry about 18 A at 0.6 V and eight phases, so fast mode cuts the release
@@ -201,9 +201,7 @@ marked `known_issue`, so they run and report but do not fail CI.
   fast enough for four to seven STEP entries in the recovery. No release
   faults. Tests: top/release_rated_*.
 - The block is 48,688 cells after synthesis (`make synth`) against the aim
-  of 40,000, after two reductions (the shared balance and telemetry
-  datapaths and two compensator multipliers instead of five) and the
-  ripple canceller that came after them.
+  of 40,000.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion and its formal proof only.
