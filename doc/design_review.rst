@@ -34,7 +34,9 @@ fixes for rows AS and AU (the pair average at four phases and the VID
 rise), and rows BF to BI from one independent review of the fix for row
 AT (the gain shift), each of which read only the requirements and the
 changed sections and worked the cases through small integer models. Row
-BJ came from tracing the top-level VID rise test that still fails. A covering
+BJ came from tracing the top-level VID rise test that still fails. Row BK
+came from working a controller at the limits of the I2C timing table
+through the target's line filter. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -161,10 +163,10 @@ not pass yet. Test names are written as area/test.
      - Detection is budgeted as crossing time plus (C + 1) samples plus
        the pipeline, worst case over step positions. Defaults are M = 4,
        D = 2, C = 1, step threshold 16 and release threshold 20.
-     - top/step_positions_boot and top/step_grid_8ph_0v6, _8ph_1v2,
-       _4ph_0v6, _4ph_1v2: each of the 16 clock positions. Detection is
-       within 250 ns in every case. The grids also judge the undershoot cut
-       and are known issues (see R10)
+     - top/step_positions_boot, top/step_grid_8ph_0v6 and _8ph_1v2 at
+       each of the 16 clock positions, top/step_grid_4ph_0v6 and _4ph_1v2
+       at four of them. Fast mode reaches the pins within 250 ns in every
+       case. The grids also judge the undershoot cut (see R10)
    * - R10
      - With fast mode the peak undershoot is about 16 mV. Without it the
        peak depends on the linear loop's tuning, so the 35 % cut can be
@@ -180,8 +182,9 @@ not pass yet. Test names are written as area/test.
        compensator/freq_response: the fixed-point response is within
        0.1 dB and 1 degree of the design. The step grids measure the cut
        with fast mode on and off at run time, with this compensator
-       unchanged. The cut reaches 35 % for 40 A at 8 phases but not at 4
-       phases or for 80 and 120 A steps (known issues)
+       unchanged. The cut reaches 35 % in every case: 40 A at 8 phases,
+       40 and 60 A at 4 phases, and 80 and 120 A at 8 phases
+       (top/step_grid_8ph_0v6_large and _8ph_1v2_large)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -194,9 +197,11 @@ not pass yet. Test names are written as area/test.
        raise.
      - top/slew_no_trigger_8ph, _4ph and _1ph and
        top/step_during_slew_8ph, _4ph and _shed, with the step at the
-       start, middle and end of a slew, step_detector/predict_ramp. The 8
-       and 4 phase cases pass; the 1 phase case is a known issue, because
-       one phase oscillates with the default compensator
+       start, middle and end of a slew, step_detector/predict_ramp. No
+       slew starts a fast mode at 8, 4 or 1 populated phases, and every
+       step during a slew reaches fast mode within 250 ns. At one phase
+       the slews run at 5 mV/us, because one phase cannot also carry the
+       30 A that a 20 mV/us rise puts into the output capacitor
    * - R12
      - Dropping from 5 to 4 phases at 60 A and 1.2 V dumps the dropped
        phase's 12 A into its diode, and d reaches about 10 plus noise
@@ -259,9 +264,10 @@ not pass yet. Test names are written as area/test.
        populated phases, so a 40 A step at 4 phases gets one STEP of the
        right length.
      - fast_seq/step_reentry, the 40 A cases of top/step_grid_4ph_0v6 and
-       _1v2. fast_seq/step_slow_ramp and top/step_grid_8ph_* are known
-       issues (one STEP delivers about 31 A of a 120 A ramp), and so is
-       top/step_grid_4ph_* for its 80 A cases
+       _1v2 (one STEP each). fast_seq/step_slow_ramp (a 120 A ramp from
+       0 A served by two to four STEP entries, cut of 35 % or more) and
+       top/step_grid_8ph_0v6_large and _8ph_1v2_large (80 and 120 A steps,
+       cut of 35 % or more)
    * - C
      - A real load step during or just after RELEASE is locked out, which
        loses the fast response for repetitive steps at 1 MHz.
@@ -443,10 +449,9 @@ not pass yet. Test names are written as area/test.
      - The per-phase defaults are 250 (31.25 A) and a debounce of 6, so a
        phase must stay past the level for six switching cycles (8 us).
        The sample saturates at 255, which is still beyond 250. The run
-       that latched was three samples in a row past 240. The step grids
-       have not been run again with the new defaults.
-     - top/step_grid_8ph_1v2 (known issue until run again),
-       protection/oc_phase
+       that latched was three samples in a row past 240.
+     - top/step_grid_8ph_1v2_large (80 and 120 A steps at 1.2 V and 8
+       phases, no fault with fast mode on), protection/oc_phase
    * - S
      - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
        down at 4 A/us each, the output overshoots by 102.4 mV and OV
@@ -454,7 +459,8 @@ not pass yet. Test names are written as area/test.
      - high
      - The default OV level was raised to 208 (130 mV), and then to 250
        by row AC.
-     - top/step_grid_8ph_0v6 (known issue), protection/ov
+     - top/step_grid_8ph_0v6_large (80 and 120 A steps and releases at
+       0.6 V and 8 phases, no fault with fast mode on), protection/ov
 
    * - T
      - Repetitive 40 A steps at 1 MHz at 1.2 V. Each STEP after the first
@@ -608,7 +614,11 @@ not pass yet. Test names are written as area/test.
        the first add stays, and the added phases start from 0 A, so the
        one phase keeps its surplus until the balance moves it. That part
        is open and stays a known issue.
-     - phase_mgr/add_jump, top/false_trigger_4ph (known issue)
+     - phase_mgr/add_jump (a 15 A/us ramp seen once per switching
+       cycle, two phases added at one cycle start), top/false_trigger_4ph
+       (ramps of 0.5 A/us between 6 and 60 A at four populated phases with
+       shedding on, no fault and no fast mode). No test runs the 15 A/us
+       ramp at the top level
    * - AE
      - ``phase.min_active`` written to 0. The floor would be
        min(0, P) = 0 and a drop in ON would take N from 1 to 0.
@@ -975,3 +985,22 @@ not pass yet. Test names are written as area/test.
        average of the latched duties would do that, and needs its own
        rule and review.
      - top/vid_rise_shed (known issue)
+   * - BK
+     - A controller at exactly the limits of the I2C timing table at 1 MHz
+       (SCL low 203 ns, repeated START set-up 10.4 ns, START hold 140 ns)
+       writes the pointer and sends a repeated START for the read. The
+       target releases SDA after its acknowledge 182 to 185 ns after SCL
+       falls, so SDA is high for about 31 ns before the START, and the
+       spike filter removes that pulse. The target sees no START and takes
+       the read address as a data byte.
+     - medium
+     - The timing table asks for SDA high for at least 60 ns before a
+       repeated START, which passes the filter. After a bit that the target
+       drove, SCL low time plus repeated START set-up time must therefore
+       be at least 245 ns plus the SDA rise time. The standard-mode,
+       fast-mode and Fast-mode Plus minima meet it (760 ns against 365 ns
+       at 1 MHz with the largest rise time).
+     - i2c_target/repeated_start, _100k and _hold_5ns, and
+       i2c_target/read_burst_400k: repeated STARTs after the target's
+       acknowledge at the minimum times of each mode. No test runs a
+       controller at the table's limits
