@@ -294,10 +294,14 @@ In priority order, each clock:
 5. LINEAR: the pulses and guards above.
 
 When a fast mode ends, each phase resumes its carrier. A phase that is high
-and inside its on-window (p_k < n) stays high, any other high phase falls at
-once, and its off-time count starts from that fall. A phase that STEP drove
-without being active keeps switching until its next sampling point, where
-the active count decides as in Offset changes.
+and inside its on-window (p_k < n) stays high. A pulse that STEP began falls
+at p_k = n without the on-time guard, and at once if it is already outside
+its window. A pulse that began in LINEAR keeps its guard, counted from its
+rise, also when a STEP crossed it. For example, with n = ``ton_min`` = 100,
+a pulse that rose late at p_k = 38 and that a STEP crossed falls at
+p_k = 138, not at 100. The off-time count starts from the fall. A phase
+that STEP drove without being active keeps switching until its next
+sampling point, where the active count decides as in Offset changes.
 
 Outputs
 ~~~~~~~
