@@ -166,12 +166,16 @@ synth-units:
 	python3 syn/unit_cells.py $(BUILD)/syn_units/reports/asap7/$(TOP)/base/synth_stat.txt
 
 # Place and route of the whole block, outside CI
+# The work folder is emptied first, so the report never reads layout files of an earlier run.
 # The flow's own Makefile is not safe under -j or -k (it names some result files
 # that no rule makes), so it gets an empty MAKEFLAGS and runs serially.
 PNR_CORES ?= 4
 PNR_BUILD := $(BUILD)/pnr
 PNR_FLOW_ARGS = -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
+# The flow is called through PNR_FLOW, because make -n runs every recipe line that names $(MAKE)
+# itself, and the empty MAKEFLAGS would then start a real layout.
+PNR_FLOW = MAKEFLAGS= nice $(MAKE) $(PNR_FLOW_ARGS)
 FLOW_PRINT = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1) | sed -n 's/^$(1): //p'
 
@@ -179,9 +183,11 @@ FLOW_PRINT = $(MAKE) --no-print-directory -s -f $(FLOW_HOME)/Makefile \
 
 pnr:
 	@test -n "$${FLOW_HOME:-}" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_BUILD)
 	@mkdir -p $(PNR_BUILD)
-	-MAKEFLAGS= nice $(MAKE) $(PNR_FLOW_ARGS) > $(PNR_BUILD)/flow.log 2>&1 \
-	  || echo "flow failed, see $(PNR_BUILD)/flow.log"
+	$(PNR_FLOW) > $(PNR_BUILD)/flow.log 2>&1 || { \
+	  tail -n 40 $(PNR_BUILD)/flow.log; echo "flow failed, see $(PNR_BUILD)/flow.log"; \
+	  echo "pnr FAILED"; exit 1; }
 	WC_LIB_FILES="$$($(call FLOW_PRINT,WC_LIB_FILES))" \
 	BC_LIB_FILES="$$($(call FLOW_PRINT,BC_LIB_FILES))" \
 	  python3 syn/pnr_report.py $(PNR_BUILD) $(TOP) 2>&1 | tee $(PNR_BUILD)/pnr.rpt

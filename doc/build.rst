@@ -129,8 +129,9 @@ Targets
    * - ``pnr``
      - the OpenROAD flow to a routed layout for each unit, then
        ``syn/pnr_report.py`` (below)
-     - a missing figure, a negative setup or hold slack at either corner,
-       a router DRC violation or an unrouted net
+     - a failed flow, a missing result file or figure, a negative setup
+       or hold slack at either corner, a router DRC violation or an
+       unrouted net
    * - ``gate``
      - the netlist of ``synth`` from X in Icarus Verilog, and in a
        closed-loop soft start and load step in Verilator (below)
@@ -673,7 +674,10 @@ Layout
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk``), from the
 same ``syn/config.mk`` and ``syn/constraint.sdc`` as ``make synth``, with
 its work folders under ``build/pnr/`` and the flow's output in
-``build/pnr/flow.log``. The flow runs with ``PNR_CORES`` threads (4 by
+``build/pnr/flow.log``. The target empties ``build/pnr/`` before the flow
+starts, so every file that the report reads comes from this run. If the
+flow fails, the target prints the last 40 lines of ``flow.log`` and fails
+without a report. The flow runs with ``PNR_CORES`` threads (4 by
 default) under ``nice`` and an empty ``MAKEFLAGS``, because the flow's own
 ``Makefile`` stops after the floorplan on result files that no rule makes
 when it runs under ``-j`` or ``-k``. A layout of this block takes a few
@@ -695,20 +699,23 @@ tree and keep other builds small while it runs.
      - ``WC BC``, so the repairs after placement, clock tree synthesis and
        global routing see both corners
 
-When the flow has ended, ``syn/pnr_report.py`` reads the result. It takes
-the router's DRC count from the metrics of the routing step
-(``5_2_route.json``), which must equal the number of violations listed in
-``5_route_drc.rpt``. It then runs ``syn/pnr_report.tcl`` in OpenROAD, which
-loads the final database with its SDC and the extracted parasitics
+When the flow has ended, ``syn/pnr_report.py`` reads the result. It first
+requires the final database, netlist, GDS, SDC and parasitics
+(``6_final.odb``, ``6_final.v``, ``6_final.gds``, ``6_final.sdc`` and
+``6_final.spef``). It takes the router's DRC count from the metrics of the
+routing step (``5_2_route.json``), which must equal the number of
+violations listed in ``5_route_drc.rpt``. It then runs
+``syn/pnr_report.tcl`` in OpenROAD, which loads the final database with its SDC and the extracted parasitics
 (``6_final.spef``) at the WC (SS Liberty) and BC (FF Liberty) corners. The
 Tcl script counts the cells without fill and tap cells, their area and the
 core area, counts the signal nets that have no wire, and reports the worst
 setup and hold slack of every path group at each corner, the reset's
 recovery and removal checks included, followed by the worst path in full.
 The report goes to ``build/pnr/pnr.rpt`` and the OpenROAD output to
-``build/pnr/pnr_report.log``. The target fails on a missing file or
-figure, an OpenROAD error, a negative setup or hold slack at either
-corner, a router DRC violation or an unrouted net.
+``build/pnr/pnr_report.log``. The target fails on a failed flow, a
+missing file or figure, an OpenROAD error, a negative setup or hold slack
+at either corner, a router DRC violation or an unrouted net.
+``make -n pnr`` prints the commands and starts no flow.
 
 Layout results
 ~~~~~~~~~~~~~~

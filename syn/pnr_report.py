@@ -25,6 +25,7 @@ def main():
     logs = work / "logs/asap7" / design / "base"
     reports = work / "reports/asap7" / design / "base"
     for path in (results / "6_final.odb", results / "6_final.spef", results / "6_final.sdc",
+                 results / "6_final.gds", results / "6_final.v",
                  logs / "5_2_route.json", reports / "5_route_drc.rpt"):
         if not path.is_file():
             fail(f"no {path}")
