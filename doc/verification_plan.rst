@@ -143,7 +143,7 @@ Built units
    * - Offset change without a skipped or doubled pulse
      - dpwm/count_change
    * - Fault, fast-mode and not-switching overrides
-     - dpwm/fault, dpwm/fast_modes, dpwm/switching
+     - dpwm/fault, dpwm/fast_modes, dpwm/step_guard, dpwm/switching
    * - Random duty, trims and counts against the DPWM testbench model
      - dpwm/random, dpwm/random_seed2, dpwm/random_seed3
    * - Balance trims bit-exact in every clock against
@@ -1192,10 +1192,11 @@ left to the unit tests. The environment assumptions are:
        is no answer without a request.
    * - DPWM channel
      - ``p_min_on_time``, ``p_min_off_time``
-     - Every pulse whose edges were decided in LINEAR with no fast mode
-       in between lasts at least ``ton_min``, and every rise decided in
-       LINEAR after a driven low lasts at least ``toff_min`` after the
-       fall, with the settings of the decision clock.
+     - Every pulse whose rise was decided in LINEAR lasts at least
+       ``ton_min``, also when a STEP held it high, unless RELEASE cut it.
+       Every rise decided in LINEAR after a driven low comes at least
+       ``toff_min`` after the fall, with the settings of the decision
+       clock.
    * -
      - ``p_no_rise_in_fault``, ``p_fall_in_fault``
      - Under the fault override the pin never rises, and a high pin falls

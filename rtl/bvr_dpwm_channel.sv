@@ -256,7 +256,7 @@ module bvr_dpwm_channel
         pwm_d = 1'b0;
       end
     end else if (pin_high) begin
-      // A pulse that a fast mode started or carried ends at once outside its on-window
+      // A pulse that STEP raised ends at once outside its on-window
       if (!want_high && (fall_ok || fast_pulse_q)) begin
         pwm_d = 1'b0;
       end
@@ -270,8 +270,9 @@ module bvr_dpwm_channel
     end
   end
 
-  assign fast_pulse_d = oe_d && pwm_d &&
-      ((run && (step_override || release_override)) || (pin_high && fast_pulse_q));
+  // Only a pulse that STEP raised is exempt from the on-time guard. A LINEAR pulse that STEP
+  // holds high keeps its guard, counted from its own rise.
+  assign fast_pulse_d = oe_d && pwm_d && (pin_high ? fast_pulse_q : step_override);
 
   // Clocks at the present level, saturated, and saturated while tri-stated
   always_comb begin
@@ -340,10 +341,10 @@ module bvr_dpwm_channel
   assign phase_start_o = phase_start_q;
 
 `ifndef SYNTHESIS
-  // Pulse and gap monitors for the guard assertions. A pulse is checked only when both of its
-  // edges were decided in MODE_LINEAR with no fast mode in between. A gap is checked at every
-  // rise decided in MODE_LINEAR while the pin stayed driven, because the off-time count also
-  // runs from a fall that a fast mode forced.
+  // Pulse and gap monitors for the guard assertions. Every pulse that rose in MODE_LINEAR is
+  // checked over its whole high time, also when a STEP held it, except where RELEASE cuts it. A
+  // gap is checked at every rise decided in MODE_LINEAR while the pin stayed driven, because the
+  // off-time count also runs from a fall that a fast mode forced.
   logic [LengthW-1:0] high_run_q;
   logic [LengthW-1:0] low_run_q;
   logic high_clean_q;
@@ -351,10 +352,14 @@ module bvr_dpwm_channel
   logic rise_now;
   logic fall_now;
   logic linear_now;
+  logic release_cut;
 
-  assign rise_now   = !pwm_q && pwm_d;
-  assign fall_now   = pwm_q && !pwm_d;
+  assign rise_now = !pwm_q && pwm_d;
+  assign fall_now = pwm_q && !pwm_d;
   assign linear_now = mode_i == MODE_LINEAR;
+
+  // RELEASE ends a pulse without the guard, but not while a fault or a stop has priority
+  assign release_cut = mode_i == MODE_RELEASE && switching_i && !fault_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -370,7 +375,6 @@ module bvr_dpwm_channel
         if (high_run_q != '1) begin
           high_run_q <= high_run_q + length_t'(1);
         end
-        high_clean_q <= high_clean_q && linear_now;
       end
       if (fall_now) begin
         low_run_q   <= length_t'(1);
@@ -386,7 +390,7 @@ module bvr_dpwm_channel
 `endif
 
   `BVR_ASSERT(a_min_on_time,
-              (fall_now && linear_now && high_clean_q) |-> (high_run_q >= length_t'(ton_min_i)))
+              (fall_now && high_clean_q && !release_cut) |-> (high_run_q >= length_t'(ton_min_i)))
   `BVR_ASSERT(a_min_off_time,
               (rise_now && linear_now && low_clean_q) |-> (low_run_q >= length_t'(toff_min_i)))
   `BVR_ASSERT(a_no_rise_in_fault, $past(fault_i) |-> !(pwm_o && !$past(pwm_o)))

@@ -231,10 +231,11 @@ then the normal p_k < n rule. Two small registers carry the guards.
 * ``guard_q`` counts the clocks that the pin has held its present level,
   saturating at 511. A tri-stated pin holds it saturated, which is how a
   phase out of tri-state counts as having been low long enough.
-* ``fast_pulse_q`` is set while a fast mode drives or carries a high pin.
-  When the mode ends, such a pulse falls at once outside its on-window,
-  because the on-time guard does not apply to a pulse that a fast mode
-  started.
+* ``fast_pulse_q`` marks a high pin whose pulse STEP raised. When STEP
+  ends, such a pulse falls at p = n without the on-time guard, and at once
+  if it is already outside its on-window. A pin that was already high when
+  STEP came is not marked, so its LINEAR pulse keeps the guard that
+  ``guard_q`` counts from its rise.
 
 ``in_service_q`` says that the phase drives its present cycle. It is set at
 a cycle end from the sampling-point decision or at once by STEP for a
@@ -287,8 +288,9 @@ Assertions
    * - Assertion
      - Checks
    * - ``a_min_on_time``
-     - Every pulse whose edges were both decided in LINEAR, with no fast
-       mode in between, lasts at least ``ton_min`` clocks
+     - Every pulse whose rise was decided in LINEAR lasts at least
+       ``ton_min`` clocks, also when a STEP held it high, unless RELEASE
+       cut it
    * - ``a_min_off_time``
      - The same for every driven low gap and ``toff_min``
    * - ``a_no_rise_in_fault``
@@ -357,6 +359,11 @@ against it.
      - STEP entry and exit from four of eight phases with the count raised
        at entry and five clocks later, exit falls and the delayed rise, RELEASE with tri-stated phases, STEP under fault and
        while stopped, STEP straight into RELEASE
+   * - ``step_guard``
+     - At ``ton_min`` 100 and ``toff_min`` 60, a STEP over a LINEAR pulse
+       that rose late keeps it high for ``ton_min`` from its rise, and a
+       pulse that STEP raised falls at once outside its window and at
+       p = n inside it
    * - ``switching``
      - Start at each phase's own cycle start, stop mid-pulse, restart with
        a duty strobe in the same clock, two-clock stop

@@ -56,6 +56,7 @@ module bvr_dpwm_channel_props
   logic pwm_prev_q;
   logic oe_prev_q;
   logic linear_q;
+  logic release_cut_q;
   logic fault_q;
   count_t ton_min_q;
   count_t toff_min_q;
@@ -86,6 +87,7 @@ module bvr_dpwm_channel_props
       pwm_prev_q <= 1'b0;
       oe_prev_q <= 1'b0;
       linear_q <= 1'b1;
+      release_cut_q <= 1'b0;
       fault_q <= 1'b0;
       ton_min_q <= '0;
       toff_min_q <= '0;
@@ -98,12 +100,14 @@ module bvr_dpwm_channel_props
       pwm_prev_q <= pwm_o;
       oe_prev_q <= pwm_oe_o;
       linear_q <= linear;
+      release_cut_q <= mode_i == MODE_RELEASE && switching_i && !fault_i;
       fault_q <= fault_i;
       ton_min_q <= ton_min_i;
       toff_min_q <= toff_min_i;
       high_run_q <= high_run;
       low_run_q <= low_run;
-      high_clean_q <= rise ? linear_q && linear : high_clean_q && linear;
+      // A pulse is clean when its rise was decided in LINEAR, whatever crosses it later
+      high_clean_q <= high_clean;
       // A low run counts only when it began with a fall of a driven pin
       if (!(pwm_oe_o && !pwm_o)) begin
         low_counted_q <= 1'b0;
@@ -176,7 +180,7 @@ module bvr_dpwm_channel_props
 
   always @(posedge clk_i) begin
     if (!init_q) begin
-      p_min_on_time : assert (!(fall && high_clean_q && high_run_q < ton_min_q));
+      p_min_on_time : assert (!(fall && high_clean_q && !release_cut_q && high_run_q < ton_min_q));
       p_min_off_time : assert (!(rise && linear_q && low_counted_q && low_run_q < toff_min_q));
       p_no_rise_in_fault : assert (!(rise && fault_q));
       p_fall_in_fault : assert (!(fault_q && pwm_prev_q && high_run_q >= ton_min_q && pwm_o));
@@ -221,7 +225,7 @@ module bvr_dpwm_channel_props
   end
 `endif
 `else
-  `BVR_ASSERT(p_min_on_time, fall && high_clean_q |-> high_run_q >= ton_min_q)
+  `BVR_ASSERT(p_min_on_time, fall && high_clean_q && !release_cut_q |-> high_run_q >= ton_min_q)
   `BVR_ASSERT(p_min_off_time, rise && $past(linear) && low_counted_q |-> low_run_q >= toff_min_q)
   `BVR_ASSERT(p_no_rise_in_fault, $past(fault_i) |-> !$rose(pwm_o))
   `BVR_ASSERT(p_fall_in_fault,

@@ -499,6 +499,74 @@ task automatic test_fast_modes();
   wait_clocks(3 * Period);
 endtask
 
+// STEP over a late LINEAR pulse, and STEP pulses that fall without the on-time guard
+task automatic test_step_guard();
+  int ton;
+  int toff;
+  int width;
+  int master;
+  int next;
+  int rise;
+
+  ton = 100;
+  toff = 60;
+  width = ton;
+
+  // u = 100 gives 6 counts, clamped up to ton_min
+  cfg.populated = phase_count_t'(1);
+  cfg.ton_min = count_t'(ton);
+  cfg.toff_min = count_t'(toff);
+  cfg.dither_en = 1'b0;
+  start_switching(1, 100);
+  clear_logs();
+  master = 3 * Period;
+  next = master + Period;
+
+  // STEP A raises the low pin outside its window, which falls at once after STEP
+  wait_clock(master + 481);
+  mode = MODE_STEP;
+  wait_clock(master + 489);
+  mode = MODE_LINEAR;
+
+  // STEP B crosses the late LINEAR pulse inside its window
+  rise = master + 490 + toff;
+  wait_clock(next + 65);
+  mode = MODE_STEP;
+  wait_clock(next + 73);
+  mode = MODE_LINEAR;
+  wait_clock(next + 2 * Period);
+  if (!has_value(rise_log[0], master + 482) || width_of(0, master + 482) != 8) begin
+    fail("STEP A: pulse not raised for exactly the 8 STEP clocks");
+  end
+  if (!has_value(rise_log[0], rise)) fail("STEP A exit: rise not delayed to toff_min");
+  if (width_of(0, rise) != ton) begin
+    fail($sformatf("STEP B: LINEAR pulse width %0d, expected ton_min %0d", width_of(0, rise), ton));
+  end
+  check_cycle(0, next + Period, width, "after STEP B");
+
+  // STEP raises the pin while it waits for toff_min, and the pulse ends with the window
+  start_switching(1, 100);
+  clear_logs();
+  wait_clock(master + 481);
+  mode = MODE_STEP;
+  wait_clock(master + 489);
+  mode = MODE_LINEAR;
+  wait_clock(next + 20);
+  mode = MODE_STEP;
+  wait_clock(next + 28);
+  mode = MODE_LINEAR;
+  wait_clock(next + 2 * Period);
+  if (count_between(rise_log[0], next + 1, next + Period) != 1 ||
+      !has_value(rise_log[0], next + 21)) begin
+    fail("STEP in the off-time wait: pulse not raised by STEP");
+  end
+  if (width_of(0, next + 21) != width - 20) begin
+    fail($sformatf("STEP in the off-time wait: width %0d, expected %0d", width_of(0, next + 21),
+                   width - 20));
+  end
+  check_cycle(0, next + Period, width, "after STEP in the off-time wait");
+endtask
+
 task automatic test_switching();
   int on_at;
   int off_at;

@@ -209,3 +209,8 @@ marked `known_issue`, so they run and report but do not fail CI.
   assertion and its formal proof only.
 - With the present offset table no phase moves by more than 192 counts, so
   the wrap of an offset change into -256 to 255 is never exercised.
+- The DPWM unit testbench model still lets a LINEAR pulse that a STEP
+  crossed fall at the end of its on-window before `ton_min`, which the
+  specification does not allow. The RTL keeps such a pulse high, so
+  dpwm/step_guard fails on the clock-by-clock pin comparison with the
+  model. Test: dpwm/step_guard.
