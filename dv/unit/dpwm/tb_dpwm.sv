@@ -102,6 +102,7 @@ module tb_dpwm;
       "count_change": test_count_change();
       "fault": test_fault();
       "fast_modes": test_fast_modes();
+      "step_guard": test_step_guard();
       "switching": test_switching();
       "reset": test_reset();
       "random", "random_seed2", "random_seed3": test_random();

@@ -38,7 +38,7 @@ module tb_dpwm_model
   duty_t duty_held;
   pin_e pin[NumPhases];
   int level_since[NumPhases];
-  bit fast_pulse[NumPhases];
+  bit step_pulse[NumPhases];
   bit serving[NumPhases];
   bit serve_next[NumPhases];
   bit step_join[NumPhases];
@@ -149,7 +149,7 @@ module tb_dpwm_model
       for (int k = 0; k < NumPhases; k++) begin
         pin[k] = PIN_TRI;
         level_since[k] = LongAgo;
-        fast_pulse[k] = 0;
+        step_pulse[k] = 0;
         serving[k] = 0;
         serve_next[k] = 0;
         step_join[k] = 0;
@@ -246,17 +246,18 @@ module tb_dpwm_model
         end else if (release_drive) begin
           if (pin[k] != PIN_TRI) next = PIN_LOW;
         end else if (!serving[k]) begin
-          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min) || fast_pulse[k]) next = PIN_TRI;
+          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min) || step_pulse[k]) next = PIN_TRI;
         end else begin
           case (pin[k])
-            PIN_HIGH: if (!want && (held >= int'(cfg.ton_min) || fast_pulse[k])) next = PIN_LOW;
+            PIN_HIGH: if (!want && (held >= int'(cfg.ton_min) || step_pulse[k])) next = PIN_LOW;
             PIN_LOW:  if (want && held >= int'(cfg.toff_min)) next = PIN_HIGH;
             default:  next = want ? PIN_HIGH : PIN_LOW;
           endcase
         end
 
-        fast_pulse[k] = next == PIN_HIGH &&
-            ((run && (step_drive || release_drive)) || (pin[k] == PIN_HIGH && fast_pulse[k]));
+        // Only a pulse that STEP raised loses the on-time guard, a LINEAR pulse keeps it
+        if (next != PIN_HIGH) step_pulse[k] = 0;
+        else if (pin[k] != PIN_HIGH) step_pulse[k] = run && step_drive;
         if (next == PIN_TRI) level_since[k] = LongAgo;
         else if ((next == PIN_HIGH) != (pin[k] == PIN_HIGH)) level_since[k] = now + 1;
         pin[k] = next;

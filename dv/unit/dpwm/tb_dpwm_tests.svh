@@ -499,6 +499,47 @@ task automatic test_fast_modes();
   wait_clocks(3 * Period);
 endtask
 
+// A LINEAR pulse that a STEP crosses keeps its on-time guard from its rise
+task automatic test_step_guard();
+  int master;
+  int late_rise;
+
+  for (int exit_case = 0; exit_case < 2; exit_case++) begin
+    start_switching(NumPhases, 100 * 16);
+    cfg.ton_min  = count_t'(100);
+    cfg.toff_min = count_t'(40);
+    clear_logs();
+    master = 3 * Period;
+
+    // STEP ending just before the cycle start of phase 1 delays its rise to p = 38
+    wait_clock(master + 50);
+    mode = MODE_STEP;
+    wait_clock(master + 61);
+    mode = MODE_LINEAR;
+    late_rise = master + 62 + 40;
+
+    // Second STEP inside the window, or past it but before ton_min
+    if (exit_case == 0) begin
+      wait_clock(master + 120);
+      mode = MODE_STEP;
+      wait_clock(master + 130);
+    end else begin
+      wait_clock(master + 160);
+      mode = MODE_STEP;
+      wait_clock(master + 170);
+    end
+    mode = MODE_LINEAR;
+    wait_clock(master + 400);
+
+    if (!has_value(rise_log[1], late_rise))
+      fail($sformatf("step guard case %0d: phase 1 did not rise at %0d", exit_case, late_rise));
+    if (width_of(1, late_rise) != 100) begin
+      fail($sformatf("step guard case %0d: phase 1 pulse %0d clocks, expected 100", exit_case,
+                     width_of(1, late_rise)));
+    end
+  end
+endtask
+
 task automatic test_switching();
   int on_at;
   int off_at;

@@ -181,6 +181,11 @@ marked `known_issue`, so they run and report but do not fail CI.
   latched duties was not tried. Before the VID rise rule the same rise lagged
   by 77.8 mV, and with the rule but the earlier gain-shift hand-over it
   overshot by 105 mV. Test: top/vid_rise_shed.
+- A LINEAR pulse that a STEP crosses falls at the end of its on-window
+  after the STEP, without the on-time guard that the specification keeps
+  for it. With `ton_min` = 100 and a pulse that rose late at p = 38, the
+  pin falls at p = 100 (62 clocks high) instead of p = 138. Test:
+  dpwm/step_guard.
 - A load ramp of about 15 A/us from one active phase of eight, too slow
   for the step detector, can carry that phase to about 52 A before the
   first add 1.33 to 2.67 us later, and the added phases start from 0 A, so
