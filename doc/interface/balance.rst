@@ -260,8 +260,9 @@ phases switch, in LINEAR, and not
 * within 384 master cycles after the later of the end of a fast mode and
   the end of its lockout (a STEP or RELEASE adds the same on or off time
   to every phase except where it overlaps a phase's own on-window, which
-  can leave one phase 7 A from the mean, and the trims are frozen while it
-  decays with the 225-cycle time constant of the phase),
+  can leave one phase 7 A from the mean until the DPWM's on-time credit
+  has paid the difference back over the next few pulses, and the trims
+  are frozen meanwhile),
 * within 384 master cycles after the load current changes (a step, a
   release or a ramp, with or without fast mode). While u moves fast, each
   phase takes it at its own sampling point, so the phases take up a load

@@ -223,15 +223,16 @@ sampling point phase k computes its count for the next cycle:
 
    v      = sat(d + trim_k, 0, 8191)
    dither = 1 if dither_en and (v mod 16) > bitrev4(c_k) else 0
-   n      = (v >>> 4) + dither
-   n      = 0                    if n = 0
-          = ton_min              if 0 < n < ton_min
-          = L_k - toff_min       if n > L_k - toff_min   (0 if negative)
-          = n                    otherwise
+   r      = (v >>> 4) + dither - a
+   n      = 0                    if r <= 0
+          = ton_min              if 0 < r < ton_min
+          = L_k - toff_min       if r > L_k - toff_min   (0 if negative)
+          = r                    otherwise
 
-where c_k is the phase's 4-bit cycle count, bitrev4 reverses its bits, and
+where c_k is the phase's 4-bit cycle count, bitrev4 reverses its bits,
 L_k is the length of the cycle being computed (512 except in a transition
-cycle). c_k is 0 after reset and counts one up at each of the phase's
+cycle), and a is the repayment of the phase's on-time credit (0 unless On-time
+credit below gives the cycle one). c_k is 0 after reset and counts one up at each of the phase's
 cycle starts (every clock with p_k = 0, also while it is tri-stated), after
 its use. With a steady active count, the cycle of phase k that starts in
 clock o_k + 512 m after reset therefore uses c_k = m mod 16. Over any 16
@@ -298,6 +299,87 @@ and inside its on-window (p_k < n) stays high, any other high phase falls at
 once, and its off-time count starts from that fall. A phase that STEP drove
 without being active keeps switching until its next sampling point, where
 the active count decides as in Offset changes.
+
+On-time credit
+~~~~~~~~~~~~~~
+
+STEP and RELEASE drive every phase alike, but the LINEAR pulses they
+replace lie at a different carrier position in each phase. A RELEASE blanks
+the pulses whose on-windows it covers, and a STEP adds less on-time to a
+phase that was high anyway. When the load repeats in step with the carrier
+the same phases lose or gain at every event, and their currents walk apart.
+So each active phase keeps a credit h_k, the on-time that it got beyond
+what LINEAR would have given it. When a fast mode ends the mean of the
+credits is taken out, because that common part is what the fast mode meant
+to add or remove and the loop owns it. Each phase then pays its own
+deviation back over its next LINEAR pulses, at most 64 counts per pulse,
+by shortening or lengthening the pulse before the clamp. The deviations sum
+to zero over the phases, so the total on-time and the loop see only the
+rounding of the mean.
+
+The state, cleared by reset, is a signed credit h_k in clock counts,
+saturated to -2048 to 2047 at every change, and a flag w_k (*counting*)
+for each phase. In a clock t that *clears* phase k, h_k becomes 0 and
+nothing else below changes it. Clock t clears every phase when
+``switching_i`` is low, ``fault_i`` is high or N(t) differs from N(t - 1),
+and clears phase k also when k >= N(t).
+
+Counting. w_k is set after every clock whose mode is STEP or RELEASE and
+cleared after a clock in LINEAR that is a sampling point of phase k. It is
+unchanged otherwise. Phase k counts in clock t when the mode of clock t is
+STEP or RELEASE or w_k is set in clock t. So counting runs from the first
+clock of a fast mode through the phase's first sampling point in LINEAR
+after it, which takes in a late rise and a pulse that keeps its on-time
+guard after the mode. In a counted clock that does not clear it, h_k
+changes by P - W, where P is 1 if phase k's pin is high in clock t + 1 and
+W is 1 if in clock t phase k drives its present cycle (its sampling point
+saw it active with ``switching_i`` high and ``fault_i`` low, and no stop
+or fault came since) and p_k < n. A cycle that STEP began in a phase that
+was not driving gives W = 0.
+
+Repayment. At a sampling point of phase k in clock s whose mode is LINEAR,
+with w_k clear in clock s and the phase driving the next cycle (active,
+``switching_i`` high and ``fault_i`` low in clock s), the repayment of the
+next cycle is a = clamp(h_k, -64, 64), with h_k as it stands at the start
+of clock s (after clock s - 1). At every other sampling point a = 0. Let
+n_0 be the count that the clamp of Duty latch, dither and clamp gives with
+a = 0 in the same clock. If a clock from s to s + 3 clears phase k, the
+cycle gets n = n_0 and is booked with nothing. Otherwise, unless the cycle
+start clock s + 4 clears the phase, the credit changes by n - n_0 in clock
+s + 5. The clamp thus decides what a pulse pays, and a pulse cut by the
+clamp leaves the rest for the next one.
+
+Mean removal. In a clock x whose mode is LINEAR and whose previous clock
+was STEP or RELEASE, the sum H of the eight credits after clock x is
+taken, and
+
+.. code-block:: text
+
+   m = (H * R_N + 16384) >>> 15
+
+with N = N(x) and R_N the reciprocal table of the current balance
+(Current balance, load line and phase management, Balance trims), and
+R_0 = 0. H is formed exactly in 15 bits
+signed and m rounds H / N to nearest. In clock x + 6 every phase below
+N(x) that the clock does not clear changes its credit by -m, together with
+that clock's other changes. A clock from x + 1 to x + 6 that clears every
+phase cancels the removal.
+
+A clock can carry a count, a booking and a removal at once, and they add
+before the saturation. No credit is kept through a fault, a stop or a
+count change, and a phase outside the active count holds 0. The clamp
+keeps every repaid pulse within ``ton_min`` and L_k - ``toff_min``, so
+the guards and the invariants are unchanged. The dither and the balance
+trims act on v ahead of the credit and are not affected by it.
+
+For example, take eight phases at n = 50 and a RELEASE of 300 clocks that
+covers the whole on-window of phases 2 to 5 and none of the others. Phases
+2 to 5 end with h_k = -50 and the others with 0, so H = -200 and m = -25.
+After the removal phases 2 to 5 hold -25 and the others +25. In the next
+carrier cycle phases 2 to 5 get pulses of 75 and the others of 25, the
+total on-time is that of eight pulses of 50, and every credit is 0. With
+``ton_min`` = 30 instead, the pulses of the others are clamped to 30. They
+book -20, keep +5, and pay it back in the following cycle.
 
 Outputs
 ~~~~~~~
