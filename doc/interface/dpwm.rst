@@ -330,12 +330,12 @@ unchanged otherwise. Phase k counts in clock t when the mode of clock t is
 STEP or RELEASE or w_k is set in clock t. So counting runs from the first
 clock of a fast mode through the phase's first sampling point in LINEAR
 after it, which takes in a late rise and a pulse that keeps its on-time
-guard after the mode. In a counted clock that does not clear it, h_k
-changes by P - W, where P is 1 if phase k's pin is high in clock t + 1 and
-W is 1 if in clock t phase k drives its present cycle (its sampling point
-saw it active with ``switching_i`` high and ``fault_i`` low, and no stop
-or fault came since) and p_k < n. A cycle that STEP began in a phase that
-was not driving gives W = 0.
+guard after the mode. For a counted clock t that does not clear phase k,
+h_k changes by P - W in clock t + 1, where P is 1 if phase k's pin is high
+in clock t + 1 and W is 1 if in clock t phase k drives its present cycle
+(its sampling point saw it active with ``switching_i`` high and
+``fault_i`` low, and no stop or fault came since) and p_k < n. A cycle
+that STEP began in a phase that was not driving gives W = 0.
 
 Repayment. At a sampling point of phase k in clock s whose mode is LINEAR,
 with w_k clear in clock s and the phase driving the next cycle (active,
