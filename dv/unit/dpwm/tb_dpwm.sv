@@ -103,6 +103,7 @@ module tb_dpwm;
       "fault": test_fault();
       "fast_modes": test_fast_modes();
       "step_guard": test_step_guard();
+      "credit_example": test_credit_example();
       "switching": test_switching();
       "reset": test_reset();
       "random", "random_seed2", "random_seed3": test_random();

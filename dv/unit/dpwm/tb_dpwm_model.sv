@@ -26,6 +26,12 @@ module tb_dpwm_model
   localparam int Slots = 8;
   localparam int SlotClocks = Period / Slots;
   localparam int DutyMax = 8191;
+  localparam int CreditMin = -2048;
+  localparam int CreditMax = 2047;
+  localparam int RepayMax = 64;
+  localparam int BookDelay = 5;
+  localparam int RemoveDelay = 6;
+  localparam int Reciprocal[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
 
   typedef enum int {
     PIN_TRI,
@@ -50,6 +56,22 @@ module tb_dpwm_model
   int next_offset[NumPhases];
   int next_length[NumPhases];
   int next_count[NumPhases];
+  bit driving[NumPhases];
+
+  // On-time credit state, and what it did
+  int credit[NumPhases];
+  bit counting[NumPhases];
+  int count_change[NumPhases];
+  bit booking[NumPhases];
+  int booking_clock[NumPhases];
+  int booking_change[NumPhases];
+  int booking_base[NumPhases];
+  int removal_clock[$];
+  int removal_mean[$];
+  int removal_count[$];
+  fast_mode_e previous_mode;
+  int repaid;
+  int removals;
 
   // Ripple canceller state, and what the latest strobe did
   longint estimate[Slots];
@@ -85,13 +107,19 @@ module tb_dpwm_model
   endfunction
 
   function automatic int cycle_count(int level, int dither_index, bit dither_on, int ton, int toff,
-                                     int length);
-    int count = (level >> 4);
+                                     int length, int repayment);
+    int count = (level >> 4) - repayment;
     if (dither_on && (level % 16) > bitrev4(dither_index)) count++;
-    if (count == 0) return 0;
+    if (count <= 0) return 0;
     if (count < ton) return ton;
     if (count > length - toff) return (length - toff < 0) ? 0 : length - toff;
     return count;
+  endfunction
+
+  function automatic int sat_credit(int value);
+    if (value < CreditMin) return CreditMin;
+    if (value > CreditMax) return CreditMax;
+    return value;
   endfunction
 
   function automatic bit canceller_count(int count);
@@ -145,6 +173,10 @@ module tb_dpwm_model
       seeded = 0;
       previous_output = 0;
       paired = 0;
+      previous_mode = MODE_LINEAR;
+      removal_clock.delete();
+      removal_mean.delete();
+      removal_count.delete();
       duty_register <= '0;
       for (int k = 0; k < NumPhases; k++) begin
         pin[k] = PIN_TRI;
@@ -161,6 +193,11 @@ module tb_dpwm_model
         next_offset[k] = 0;
         next_length[k] = Period;
         next_count[k] = 0;
+        driving[k] = 0;
+        credit[k] = 0;
+        counting[k] = 0;
+        count_change[k] = 0;
+        booking[k] = 0;
       end
       pwm <= '0;
       oe <= '0;
@@ -172,8 +209,23 @@ module tb_dpwm_model
       bit run;
       bit engaged;
       bit pair_engaged;
+      bit clear_all;
+      int removal;
       carrier = now % Period;
       run = switching && !fault;
+
+      // Credit clears and the mean removal due in this clock
+      clear_all = !run || int'(active_count) != previous_count;
+      if (clear_all) begin
+        removal_clock.delete();
+        removal_mean.delete();
+        removal_count.delete();
+      end
+      removal = 0;
+      if (removal_clock.size() > 0 && removal_clock[0] == now) begin
+        removal = removal_count[0];
+        removals++;
+      end
 
       // Ripple canceller and pair average, ahead of the duty register
       engaged = switching && canceller_count(int'(active_count));
@@ -212,6 +264,10 @@ module tb_dpwm_model
         int   ending;
         int   held;
         pin_e next;
+        bit   clears;
+        bit   wish;
+        int   change;
+        int   credit_before;
 
         target = spec_offset(int'(active_count), k);
         active = k < int'(active_count);
@@ -230,6 +286,15 @@ module tb_dpwm_model
         end
         held = (pin[k] == PIN_TRI) ? Period : now - level_since[k] + 1;
         want = position < on_count[k];
+        wish = driving[k] && want;
+        clears = clear_all || !active;
+        credit_before = credit[k];
+
+        // A clear before the cycle start gives back the count without repayment
+        if (booking[k] && clears) begin
+          if (now < booking_clock[k] + Lead) next_count[k] = booking_base[k];
+          if (now <= booking_clock[k] + Lead) booking[k] = 0;
+        end
         step_drive = mode == MODE_STEP && populated;
         release_drive = mode == MODE_RELEASE;
 
@@ -262,6 +327,19 @@ module tb_dpwm_model
         else if ((next == PIN_HIGH) != (pin[k] == PIN_HIGH)) level_since[k] = now + 1;
         pin[k] = next;
 
+        // Credit: the count of the previous clock, the booking and the removal
+        change = count_change[k];
+        if (booking[k] && now == booking_clock[k] + BookDelay) begin
+          change += booking_change[k];
+          booking[k] = 0;
+        end
+        if (k < removal) change -= removal_mean[0];
+        if (clears) credit[k] = 0;
+        else if (change != 0) credit[k] = sat_credit(credit[k] + change);
+        count_change[k] = 0;
+        if (!clears && (mode != MODE_LINEAR || counting[k]))
+          count_change[k] = int'(next == PIN_HIGH) - int'(wish);
+
         // Counter leaves tracking when the phase commits or is forced on by STEP
         if (idle) begin
           cycle_begin[k]  = now - position;
@@ -272,21 +350,33 @@ module tb_dpwm_model
         // Sampling point
         if (position == length - Lead) begin
           int level;
+          int repayment;
+          int base;
           serve_next[k] = active && run;
           next_offset[k] = target;
           next_length[k] = Period + (idle ? 0 : wrap_delta(target - ending));
           level = latest + int'(trim[k]);
           if (level < 0) level = 0;
           if (level > 8191) level = 8191;
-          next_count[k] = cycle_count(
-            level,
-            dither_cycle[k],
-            cfg.dither_en,
-            int'(cfg.ton_min),
-            int'(cfg.toff_min),
-            next_length[k]
-          );
+          repayment = 0;
+          if (mode == MODE_LINEAR && !counting[k] && active && run) begin
+            repayment = credit_before;
+            if (repayment > RepayMax) repayment = RepayMax;
+            if (repayment < -RepayMax) repayment = -RepayMax;
+          end
+          base = cycle_count(level, dither_cycle[k], cfg.dither_en, int'(cfg.ton_min),
+                             int'(cfg.toff_min), next_length[k], 0);
+          next_count[k] = cycle_count(level, dither_cycle[k], cfg.dither_en, int'(cfg.ton_min),
+                                      int'(cfg.toff_min), next_length[k], repayment);
+          booking[k] = !clears;
+          booking_clock[k] = now;
+          booking_change[k] = next_count[k] - base;
+          booking_base[k] = base;
+          if (clears) next_count[k] = base;
+          if (next_count[k] != base) repaid++;
+          if (mode == MODE_LINEAR) counting[k] = 0;
         end
+        if (mode != MODE_LINEAR) counting[k] = 1;
         if (!run) serve_next[k] = 0;
 
         if (position == 0) dither_cycle[k] = (dither_cycle[k] + 1) % 16;
@@ -299,7 +389,9 @@ module tb_dpwm_model
           cycle_length[k] = next_length[k];
           end_offset[k] = next_offset[k];
           on_count[k] = next_count[k];
+          driving[k] = start;
         end
+        if (!run) driving[k] = 0;
         if (!run || !step_drive) step_join[k] = 0;
         else if (unused) step_join[k] = 1;
         if (!run) serving[k] = 0;
@@ -310,6 +402,22 @@ module tb_dpwm_model
         pwm[k] <= next == PIN_HIGH;
         oe[k] <= next != PIN_TRI;
       end
+
+      if (removal_clock.size() > 0 && removal_clock[0] == now) begin
+        void'(removal_clock.pop_front());
+        void'(removal_mean.pop_front());
+        void'(removal_count.pop_front());
+      end
+
+      // Mean of the credits when a fast mode ends
+      if (mode == MODE_LINEAR && previous_mode != MODE_LINEAR) begin
+        int total = 0;
+        foreach (credit[k]) total += credit[k];
+        removal_clock.push_back(now + RemoveDelay);
+        removal_mean.push_back((total * Reciprocal[int'(active_count)%(NumPhases+1)] + 16384) >>> 15);
+        removal_count.push_back(int'(active_count));
+      end
+      previous_mode = mode;
 
       duty_held = duty_t'(latest);
       duty_register <= duty_held;

@@ -540,6 +540,45 @@ task automatic test_step_guard();
   end
 endtask
 
+// On-time credit: a RELEASE over the windows of phases 2 to 5 at n = 50
+task automatic test_credit_example();
+  int master;
+  int release_end;
+  int widths[2][4][NumPhases];
+
+  // From the first cycle sampled in LINEAR, which repays nothing, at ton_min 8 and 30
+  foreach (widths[setting, k]) begin
+    bit lost = k >= 2 && k <= 5;
+    widths[setting][0][k] = 50;
+    widths[setting][1][k] = lost ? 75 : (setting == 0 ? 25 : 30);
+    widths[setting][2][k] = (setting == 0 || lost) ? 50 : 45;
+    widths[setting][3][k] = 50;
+  end
+
+  for (int setting = 0; setting < 2; setting++) begin
+    start_switching(NumPhases, 50 * 16);
+    if (setting == 1) cfg.ton_min = count_t'(30);
+    clear_logs();
+    master = 3 * Period;
+    wait_clock(master + 117);
+    mode = MODE_RELEASE;
+    release_end = master + 383;
+    wait_clock(release_end);
+    mode = MODE_LINEAR;
+    wait_clock(master + 6 * Period);
+
+    for (int k = 0; k < NumPhases; k++) begin
+      int first = master + spec_offset(NumPhases, k);
+      while (first - Lead < release_end) first += Period;
+      for (int cycle = 0; cycle < 4; cycle++) begin
+        check_cycle(k, first + cycle * Period, widths[setting][cycle][k],
+                    $sformatf("credit ton_min %0d cycle %0d", int'(cfg.ton_min), cycle));
+      end
+    end
+  end
+  $display("credit: %0d repaid cycles, %0d removals", model.repaid, model.removals);
+endtask
+
 task automatic test_switching();
   int on_at;
   int off_at;
