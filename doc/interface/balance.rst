@@ -128,7 +128,7 @@ accumulators wind up toward the trim limit (at g = 4 a 1.5 A mismatch at
 a 15 A share winds a trim to about 41 LSB in 290 cycles), to land on the
 pins when the clamp lets go. Until the first pass in ON the phases share
 by their resistances alone. Every phase gets the same average duty (the
-ripple canceller sees to that at three, five, six and seven phases), so
+ripple canceller sees to that from two phases on), so
 phase k carries the load in inverse proportion to its resistance, and with
 resistances within 20 % of each other a phase carries at most about 20 %
 more than the mean (3 A at a 15 A share). A soft start at the reset rate
@@ -235,13 +235,13 @@ stays at least 6 A below the default per-phase overcurrent level of
 31.25 A (2 A at two phases). The noise in u moves each phase by about
 0.14 A per duty LSB of noise (Noise in u above), and the gain shift
 multiplies the noise in u by the gain factor of the active count. The
-worst case is at two phases, where the canceller is bypassed and the factor
-is 4, so about 40 LSB of noise in u gives about 5.5 A per phase and 3.9 A
-standard deviation between a phase and the mean of two. B_2 sits 3.6
-standard deviations out. At three and four phases the factor is 2 and the
-deviation about 2.4 A (at three phases the canceller's high-pass cuts it
-further), so B = 10 A sits more than four standard deviations out with
-equal resistances. With resistances spread by plus or minus 20 % the
+worst case is at two phases, where the factor is 4, so about 40 LSB of
+noise in u gives about 5.5 A per phase and 3.9 A standard deviation
+between a phase and the mean of two, before the canceller's high-pass
+cuts it. B_2 sits 3.6 standard deviations out even without that cut. At
+three and four phases the factor is 2 and the deviation about 2.4 A
+before the cut, so B = 10 A sits more than four standard deviations out
+with equal resistances. With resistances spread by plus or minus 20 % the
 walk is larger, because it grows as one over the square root of R and
 the one-LSB toggling of the trims adds to it. At four phases and 30 A it
 measured up to 3.8 A (standard deviation) with every phase taking a

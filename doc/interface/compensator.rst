@@ -373,8 +373,8 @@ of 15 A per populated phase, the loop with the gain shift, span and
 derivative shift of N must have
 a phase margin of at least 45 degrees, a gain margin of at least 6 dB and
 every closed-loop pole inside the unit circle, with the ripple canceller
-of the DPWM at three, five, six and seven phases and its pair average at
-four phases in the loop (see Multiphase DPWM). Where the phase crosses
+of the DPWM at two to eight phases and its pair average at four phases in
+the loop (see Multiphase DPWM). Where the phase crosses
 -180 degrees below the crossover (with one or two phases, near the LC
 resonance), the gain margin there is the factor by which the gain may
 fall, and it must be at least 6 dB too. The design description states the

@@ -74,22 +74,31 @@ Ripple canceller
 ~~~~~~~~~~~~~~~~
 
 The compensator updates u once every 64 clocks, eight times per carrier
-cycle, and u carries the output ripple aliased into a pattern that repeats
-every carrier cycle. At one, two, four and eight active phases every phase
-samples u at the same point of that pattern. At three, five, six and seven
-phases the sampling points fall in different update intervals, so without
-a correction each phase would see its own part of the pattern as a static
-duty offset of tens of duty LSB (one duty LSB drives about 2.9 A between
-phases in the reference plant). The canceller removes the pattern. It keeps
-a slow estimate of u for each of the eight update intervals (*slots*) of the
-carrier and subtracts from every new u its slot's deviation from the mean
-of the eight. A constant u passes unchanged, and each phase sees the mean of
-the pattern.
+cycle, and each phase takes u from the update interval (*slot*) that holds
+its sampling point. Anything in u that repeats in step with the carrier
+therefore reaches the phases as a different static duty offset for each
+slot, and one duty LSB of offset drives about 2.9 A between phases in the
+reference plant. The output ripple of three, five, six or seven phases
+gives such a pattern, and a load that repeats in step with the carrier
+gives one at every count. For example, load steps at 1 MHz give a pattern
+of six updates (four load periods in three carrier cycles). At eight
+phases phase k then takes updates k, k + 8, k + 16 and so on, which are
+positions k, k + 2 and k + 4 of the pattern, so the even phases see one
+half of it and the odd phases the other. At two and four phases this
+pattern happens to reach every phase alike, but a load at another period
+does not (steps at 500 kHz at four phases, or at 750 kHz at two).
+
+The canceller removes every such pattern. It keeps a slow estimate of u
+for each of the eight slots of the carrier and subtracts from every new u
+its slot's deviation from the mean of the eight. A constant u passes
+unchanged, and each phase sees the mean of the pattern. The canceller is
+engaged at every count from two to eight phases. A single phase has no
+other phase to differ from, so it takes u directly.
 
 A ``duty_valid`` strobe in clock t falls in slot s = floor(carrier(t) / 64),
 0 to 7, where carrier(t) is the master carrier in clock t. The canceller is
 *engaged* in clock t when ``switching_i`` is high and the active count N(t)
-is 3, 5, 6 or 7. Its state, all of it cleared by reset, is:
+is 2 or more. Its state, all of it cleared by reset, is:
 
 * eight estimates E_0 to E_7, unsigned 21 bits in units of 1/256 duty LSB
   (E_s is within 8 of 256 u for a steady u),
@@ -135,13 +144,12 @@ asserts that spacing. No estimate wraps. E_s stays within 0 to
 for any u from 0 to 8191, and F stays below 2^24.
 
 The duty register d holds u', or at four phases the pair average below,
-and every rule below (and the sampling point above) reads d. The correction of a strobe depends only on
-state that was in place before it, so the canceller adds no clock between a
-strobe and the cycles that use it. A count change, a stop or a fault that
-stops switching restarts the estimates from the present u, and the
-canceller is bypassed at one, two, four and eight phases, so one, two and
-eight phases see exactly the u of the compensator, and four phases its
-pair average.
+and every rule below (and the sampling point above) reads d. The
+correction of a strobe depends only on state that was in place before it,
+so the canceller adds no clock between a strobe and the cycles that use
+it. A count change, a stop or a fault that stops switching restarts the
+estimates from the present u, and at one phase the canceller is bypassed,
+so a single phase sees exactly the u of the compensator.
 
 For example, at N = 3 with a steady pattern of u = 540, 552, 561, 548,
 536, 528, 532, 536 in slots 0 to 7, the mean is 541.625. The estimates
@@ -150,6 +158,12 @@ settle within 8 of 256 times those values, slot 2 gets c = 19 (561 -
 slot once the estimates have settled, whichever slot the reseed fell in.
 The estimates move by 1/16 of the remaining error per carrier cycle, so a
 pattern is learnt with a time constant of about 16 carrier cycles (21 us).
+The learning runs only in LINEAR, so strobes taken while a fast mode
+drives the pins do not count toward it.
+
+The correction is clamped to plus or minus 256 duty LSB, far beyond the
+patterns it has to remove. Load steps of 40 A at 1 MHz give slot means of
+u within about 40 duty LSB of their mean at 0.6 and at 1.2 V.
 
 Seen from the loop, the canceller is linear and time-invariant at the
 strobe rate while it is engaged, with u' = (1 - C) u and
@@ -163,8 +177,8 @@ passes DC unchanged. Near the loop crossover it changes the gain by about
 +0.24 dB and the phase by less than 0.1 degree. Below about 7.5 kHz it
 adds a lead of 3.5 strobes, so a ramp of r duty LSB per strobe reaches the
 phases as u + 3.5 r, which is the mean of the carrier cycle. Target 1 is
-measured at u, before the canceller. The loop margins at three, five, six
-and seven phases include it (see Compensator).
+measured at u, before the canceller. The loop margins at two to eight
+phases include it (see Compensator).
 
 Pair average at four phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -197,20 +211,22 @@ nearest with halves upward and lies in 0 to 8191. In every case u'_p
 becomes u', and paired is set when the average is engaged. So the first
 strobe at four phases, the first after a fast mode and the first after
 switching starts go out unaveraged, and the average adds no clock between
-a strobe and the cycles that use it. At N = 4 the canceller is bypassed,
-so u' is u there.
+a strobe and the cycles that use it. The canceller is engaged at N = 4 as
+at every other count from two, so the average takes its output u'.
 
-Seen from the loop, the average is w = ((1 + z^-1) / 2) u at 6 MHz while it
-is engaged. Its gain is cos(pi f / 6 MHz), so -0.009 dB at 85 kHz, and its
+Seen from the loop, the average is w = ((1 + z^-1) / 2) u' at 6 MHz while
+it is engaged. Its gain is cos(pi f / 6 MHz), so -0.009 dB at 85 kHz, and its
 delay is half a strobe (32 clocks), 2.55 degrees of phase at 85 kHz. It
 passes DC unchanged and notches 3 MHz. The loop margins at four phases
-include it (see Compensator). At the other counts d is u' as before,
-because the phase current band holds there in the tests that run with
-spread phase resistances (three to eight phases), and the shorter delay
-is kept.
+include it behind the canceller (see Compensator). At the other counts d
+is u', because the phase current band holds there in the tests that run
+with spread phase resistances (three to eight phases), and the shorter
+delay is kept.
 
-For example, at N = 4 with paired clear and strobes u = 1001, 1000,
-1003, 998, the duty register holds 1001 (the first strobe goes out
+For example, when switching starts at N = 4 in LINEAR with strobes
+u = 1001, 1000, 1003, 998 in consecutive slots, the canceller reseeds on
+the first strobe and its corrections for the next three are still 0, so
+u' = u. The duty register holds 1001 (the first strobe goes out
 unaveraged), then 1001 ((1001 + 1000 + 1) >> 1), 1002 and 1001.
 
 Duty latch, dither and clamp
