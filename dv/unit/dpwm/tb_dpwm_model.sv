@@ -411,7 +411,8 @@ module tb_dpwm_model
 
       // Mean of the credits when a fast mode ends
       if (mode == MODE_LINEAR && previous_mode != MODE_LINEAR) begin
-        int total = 0;
+        int total;
+        total = 0;
         foreach (credit[k]) total += credit[k];
         removal_clock.push_back(now + RemoveDelay);
         removal_mean.push_back((total * Reciprocal[int'(active_count)%(NumPhases+1)] + 16384) >>> 15);
