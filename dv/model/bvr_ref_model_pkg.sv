@@ -1037,7 +1037,7 @@ package bvr_ref_model_pkg;
   } cancel_action_e;
 
   function automatic bit cancel_count(int active);
-    return active inside {3, 5, 6, 7};
+    return active >= 2;
   endfunction
 
   class canceller_model;

@@ -2667,10 +2667,18 @@ module tb_model;
     expect_equal("frozen strobe corrected", seen, 99);
     for (int i = 0; i < 8; i++) expect_equal("frozen estimate", model.estimate[i], held[i]);
 
-    // Bypass at four phases and while not switching, estimates held
+    // Engaged from two phases on
+    for (int active = 2; active <= 8; active++) begin
+      cancel_preset(model, 147, 5);
+      model.previous_active = active;
+      seen = cancel_strobe(model, 1, 100, active);
+      expect_equal($sformatf("engaged at N = %0d", active), model.correction, 1);
+    end
+
+    // Bypass at one phase and while not switching, estimates held
     cancel_preset(model, 147, 5);
-    seen = cancel_strobe(model, 1, 100, 4);
-    expect_equal("bypass at N = 4", seen, 100);
+    seen = cancel_strobe(model, 1, 100, 1);
+    expect_equal("bypass at N = 1", seen, 100);
     expect_equal("bypass action", int'(model.action), int'(CANCEL_BYPASS));
     expect_equal("estimate held in bypass", model.estimate[1], 25600 + 147);
     expect_equal("bypass clears seeded", model.seeded, 0);
@@ -2808,14 +2816,17 @@ module tb_model;
     end
     expect_equal("random averages", model.averages, 20000);
 
-    // Behind the canceller at four phases, which passes u
+    // Behind the canceller at four phases, strobes in consecutive slots from switch-on
     model.reset();
     canceller = new();
     foreach (PairExample[i]) begin
       for (int clock = 0; clock < 64; clock++) begin
-        canceller.tick(1'b1, 4, 1'b1, clock * 8, clock == 63, PairExample[i]);
+        canceller.tick(1'b1, 4, 1'b1, i * 64 + clock, clock == 63, PairExample[i]);
         model.tick(1'b1, 4, 1'b1, clock == 63, canceller.u_out);
       end
+      expect_equal($sformatf("canceller action, strobe %0d", i), int'(canceller.action),
+                   i == 0 ? int'(CANCEL_RESEED) : int'(CANCEL_CORRECTED));
+      expect_equal($sformatf("canceller correction, strobe %0d", i), canceller.correction, 0);
       expect_equal($sformatf("canceller and average, strobe %0d", i), model.duty, PairExampleDuty[i]);
     end
   endtask

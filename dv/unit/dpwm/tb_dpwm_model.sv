@@ -123,7 +123,7 @@ module tb_dpwm_model
   endfunction
 
   function automatic bit canceller_count(int count);
-    return count == 3 || count == 5 || count == 6 || count == 7;
+    return count >= 2;
   endfunction
 
   // u' of a strobe of u in this clock, with the state update of the specification

@@ -848,13 +848,13 @@ task automatic test_ripple_reseed();
   active_count = phase_count_t'(5);
   check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 6 and back");
 
-  // Out through a bypassed count and back
+  // Out through the bypassed count and back
   learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
   wait_clocks(30);
-  active_count = phase_count_t'(4);
+  active_count = phase_count_t'(1);
   wait_clocks(1);
   active_count = phase_count_t'(5);
-  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 4 and back");
+  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 1 and back");
 
   // Count change in the strobe clock itself
   active_count = phase_count_t'(7);
@@ -1028,22 +1028,26 @@ endtask
 
 // One, two and eight phases see u exactly, four phases the pair average of u
 task automatic test_ripple_bypass();
-  int counts[4] = '{1, 2, 4, 8};
-  foreach (counts[index]) begin
-    int previous = -1;
-    start_canceller(counts[index]);
-    for (int strobe = 0; strobe < 8 * 40; strobe++) begin
-      int slot = strobe % 8;
-      int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
-      int expected = value;
-      if (counts[index] == 4 && previous >= 0) expected = (value + previous + 1) >> 1;
-      previous = value;
-      strobe_slot(slot, value);
-      if (last_seen() != expected) begin
-        fail($sformatf("N=%0d: u' %0d, expected %0d from u %0d", counts[index], last_seen(),
-                       expected, value));
-      end
+  int engaged[3] = '{2, 4, 8};
+
+  // One phase takes u as it comes
+  start_canceller(1);
+  for (int strobe = 0; strobe < 8 * 40; strobe++) begin
+    int slot = strobe % 8;
+    int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
+    strobe_slot(slot, value);
+    if (last_seen() != value) begin
+      fail($sformatf("N=1: u' %0d, expected %0d", last_seen(), value));
     end
+  end
+
+  // Two, four and eight phases learn the example like three
+  foreach (engaged[index]) begin
+    start_canceller(engaged[index]);
+    strobe_slot(0, example_pattern[0]);
+    play_pattern(example_pattern, 1, 8 * 130);
+    play_pattern(example_pattern, 1, 16);
+    check_flat(16, example_corrected, $sformatf("example at N=%0d", engaged[index]));
   end
 endtask
 
