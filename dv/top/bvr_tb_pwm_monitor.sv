@@ -150,15 +150,16 @@ module bvr_tb_pwm_monitor
                 flag($sformatf("phase %0d: off time %0d < %0d clocks", k, low_clocks[k], toff_min));
             end
             high_clocks[k]  = 0;
-            pulse_exempt[k] = 1'b0;
+            pulse_exempt[k] = fast;
           end
           high_clocks[k]++;
-          if (fast) pulse_exempt[k] = 1'b1;
+          // A STEP that crosses a LINEAR pulse leaves its on-time guard in force
+          if (release_recent) pulse_exempt[k] = 1'b1;
         end else begin
           if (pwm_q[k]) begin
             // Falling edge, judge the pulse
             pulses++;
-            if (fast) pulse_exempt[k] = 1'b1;
+            if (release_recent) pulse_exempt[k] = 1'b1;
             if (!pulse_exempt[k]) begin
               if (high_clocks[k] < min_pulse) min_pulse = high_clocks[k];
               if (high_clocks[k] < ton_min)
