@@ -103,6 +103,7 @@ module tb_dpwm;
       "fault": test_fault();
       "fast_modes": test_fast_modes();
       "step_guard": test_step_guard();
+      "step_guard_example": test_step_guard_example();
       "credit_example": test_credit_example();
       "switching": test_switching();
       "reset": test_reset();
