@@ -324,23 +324,25 @@ nothing else below changes it. Clock t clears every phase when
 ``switching_i`` is low, ``fault_i`` is high or N(t) differs from N(t - 1),
 and clears phase k also when k >= N(t).
 
-Counting. w_k is set after every clock whose mode is STEP or RELEASE and
-cleared after a clock in LINEAR that is a sampling point of phase k. It is
-unchanged otherwise. Phase k counts in clock t when the mode of clock t is
-STEP or RELEASE or w_k is set in clock t. So counting runs from the first
-clock of a fast mode through the phase's first sampling point in LINEAR
-after it, which takes in a late rise and a pulse that keeps its on-time
-guard after the mode. For a counted clock t that does not clear phase k,
-h_k changes by P - W in clock t + 1, where P is 1 if phase k's pin is high
-in clock t + 1 and W is 1 if in clock t phase k drives its present cycle
-(its sampling point saw it active with ``switching_i`` high and
-``fault_i`` low, and no stop or fault came since) and p_k < n. A cycle
-that STEP began in a phase that was not driving gives W = 0.
+Counting. Phase k *drives* its present cycle when the sampling point of
+that cycle saw it active with ``switching_i`` high and ``fault_i`` low and
+no stop or fault came since. A cycle that STEP began in a phase that was
+not driving is not driven, so a phase that joins during STEP counts
+nothing until its first driven cycle. w_k is set after every clock whose
+mode is STEP or RELEASE and cleared after a clock in LINEAR that is a
+sampling point of phase k. It is unchanged otherwise. Phase k counts in
+clock t when it drives its present cycle in clock t and the mode of clock
+t is STEP or RELEASE or w_k is set in clock t. So counting runs from the
+first clock of a fast mode through the phase's first sampling point in
+LINEAR after it, which takes in a late rise and a pulse that keeps its
+on-time guard after the mode. For a counted clock t that does not clear
+phase k, h_k changes by P - W in clock t + 1, where P is 1 if phase k's
+pin is high in clock t + 1 and W is 1 if p_k < n in clock t.
 
-Repayment. At a sampling point of phase k in clock s whose mode is LINEAR,
-with w_k clear in clock s and the phase driving the next cycle (active,
-``switching_i`` high and ``fault_i`` low in clock s), the repayment of the
-next cycle is a = clamp(h_k, -64, 64), with h_k as it stands at the start
+Repayment. At a sampling point of phase k in clock s, with the mode
+LINEAR in clock s and in the seven clocks before it and the phase driving
+the next cycle (active, ``switching_i`` high and ``fault_i`` low in clock
+s), the repayment of the next cycle is a = clamp(h_k, -64, 64), with h_k as it stands at the start
 of clock s (after clock s - 1). At every other sampling point a = 0. Let
 n_0 be the count that the clamp of Duty latch, dither and clamp gives with
 a = 0 in the same clock. If a clock from s to s + 3 clears phase k, the
@@ -350,23 +352,26 @@ s + 5. The clamp thus decides what a pulse pays, and a pulse cut by the
 clamp leaves the rest for the next one.
 
 Mean removal. In a clock x whose mode is LINEAR and whose previous clock
-was STEP or RELEASE, the sum H of the eight credits after clock x is
-taken, and
+was STEP or RELEASE, the phases that drive their present cycle in clock
+x + 1 form the set D, and the sum H of the eight credits after clock x
+is taken (a phase outside D holds 0). Then
 
 .. code-block:: text
 
-   m = (H * R_N + 16384) >>> 15
+   m = (H * R_M + 16384) >>> 15
 
-with N = N(x) and R_N the reciprocal table of the current balance
-(Current balance, load line and phase management, Balance trims), and
-R_0 = 0. H is formed exactly in 15 bits
-signed and m rounds H / N to nearest. In clock x + 6 every phase below
-N(x) that the clock does not clear changes its credit by -m, together with
-that clock's other changes. A clock from x + 1 to x + 6 that clears every
-phase cancels the removal.
+with M the number of phases in D and R_M the reciprocal table of the
+current balance (Current balance, load line and phase management, Balance
+trims), and R_0 = 0. H is formed exactly in 15 bits signed and m rounds
+H / M to nearest. In clock x + 6 every phase of D that the clock does not
+clear changes its credit by -m, together with that clock's other changes.
+A clock from x + 1 to x + 6 that clears every phase cancels the removal.
 
-A clock can carry a count, a booking and a removal at once, and they add
-before the saturation. No credit is kept through a fault, a stop or a
+A repayment therefore never sees a credit whose mean removal is still
+pending. It may fall in a cycle that a later fast mode overrides, and the
+counting then books back what the pin did not get. A clock can carry a
+count, a booking and a removal at once, and they add before the
+saturation. No credit is kept through a fault, a stop or a
 count change, and a phase outside the active count holds 0. The clamp
 keeps every repaid pulse within ``ton_min`` and L_k - ``toff_min``, so
 the guards and the invariants are unchanged. The dither and the balance
