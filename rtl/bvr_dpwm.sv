@@ -2,7 +2,9 @@
 // A free-running 512-count carrier sets the switching-cycle boundary, and the duty register keeps
 // the latest compensator output after the ripple canceller, or at four phases the mean of the
 // last two. The active count selects each phase's offset from the constant table, and eight
-// channels turn carrier, duty and offset into the tri-state PWM pins.
+// channels turn carrier, duty and offset into the tri-state PWM pins. When a fast mode ends, the
+// mean of the channels' on-time credits is formed in a five-stage pipeline and taken out of every
+// credit, so the channels pay back only their differences.
 module bvr_dpwm
   import bvr_pkg::*;
 (
@@ -28,13 +30,66 @@ module bvr_dpwm
 
   `include "bvr_assert.svh"
 
-count_t carrier_q, carrier_d;
+  localparam int unsigned RecipW = 16;
+  localparam int unsigned PairW = CreditW + 1;
+  localparam int unsigned QuadW = CreditW + 2;
+  localparam int unsigned TotalW = CreditW + 3;
+  localparam int unsigned ProductW = TotalW + RecipW + 1;
+  localparam int unsigned MeanShift = 15;
+  localparam int unsigned RemoveLatency = 6;
+  localparam int unsigned SettleW = 3;
+
+  typedef logic [RecipW-1:0] recip_t;
+  typedef logic signed [PairW-1:0] pair_t;
+  typedef logic signed [QuadW-1:0] quad_t;
+  typedef logic signed [TotalW-1:0] total_t;
+  typedef logic signed [ProductW-1:0] product_t;
+
+  localparam product_t MeanRound = product_t'(1 << (MeanShift - 1));
+  localparam product_t MeanLow = -product_t'(1 << (CreditW - 1));
+  localparam product_t MeanHigh = product_t'((1 << (CreditW - 1)) - 1);
+
+  function automatic recip_t reciprocal(phase_count_t count);
+    case (count)
+      4'd1: return recip_t'(32768);
+      4'd2: return recip_t'(16384);
+      4'd3: return recip_t'(10923);
+      4'd4: return recip_t'(8192);
+      4'd5: return recip_t'(6554);
+      4'd6: return recip_t'(5461);
+      4'd7: return recip_t'(4681);
+      4'd8: return recip_t'(4096);
+      default: return '0;
+    endcase
+  endfunction
+
+  count_t carrier_q, carrier_d;
   logic cycle_start_q, cycle_start_d;
   duty_t corrected_duty;
   duty_t duty_q, duty_d;
   offset_row_t offset_target;
   phase_mask_t active_mask;
   phase_mask_t populated_mask;
+
+  // Credit mean
+  credit_t [NumPhases-1:0] credit;
+  phase_mask_t driving;
+  phase_mask_t [RemoveLatency-1:1] member_q;
+  phase_count_t member_count_q;
+  recip_t recip_q;
+  phase_count_t count_q;
+  fast_mode_e mode_q;
+  logic count_changed;
+  logic [SettleW-1:0] linear_run_q;
+  logic repay_allowed;
+  logic credit_clear_all;
+  logic [RemoveLatency-1:0] remove_q;
+  pair_t [NumPhases/2-1:0] pair_q;
+  quad_t [NumPhases/4-1:0] quad_q;
+  total_t total_q;
+  product_t product_q;
+  product_t mean_rounded;
+  credit_t mean_q;
 
   // Master carrier
   assign carrier_d = carrier_q + count_t'(1);
@@ -70,6 +125,58 @@ count_t carrier_q, carrier_d;
     end
   end
 
+  // Credit mean, from the credits after the first LINEAR clock
+  assign count_changed = active_count_i != count_q;
+  assign credit_clear_all = !switching_i || fault_i || count_changed;
+  assign mean_rounded = (product_q + MeanRound) >>> MeanShift;
+
+  // Repayment waits until the last return to LINEAR has had its mean taken out
+  assign repay_allowed = mode_i == MODE_LINEAR && linear_run_q == '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+      mode_q <= MODE_LINEAR;
+      linear_run_q <= '1;
+      remove_q <= '0;
+      member_q <= '0;
+      member_count_q <= '0;
+      recip_q <= '0;
+      pair_q <= '0;
+      quad_q <= '0;
+      total_q <= '0;
+      product_q <= '0;
+      mean_q <= '0;
+    end else begin
+      count_q <= active_count_i;
+      mode_q <= mode_i;
+      if (mode_i != MODE_LINEAR) begin
+        linear_run_q <= '0;
+      end else if (linear_run_q != '1) begin
+        linear_run_q <= linear_run_q + 1'b1;
+      end
+      remove_q[0] <= mode_i == MODE_LINEAR && mode_q != MODE_LINEAR;
+      for (int unsigned stage = 1; stage < RemoveLatency; stage++) begin
+        remove_q[stage] <= remove_q[stage-1] && !credit_clear_all;
+      end
+      member_q[1] <= driving;
+      for (int unsigned stage = 2; stage < RemoveLatency; stage++) begin
+        member_q[stage] <= member_q[stage-1];
+      end
+      member_count_q <= phase_count_t'($countones(member_q[1]));
+      recip_q <= reciprocal(member_count_q);
+      for (int unsigned pair = 0; pair < NumPhases / 2; pair++) begin
+        pair_q[pair] <= pair_t'(credit[2*pair]) + pair_t'(credit[2*pair+1]);
+      end
+      for (int unsigned quad = 0; quad < NumPhases / 4; quad++) begin
+        quad_q[quad] <= quad_t'(pair_q[2*quad]) + quad_t'(pair_q[2*quad+1]);
+      end
+      total_q <= total_t'(quad_q[0]) + total_t'(quad_q[1]);
+      product_q <= product_t'(total_q) * product_t'({1'b0, recip_q});
+      mean_q <= credit_t'(mean_rounded);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carrier_q <= '0;
@@ -99,10 +206,17 @@ count_t carrier_q, carrier_d;
         .mode_i       (mode_i),
         .switching_i  (switching_i),
         .fault_i      (fault_i),
-        .hold_low_i   (hold_low_i),
-        .pwm_o        (pwm_o[k]),
-        .pwm_oe_o     (pwm_oe_o[k]),
-        .phase_start_o(phase_start_o[k])
+        .hold_low_i     (hold_low_i),
+        .count_changed_i(count_changed),
+        .credit_remove_i(remove_q[RemoveLatency-1] && member_q[RemoveLatency-1][k] &&
+                         !credit_clear_all),
+        .credit_mean_i  (mean_q),
+        .repay_allowed_i(repay_allowed),
+        .pwm_o          (pwm_o[k]),
+        .pwm_oe_o       (pwm_oe_o[k]),
+        .phase_start_o  (phase_start_o[k]),
+        .credit_o       (credit[k]),
+        .driving_o      (driving[k])
     );
   end
 
@@ -113,6 +227,8 @@ count_t carrier_q, carrier_d;
   `BVR_ASSERT(a_active_in_range, active_count_i <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_populated_in_range, cfg_i.populated <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_pwm_within_oe, (pwm_o & ~pwm_oe_o) == '0)
+  `BVR_ASSERT(a_mean_in_range,
+              remove_q[RemoveLatency-2] |-> mean_rounded >= MeanLow && mean_rounded <= MeanHigh)
   `BVR_ASSERT_KNOWN(a_cycle_start_known, cycle_start_o)
   `BVR_ASSERT_KNOWN(a_phase_start_known, phase_start_o)
   `BVR_ASSERT_KNOWN(a_mode_known, mode_i)

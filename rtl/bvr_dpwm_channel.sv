@@ -3,6 +3,8 @@
 // through one transition cycle of 512 + delta counts. The on-count of each cycle is computed in
 // a four-stage pipeline that starts four clocks ahead of the cycle start, and the pin follows
 // p < n under the minimum on and off time guards, behind the fault, stop and fast-mode overrides.
+// While a fast mode drives the pin, the channel counts its pin against its LINEAR wish in an
+// on-time credit, and pays the credit back through the on-counts of its later LINEAR pulses.
 module bvr_dpwm_channel
   import bvr_pkg::*;
 (
@@ -23,9 +25,15 @@ module bvr_dpwm_channel
     input  logic       switching_i,
     input  logic       fault_i,
     input  logic       hold_low_i,
+    input  logic       count_changed_i,
+    input  logic       credit_remove_i,
+    input  credit_t    credit_mean_i,
+    input  logic       repay_allowed_i,
     output logic       pwm_o,
     output logic       pwm_oe_o,
-    output logic       phase_start_o
+    output logic       phase_start_o,
+    output credit_t    credit_o,
+    output logic       driving_o
 );
 
   `include "bvr_assert.svh"
@@ -36,12 +44,17 @@ module bvr_dpwm_channel
 
   typedef logic [LengthW-1:0] length_t;
   typedef logic signed [DutyW+1:0] level_sum_t;
+  typedef logic signed [LengthW:0] adjusted_t;
+  typedef logic signed [CreditW+1:0] credit_sum_t;
 
   localparam length_t NominalLength = length_t'(CarrierCounts);
   localparam length_t NominalLast = length_t'(CarrierCounts - 1);
   localparam length_t NominalDecide = length_t'(CarrierCounts - LeadClocks);
   localparam count_t GuardSaturated = '1;
   localparam level_sum_t LevelMax = level_sum_t'((1 << DutyW) - 1);
+  localparam credit_t RepayMax = credit_t'(CreditRepayMax);
+  localparam credit_sum_t CreditHigh = credit_sum_t'((1 << (CreditW - 1)) - 1);
+  localparam credit_sum_t CreditLow = -credit_sum_t'(1 << (CreditW - 1));
 
   // Phase counter
   count_t track_position;
@@ -76,6 +89,10 @@ module bvr_dpwm_channel
   length_t last_next_q, last_next_d;
   length_t decide_next_q, decide_next_d;
   length_t on_count_q, on_count_d;
+  length_t linear_count_q, linear_count_d;
+  length_t linear_clamped;
+  length_t repaid_clamped;
+  adjusted_t count_adjusted_q, count_adjusted_d;
 
   // Pin
   logic in_service_q, in_service_d;
@@ -91,6 +108,20 @@ module bvr_dpwm_channel
   logic rise_ok;
   logic step_override;
   logic release_override;
+
+  // On-time credit
+  logic fast_mode;
+  logic credit_clear;
+  logic counting_q, counting_d;
+  logic driving_q, driving_d;
+  logic wish_high_q;
+  logic count_live_q;
+  logic repay_live_q, repay_live_d;
+  credit_t repay_q, repay_d;
+  adjusted_t booking_q, booking_d;
+  logic signed [1:0] count_step;
+  credit_sum_t credit_sum;
+  credit_t credit_q, credit_d;
 
   assign run = switching_i && !fault_i;
 
@@ -144,8 +175,19 @@ module bvr_dpwm_channel
     offset_next_d = offset_next_q;
     delta_d = delta_q;
     level_d = level_q;
+    repay_live_d = repay_live_q;
+    repay_d = repay_q;
     if (decide_point) begin
       serve_next_d = active_i && run;
+      repay_live_d = repay_allowed_i;
+      // The repayment is kept with the sign that it adds to the count
+      if (credit_q > RepayMax) begin
+        repay_d = -RepayMax;
+      end else if (credit_q < -RepayMax) begin
+        repay_d = RepayMax;
+      end else begin
+        repay_d = -credit_q;
+      end
       offset_next_d = offset_i;
       delta_d = offset_i - end_offset_now;
       if (level_sum < 0) begin
@@ -159,6 +201,9 @@ module bvr_dpwm_channel
     if (!run) begin
       serve_next_d = 1'b0;
     end
+    if (credit_clear) begin
+      repay_live_d = 1'b0;
+    end
   end
 
   // Dither and length stage
@@ -168,6 +213,8 @@ module bvr_dpwm_channel
     end
     dither_add = dither_en_i && (level_q[DutyFracW-1:0] > dither_threshold);
     count_raw_d = length_t'(level_q[DutyW-1:DutyFracW]) + length_t'(dither_add);
+    count_adjusted_d = adjusted_t'({1'b0, level_q[DutyW-1:DutyFracW]}) + adjusted_t'(repay_q) +
+        adjusted_t'({1'b0, dither_add});
     length_next_d = NominalLength + {delta_q[CarrierW-1], delta_q};
   end
 
@@ -181,19 +228,34 @@ module bvr_dpwm_channel
     decide_next_d = length_next_q - length_t'(LeadClocks);
   end
 
-  // Clamp stage, loaded into the on-count at the cycle start
+  // Clamp stage, loaded into the on-count at the cycle start. The count without the repayment is
+  // kept beside it, so the credit books exactly what the clamp let through.
   always_comb begin
+    if (count_raw_q == '0) begin
+      linear_clamped = '0;
+    end else if (count_raw_q < length_t'(ton_min_i)) begin
+      linear_clamped = length_t'(ton_min_i);
+    end else if (count_raw_q > limit_q) begin
+      linear_clamped = limit_q;
+    end else begin
+      linear_clamped = count_raw_q;
+    end
+
+    if (count_adjusted_q <= 0) begin
+      repaid_clamped = '0;
+    end else if (count_adjusted_q < adjusted_t'({1'b0, ton_min_i})) begin
+      repaid_clamped = length_t'(ton_min_i);
+    end else if (count_adjusted_q > adjusted_t'({1'b0, limit_q})) begin
+      repaid_clamped = limit_q;
+    end else begin
+      repaid_clamped = length_t'(count_adjusted_q);
+    end
+
     on_count_d = on_count_q;
+    linear_count_d = linear_count_q;
     if (cycle_end) begin
-      if (count_raw_q == '0) begin
-        on_count_d = '0;
-      end else if (count_raw_q < length_t'(ton_min_i)) begin
-        on_count_d = length_t'(ton_min_i);
-      end else if (count_raw_q > limit_q) begin
-        on_count_d = limit_q;
-      end else begin
-        on_count_d = count_raw_q;
-      end
+      linear_count_d = linear_clamped;
+      on_count_d = repay_live_q && !credit_clear ? repaid_clamped : linear_clamped;
     end
   end
 
@@ -285,6 +347,82 @@ module bvr_dpwm_channel
     end
   end
 
+  // On-time credit
+  assign fast_mode = mode_i == MODE_STEP || mode_i == MODE_RELEASE;
+  assign credit_clear = !run || count_changed_i || !active_i;
+
+  always_comb begin
+    counting_d = counting_q;
+    if (fast_mode) begin
+      counting_d = 1'b1;
+    end else if (decide_point) begin
+      counting_d = 1'b0;
+    end
+  end
+
+  always_comb begin
+    driving_d = driving_q;
+    if (!run) begin
+      driving_d = 1'b0;
+    end else if (cycle_end) begin
+      driving_d = serve_next_q;
+    end
+  end
+
+  assign booking_d = cycle_begin && !credit_clear ?
+      adjusted_t'({1'b0, on_count_q}) - adjusted_t'({1'b0, linear_count_q}) : '0;
+
+  // The pin of this clock is counted against the wish of the last one, both from flops
+  always_comb begin
+    count_step = '0;
+    if (count_live_q && pwm_q && !wish_high_q) begin
+      count_step = 2'sd1;
+    end else if (count_live_q && !pwm_q && wish_high_q) begin
+      count_step = -2'sd1;
+    end
+  end
+
+  assign credit_sum = credit_sum_t'(credit_q) + credit_sum_t'(booking_q) +
+      credit_sum_t'(count_step) - (credit_remove_i ? credit_sum_t'(credit_mean_i) : '0);
+
+  always_comb begin
+    if (credit_clear) begin
+      credit_d = '0;
+    end else if (credit_sum > CreditHigh) begin
+      credit_d = credit_t'(CreditHigh);
+    end else if (credit_sum < CreditLow) begin
+      credit_d = credit_t'(CreditLow);
+    end else begin
+      credit_d = credit_t'(credit_sum);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counting_q <= 1'b0;
+      driving_q <= 1'b0;
+      wish_high_q <= 1'b0;
+      count_live_q <= 1'b0;
+      repay_live_q <= 1'b0;
+      repay_q <= '0;
+      count_adjusted_q <= '0;
+      linear_count_q <= '0;
+      booking_q <= '0;
+      credit_q <= '0;
+    end else begin
+      counting_q <= counting_d;
+      driving_q <= driving_d;
+      wish_high_q <= driving_q && want_high;
+      count_live_q <= (fast_mode || counting_q) && driving_q && !credit_clear;
+      repay_live_q <= repay_live_d;
+      repay_q <= repay_d;
+      count_adjusted_q <= count_adjusted_d;
+      linear_count_q <= linear_count_d;
+      booking_q <= booking_d;
+      credit_q <= credit_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       position_q <= '0;
@@ -338,6 +476,8 @@ module bvr_dpwm_channel
   assign pwm_o = pwm_q;
   assign pwm_oe_o = oe_q;
   assign phase_start_o = phase_start_q;
+  assign credit_o = credit_q;
+  assign driving_o = driving_q;
 
 `ifndef SYNTHESIS
   // Pulse and gap monitors for the guard assertions. A pulse is checked only when both of its
@@ -389,6 +529,12 @@ module bvr_dpwm_channel
               (fall_now && linear_now && high_clean_q) |-> (high_run_q >= length_t'(ton_min_i)))
   `BVR_ASSERT(a_min_off_time,
               (rise_now && linear_now && low_clean_q) |-> (low_run_q >= length_t'(toff_min_i)))
+  `BVR_ASSERT(a_repay_bounded, repay_q >= -RepayMax && repay_q <= RepayMax)
+  `BVR_ASSERT(a_booking_sign, cycle_begin && !credit_clear |=>
+              ($past(repay_q) >= 0 || booking_q <= 0) && ($past(repay_q) <= 0 || booking_q >= 0))
+  `BVR_ASSERT(a_credit_cleared, credit_clear |=> credit_q == '0)
+  `BVR_ASSERT(a_credit_quiet, !credit_clear && !count_live_q && booking_q == '0 && !credit_remove_i
+              |=> credit_q == $past(credit_q))
   `BVR_ASSERT(a_no_rise_in_fault, $past(fault_i) |-> !(pwm_o && !$past(pwm_o)))
   `BVR_ASSERT(a_pwm_needs_oe, pwm_o |-> pwm_oe_o)
   `BVR_ASSERT_KNOWN(a_oe_known, pwm_oe_o)

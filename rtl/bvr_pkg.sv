@@ -64,6 +64,8 @@ package bvr_pkg;
   localparam int unsigned CompLatency = 9;
   localparam int unsigned HandbackShift = 2;
   localparam int unsigned GainShiftW = 2;
+  localparam int unsigned CreditW = 12;
+  localparam int unsigned CreditRepayMax = 64;
 
   typedef logic signed [ErrW-1:0] err_t;
   typedef logic signed [DecW-1:0] dec_t;
@@ -87,6 +89,7 @@ package bvr_pkg;
   typedef logic [AvpW-1:0] avp_t;
   typedef logic signed [AccW-1:0] acc_t;
   typedef logic [I2cAddrW-1:0] i2c_addr_t;
+  typedef logic signed [CreditW-1:0] credit_t;
 
   typedef logic [DebounceW-1:0] debounce_t;
   typedef logic [ErrLevelW-1:0] err_level_t;

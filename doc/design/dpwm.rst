@@ -192,9 +192,9 @@ cycle that is ending.
      - ``level_q``, ``serve_next_q``, ``offset_next_q``, ``delta_q``
    * - T - 3
      - L - 3
-     - Dither compare against bitrev4(c) and add to v >> 4, next length
-       512 + delta
-     - ``count_raw_q``, ``length_next_q``
+     - Dither compare against bitrev4(c) and add to v >> 4, the same plus
+       the repayment, next length 512 + delta
+     - ``count_raw_q``, ``count_adjusted_q``, ``length_next_q``
    * - T - 2
      - L - 2
      - limit = length - ``toff_min`` (0 if negative), next cycle's last
@@ -202,8 +202,9 @@ cycle that is ending.
      - ``limit_q``, ``last_next_q``, ``decide_next_q``
    * - T - 1
      - L - 1
-     - Clamp into {0} or [``ton_min``, limit], cycle end
-     - ``on_count_q``, counter, ``in_service_q``
+     - Both counts clamped into {0} or [``ton_min``, limit] side by side,
+       cycle end
+     - ``on_count_q``, ``linear_count_q``, counter, ``in_service_q``
    * - T
      - 0
      - Pin decision p_k < n, dither count c steps
@@ -241,6 +242,47 @@ a cycle end from the sampling-point decision or at once by STEP for a
 populated phase, and it is cleared at once by a fault or a stop. A cleared
 phase therefore restarts only at a cycle start whose sampling point saw
 ``switching_i`` high and ``fault_i`` low.
+
+On-time credit
+^^^^^^^^^^^^^^
+
+Each channel keeps its credit in ``credit_q`` (12 bits signed) and the
+counting flag w in ``counting_q``. The count compares two flops, the pin
+``pwm_q`` and ``wish_high_q``, which holds ``driving_q`` and p < n of the
+clock before, so the credit adder never sits behind the pin decision.
+``driving_q`` is ``in_service_q`` without the STEP override. It is loaded
+from ``serve_next_q`` at the cycle end and cleared by a stop or fault, and
+only a driving phase counts. A phase that is not driving always holds a
+credit of 0, because it stops driving only through a clear.
+
+The repayment is taken at the sampling point when ``repay_allowed_i`` is
+high, which ``bvr_dpwm`` raises from a 3-bit count of LINEAR clocks once
+the mode has been LINEAR for the present clock and the seven before. We
+store it in ``repay_q``
+already negated and clamped to plus or minus 64, so the dither stage can
+form ``count_adjusted_q`` = (v >> 4) + ``repay_q`` + dither in one adder
+with the dither bit as a carry, next to ``count_raw_q``. The clamp stage
+clamps both counts in parallel. ``on_count_q`` takes the adjusted one only
+while ``repay_live_q`` is set, which a clear drops. In the cycle-start
+clock ``booking_q`` takes ``on_count_q - linear_count_q``, so what the
+credit books is exactly what the pin got, clamp included.
+
+The credit adder sums four registered terms (the credit, the booking, the
+count of plus or minus 1 and the removal) in 14 bits and saturates the
+result. That is a carry-save level in front of a 14-bit add, shorter than
+the 32-bit add of the budget.
+
+``bvr_dpwm`` forms the mean. It registers the mode, to find the return to
+LINEAR, and the active count, to find a count change. The clock x of a
+return to LINEAR sets ``remove_q[0]``. In clock x + 1 the credits enter a
+pipeline of four pair adds, two quad adds, the total, the product with
+R_M and the rounding shift, one per clock, and the channels' driving flags
+enter ``member_q``, whose count selects R_M two clocks later. So
+``mean_q``, ``remove_q[5]`` and ``member_q[5]`` meet the channels in clock
+x + 6. A stop, a fault or a count change in any of those
+clocks drops the valid bit. The product of the 15-bit signed total and
+the 16-bit unsigned R_N fits the 16 by 16 multiply of the budget. Exits can follow each other closer
+than six clocks, and each one then runs through the pipeline on its own.
 
 Transition cycle example
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -313,6 +355,17 @@ Assertions
        saturation
    * - ``a_bypass_exact``
      - A strobe that is not corrected passes u unchanged
+   * - ``a_repay_bounded``
+     - The repayment of a cycle is within plus or minus 64
+   * - ``a_booking_sign``
+     - A cycle that repays a positive credit books no more on-time, and
+       one that repays a negative credit books no less
+   * - ``a_credit_cleared``
+     - The credit is 0 after a clock that clears it
+   * - ``a_credit_quiet``
+     - Outside counting, booking and removal the credit holds
+   * - ``a_mean_in_range``
+     - The rounded mean fits the credit's 12 bits
 
 Verification
 ^^^^^^^^^^^^
