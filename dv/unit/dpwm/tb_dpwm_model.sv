@@ -31,6 +31,7 @@ module tb_dpwm_model
   localparam int RepayMax = 64;
   localparam int BookDelay = 5;
   localparam int RemoveDelay = 6;
+  localparam int RepayWait = 7;
   localparam int Reciprocal[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
 
   typedef enum int {
@@ -68,8 +69,9 @@ module tb_dpwm_model
   int booking_base[NumPhases];
   int removal_clock[$];
   int removal_mean[$];
-  int removal_count[$];
+  bit removal_set[$][NumPhases];
   fast_mode_e previous_mode;
+  int linear_clocks;
   int repaid;
   int removals;
 
@@ -174,9 +176,10 @@ module tb_dpwm_model
       previous_output = 0;
       paired = 0;
       previous_mode = MODE_LINEAR;
+      linear_clocks = RepayWait;
       removal_clock.delete();
       removal_mean.delete();
-      removal_count.delete();
+      removal_set.delete();
       duty_register <= '0;
       for (int k = 0; k < NumPhases; k++) begin
         pin[k] = PIN_TRI;
@@ -210,7 +213,7 @@ module tb_dpwm_model
       bit engaged;
       bit pair_engaged;
       bit clear_all;
-      int removal;
+      bit removal;
       carrier = now % Period;
       run = switching && !fault;
 
@@ -219,13 +222,10 @@ module tb_dpwm_model
       if (clear_all) begin
         removal_clock.delete();
         removal_mean.delete();
-        removal_count.delete();
+        removal_set.delete();
       end
-      removal = 0;
-      if (removal_clock.size() > 0 && removal_clock[0] == now) begin
-        removal = removal_count[0];
-        removals++;
-      end
+      removal = removal_clock.size() > 0 && removal_clock[0] == now;
+      if (removal) removals++;
 
       // Ripple canceller and pair average, ahead of the duty register
       engaged = switching && canceller_count(int'(active_count));
@@ -286,7 +286,7 @@ module tb_dpwm_model
         end
         held = (pin[k] == PIN_TRI) ? Period : now - level_since[k] + 1;
         want = position < on_count[k];
-        wish = driving[k] && want;
+        wish = want;
         clears = clear_all || !active;
         credit_before = credit[k];
 
@@ -333,11 +333,11 @@ module tb_dpwm_model
           change += booking_change[k];
           booking[k] = 0;
         end
-        if (k < removal) change -= removal_mean[0];
+        if (removal && removal_set[0][k]) change -= removal_mean[0];
         if (clears) credit[k] = 0;
         else if (change != 0) credit[k] = sat_credit(credit[k] + change);
         count_change[k] = 0;
-        if (!clears && (mode != MODE_LINEAR || counting[k]))
+        if (!clears && driving[k] && (mode != MODE_LINEAR || counting[k]))
           count_change[k] = int'(next == PIN_HIGH) - int'(wish);
 
         // Counter leaves tracking when the phase commits or is forced on by STEP
@@ -359,7 +359,7 @@ module tb_dpwm_model
           if (level < 0) level = 0;
           if (level > 8191) level = 8191;
           repayment = 0;
-          if (mode == MODE_LINEAR && !counting[k] && active && run) begin
+          if (mode == MODE_LINEAR && linear_clocks >= RepayWait && active && run) begin
             repayment = credit_before;
             if (repayment > RepayMax) repayment = RepayMax;
             if (repayment < -RepayMax) repayment = -RepayMax;
@@ -403,21 +403,28 @@ module tb_dpwm_model
         oe[k] <= next != PIN_TRI;
       end
 
-      if (removal_clock.size() > 0 && removal_clock[0] == now) begin
+      if (removal) begin
         void'(removal_clock.pop_front());
         void'(removal_mean.pop_front());
-        void'(removal_count.pop_front());
+        void'(removal_set.pop_front());
       end
 
-      // Mean of the credits when a fast mode ends
+      // Mean of the credits when a fast mode ends, over the phases that drive in the next clock
       if (mode == MODE_LINEAR && previous_mode != MODE_LINEAR) begin
         int total;
+        int members;
         total = 0;
-        foreach (credit[k]) total += credit[k];
+        members = 0;
+        foreach (credit[k]) begin
+          total += credit[k];
+          members += int'(driving[k]);
+        end
         removal_clock.push_back(now + RemoveDelay);
-        removal_mean.push_back((total * Reciprocal[int'(active_count)%(NumPhases+1)] + 16384) >>> 15);
-        removal_count.push_back(int'(active_count));
+        removal_mean.push_back((total * Reciprocal[members] + 16384) >>> 15);
+        removal_set.push_back(driving);
       end
+      linear_clocks = (mode == MODE_LINEAR) ? linear_clocks + 1 : 0;
+      if (linear_clocks > RepayWait) linear_clocks = RepayWait;
       previous_mode = mode;
 
       duty_held = duty_t'(latest);

@@ -424,10 +424,8 @@ task automatic test_fast_modes();
     fail($sformatf("late count: pins %b at STEP exit, expected phases 0 and 7 high", pwm));
   end
   wait_clock(master + 3 * Period);
-  // Phase 7 stayed high to p = 100 after the exit without driving its cycle. With the
-  // mean of 4 removed it holds a credit of 4 + 16 - 4 and repays it here.
   for (int k = 4; k < NumPhases; k++) begin
-    check_cycle(k, master + Period + spec_offset(NumPhases, k), k == 7 ? 84 : 100, "late count");
+    check_cycle(k, master + Period + spec_offset(NumPhases, k), 100, "late count");
   end
 
   // STEP ending just before a cycle start: the rise waits for toff_min
@@ -616,13 +614,13 @@ task automatic test_credit_example();
   int release_end;
   int widths[2][4][NumPhases];
 
-  // From the first cycle sampled in LINEAR, which repays nothing, at ton_min 8 and 30
+  // From the first cycle sampled seven LINEAR clocks after the RELEASE, at ton_min 8 and 30
   for (int setting = 0; setting < 2; setting++) begin
     for (int k = 0; k < NumPhases; k++) begin
       bit lost = k >= 2 && k <= 5;
-      widths[setting][0][k] = 50;
-      widths[setting][1][k] = lost ? 75 : (setting == 0 ? 25 : 30);
-      widths[setting][2][k] = (setting == 0 || lost) ? 50 : 45;
+      widths[setting][0][k] = lost ? 75 : (setting == 0 ? 25 : 30);
+      widths[setting][1][k] = (setting == 0 || lost) ? 50 : 45;
+      widths[setting][2][k] = 50;
       widths[setting][3][k] = 50;
     end
   end
@@ -641,7 +639,7 @@ task automatic test_credit_example();
 
     for (int k = 0; k < NumPhases; k++) begin
       int first = master + spec_offset(NumPhases, k);
-      while (first - Lead < release_end) first += Period;
+      while (first - Lead < release_end + 7) first += Period;
       for (int cycle = 0; cycle < 4; cycle++) begin
         check_cycle(k, first + cycle * Period, widths[setting][cycle][k],
                     $sformatf("credit ton_min %0d cycle %0d", int'(cfg.ton_min), cycle));
