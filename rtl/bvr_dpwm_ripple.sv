@@ -35,6 +35,8 @@ module bvr_dpwm_ripple
   localparam int unsigned GainShift = 4;
   localparam int unsigned StepW = DutyW + GainShift + 1;
   localparam int unsigned PairSumW = DutyW + 1;
+  localparam int unsigned PairOffsetW = DutyW + 2;
+  localparam phase_count_t CancelCountMin = phase_count_t'(2);
   localparam phase_count_t PairCount = phase_count_t'(4);
 
   typedef logic [SlotW-1:0] slot_t;
@@ -47,6 +49,7 @@ module bvr_dpwm_ripple
   typedef logic signed [CorrectedW-1:0] corrected_t;
   typedef logic signed [StepW-1:0] step_t;
   typedef logic [PairSumW-1:0] pair_sum_t;
+  typedef logic signed [PairOffsetW-1:0] pair_offset_t;
 
   localparam estimate_t EstimateMax = estimate_t'((1 << EstimateW) - (1 << EstimateFracW) + 7);
   localparam estimate_sum_t EstimateSumMax = estimate_sum_t'(Slots * EstimateMax);
@@ -54,6 +57,7 @@ module bvr_dpwm_ripple
   localparam rounded_t CorrectionMin = rounded_t'(-(1 << (CorrectionW - 1)));
   localparam rounded_t CorrectionMax = rounded_t'((1 << (CorrectionW - 1)) - 1);
   localparam corrected_t DutyMax = corrected_t'((1 << DutyW) - 1);
+  localparam pair_sum_t PairCeiling = pair_sum_t'(1 << DutyW);
   localparam estimate_t ShrinkRound = estimate_t'(1 << (GainShift - 1));
   localparam int unsigned LearnStages = 3;
 
@@ -97,15 +101,18 @@ module bvr_dpwm_ripple
   logic pair_engaged;
   logic pair;
   pair_sum_t pair_sum;
+  pair_sum_t plain_sum;
+  pair_sum_t corrected_sum;
+  pair_sum_t floor_sum;
+  pair_sum_t ceiling_sum;
+  pair_offset_t pair_offset_q, pair_offset_d;
   duty_t previous_q, previous_d;
   logic paired_q, paired_d;
 
   // Engagement and slot
   assign unused_carrier = ^carrier_i[CarrierW-SlotW-1:0];
   assign slot = carrier_i[CarrierW-1-:SlotW];
-  assign engaged = switching_i && (active_count_i == phase_count_t'(3) ||
-      active_count_i == phase_count_t'(5) || active_count_i == phase_count_t'(6) ||
-      active_count_i == phase_count_t'(7));
+  assign engaged = switching_i && active_count_i >= CancelCountMin;
   assign count_steady = active_count_i == count_q;
   assign seeded_now = seeded_q && engaged && count_steady;
   assign in_slot = slot == expected_q;
@@ -127,11 +134,30 @@ module bvr_dpwm_ripple
 
   assign canceller_duty = apply ? duty_t'(corrected) : duty_i;
 
-  // Pair average. The canceller is bypassed at four phases, so we add u itself rather than u',
-  // which keeps the add beside the subtract instead of behind it.
+  // Pair average. Adding u' would put a second add behind the subtract, so we add u to the
+  // previous output less the correction, held ready in pair_offset_q, and let the sign of the
+  // subtract pick that sum or the one of a saturated u'.
   assign pair_engaged = switching_i && active_count_i == PairCount && mode_i == MODE_LINEAR;
   assign pair = paired_q && pair_engaged;
-  assign pair_sum = pair_sum_t'(duty_i) + pair_sum_t'(previous_q) + pair_sum_t'(1);
+  assign pair_offset_d = pair_offset_t'(previous_q) - pair_offset_t'(correction_q);
+  assign plain_sum = pair_sum_t'(duty_i) + pair_sum_t'(previous_q) + pair_sum_t'(1);
+  assign corrected_sum = pair_sum_t'(pair_offset_t'(duty_i) + pair_offset_q + pair_offset_t'(1));
+  assign floor_sum = pair_sum_t'(previous_q) + pair_sum_t'(1);
+  assign ceiling_sum = pair_sum_t'(previous_q) + PairCeiling;
+
+  always_comb begin
+    pair_sum = plain_sum;
+    if (apply) begin
+      if (difference < 0) begin
+        pair_sum = floor_sum;
+      end else if (difference > DutyMax) begin
+        pair_sum = ceiling_sum;
+      end else begin
+        pair_sum = corrected_sum;
+      end
+    end
+  end
+
   assign duty_o = pair ? duty_t'(pair_sum >> 1) : canceller_duty;
 
   assign previous_d = duty_valid_i ? canceller_duty : previous_q;
@@ -196,6 +222,7 @@ module bvr_dpwm_ripple
       deviation_q <= '0;
       correction_q <= '0;
       previous_q <= '0;
+      pair_offset_q <= '0;
       paired_q <= 1'b0;
     end else begin
       count_q <= active_count_i;
@@ -213,6 +240,7 @@ module bvr_dpwm_ripple
       deviation_q <= deviation_d;
       correction_q <= correction_d;
       previous_q <= previous_d;
+      pair_offset_q <= pair_offset_d;
       paired_q <= paired_d;
     end
   end
@@ -224,6 +252,7 @@ module bvr_dpwm_ripple
   logic [EstimateSumW+1:0] estimate_total;
   duty_t pair_low;
   duty_t pair_high;
+  pair_sum_t pair_exact;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,8 +271,9 @@ module bvr_dpwm_ripple
     end
   end
 
-  assign pair_low  = duty_i < previous_q ? duty_i : previous_q;
-  assign pair_high = duty_i < previous_q ? previous_q : duty_i;
+  assign pair_low   = canceller_duty < previous_q ? canceller_duty : previous_q;
+  assign pair_high  = canceller_duty < previous_q ? previous_q : canceller_duty;
+  assign pair_exact = pair_sum_t'(canceller_duty) + pair_sum_t'(previous_q) + pair_sum_t'(1);
 `endif
 
   `BVR_ASSERT(a_strobe_spacing, duty_valid_i |-> since_strobe_q >= 8'(StrobeSpacing))
@@ -253,10 +283,13 @@ module bvr_dpwm_ripple
   `BVR_ASSERT(a_corrected_range, duty_valid_i |-> (corrected >= 0 && corrected <= DutyMax))
   `BVR_ASSERT(a_bypass_exact, (duty_valid_i && !apply && !pair) |-> duty_o == duty_i)
   `BVR_ASSERT(a_paired_at_four, paired_q |-> count_q == PairCount)
-  `BVR_ASSERT(a_pair_bypassed, pair |-> !apply && canceller_duty == duty_i)
+  `BVR_ASSERT(a_pair_exact, (duty_valid_i && pair) |-> pair_sum == pair_exact)
+  `BVR_ASSERT(a_one_phase_bypassed,
+              (duty_valid_i && active_count_i < CancelCountMin) |-> duty_o == duty_i)
   `BVR_ASSERT(a_pair_between, (duty_valid_i && pair) |-> duty_o >= pair_low && duty_o <= pair_high)
   `BVR_ASSERT(a_duty_known, duty_valid_i |-> !$isunknown(duty_o))
-  `BVR_ASSERT_KNOWN(a_state_known, {seeded_q, expected_q, correction_q, paired_q, previous_q})
+  `BVR_ASSERT_KNOWN(a_state_known, {seeded_q, expected_q, correction_q, paired_q, previous_q,
+                                    pair_offset_q})
 
   for (genvar index = 0; index < Slots; index++) begin : g_estimate_check
     `BVR_ASSERT(a_estimate_range, estimate_q[index] <= EstimateMax)

@@ -764,13 +764,13 @@ task automatic test_ripple_reseed();
   active_count = phase_count_t'(5);
   check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 6 and back");
 
-  // Out through a bypassed count and back
+  // Out through the bypassed count and back
   learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
   wait_clocks(30);
-  active_count = phase_count_t'(4);
+  active_count = phase_count_t'(1);
   wait_clocks(1);
   active_count = phase_count_t'(5);
-  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 4 and back");
+  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 1 and back");
 
   // Count change in the strobe clock itself
   active_count = phase_count_t'(7);
@@ -942,24 +942,28 @@ task automatic test_ripple_saturation();
   if (last_seen() != 8191) mismatch("u' from c = -256", last_seen(), 8191);
 endtask
 
-// One, two and eight phases see u exactly, four phases the pair average of u
+// One phase sees u exactly, and two, four and eight phases learn the example like three
 task automatic test_ripple_bypass();
-  int counts[4] = '{1, 2, 4, 8};
-  foreach (counts[index]) begin
-    int previous = -1;
-    start_canceller(counts[index]);
-    for (int strobe = 0; strobe < 8 * 40; strobe++) begin
-      int slot = strobe % 8;
-      int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
-      int expected = value;
-      if (counts[index] == 4 && previous >= 0) expected = (value + previous + 1) >> 1;
-      previous = value;
-      strobe_slot(slot, value);
-      if (last_seen() != expected) begin
-        fail($sformatf("N=%0d: u' %0d, expected %0d from u %0d", counts[index], last_seen(),
-                       expected, value));
-      end
+  int counts[3] = '{2, 4, 8};
+  start_canceller(1);
+  for (int strobe = 0; strobe < 8 * 40; strobe++) begin
+    int slot = strobe % 8;
+    int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
+    strobe_slot(slot, value);
+    if (last_seen() != value) begin
+      fail($sformatf("N=1: u' %0d, expected u %0d", last_seen(), value));
     end
+  end
+
+  foreach (counts[index]) begin
+    start_canceller(counts[index]);
+    strobe_slot(5, example_pattern[5]);
+    if (last_seen() != example_pattern[5]) begin
+      fail($sformatf("N=%0d: reseed strobe not uncorrected", counts[index]));
+    end
+    play_pattern(example_pattern, 6, 8 * 130);
+    play_pattern(example_pattern, 6, 16);
+    check_flat(16, example_corrected, $sformatf("example at N=%0d", counts[index]));
   end
 endtask
 
@@ -967,10 +971,9 @@ endtask
 bit pair_focus;
 
 function automatic phase_count_t random_count();
-  int engaged_counts[4] = '{3, 5, 6, 7};
   if (pair_focus && $urandom_range(0, 1) != 0) return phase_count_t'(4);
-  if ($urandom_range(0, 3) != 0) return phase_count_t'(engaged_counts[$urandom_range(0, 3)]);
-  return phase_count_t'($urandom_range(1, NumPhases));
+  if ($urandom_range(0, 3) != 0) return phase_count_t'($urandom_range(2, NumPhases));
+  return phase_count_t'(1);
 endfunction
 
 // Random strobe streams with count changes, stops, fast modes and resets against the model
@@ -1072,8 +1075,9 @@ task automatic test_average_example();
   foreach (values[index]) expect_register(values[index], expected[index], "example");
 
   // The mean of 1600 and 1632 is 1616, 101 counts with nothing to dither, where 1632 alone
-  // would give 102
-  expect_register(1600, 1299, "pin check");
+  // would give 102. A fresh start keeps the canceller's corrections at 0.
+  start_canceller(4);
+  expect_register(1600, 1600, "pin check");
   expect_register(1632, 1616, "pin check");
   clear_logs();
   begin
@@ -1146,27 +1150,30 @@ task automatic test_average_fast();
   wait_clocks(5);
   mode = MODE_LINEAR;
   expect_register(3101, 3101, "first after a strobe in STEP");
-  expect_register(3103, 3102, "paired after a strobe in STEP");
+
+  // Every strobe so far came in its slot, and the canceller now corrects u by the steps it
+  // has learnt, so the u' of each strobe is given in the comment
+  expect_register(3103, 3103, "paired after a strobe in STEP");  // u' 3104
 
   // RELEASE, left in the clock after its strobe
   mode = MODE_RELEASE;
-  expect_register(2900, 2900, "in RELEASE");
+  expect_register(2900, 2902, "in RELEASE");  // u' 2902
   mode = MODE_LINEAR;
-  expect_register(2950, 2950, "first after RELEASE");
-  expect_register(2951, 2951, "paired after RELEASE");
+  expect_register(2950, 2952, "first after RELEASE");  // u' 2952
+  expect_register(2951, 2952, "paired after RELEASE");  // u' 2952
 
   // LINEAR again in the strobe clock, and STEP entered in the strobe clock
   mode = MODE_STEP;
   wait_strobe_allowed();
   mode = MODE_LINEAR;
-  expect_register(3300, 3300, "LINEAR in the strobe clock");
-  expect_register(3302, 3301, "paired after LINEAR in the strobe clock");
+  expect_register(3300, 3300, "LINEAR in the strobe clock");  // u' 3300
+  expect_register(3302, 3302, "paired after LINEAR in the strobe clock");  // u' 3304
   wait_strobe_allowed();
   mode = MODE_STEP;
-  expect_register(3400, 3400, "STEP in the strobe clock");
+  expect_register(3400, 3406, "STEP in the strobe clock");  // u' 3406
   mode = MODE_LINEAR;
-  expect_register(3404, 3404, "first after STEP in the strobe clock");
-  expect_register(3408, 3406, "paired after STEP in the strobe clock");
+  expect_register(3404, 3404, "first after STEP in the strobe clock");  // u' 3404
+  expect_register(3408, 3408, "paired after STEP in the strobe clock");  // u' 3411
 endtask
 
 task automatic test_average_switching();
@@ -1205,11 +1212,35 @@ task automatic test_average_switching();
   expect_register(4520, 4510, "paired after reset");
 endtask
 
-// The mean stays in 0 to 8191 and rounds halves upward
+// The mean stays in 0 to 8191 and rounds halves upward. Each pair starts afresh, so the
+// canceller's corrections are 0.
 task automatic test_average_bounds();
-  int values[11] = '{0, 0, 8191, 8191, 8191, 0, 1, 0, 8190, 8191, 8190};
-  int expected[11] = '{0, 0, 4096, 8191, 8191, 4096, 1, 1, 4095, 8191, 8191};
-  start_canceller(4);
-  foreach (values[index]) expect_register(values[index], expected[index], "bounds");
+  int firsts[9] = '{0, 0, 8191, 8191, 0, 1, 0, 8190, 8191};
+  int seconds[9] = '{0, 8191, 8191, 0, 1, 0, 8190, 8191, 8190};
+  int expected[9] = '{0, 4096, 8191, 4096, 1, 1, 4095, 8191, 8191};
+  int high_low[8] = '{0, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
+  int saturated[8] = '{8100, 100, 8191, 8191, 8191, 8191, 8191, 8191};
+  int averaged[8] = '{128, 3968, 7936, 7936, 7936, 7936, 7936, 8064};
+  foreach (firsts[index]) begin
+    start_canceller(4);
+    expect_register(firsts[index], firsts[index], "bounds, first of a pair");
+    expect_register(seconds[index], expected[index], "bounds");
+  end
   wait_clocks(2 * Period);
+
+  // u' saturated inside a pair. With the pattern learnt, slot 1 corrects by 255 and slot 0 by
+  // -256, so u of 100 in slot 1 gives u' of 0 after 256 in slot 0, and 8100 in slot 0 gives
+  // 8191 after 7936.
+  start_canceller(4);
+  strobe_slot(0, 0);
+  play_pattern(high_low, 1, 8 * 100);
+  play_pattern(high_low, 1, 8);
+  play_pattern(saturated, 1, 8);
+  foreach (averaged[index]) begin
+    int seen = ripple_seen[ripple_seen.size()-8+index];
+    if (seen != averaged[index]) begin
+      fail($sformatf("saturated pair: duty %0d in slot %0d, expected %0d", seen,
+                     (index + 1) % 8, averaged[index]));
+    end
+  end
 endtask
