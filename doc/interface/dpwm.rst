@@ -381,14 +381,19 @@ keeps every repaid pulse within ``ton_min`` and L_k - ``toff_min``, so
 the guards and the invariants are unchanged. The dither and the balance
 trims act on v ahead of the credit and are not affected by it.
 
-For example, take eight phases at n = 50 and a RELEASE of 300 clocks that
-covers the whole on-window of phases 2 to 5 and none of the others. Phases
-2 to 5 end with h_k = -50 and the others with 0, so H = -200 and m = -25.
-After the removal phases 2 to 5 hold -25 and the others +25. In the next
-carrier cycle phases 2 to 5 get pulses of 75 and the others of 25, the
-total on-time is that of eight pulses of 50, and every credit is 0. With
-``ton_min`` = 30 instead, the pulses of the others are clamped to 30. They
-book -20, keep +5, and pay it back in the following cycle.
+For example, take eight phases at n = 50 with ``ton_min`` = 8 and a
+RELEASE in the clocks from carrier 120 to 379 of one carrier cycle. It
+covers the whole on-window of phases 2 to 5 and none of the others.
+Phases 2 to 5 end with h_k = -50 and the others with 0, so H = -200,
+M = 8 and m = -25. After the removal phases 2 to 5 hold -25 and the
+others hold +25. Phase 7 repays in the same carrier cycle with a pulse of 25. Phases 0
+to 5 repay in the next one, with pulses of 25 for phases 0 and 1 and of 75
+for phases 2 to 5. Phase 6, whose sampling point at carrier 380 is the
+first LINEAR clock, repays one cycle later with 25. Over those cycles
+every phase gets the on-time of its pulses of 50 less 25, and every
+credit ends at 0. With ``ton_min`` = 30 instead, the repaying pulses of
+25 are clamped to 30. Those phases book -20, keep +5, and pay it back with
+a pulse of 45 in their following cycle.
 
 Outputs
 ~~~~~~~
