@@ -321,39 +321,35 @@ by shortening or lengthening the pulse before the clamp. The deviations sum
 to zero over the phases, so the total on-time and the loop see only the
 rounding of the mean.
 
-The state, cleared by reset, is a signed credit h_k in clock counts,
-saturated to -2048 to 2047 at every change, and a flag w_k (*counting*)
-for each phase. In a clock t that *clears* phase k, h_k becomes 0 and
-nothing else below changes it. Clock t clears every phase when
-``switching_i`` is low, ``fault_i`` is high or N(t) differs from N(t - 1),
-and clears phase k also when k >= N(t).
+The state, cleared by reset, is a signed credit h_k for each phase, in
+clock counts and saturated to -2048 to 2047 at every change. In a clock t
+that *clears* phase k, h_k becomes 0 and nothing else below changes it.
+Clock t clears every phase when ``switching_i`` is low, ``fault_i`` is high
+or N(t) differs from N(t - 1), and clears phase k also when k >= N(t).
 
 Counting. Phase k *drives* its present cycle when the sampling point of
 that cycle saw it active with ``switching_i`` high and ``fault_i`` low and
 no stop or fault came since. A cycle that STEP began in a phase that was
 not driving is not driven, so a phase that joins during STEP counts
-nothing until its first driven cycle. w_k is set after every clock whose
-mode is STEP or RELEASE and cleared after a clock in LINEAR that is a
-sampling point of phase k. It is unchanged otherwise. Phase k counts in
-clock t when it drives its present cycle in clock t and the mode of clock
-t is STEP or RELEASE or w_k is set in clock t. So counting runs from the
-first clock of a fast mode through the phase's first sampling point in
-LINEAR after it, which takes in a late rise and a pulse that keeps its
-on-time guard after the mode. For a counted clock t that does not clear
-phase k, h_k changes by P - W in clock t + 1, where P is 1 if phase k's
-pin is high in clock t + 1 and W is 1 if p_k < n in clock t.
+nothing until its first driven cycle. Phase k counts in clock t when the
+mode of clock t is STEP or RELEASE and the phase drives its present cycle
+in clock t. For a counted clock t that does not clear phase k, h_k
+changes by P - W in clock t + 1, where P is 1 if phase k's pin is high in
+clock t + 1 and W is 1 if p_k < n in clock t. In the first LINEAR clock
+the pin follows p_k < n again, except where a guard delays a rise or a
+fall, and those few clocks are not counted.
 
-Repayment. At a sampling point of phase k in clock s, with the mode
-LINEAR in clock s and in the seven clocks before it and the phase driving
-the next cycle (active, ``switching_i`` high and ``fault_i`` low in clock
-s), the repayment of the next cycle is a = clamp(h_k, -64, 64), with h_k as it stands at the start
-of clock s (after clock s - 1). At every other sampling point a = 0. Let
-n_0 be the count that the clamp of Duty latch, dither and clamp gives with
-a = 0 in the same clock. If a clock from s to s + 3 clears phase k, the
-cycle gets n = n_0 and is booked with nothing. Otherwise, unless the cycle
-start clock s + 4 clears the phase, the credit changes by n - n_0 in clock
-s + 5. The clamp thus decides what a pulse pays, and a pulse cut by the
-clamp leaves the rest for the next one.
+Repayment. At a sampling point of phase k in clock s, with the mode LINEAR
+in clock s and in the seven clocks before it and the phase driving the next
+cycle (active, ``switching_i`` high and ``fault_i`` low in clock s), the
+repayment of the next cycle is a = clamp(h_k, -64, 64), with h_k as it
+stands at the start of clock s (after clock s - 1). At every other sampling
+point a = 0. Let n_0 be the count that the clamp of Duty latch, dither and
+clamp gives with a = 0 in the same clock. If a clock from s to s + 3 clears
+phase k, the cycle gets n = n_0 and is booked with nothing. Otherwise,
+unless the cycle start clock s + 4 clears the phase, the credit changes by
+n - n_0 in clock s + 5. The clamp thus decides what a pulse pays, and a
+pulse cut by the clamp leaves the rest for the next one.
 
 Mean removal. In a clock x whose mode is LINEAR and whose previous clock
 was STEP or RELEASE, the phases that drive their present cycle in clock
@@ -381,19 +377,19 @@ keeps every repaid pulse within ``ton_min`` and L_k - ``toff_min``, so
 the guards and the invariants are unchanged. The dither and the balance
 trims act on v ahead of the credit and are not affected by it.
 
-For example, take eight phases at n = 50 with ``ton_min`` = 8 and a
-RELEASE in the clocks from carrier 120 to 379 of one carrier cycle. It
-covers the whole on-window of phases 2 to 5 and none of the others.
-Phases 2 to 5 end with h_k = -50 and the others with 0, so H = -200,
-M = 8 and m = -25. After the removal phases 2 to 5 hold -25 and the
-others hold +25. Phase 7 repays in the same carrier cycle with a pulse of 25. Phases 0
-to 5 repay in the next one, with pulses of 25 for phases 0 and 1 and of 75
-for phases 2 to 5. Phase 6, whose sampling point at carrier 380 is the
-first LINEAR clock, repays one cycle later with 25. Over those cycles
-every phase gets the on-time of its pulses of 50 less 25, and every
-credit ends at 0. With ``ton_min`` = 30 instead, the repaying pulses of
-25 are clamped to 30. Those phases book -20, keep +5, and pay it back with
-a pulse of 45 in their following cycle.
+For example, take eight phases at n = 50 with ``ton_min`` = 8 and a RELEASE
+in the clocks from carrier 120 to 379 of one carrier cycle. It covers the
+whole on-window of phases 2 to 5 and none of the others. Phases 2 to 5 end
+with h_k = -50 and the others with 0, so H = -200, M = 8 and m = -25. After
+the removal phases 2 to 5 hold -25 and the others hold +25. Phase 7 repays
+in the same carrier cycle with a pulse of 25. Phases 0 to 5 repay in the
+next one, with pulses of 25 for phases 0 and 1 and of 75 for phases 2 to 5.
+Phase 6, whose sampling point at carrier 380 is the first LINEAR clock,
+repays one cycle later with 25. Over those cycles every phase gets the
+on-time of its pulses of 50 less 25, and every credit ends at 0. With
+``ton_min`` = 30 instead, the repaying pulses of 25 are clamped to 30.
+Those phases book -20, keep +5, and pay it back with a pulse of 45 in their
+following cycle.
 
 Outputs
 ~~~~~~~
