@@ -112,7 +112,6 @@ module bvr_dpwm_channel
   // On-time credit
   logic fast_mode;
   logic credit_clear;
-  logic counting_q, counting_d;
   logic driving_q, driving_d;
   logic wish_high_q;
   logic count_live_q;
@@ -353,15 +352,6 @@ module bvr_dpwm_channel
   assign credit_clear = !run || count_changed_i || !active_i;
 
   always_comb begin
-    counting_d = counting_q;
-    if (fast_mode) begin
-      counting_d = 1'b1;
-    end else if (decide_point) begin
-      counting_d = 1'b0;
-    end
-  end
-
-  always_comb begin
     driving_d = driving_q;
     if (!run) begin
       driving_d = 1'b0;
@@ -400,7 +390,6 @@ module bvr_dpwm_channel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      counting_q <= 1'b0;
       driving_q <= 1'b0;
       wish_high_q <= 1'b0;
       count_live_q <= 1'b0;
@@ -411,10 +400,9 @@ module bvr_dpwm_channel
       booking_q <= '0;
       credit_q <= '0;
     end else begin
-      counting_q <= counting_d;
       driving_q <= driving_d;
       wish_high_q <= driving_q && want_high;
-      count_live_q <= (fast_mode || counting_q) && driving_q && !credit_clear;
+      count_live_q <= fast_mode && driving_q && !credit_clear;
       repay_live_q <= repay_live_d;
       repay_q <= repay_d;
       count_adjusted_q <= count_adjusted_d;

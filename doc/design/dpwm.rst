@@ -247,8 +247,8 @@ phase therefore restarts only at a cycle start whose sampling point saw
 On-time credit
 ^^^^^^^^^^^^^^
 
-Each channel keeps its credit in ``credit_q`` (12 bits signed) and the
-counting flag w in ``counting_q``. The count compares two flops, the pin
+Each channel keeps its credit in ``credit_q`` (12 bits signed). The count
+compares two flops, the pin
 ``pwm_q`` and ``wish_high_q``, which holds ``driving_q`` and p < n of the
 clock before, so the credit adder never sits behind the pin decision.
 ``driving_q`` is ``in_service_q`` without the STEP override. It is loaded
@@ -365,7 +365,7 @@ Assertions
    * - ``a_credit_cleared``
      - The credit is 0 after a clock that clears it
    * - ``a_credit_quiet``
-     - Outside counting, booking and removal the credit holds
+     - Outside fast modes, booking and removal the credit holds
    * - ``a_mean_in_range``
      - The rounded mean fits the credit's 12 bits
 
