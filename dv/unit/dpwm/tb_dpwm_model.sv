@@ -61,7 +61,6 @@ module tb_dpwm_model
 
   // On-time credit state, and what it did
   int credit[NumPhases];
-  bit counting[NumPhases];
   int count_change[NumPhases];
   bit booking[NumPhases];
   int booking_clock[NumPhases];
@@ -198,7 +197,6 @@ module tb_dpwm_model
         next_count[k] = 0;
         driving[k] = 0;
         credit[k] = 0;
-        counting[k] = 0;
         count_change[k] = 0;
         booking[k] = 0;
       end
@@ -337,7 +335,7 @@ module tb_dpwm_model
         if (clears) credit[k] = 0;
         else if (change != 0) credit[k] = sat_credit(credit[k] + change);
         count_change[k] = 0;
-        if (!clears && driving[k] && (mode != MODE_LINEAR || counting[k]))
+        if (!clears && driving[k] && mode != MODE_LINEAR)
           count_change[k] = int'(next == PIN_HIGH) - int'(wish);
 
         // Counter leaves tracking when the phase commits or is forced on by STEP
@@ -374,9 +372,7 @@ module tb_dpwm_model
           booking_base[k] = base;
           if (clears) next_count[k] = base;
           if (next_count[k] != base) repaid++;
-          if (mode == MODE_LINEAR) counting[k] = 0;
         end
-        if (mode != MODE_LINEAR) counting[k] = 1;
         if (!run) serve_next[k] = 0;
 
         if (position == 0) dither_cycle[k] = (dither_cycle[k] + 1) % 16;

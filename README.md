@@ -181,14 +181,6 @@ marked `known_issue`, so they run and report but do not fail CI.
   latched duties was not tried. Before the VID rise rule the same rise lagged
   by 77.8 mV, and with the rule but the earlier gain-shift hand-over it
   overshot by 105 mV. Test: top/vid_rise_shed.
-- The on-time credit counts the clocks that the on-time guard holds a
-  pulse past its window after a STEP, but not the late start of that
-  pulse when it rose under the off-time guard before the STEP. With one
-  phase at u = 100, `ton_min` 100 and `toff_min` 60, a pulse that rose
-  38 clocks late gets exactly 100 clocks, yet books a credit of 38. The
-  next pulse, clamped up from 6 counts, is then skipped entirely, and the
-  credit of -62 that this leaves cannot be repaid while the clamp holds.
-  RTL and model agree on this. Test: dpwm/step_guard.
 - A load ramp of about 15 A/us from one active phase of eight, too slow
   for the step detector, can carry that phase to about 52 A before the
   first add 1.33 to 2.67 us later, and the added phases start from 0 A, so
