@@ -324,20 +324,22 @@ rounding of the mean.
 The state, cleared by reset, is a signed credit h_k for each phase, in
 clock counts and saturated to -2048 to 2047 at every change. In a clock t
 that *clears* phase k, h_k becomes 0 and nothing else below changes it.
-Clock t clears every phase when ``switching_i`` is low, ``fault_i`` is high
-or N(t) differs from N(t - 1), and clears phase k also when k >= N(t).
+Clock t clears every phase when ``switching_i`` is low, ``fault_i`` is
+high, N(t) differs from N(t - 1) or N(t) is below 2, and clears phase k
+also when k >= N(t). A single phase has nothing to balance.
 
 Counting. Phase k *drives* its present cycle when the sampling point of
 that cycle saw it active with ``switching_i`` high and ``fault_i`` low and
 no stop or fault came since. A cycle that STEP began in a phase that was
 not driving is not driven, so a phase that joins during STEP counts
-nothing until its first driven cycle. Phase k counts in clock t when the
-mode of clock t is STEP or RELEASE and the phase drives its present cycle
-in clock t. For a counted clock t that does not clear phase k, h_k
-changes by P - W in clock t + 1, where P is 1 if phase k's pin is high in
-clock t + 1 and W is 1 if p_k < n in clock t. In the first LINEAR clock
-the pin follows p_k < n again, except where a guard delays a rise or a
-fall, and those few clocks are not counted.
+nothing until its first driven cycle. For every clock t in which phase k
+drives its present cycle and that does not clear it, h_k changes by
+P - W in clock t + 1, where P is 1 if phase k's pin is high in clock
+t + 1 and W is 1 if p_k < n in clock t. In LINEAR the pin follows
+p_k < n, so the count moves only while a fast mode drives the pin and
+where a guard delays a rise or a fall, for example the rise of a phase
+whose on-window starts within ``toff_min`` of the fall that a STEP exit
+forced.
 
 Repayment. At a sampling point of phase k in clock s, with the mode LINEAR
 in clock s and in the seven clocks before it and the phase driving the next
