@@ -127,7 +127,8 @@ module bvr_dpwm
 
   // Credit mean, from the credits after the first LINEAR clock
   assign count_changed = active_count_i != count_q;
-  assign credit_clear_all = !switching_i || fault_i || count_changed;
+  assign credit_clear_all = !switching_i || fault_i || count_changed ||
+      active_count_i < phase_count_t'(2);
   assign mean_rounded = (product_q + MeanRound) >>> MeanShift;
 
   // Repayment waits until the last return to LINEAR has had its mean taken out
@@ -207,7 +208,7 @@ module bvr_dpwm
         .switching_i  (switching_i),
         .fault_i      (fault_i),
         .hold_low_i     (hold_low_i),
-        .count_changed_i(count_changed),
+        .credit_clear_i (count_changed || active_count_i < phase_count_t'(2)),
         .credit_remove_i(remove_q[RemoveLatency-1] && member_q[RemoveLatency-1][k] &&
                          !credit_clear_all),
         .credit_mean_i  (mean_q),

@@ -3,8 +3,8 @@
 // through one transition cycle of 512 + delta counts. The on-count of each cycle is computed in
 // a four-stage pipeline that starts four clocks ahead of the cycle start, and the pin follows
 // p < n under the minimum on and off time guards, behind the fault, stop and fast-mode overrides.
-// While a fast mode drives the pin, the channel counts its pin against its LINEAR wish in an
-// on-time credit, and pays the credit back through the on-counts of its later LINEAR pulses.
+// The channel counts its pin against its LINEAR wish in an on-time credit, which moves while a
+// fast mode drives the pin, and pays the credit back through the on-counts of later pulses.
 module bvr_dpwm_channel
   import bvr_pkg::*;
 (
@@ -25,7 +25,7 @@ module bvr_dpwm_channel
     input  logic       switching_i,
     input  logic       fault_i,
     input  logic       hold_low_i,
-    input  logic       count_changed_i,
+    input  logic       credit_clear_i,
     input  logic       credit_remove_i,
     input  credit_t    credit_mean_i,
     input  logic       repay_allowed_i,
@@ -110,7 +110,6 @@ module bvr_dpwm_channel
   logic release_override;
 
   // On-time credit
-  logic fast_mode;
   logic credit_clear;
   logic driving_q, driving_d;
   logic wish_high_q;
@@ -348,8 +347,7 @@ module bvr_dpwm_channel
   end
 
   // On-time credit
-  assign fast_mode = mode_i == MODE_STEP || mode_i == MODE_RELEASE;
-  assign credit_clear = !run || count_changed_i || !active_i;
+  assign credit_clear = !run || credit_clear_i || !active_i;
 
   always_comb begin
     driving_d = driving_q;
@@ -402,7 +400,7 @@ module bvr_dpwm_channel
     end else begin
       driving_q <= driving_d;
       wish_high_q <= driving_q && want_high;
-      count_live_q <= fast_mode && driving_q && !credit_clear;
+      count_live_q <= driving_q && !credit_clear;
       repay_live_q <= repay_live_d;
       repay_q <= repay_d;
       count_adjusted_q <= count_adjusted_d;
@@ -525,7 +523,7 @@ module bvr_dpwm_channel
   `BVR_ASSERT(a_booking_sign, cycle_begin && !credit_clear |=>
               ($past(repay_q) >= 0 || booking_q <= 0) && ($past(repay_q) <= 0 || booking_q >= 0))
   `BVR_ASSERT(a_credit_cleared, credit_clear |=> credit_q == '0)
-  `BVR_ASSERT(a_credit_quiet, !credit_clear && !count_live_q && booking_q == '0 && !credit_remove_i
+  `BVR_ASSERT(a_credit_quiet, !credit_clear && count_step == '0 && booking_q == '0 && !credit_remove_i
               |=> credit_q == $past(credit_q))
   `BVR_ASSERT(a_no_rise_in_fault, $past(fault_i) |-> !(pwm_o && !$past(pwm_o)))
   `BVR_ASSERT(a_pwm_needs_oe, pwm_o |-> pwm_oe_o)

@@ -365,7 +365,7 @@ Assertions
    * - ``a_credit_cleared``
      - The credit is 0 after a clock that clears it
    * - ``a_credit_quiet``
-     - Outside fast modes, booking and removal the credit holds
+     - Without a count, booking or removal the credit holds
    * - ``a_mean_in_range``
      - The rounded mean fits the credit's 12 bits
 
