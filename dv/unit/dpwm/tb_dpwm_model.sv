@@ -216,7 +216,7 @@ module tb_dpwm_model
       run = switching && !fault;
 
       // Credit clears and the mean removal due in this clock
-      clear_all = !run || int'(active_count) != previous_count;
+      clear_all = !run || int'(active_count) != previous_count || int'(active_count) < 2;
       if (clear_all) begin
         removal_clock.delete();
         removal_mean.delete();
@@ -335,7 +335,7 @@ module tb_dpwm_model
         if (clears) credit[k] = 0;
         else if (change != 0) credit[k] = sat_credit(credit[k] + change);
         count_change[k] = 0;
-        if (!clears && driving[k] && mode != MODE_LINEAR)
+        if (!clears && driving[k])
           count_change[k] = int'(next == PIN_HIGH) - int'(wish);
 
         // Counter leaves tracking when the phase commits or is forced on by STEP
