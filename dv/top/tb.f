@@ -16,6 +16,7 @@ dv/model/bvr_ref_model_pkg.sv
 dv/model/bvr_balance_model_pkg.sv
 dv/model/bvr_reg_model_pkg.sv
 dv/model/bvr_tb_scoreboard.sv
+dv/unit/dpwm/tb_dpwm_model.sv
 dv/top/bvr_tb_plant.sv
 dv/top/bvr_tb_adc.sv
 dv/top/bvr_tb_isense.sv

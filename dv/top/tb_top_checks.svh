@@ -511,6 +511,7 @@ task automatic finish_test();
            canceller_ref.corrected, canceller_ref.out_of_slot, canceller_ref.frozen);
   $display("tb_top: pair average model since the last reset: %0d strobes, %0d averaged",
            pair_average_ref.strobes, pair_average_ref.averages);
+  $display("tb_top: %0d PWM cycles expected with an on-time credit repayment", dpwm_repaid_cycles);
 
   if (fail_reason == "") begin
     $display("TEST PASSED");
@@ -573,6 +574,7 @@ logic [NumPhases-1:0] pwm_oe_q_mid = '0;
 // the interleave, the integer part and the clamp in every test. Each strobe's
 // u goes through the ripple canceller and pair average models to the duty
 // register, and the balance trim of the sampling point is added to that. The
+// on-time credit that a cycle repays comes from the DPWM pin model. The
 // cycles around a change of the active count or a fast mode are not judged,
 // because their lengths change.
 localparam int DutyHistory = 4;
@@ -598,6 +600,33 @@ int count_seen = 0;
 longint unsigned count_settled_clock = 0;
 longint unsigned fast_seen_clock = 0;
 bit fast_seen = 1'b0;
+
+// DPWM pin model for the on-time credit, fed from the DPWM inputs at the observation points
+longint unsigned dpwm_repaid_cycles = 0;
+phase_mask_t dpwm_model_pwm;
+phase_mask_t dpwm_model_oe;
+phase_mask_t dpwm_model_phase_start;
+logic dpwm_model_cycle_start;
+duty_t dpwm_model_duty;
+
+tb_dpwm_model u_dpwm_ref (
+    .clk          (clk),
+    .rst_n        (u_dut.u_dpwm.rst_ni),
+    .cfg          (u_dut.u_dpwm.cfg_i),
+    .duty_valid   (u_dut.u_dpwm.duty_valid_i),
+    .duty         (u_dut.u_dpwm.duty_i),
+    .trim         (u_dut.u_dpwm.trim_i),
+    .active_count (u_dut.u_dpwm.active_count_i),
+    .mode         (u_dut.u_dpwm.mode_i),
+    .switching    (u_dut.u_dpwm.switching_i),
+    .fault        (u_dut.u_dpwm.fault_i),
+    .hold_low     (u_dut.u_dpwm.hold_low_i),
+    .pwm          (dpwm_model_pwm),
+    .oe           (dpwm_model_oe),
+    .phase_start  (dpwm_model_phase_start),
+    .cycle_start  (dpwm_model_cycle_start),
+    .duty_register(dpwm_model_duty)
+);
 
 // Ripple canceller and pair average, fed from the DPWM inputs at the observation points
 bvr_ref_model_pkg::canceller_model canceller_ref = new();
@@ -626,12 +655,14 @@ function automatic int bit_reverse4(input int value);
   return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3);
 endfunction
 
-function automatic int pulse_count(input int v, input int cycle, input int dither_mode);
+function automatic int pulse_count(input int v, input int cycle, input int dither_mode,
+                                  input int repayment);
   int n;
   if (dither_mode == 0) n = (v >> DutyFracW) + (((v & 15) > bit_reverse4(cycle & 15)) ? 1 : 0);
   else if (dither_mode == 1) n = v >> DutyFracW;
   else n = (v >> DutyFracW) + ((v & 15) != 0 ? 1 : 0);
-  if (n == 0) return 0;
+  n -= repayment;
+  if (n <= 0) return 0;
   if (n < TonMin) return TonMin;
   if (n > ClocksPerCycle - ToffMin) return ClocksPerCycle - ToffMin;
   return n;
@@ -667,6 +698,7 @@ always @(negedge clk) begin
   int active;
   int offset;
   int sampled_duty;
+  int repayment;
 
   if (!rst_n || clock_count < logic_start_clock) begin
     canceller_ref.reset();
@@ -748,13 +780,15 @@ always @(negedge clk) begin
         sampled_duty = trimmed_duty(duty_before(clock_count - 4),
                                     trim_history[(clock_count-5)%TrimHistory][k]);
         phase_sampled_duty[k] = sampled_duty;
+        repayment = u_dpwm_ref.repayment_of[k];
+        if (repayment != 0) dpwm_repaid_cycles++;
         if (dpwm_strict) begin
-          cycle_expect_a[k] = pulse_count(sampled_duty, int'(cycle), 0);
+          cycle_expect_a[k] = pulse_count(sampled_duty, int'(cycle), 0, repayment);
           cycle_expect_b[k] = cycle_expect_a[k];
         end else begin
           // Loose: either dither bit
-          cycle_expect_a[k] = pulse_count(sampled_duty, 0, 1);
-          cycle_expect_b[k] = pulse_count(sampled_duty, 0, 2);
+          cycle_expect_a[k] = pulse_count(sampled_duty, 0, 1, repayment);
+          cycle_expect_b[k] = pulse_count(sampled_duty, 0, 2, repayment);
         end
       end
 

@@ -71,6 +71,7 @@ module tb_dpwm_model
   bit removal_set[$][NumPhases];
   fast_mode_e previous_mode;
   int linear_clocks;
+  int repayment_of[NumPhases];
   int repaid;
   int removals;
 
@@ -199,6 +200,7 @@ module tb_dpwm_model
         credit[k] = 0;
         count_change[k] = 0;
         booking[k] = 0;
+        repayment_of[k] = 0;
       end
       pwm <= '0;
       oe <= '0;
@@ -290,7 +292,10 @@ module tb_dpwm_model
 
         // A clear before the cycle start gives back the count without repayment
         if (booking[k] && clears) begin
-          if (now < booking_clock[k] + Lead) next_count[k] = booking_base[k];
+          if (now < booking_clock[k] + Lead) begin
+            next_count[k] = booking_base[k];
+            repayment_of[k] = 0;
+          end
           if (now <= booking_clock[k] + Lead) booking[k] = 0;
         end
         step_drive = mode == MODE_STEP && populated;
@@ -370,6 +375,7 @@ module tb_dpwm_model
           booking_clock[k] = now;
           booking_change[k] = next_count[k] - base;
           booking_base[k] = base;
+          repayment_of[k] = clears ? 0 : repayment;
           if (clears) next_count[k] = base;
           if (next_count[k] != base) repaid++;
         end
