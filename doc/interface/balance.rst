@@ -34,10 +34,13 @@ Balance trims
 ~~~~~~~~~~~~~
 
 Every phase k has a signed 32-bit trim accumulator a_k with 22 fraction
-bits, in duty LSB. The trim that goes to the DPWM is the accumulator
-rounded to nearest with halves upward, trim_k = (a_k + 2^21) >>> 22, a
-signed 10-bit value in duty LSB. It is registered, so ``trims_o`` shows
-in clock c + 1 the rounding of the accumulator of clock c. Rounding
+bits, in duty LSB, and a share term q_k (signed 10 bits, duty LSB, see
+Share after a rise). The trim that goes to the DPWM is the accumulator
+rounded to nearest with halves upward plus the share term,
+trim_k = sat(((a_k + 2^21) >>> 22) + q_k, -511, 511), a signed 10-bit
+value in duty LSB. It is registered, so ``trims_o`` shows in clock c + 1
+the trim formed from a_k and q_k of clock c. Outside a share window q_k
+is 0 and the trim is the rounded accumulator. Rounding
 matters here because one duty LSB moves several amperes (see Sharing
 accuracy), and a floor would turn the smallest negative accumulator into
 a full -1. The DPWM adds the trim to its duty register d (see Multiphase DPWM) at the phase's sampling point (see
@@ -151,6 +154,58 @@ phase samples u at the same point of its ripple, so the right trims there
 are near 0. Trims kept from three phases can leave one of the two
 remaining phases sinking current for hundreds of cycles after a drop, and
 the sense shows that phase as 0 A, so the total reads high.
+
+Share after a rise
+~~~~~~~~~~~~~~~~~~
+
+A phase that is added starts from 0 A with the same duty as the phases
+that already carry the load, so the difference stays until the balance
+moves it, and the inductor's own time constant (300 us) is far too slow
+to help. The integral step cannot move tens of amperes within the
+per-phase overcurrent debounce either. For a number of passes after the
+active count rises, each pass therefore also writes a proportional share
+term q_k that pulls every phase toward the mean at once.
+
+The balance keeps a window count c (0 to 32, reset 0). A pass that starts
+in clock t with c > 0 sets c to c - 1 from clock t + 1. In every clock in
+which N is above N of the previous clock, c is set to 32 instead. In every
+clock in which N is below N of the previous clock, and in every clock in
+which every accumulator is cleared by the state or ``balance.enable``, c
+is set to 0, and this overrides both. A pass that starts with c > 0
+writes, together with the accumulators,
+
+.. code-block:: text
+
+   q_k = sat(((S - N I_k) * R_N + 2^13) >>> 14, -511, 511)   for k < N
+
+where S, I_k and N are those of the pass and R_N is the reciprocal table
+above. A pass that starts with c = 0, or with ``dropping`` high in clock
+t, writes q_k = 0 (and with c > 0 still counts c down). The new q_k hold
+from clock t + 19 like the accumulators, so they reach ``trims_o`` in
+clock t + 20 together with them, and a pass that writes nothing (a clear
+or a count change before its write clock) writes no q_k either. Every
+q_k is cleared in each clock in which its accumulator is cleared (the
+three clear rules of Balance trims). Between passes q_k holds.
+
+The product is 2 (S / N - I_k) to within the rounding of R_N, that is two
+duty LSB per current code (0.125 A) that phase k lies below the mean,
+and it is exact at N = 2, 4 and 8. The terms sum to zero unless one of
+them saturates. For example, at N = 2 with I_0 = 320 (40 A) and I_1 = 0,
+S - 2 I_0 = -320 and q_0 = -320, while q_1 = 320.
+
+A trim of one duty LSB changes a phase current by 1.465 mV / 150 nH over
+one switching cycle (1.333 us), 0.104 current codes per cycle on the
+reference plant. With trims that sum to zero the mean does not move, so
+a phase d codes from the mean moves back by 0.104 x 2 d = 0.21 d per
+cycle. The loop gain per cycle is therefore 0.21 at N = 2, 4 and 8 alike,
+because R_N takes out the factor N of S - N I_k. The snapshot is up to
+one cycle old and the new trim reaches the phase at its next sampling
+point, so the loop has one to two cycles of delay. Its poles then lie
+inside a radius of 0.73, and a difference falls to 1 % within about 15
+passes, well inside the window of 32. The saturation at plus or minus
+511 duty LSB limits the slope of a large difference to about 5 A/us
+(0.75 V across 150 nH), for example at N = 8 with one phase 35 A above
+the mean, where q asks for -560.
 
 Drop steering
 ~~~~~~~~~~~~~
@@ -384,6 +439,28 @@ The phase manager keeps its own filter of the total with a fixed shift of
 s sets z = z + ((S * 256 - z) >>> 4) from clock s + 1, and the filtered
 current is I_p = z >> 8 in current codes. It runs in every state.
 
+For adds the unit keeps its own latest code c_k of every phase and the
+rise r_k of that code (signed). A strobe of phase k in clock t sets
+c_k to the code and r_k to the code minus c_k of clock t, both from clock
+t + 1. In every clock t in which the state is not ON, ``phase.enable`` is
+0 or k >= N(t), c_k and r_k are cleared from clock t + 1 instead, also
+when a strobe comes in clock t. From the values of every clock t the unit
+forms the predicted total
+
+.. code-block:: text
+
+   L = c_0 + ... + c_(N-1)                     N = N(t)
+   E = (r_0 - 8) + ... + (r_(N-1) - 8)
+   A = L + 2 * max(E, 0)                       (at most 5992)
+
+and A shows in clock t + 2, where rules 5 and 6 use it. L is the current
+that the active phases carried at their latest samples, and E is the rise
+since the sample before, less one ampere (8 codes) per phase. On a rising
+load A is therefore about the current at the sample after next, which is
+when a phase added now has started and taken its first sample. Sense noise of
+plus or minus 4 codes moves each r_k by at most 8 codes, so at a steady
+load E stays at or below 0 and A is L.
+
 The unit holds the active count N (a register, reset 8, the reset value
 of ``dpwm.populated``), a ``dropping`` flag, a dwell count and a drop
 time-out count. With P = ``dpwm.populated`` and the floor
@@ -411,11 +488,12 @@ shows in the next clock.
      - ``freeze_i`` high
      - N held, dropping cleared, dwell restarts
    * - 5
-     - cycle start, dropping, and either S > N x ``add_level`` or N <= L
+     - dropping, and either A > N x ``add_level``, or cycle start and
+       N <= L
      - The drop is cancelled and N held, dwell restarts
    * - 6
-     - cycle start, not dropping, N < P, and either S > N x ``add_level``
-       or N < L
+     - not dropping, N < P, and either A > N x ``add_level``, or cycle
+       start and N < L
      - N = min(P, max(N + 1, M)), dwell restarts
    * - 7
      - cycle start, dropping, and the leaving phase is ready
@@ -428,14 +506,20 @@ shows in the next clock.
      - otherwise
      - N held
 
-S here is the latest total, from the clock after its strobe, because the
-filter lags a load ramp of 2 A/us by about 40 A and an add must not wait
-for it. M is the smallest count from 1 to 8 with S <= M x ``add_level``,
-and 8 if there is none, so an add brings the count at once to where no
-active phase carries more than ``add_level``. For example, at N = 1 with
-S = 300 (37.5 A) and the reset level of 96, M is 4 and N goes from 1 to 4
-at one cycle start. Under the floor alone (S not above N x ``add_level``)
-M is at most N and the count rises by one. Drops use the filtered I_p. The products use N and the settings
+Adds use the predicted total A rather than the filter, because the filter
+lags a load ramp of 2 A/us by about 40 A, and in any clock rather than at
+a cycle start, because at one active phase a new sample comes once per
+switching cycle (1.333 us, 20 A of a 15 A/us ramp). M is the smallest
+count from 1 to 8 with A <= M x ``add_level``, and 8 if there is none, so
+an add brings the count at once to where no active phase is expected to
+carry more than ``add_level``. For example, at N = 1 with phase 0 sampled
+at 112 (14 A) after 30 (3.75 A) in its previous cycle, r_0 = 82, E = 74
+and A = 260, so with the reset level of 96 M is 3, and for a strobe in
+clock t N is 3 from clock t + 4. The added phases hold
+c_k = r_k = 0 until their first samples, so A does not rise with N and
+the same sample cannot add twice. Under the floor alone (A not above
+N x ``add_level``) M is at most N and the count rises by one. Drops use
+the filtered I_p. The products use N and the settings
 of the same clock. The levels are per
 phase: a phase is added when the active phases carry more than
 ``add_level`` each, and one is dropped when the phases that stay would
@@ -479,10 +563,11 @@ the count already reached ends it at the next cycle start. The count
 saturates at 255. The phase is then removed at that cycle start and
 the DPWM finishes its pulse and tri-states it at its own next cycle start.
 
-Phases are added at a cycle start, and the DPWM starts them at its first
-cycle start under the new offsets. An add can take several phases at one
-cycle start with no dwell, drops take at most one per dwell, and there is never a drop and
-an add in the same clock. ``set_all_i`` is high in every clock in which
+Phases are added in any clock by the add level (at a cycle start when
+only the floor calls for them), and the DPWM starts each of them at its
+own first cycle start under the new offsets (see Multiphase DPWM). An
+add can take several phases at once with no dwell, drops take at most
+one per dwell, and there is never a drop and an add in the same clock. ``set_all_i`` is high in every clock in which
 the fast response is in STEP, so every populated phase is active from the
 clock after STEP begins and stays active afterwards until a drop takes it
 out. ``vid_rise_i`` is the reference generator's ``vid_rise_o``, so
@@ -545,15 +630,12 @@ gives these total currents (filtered):
 
 So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
 one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
-From one phase, the first cycle start that sees a latest total above
-12 A adds as many phases as that total needs at 12 A each, and each
-further add follows in the same way. Because the total is snapshotted one
-switching cycle before the cycle start that uses it, the first add comes
-1.33 to 2.67 us after the load passes 12 A. A ramp of 15 A/us from one
-phase therefore reaches up to 52 A on that phase before help arrives. The
-added phases start from 0 A with the same duty, so that phase keeps its
-surplus until the balance moves it, and such a ramp can trip ``oc_phase``
-(a known issue). A single phase must be stable with the
+From one phase, the first sample whose predicted total is above 12 A
+adds as many phases as that total needs at 12 A each, and each further
+add follows in the same way as the next samples arrive. The added phases
+start from 0 A, and the share term of the balance (see Share after a
+rise) moves the surplus of the phases that were already active to them
+within a few cycles. A single phase must be stable with the
 compensator in force (see Compensator). Software that runs a compensator
 which is not stable at low counts can raise ``phase.min_active``.
 
