@@ -1512,6 +1512,163 @@ task automatic test_limit_in_fast_mode();
                  exits_checked, exits_exempt, exit_largest_step));
 endtask
 
+// Rated load ramps from shed phases
+// The rail sheds at 3 A with a short dwell and drop time-out, and for two
+// phases a raised floor holds the count there. Then every setting goes back
+// to its reset value, and 50 switching cycles later the load ramps to
+// +LOAD at each slope of +SLOPES (A/us), with a fresh shed before each. No
+// cause may latch and no sensed sample may reach the per-phase level during
+// the ramp and the 200 switching cycles after it. Everything judged here
+// comes from the pins.
+localparam real RampBase = 3.0;
+localparam int RampShedDwell = 5;
+localparam int RampShedTimeout = 16;
+localparam int RampStartRate = 5000;
+localparam int RampLeadCycles = 50;
+localparam int RampTailCycles = 200;
+localparam real RampShedLimitUs = 3000.0;
+
+typedef struct {
+  real slope;
+  int sample_peak;
+  int sample_phase;
+  real peak_phase;
+  int peak_phase_index;
+  bit faulted;
+  logic [15:0] fault_status;
+} ramp_result_t;
+
+task automatic shed_for_ramp(input int active, input string what, output bit ok);
+  logic [NumPhases-1:0] mask;
+  logic [15:0] status;
+  longint unsigned limit;
+
+  mask = (NumPhases'(1) << active) - 1;
+  if (active > CfgDefault.phase.min_active) set_min_active(active);
+  reg_write(AddrPhDropTimeout, 16'(RampShedTimeout));
+  set_phase_dwell(RampShedDwell);
+  limit = clock_count + longint'(RampShedLimitUs * ClocksPerUs);
+  while (pwm_oe !== mask && clock_count < limit && fault !== 1'b1) @(negedge clk);
+
+  // Reset values again before the ramp
+  set_phase_dwell(CfgDefault.phase.dwell_cycles);
+  reg_write(AddrPhDropTimeout, 16'(CfgDefault.phase.drop_timeout_cycles));
+  if (active > CfgDefault.phase.min_active) set_min_active(CfgDefault.phase.min_active);
+  reg_write(AddrSoftStartRate, 16'(CfgDefault.ref_gen.soft_start_rate));
+  reg_read(AddrPhStatus, status);
+  ok = pwm_oe === mask && int'(status[3:0]) == active && status[4] == 1'b0;
+  check(ok, $sformatf("%s: not shed to %0d phases (drive enables %b, PH_STATUS 0x%04h)", what,
+                      active, pwm_oe, status));
+endtask
+
+task automatic restart_for_ramp(input string what);
+  bit ok;
+  longint unsigned limit;
+  fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
+  u_plant.set_load(RampBase);
+  set_enable(1'b0);
+  limit = clock_count + 400 * ClocksPerUs;
+  while (fault === 1'b1 && clock_count < limit) @(negedge clk);
+  check(fault === 1'b0, $sformatf("%s: fault not cleared 400 us after en fell", what));
+  reg_write(AddrSoftStartRate, 16'(RampStartRate));
+  wait_clocks(4);
+  fault_expected = 1'b0;
+  overcurrent_expected = 1'b0;
+  set_enable(1'b1);
+  wait_pgood(SoftStartClocks + 40_000, ok);
+  check(ok, $sformatf("%s: rail did not restart", what));
+endtask
+
+task automatic run_ramp_case(input real amps, input real slope, output ramp_result_t result);
+  longint unsigned ramp_clocks;
+
+  result.slope = slope;
+  result.peak_phase = 0.0;
+  result.peak_phase_index = 0;
+  result.faulted = 1'b0;
+  sample_watch_peak = 0;
+  sample_watch_phase = 0;
+  sample_watch_on = 1'b1;
+  u_plant.set_load(amps, slope);
+  ramp_clocks = longint'((amps - RampBase) / slope * ClocksPerUs) + RampTailCycles * ClocksPerCycle;
+  repeat (ramp_clocks) begin
+    @(negedge clk);
+    if (fault === 1'b1) result.faulted = 1'b1;
+    for (int k = 0; k < NumPhases; k++)
+      if (u_plant.il[k] > result.peak_phase) begin
+        result.peak_phase = u_plant.il[k];
+        result.peak_phase_index = k;
+      end
+  end
+  sample_watch_on = 1'b0;
+  result.sample_peak = sample_watch_peak;
+  result.sample_phase = sample_watch_phase;
+  reg_read(AddrFaultStatus, result.fault_status);
+endtask
+
+task automatic test_ramp_from_shed();
+  bit ok;
+  int active;
+  real amps;
+  real mean;
+  string slopes_text;
+  real slopes[$];
+  ramp_result_t results[$];
+  ramp_result_t result;
+  string what;
+  int file;
+
+  if (!$value$plusargs("ACTIVE=%d", active)) active = 1;
+  if (!$value$plusargs("LOAD=%f", amps)) amps = 60.0;
+  if (!$value$plusargs("SLOPES=%s", slopes_text)) slopes_text = "5,10,15,20,40";
+  parse_amps(slopes_text, slopes);
+  check(slopes.size() > 0, $sformatf("bad slope list: +SLOPES=%s", slopes_text));
+
+  begin_test(longint'(slopes.size()) * 5000 * ClocksPerUs);
+  u_plant.set_load(RampBase);
+  reg_write(AddrSoftStartRate, 16'(RampStartRate));
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (!ok) return;
+  read_oc_phase_level();
+
+  foreach (slopes[i]) begin
+    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d phases", amps, slopes[i], active);
+    settle_output(200, {what, ", at 3 A"}, mean);
+    shed_for_ramp(active, what, ok);
+    wait_clocks(RampLeadCycles * ClocksPerCycle);
+    run_ramp_case(amps, slopes[i], result);
+    results.push_back(result);
+    note($sformatf("%s: largest sample %0d on phase %0d, peak inductor current %.1f A on phase %0d, FAULT_STATUS 0x%04h, currents at the end%s",
+                   what, result.sample_peak, result.sample_phase, result.peak_phase,
+                   result.peak_phase_index, result.fault_status, phase_currents()));
+    check(!result.faulted, $sformatf("%s: fault_o high", what));
+    check(result.fault_status == 16'h0000, $sformatf("%s: FAULT_STATUS 0x%04h", what,
+                                                     result.fault_status));
+    check(result.sample_peak < oc_phase_level_read, $sformatf(
+          "%s: phase %0d current sample %0d reaches the per-phase OC level %0d", what,
+          result.sample_phase, result.sample_peak, oc_phase_level_read));
+
+    // Back to 3 A for the next shed
+    if (result.faulted) restart_for_ramp(what);
+    u_plant.set_load(RampBase, ReleaseSlew);
+    wait_us((amps - RampBase) / ReleaseSlew + 20.0);
+  end
+
+  file = $fopen({out_dir, "/ramp_from_shed.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "# ramps from %0d phases to %.0f A, per-phase level %0d", active, amps,
+              oc_phase_level_read);
+    $fdisplay(file, "# slope_a_per_us sample_peak sample_phase peak_phase_a peak_phase fault_status");
+    foreach (results[i])
+      $fdisplay(file, "%.0f %0d %0d %.1f %0d 0x%04h", results[i].slope, results[i].sample_peak,
+                results[i].sample_phase, results[i].peak_phase, results[i].peak_phase_index,
+                results[i].fault_status);
+    $fclose(file);
+  end
+endtask
+
 task automatic run_fast_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1526,6 +1683,7 @@ task automatic run_fast_test(input string name, output bit found);
     "false_trigger": test_false_trigger();
     "rated_step": test_rated_step();
     "limit_in_fast_mode": test_limit_in_fast_mode();
+    "ramp_from_shed": test_ramp_from_shed();
     default: found = 1'b0;
   endcase
 endtask
