@@ -1091,18 +1091,58 @@ task automatic test_release_then_step();
   settle_output(200, "at the end", mean);
 endtask
 
-// Repetitive 40 A steps at 1 MHz
-// The load rises for 500 ns and falls for 500 ns, each edge at 400 A/us.
-// Surplus current is the inductor total minus the load, taken at the peak of
-// each period, and it must not grow from the first periods to the last.
+// Repetitive steps at 1 MHz
+// The load rises for 500 ns and falls for 500 ns, each edge at 400 A/us,
+// between +LOW and +HIGH (5 and 45 A by default) for +PERIODS periods.
+// +LEAD holds the low load for that many switching cycles before the first
+// rise, and +FAST=0 writes fast.enable 0 before the steps. Surplus current
+// is the inductor total minus the load, taken at the peak of each period,
+// and it must not grow from the first periods to the last. No cause may
+// latch and no sensed phase sample may reach the per-phase level, taken at
+// its reset value, because a read before the steps would move them.
 localparam int RepeatPeriods = 50;
 localparam int RepeatHalfClocks = ClocksPerUs / 2;
+localparam int SpreadWindowClocks = 3 * ClocksPerCycle;
+
+// High clocks of every pin over windows of three carrier cycles
+bit spread_watch_on = 1'b0;
+int spread_high[NumPhases];
+int spread_age = 0;
+int spread_list[$];
+
+always @(negedge clk) begin
+  int low;
+  int high;
+  if (spread_watch_on && fault !== 1'b1) begin
+    for (int k = 0; k < NumPhases; k++) if (pwm[k] === 1'b1 && pwm_oe[k] === 1'b1) spread_high[k]++;
+    spread_age++;
+    if (spread_age == SpreadWindowClocks) begin
+      low = spread_high[0];
+      high = spread_high[0];
+      for (int k = 0; k < u_monitor.populated; k++) begin
+        low = spread_high[k] < low ? spread_high[k] : low;
+        high = spread_high[k] > high ? spread_high[k] : high;
+      end
+      spread_list.push_back(high - low);
+      spread_age = 0;
+      foreach (spread_high[k]) spread_high[k] = 0;
+    end
+  end else begin
+    spread_age = 0;
+    foreach (spread_high[k]) spread_high[k] = 0;
+  end
+end
 
 task automatic test_repetitive_steps();
   bit ok;
+  bit fast_on;
   int vid;
+  int periods;
+  int lead_cycles;
+  real low_amps;
+  real high_amps;
   real mean;
-  real surplus[RepeatPeriods];
+  real surplus[];
   real low_error;
   real high_error;
   real e;
@@ -1114,14 +1154,33 @@ task automatic test_repetitive_steps();
   longint unsigned period_releases;
   int chatter;
   int missed;
+  bit faulted;
+  logic [15:0] status;
+  int spread_low;
+  int spread_high_most;
+  real spread_mean;
+  string line;
+  int file;
 
   if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
-  begin_test(SoftStartClocks + 600 * ClocksPerUs);
+  if (!$value$plusargs("PERIODS=%d", periods)) periods = RepeatPeriods;
+  if (!$value$plusargs("LEAD=%d", lead_cycles)) lead_cycles = 0;
+  if (!$value$plusargs("LOW=%f", low_amps)) low_amps = 5.0;
+  if (!$value$plusargs("HIGH=%f", high_amps)) high_amps = 45.0;
+  if (!$value$plusargs("FAST=%d", fast_on)) fast_on = 1'b1;
+  surplus = new[periods];
+  begin_test(SoftStartClocks + (600 + periods) * ClocksPerUs + lead_cycles * ClocksPerCycle);
   u_plant.set_load(5.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
   if (vid != BootVid) move_vid(vid);
+  if (low_amps != 5.0) begin
+    u_plant.set_load(low_amps, 2.0);
+    wait_us((low_amps > 5.0 ? low_amps - 5.0 : 5.0 - low_amps) / 2.0);
+  end
   settle_output(100, "before the steps", mean);
+  if (!fast_on) set_fast_enable(1'b0);
+  wait_clocks(lead_cycles * ClocksPerCycle);
 
   entries  = step_entries;
   releases = release_entries;
@@ -1129,11 +1188,17 @@ task automatic test_repetitive_steps();
   high_error = 0.0;
   chatter = 0;
   missed = 0;
-  for (int period = 0; period < RepeatPeriods; period++) begin
+  faulted = 1'b0;
+  sample_watch_peak = 0;
+  sample_watch_phase = 0;
+  sample_watch_on = 1'b1;
+  spread_list.delete();
+  spread_watch_on = 1'b1;
+  for (int period = 0; period < periods; period++) begin
     period_steps = step_entries;
     period_releases = release_entries;
     surplus[period] = -1e3;
-    u_plant.step_load(45.0, StepSlew);
+    u_plant.step_load(high_amps, StepSlew);
     repeat (RepeatHalfClocks) begin
       @(negedge clk);
       if (u_plant.i_total - u_plant.i_load > surplus[period])
@@ -1141,34 +1206,75 @@ task automatic test_repetitive_steps();
       e = setpoint() - u_plant.vout;
       if (e > high_error) high_error = e;
       if (e < low_error) low_error = e;
+      if (fault === 1'b1) faulted = 1'b1;
     end
-    u_plant.step_load(5.0, StepSlew);
+    u_plant.step_load(low_amps, StepSlew);
     repeat (RepeatHalfClocks) begin
       @(negedge clk);
       e = setpoint() - u_plant.vout;
       if (e > high_error) high_error = e;
       if (e < low_error) low_error = e;
+      if (fault === 1'b1) faulted = 1'b1;
     end
     if (step_entries == period_steps) missed++;
     if (step_entries - period_steps > 1 || release_entries - period_releases > 1) chatter++;
   end
+  sample_watch_on = 1'b0;
+  spread_watch_on = 1'b0;
+  reg_read(AddrFaultStatus, status);
 
   first_peak = -1e3;
   last_peak = -1e3;
   for (int period = 0; period < 10; period++) begin
     if (surplus[period] > first_peak) first_peak = surplus[period];
-    if (surplus[RepeatPeriods-1-period] > last_peak) last_peak = surplus[RepeatPeriods-1-period];
+    if (surplus[periods-1-period] > last_peak) last_peak = surplus[periods-1-period];
   end
-  note($sformatf("%0d periods at VID %0d: %0d STEP and %0d RELEASE entries", RepeatPeriods, vid,
+  spread_low = 1 << 30;
+  spread_high_most = 0;
+  spread_mean = 0.0;
+  line = "";
+  foreach (spread_list[i]) begin
+    spread_low = spread_list[i] < spread_low ? spread_list[i] : spread_low;
+    spread_high_most = spread_list[i] > spread_high_most ? spread_list[i] : spread_high_most;
+    spread_mean += real'(spread_list[i]) / spread_list.size();
+    line = {line, $sformatf(" %0d", spread_list[i])};
+  end
+  note($sformatf("%0d periods of %.0f and %.0f A at VID %0d, fast mode %s: %0d STEP and %0d RELEASE entries",
+                 periods, low_amps, high_amps, vid, fast_on ? "on" : "off",
                  step_entries - entries, release_entries - releases));
   note($sformatf("error from %.1f to %.1f mV, peak surplus %.1f A in the first 10 periods, %.1f A in the last 10",
                  low_error * 1e3, high_error * 1e3, first_peak, last_peak));
-  check(missed == 0, $sformatf("%0d steps without a STEP", missed));
-  check(chatter == 0, $sformatf("%0d periods with more than one STEP or RELEASE", chatter));
-  check(high_error < UvLevel * AdcLsb, "output below the UV level");
-  check(-low_error < OvLevel * AdcLsb, "output above the OV level");
-  check(last_peak <= first_peak + 5.0, "surplus current grows from step to step");
-  check(fault === 1'b0, "fault during repetitive steps");
+  note($sformatf("largest current sample %0d on phase %0d (per-phase level %0d), FAULT_STATUS 0x%04h",
+                 sample_watch_peak, sample_watch_phase, oc_phase_level_read, status));
+  note($sformatf("phase currents at the end of the steps:%s", phase_currents()));
+  note($sformatf("high-clock spread between phases over %0d windows of three carrier cycles: %0d to %0d, mean %.1f",
+                 spread_list.size(), spread_low, spread_high_most, spread_mean));
+  note($sformatf("spread per window:%s", line));
+  file = $fopen({out_dir, "/repetitive_steps.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "vid %0d low_a %.1f high_a %.1f periods %0d fast %0d", vid, low_amps, high_amps,
+              periods, fast_on);
+    $fdisplay(file, "sample_peak %0d phase %0d fault_status 0x%04h", sample_watch_peak,
+              sample_watch_phase, status);
+    $fdisplay(file, "currents%s", phase_currents());
+    $fdisplay(file, "spread_min %0d spread_max %0d spread_mean %.1f", spread_low,
+              spread_high_most, spread_mean);
+    $fdisplay(file, "spread%s", line);
+    $fclose(file);
+  end
+
+  if (fast_on) begin
+    check(missed == 0, $sformatf("%0d steps without a STEP", missed));
+    check(chatter == 0, $sformatf("%0d periods with more than one STEP or RELEASE", chatter));
+    check(high_error < UvLevel * AdcLsb, "output below the UV level");
+    check(-low_error < OvLevel * AdcLsb, "output above the OV level");
+    check(last_peak <= first_peak + 5.0, "surplus current grows from step to step");
+  end
+  check(!faulted && fault === 1'b0, "fault during repetitive steps");
+  check(status == 16'h0000, $sformatf("FAULT_STATUS 0x%04h after the steps", status));
+  check(sample_watch_peak < oc_phase_level_read, $sformatf(
+        "phase %0d current sample %0d reaches the per-phase OC level %0d", sample_watch_phase,
+        sample_watch_peak, oc_phase_level_read));
   settle_output(200, "after the steps", mean);
 endtask
 
