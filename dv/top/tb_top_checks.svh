@@ -580,6 +580,10 @@ localparam int TrimHistory = 8;
 localparam int CountSettleClocks = 2 * ClocksPerCycle;
 localparam int ToffMin = CfgDefault.dpwm.toff_min;
 
+// Guards in force, for a test that writes them
+int pulse_ton_min = TonMin;
+int pulse_toff_min = ToffMin;
+
 longint unsigned duty_clock[DutyHistory];
 int duty_value[DutyHistory];
 bit dpwm_strict = 1'b0;
@@ -632,8 +636,8 @@ function automatic int pulse_count(input int v, input int cycle, input int dithe
   else if (dither_mode == 1) n = v >> DutyFracW;
   else n = (v >> DutyFracW) + ((v & 15) != 0 ? 1 : 0);
   if (n == 0) return 0;
-  if (n < TonMin) return TonMin;
-  if (n > ClocksPerCycle - ToffMin) return ClocksPerCycle - ToffMin;
+  if (n < pulse_ton_min) return pulse_ton_min;
+  if (n > ClocksPerCycle - pulse_toff_min) return ClocksPerCycle - pulse_toff_min;
   return n;
 endfunction
 
@@ -739,7 +743,7 @@ always @(negedge clk) begin
         cycle = (since - offset - 1) / ClocksPerCycle;
         cycle_open[k] = clock_count >= count_settled_clock;
         cycle_clean[k] = pwm_oe_q_mid[k] === 1'b1 &&
-            !(fast_seen && clock_count <= fast_seen_clock + ToffMin + 1);
+            !(fast_seen && clock_count <= fast_seen_clock + pulse_toff_min + 1);
         cycle_begin[k] = clock_count;
         cycle_width[k] = 0;
         cycle_first_high[k] = -1;

@@ -1775,6 +1775,151 @@ task automatic test_ramp_from_shed();
   end
 endtask
 
+// On-time guard of a LINEAR pulse that a STEP crosses
+// One phase with u held at 100 (6 counts, clamped up to ton_min 100),
+// toff_min 60, every STEP exactly 8 clocks and no lockout. The error ADC is
+// pinned at 0 and strobes at carrier 9 mod 16. Two codes of 20 at carriers
+// 457 and 473 confirm STEP A, which holds phase 0 high at 482 to 489. It
+// falls at 490, outside its window, so the off-time guard delays the next
+// rise to carrier 38. Codes of 20 at 25, 41 and 57 confirm STEP B at 66 to
+// 73, inside the window. That pulse began in LINEAR and must keep its
+// on-time guard, so it falls at carrier 138 after 100 clocks high.
+// Carriers are those of the clock in which the pins show an edge, taken
+// from the steady rise of phase 0 one clock after its cycle start, so a
+// LINEAR pulse of n counts is high at 1 to n. We hold the plant output at
+// the mean of these pulses and keep the current sense pins idle, because
+// with the ADC pinned the open-loop phase current would pass any level.
+localparam int GuardU = 100;
+localparam int GuardTonMin = 100;
+localparam int GuardToffMin = 60;
+localparam int GuardStrobeCarrier = 9;
+localparam int GuardCode = 20;
+localparam int GuardRise = 38;
+localparam int GuardFall = 138;
+localparam int GuardFirstCode = 457;
+localparam int GuardStepARise = 482;
+localparam int GuardStepAFall = 490;
+localparam int GuardWatchEnd = 300;
+
+longint unsigned guard_cycle_clock = 0;
+
+function automatic int guard_carrier(input longint unsigned clock);
+  return int'((clock - guard_cycle_clock) % ClocksPerCycle);
+endfunction
+
+task automatic wait_guard_strobe(input int carrier, output longint unsigned strobe_clock);
+  longint unsigned limit;
+  limit = clock_count + 2 * ClocksPerCycle;
+  strobe_clock = 0;
+  while (clock_count < limit) begin
+    @(negedge clk);
+    if (err_valid === 1'b1 && guard_carrier(clock_count) == carrier) begin
+      strobe_clock = clock_count;
+      return;
+    end
+  end
+  fail($sformatf("no error strobe at carrier %0d", carrier));
+endtask
+
+task automatic test_step_guard_crossed();
+  bit ok;
+  longint unsigned limit;
+  longint unsigned strobe_clock;
+  longint unsigned rise_clock;
+  int residue;
+  int step_a_from;
+  int step_a_to;
+  int rise;
+  int fall;
+  logic pwm_q;
+
+  begin_test(SoftStartClocks + 400 * ClocksPerUs);
+  u_adc.pin(1'b1, 0);
+  direct_isense = 1'b1;
+  direct_isense_valid = '0;
+  u_plant.force_output(1'b1, real'(GuardTonMin) / real'(ClocksPerCycle) * u_plant.vin);
+
+  set_phase_management(1'b0);
+  set_populated(1);
+  reg_write(AddrDpwmDither, 16'h0000);
+  reg_write(AddrCompUMin, 16'(GuardU));
+  reg_write(AddrCompUMax, 16'(GuardU));
+  reg_write(AddrDpwmTonMin, 16'(GuardTonMin));
+  reg_write(AddrDpwmToffMin, 16'(GuardToffMin));
+  reg_write(AddrFastStepClocks, 16'h0808);
+  reg_write(AddrFastLockout, 16'h0000);
+  reg_write(AddrDetReleaseLevel, 16'd4095);
+  reg_write(AddrSoftStartRate, 16'(RampStartRate));
+  u_monitor.ton_min = GuardTonMin;
+  u_monitor.toff_min = GuardToffMin;
+  pulse_ton_min = GuardTonMin;
+  pulse_toff_min = GuardToffMin;
+  set_enable(1'b1);
+  wait_pgood(SoftStartClocks + 40_000, ok);
+  check(ok, "rail did not reach ON");
+  if (!ok) return;
+  wait_clocks(4 * ClocksPerCycle);
+
+  // Carrier from the steady rise of phase 0
+  pwm_q = pwm[0];
+  limit = clock_count + 2 * ClocksPerCycle;
+  rise_clock = 0;
+  while (clock_count < limit && rise_clock == 0) begin
+    @(negedge clk);
+    if (pwm[0] === 1'b1 && pwm_q !== 1'b1) rise_clock = clock_count;
+    pwm_q = pwm[0];
+  end
+  check(rise_clock != 0, "phase 0 never rises");
+  if (rise_clock == 0) return;
+  guard_cycle_clock = rise_clock - 1;
+
+  // Strobes at carrier 9 mod 16
+  limit = clock_count + ClocksPerCycle;
+  while (err_valid !== 1'b1 && clock_count < limit) @(negedge clk);
+  residue = guard_carrier(clock_count) % SampleSpacing;
+  u_adc.strobe_phase = (u_adc.strobe_phase + GuardStrobeCarrier + SampleSpacing - residue) %
+      SampleSpacing;
+  wait_clocks(8 * SampleSpacing);
+  wait_guard_strobe(GuardStrobeCarrier + 4 * SampleSpacing, strobe_clock);
+  if (strobe_clock == 0) return;
+  wait_clocks(2 * ClocksPerCycle);
+
+  // STEP A from codes at 457 and 473
+  wait_guard_strobe(GuardFirstCode - SampleSpacing, strobe_clock);
+  u_adc.override_next(GuardCode, 2);
+  step_a_from = -1;
+  step_a_to = -1;
+  pwm_q = pwm[0];
+  while (guard_carrier(clock_count) != GuardStrobeCarrier) begin
+    @(negedge clk);
+    if (pwm[0] === 1'b1 && pwm_q !== 1'b1) step_a_from = guard_carrier(clock_count);
+    if (pwm[0] !== 1'b1 && pwm_q === 1'b1) step_a_to = guard_carrier(clock_count);
+    pwm_q = pwm[0];
+  end
+  check(err_valid === 1'b1, "no error strobe at carrier 9 after STEP A");
+
+  // STEP B from codes at 25, 41 and 57
+  u_adc.override_next(GuardCode, 3);
+  rise = -1;
+  fall = -1;
+  while (guard_carrier(clock_count) != GuardWatchEnd) begin
+    @(negedge clk);
+    if (pwm[0] === 1'b1 && pwm_q !== 1'b1 && rise < 0) rise = guard_carrier(clock_count);
+    if (pwm[0] !== 1'b1 && pwm_q === 1'b1 && fall < 0) fall = guard_carrier(clock_count);
+    pwm_q = pwm[0];
+  end
+  note($sformatf("STEP A high from carrier %0d, low again at %0d; next pulse rises at %0d and falls at %0d, %0d clocks high",
+                 step_a_from, step_a_to, rise, fall, fall - rise));
+  check(step_a_from == GuardStepARise && step_a_to == GuardStepAFall, $sformatf(
+        "STEP A not seen at carriers %0d to %0d (high from %0d, low at %0d)", GuardStepARise,
+        GuardStepAFall - 1, step_a_from, step_a_to));
+  check(rise == GuardRise, $sformatf("pulse after STEP A rises at carrier %0d, not %0d", rise,
+                                     GuardRise));
+  check(fall == GuardFall, $sformatf(
+        "pulse that STEP B crossed falls at carrier %0d after %0d clocks high, expected %0d after %0d",
+        fall, fall - rise, GuardFall, GuardTonMin));
+endtask
+
 task automatic run_fast_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1790,6 +1935,7 @@ task automatic run_fast_test(input string name, output bit found);
     "rated_step": test_rated_step();
     "limit_in_fast_mode": test_limit_in_fast_mode();
     "ramp_from_shed": test_ramp_from_shed();
+    "step_guard_crossed": test_step_guard_crossed();
     default: found = 1'b0;
   endcase
 endtask
