@@ -1091,18 +1091,58 @@ task automatic test_release_then_step();
   settle_output(200, "at the end", mean);
 endtask
 
-// Repetitive 40 A steps at 1 MHz
-// The load rises for 500 ns and falls for 500 ns, each edge at 400 A/us.
-// Surplus current is the inductor total minus the load, taken at the peak of
-// each period, and it must not grow from the first periods to the last.
+// Repetitive steps at 1 MHz
+// The load rises for 500 ns and falls for 500 ns, each edge at 400 A/us,
+// between +LOW and +HIGH (5 and 45 A by default) for +PERIODS periods.
+// +LEAD holds the low load for that many switching cycles before the first
+// rise, and +FAST=0 writes fast.enable 0 before the steps. Surplus current
+// is the inductor total minus the load, taken at the peak of each period,
+// and it must not grow from the first periods to the last. No cause may
+// latch and no sensed phase sample may reach the per-phase level, taken at
+// its reset value, because a read before the steps would move them.
 localparam int RepeatPeriods = 50;
 localparam int RepeatHalfClocks = ClocksPerUs / 2;
+localparam int SpreadWindowClocks = 3 * ClocksPerCycle;
+
+// High clocks of every pin over windows of three carrier cycles
+bit spread_watch_on = 1'b0;
+int spread_high[NumPhases];
+int spread_age = 0;
+int spread_list[$];
+
+always @(negedge clk) begin
+  int low;
+  int high;
+  if (spread_watch_on && fault !== 1'b1) begin
+    for (int k = 0; k < NumPhases; k++) if (pwm[k] === 1'b1 && pwm_oe[k] === 1'b1) spread_high[k]++;
+    spread_age++;
+    if (spread_age == SpreadWindowClocks) begin
+      low = spread_high[0];
+      high = spread_high[0];
+      for (int k = 0; k < u_monitor.populated; k++) begin
+        low = spread_high[k] < low ? spread_high[k] : low;
+        high = spread_high[k] > high ? spread_high[k] : high;
+      end
+      spread_list.push_back(high - low);
+      spread_age = 0;
+      foreach (spread_high[k]) spread_high[k] = 0;
+    end
+  end else begin
+    spread_age = 0;
+    foreach (spread_high[k]) spread_high[k] = 0;
+  end
+end
 
 task automatic test_repetitive_steps();
   bit ok;
+  bit fast_on;
   int vid;
+  int periods;
+  int lead_cycles;
+  real low_amps;
+  real high_amps;
   real mean;
-  real surplus[RepeatPeriods];
+  real surplus[];
   real low_error;
   real high_error;
   real e;
@@ -1114,14 +1154,33 @@ task automatic test_repetitive_steps();
   longint unsigned period_releases;
   int chatter;
   int missed;
+  bit faulted;
+  logic [15:0] status;
+  int spread_low;
+  int spread_high_most;
+  real spread_mean;
+  string line;
+  int file;
 
   if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
-  begin_test(SoftStartClocks + 600 * ClocksPerUs);
+  if (!$value$plusargs("PERIODS=%d", periods)) periods = RepeatPeriods;
+  if (!$value$plusargs("LEAD=%d", lead_cycles)) lead_cycles = 0;
+  if (!$value$plusargs("LOW=%f", low_amps)) low_amps = 5.0;
+  if (!$value$plusargs("HIGH=%f", high_amps)) high_amps = 45.0;
+  if (!$value$plusargs("FAST=%d", fast_on)) fast_on = 1'b1;
+  surplus = new[periods];
+  begin_test(SoftStartClocks + (600 + periods) * ClocksPerUs + lead_cycles * ClocksPerCycle);
   u_plant.set_load(5.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
   if (vid != BootVid) move_vid(vid);
+  if (low_amps != 5.0) begin
+    u_plant.set_load(low_amps, 2.0);
+    wait_us((low_amps > 5.0 ? low_amps - 5.0 : 5.0 - low_amps) / 2.0);
+  end
   settle_output(100, "before the steps", mean);
+  if (!fast_on) set_fast_enable(1'b0);
+  wait_clocks(lead_cycles * ClocksPerCycle);
 
   entries  = step_entries;
   releases = release_entries;
@@ -1129,11 +1188,17 @@ task automatic test_repetitive_steps();
   high_error = 0.0;
   chatter = 0;
   missed = 0;
-  for (int period = 0; period < RepeatPeriods; period++) begin
+  faulted = 1'b0;
+  sample_watch_peak = 0;
+  sample_watch_phase = 0;
+  sample_watch_on = 1'b1;
+  spread_list.delete();
+  spread_watch_on = 1'b1;
+  for (int period = 0; period < periods; period++) begin
     period_steps = step_entries;
     period_releases = release_entries;
     surplus[period] = -1e3;
-    u_plant.step_load(45.0, StepSlew);
+    u_plant.step_load(high_amps, StepSlew);
     repeat (RepeatHalfClocks) begin
       @(negedge clk);
       if (u_plant.i_total - u_plant.i_load > surplus[period])
@@ -1141,34 +1206,75 @@ task automatic test_repetitive_steps();
       e = setpoint() - u_plant.vout;
       if (e > high_error) high_error = e;
       if (e < low_error) low_error = e;
+      if (fault === 1'b1) faulted = 1'b1;
     end
-    u_plant.step_load(5.0, StepSlew);
+    u_plant.step_load(low_amps, StepSlew);
     repeat (RepeatHalfClocks) begin
       @(negedge clk);
       e = setpoint() - u_plant.vout;
       if (e > high_error) high_error = e;
       if (e < low_error) low_error = e;
+      if (fault === 1'b1) faulted = 1'b1;
     end
     if (step_entries == period_steps) missed++;
     if (step_entries - period_steps > 1 || release_entries - period_releases > 1) chatter++;
   end
+  sample_watch_on = 1'b0;
+  spread_watch_on = 1'b0;
+  reg_read(AddrFaultStatus, status);
 
   first_peak = -1e3;
   last_peak = -1e3;
   for (int period = 0; period < 10; period++) begin
     if (surplus[period] > first_peak) first_peak = surplus[period];
-    if (surplus[RepeatPeriods-1-period] > last_peak) last_peak = surplus[RepeatPeriods-1-period];
+    if (surplus[periods-1-period] > last_peak) last_peak = surplus[periods-1-period];
   end
-  note($sformatf("%0d periods at VID %0d: %0d STEP and %0d RELEASE entries", RepeatPeriods, vid,
+  spread_low = 1 << 30;
+  spread_high_most = 0;
+  spread_mean = 0.0;
+  line = "";
+  foreach (spread_list[i]) begin
+    spread_low = spread_list[i] < spread_low ? spread_list[i] : spread_low;
+    spread_high_most = spread_list[i] > spread_high_most ? spread_list[i] : spread_high_most;
+    spread_mean += real'(spread_list[i]) / spread_list.size();
+    line = {line, $sformatf(" %0d", spread_list[i])};
+  end
+  note($sformatf("%0d periods of %.0f and %.0f A at VID %0d, fast mode %s: %0d STEP and %0d RELEASE entries",
+                 periods, low_amps, high_amps, vid, fast_on ? "on" : "off",
                  step_entries - entries, release_entries - releases));
   note($sformatf("error from %.1f to %.1f mV, peak surplus %.1f A in the first 10 periods, %.1f A in the last 10",
                  low_error * 1e3, high_error * 1e3, first_peak, last_peak));
-  check(missed == 0, $sformatf("%0d steps without a STEP", missed));
-  check(chatter == 0, $sformatf("%0d periods with more than one STEP or RELEASE", chatter));
-  check(high_error < UvLevel * AdcLsb, "output below the UV level");
-  check(-low_error < OvLevel * AdcLsb, "output above the OV level");
-  check(last_peak <= first_peak + 5.0, "surplus current grows from step to step");
-  check(fault === 1'b0, "fault during repetitive steps");
+  note($sformatf("largest current sample %0d on phase %0d (per-phase level %0d), FAULT_STATUS 0x%04h",
+                 sample_watch_peak, sample_watch_phase, oc_phase_level_read, status));
+  note($sformatf("phase currents at the end of the steps:%s", phase_currents()));
+  note($sformatf("high-clock spread between phases over %0d windows of three carrier cycles: %0d to %0d, mean %.1f",
+                 spread_list.size(), spread_low, spread_high_most, spread_mean));
+  note($sformatf("spread per window:%s", line));
+  file = $fopen({out_dir, "/repetitive_steps.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "vid %0d low_a %.1f high_a %.1f periods %0d fast %0d", vid, low_amps, high_amps,
+              periods, fast_on);
+    $fdisplay(file, "sample_peak %0d phase %0d fault_status 0x%04h", sample_watch_peak,
+              sample_watch_phase, status);
+    $fdisplay(file, "currents%s", phase_currents());
+    $fdisplay(file, "spread_min %0d spread_max %0d spread_mean %.1f", spread_low,
+              spread_high_most, spread_mean);
+    $fdisplay(file, "spread%s", line);
+    $fclose(file);
+  end
+
+  if (fast_on) begin
+    check(missed == 0, $sformatf("%0d steps without a STEP", missed));
+    check(chatter == 0, $sformatf("%0d periods with more than one STEP or RELEASE", chatter));
+    check(high_error < UvLevel * AdcLsb, "output below the UV level");
+    check(-low_error < OvLevel * AdcLsb, "output above the OV level");
+    check(last_peak <= first_peak + 5.0, "surplus current grows from step to step");
+  end
+  check(!faulted && fault === 1'b0, "fault during repetitive steps");
+  check(status == 16'h0000, $sformatf("FAULT_STATUS 0x%04h after the steps", status));
+  check(sample_watch_peak < oc_phase_level_read, $sformatf(
+        "phase %0d current sample %0d reaches the per-phase OC level %0d", sample_watch_phase,
+        sample_watch_peak, oc_phase_level_read));
   settle_output(200, "after the steps", mean);
 endtask
 
@@ -1512,6 +1618,308 @@ task automatic test_limit_in_fast_mode();
                  exits_checked, exits_exempt, exit_largest_step));
 endtask
 
+// Rated load ramps from shed phases
+// The rail sheds at 3 A with a short dwell and drop time-out, and for two
+// phases a raised floor holds the count there. Then every setting goes back
+// to its reset value, and 50 switching cycles later the load ramps to
+// +LOAD at each slope of +SLOPES (A/us), with a fresh shed before each. No
+// cause may latch and no sensed sample may reach the per-phase level during
+// the ramp and the 200 switching cycles after it. Everything judged here
+// comes from the pins.
+localparam real RampBase = 3.0;
+localparam int RampShedDwell = 5;
+localparam int RampShedTimeout = 16;
+localparam int RampStartRate = 5000;
+localparam int RampLeadCycles = 50;
+localparam int RampTailCycles = 200;
+localparam real RampShedLimitUs = 3000.0;
+
+typedef struct {
+  real slope;
+  int sample_peak;
+  int sample_phase;
+  real peak_phase;
+  int peak_phase_index;
+  bit faulted;
+  logic [15:0] fault_status;
+} ramp_result_t;
+
+task automatic shed_for_ramp(input int active, input string what, output bit ok);
+  logic [NumPhases-1:0] mask;
+  logic [15:0] status;
+  longint unsigned limit;
+
+  mask = (NumPhases'(1) << active) - 1;
+  if (active > CfgDefault.phase.min_active) set_min_active(active);
+  reg_write(AddrPhDropTimeout, 16'(RampShedTimeout));
+  set_phase_dwell(RampShedDwell);
+  limit = clock_count + longint'(RampShedLimitUs * ClocksPerUs);
+  while (pwm_oe !== mask && clock_count < limit && fault !== 1'b1) @(negedge clk);
+
+  // Reset values again before the ramp
+  set_phase_dwell(CfgDefault.phase.dwell_cycles);
+  reg_write(AddrPhDropTimeout, 16'(CfgDefault.phase.drop_timeout_cycles));
+  if (active > CfgDefault.phase.min_active) set_min_active(CfgDefault.phase.min_active);
+  reg_write(AddrSoftStartRate, 16'(CfgDefault.ref_gen.soft_start_rate));
+  reg_read(AddrPhStatus, status);
+  ok = pwm_oe === mask && int'(status[3:0]) == active && status[4] == 1'b0;
+  check(ok, $sformatf("%s: not shed to %0d phases (drive enables %b, PH_STATUS 0x%04h)", what,
+                      active, pwm_oe, status));
+endtask
+
+task automatic restart_for_ramp(input string what);
+  bit ok;
+  longint unsigned limit;
+  fault_expected = 1'b1;
+  overcurrent_expected = 1'b1;
+  u_plant.set_load(RampBase);
+  set_enable(1'b0);
+  limit = clock_count + 400 * ClocksPerUs;
+  while (fault === 1'b1 && clock_count < limit) @(negedge clk);
+  check(fault === 1'b0, $sformatf("%s: fault not cleared 400 us after en fell", what));
+  reg_write(AddrSoftStartRate, 16'(RampStartRate));
+  wait_clocks(4);
+  fault_expected = 1'b0;
+  overcurrent_expected = 1'b0;
+  set_enable(1'b1);
+  wait_pgood(SoftStartClocks + 40_000, ok);
+  check(ok, $sformatf("%s: rail did not restart", what));
+endtask
+
+task automatic run_ramp_case(input real amps, input real slope, output ramp_result_t result);
+  longint unsigned ramp_clocks;
+
+  result.slope = slope;
+  result.peak_phase = 0.0;
+  result.peak_phase_index = 0;
+  result.faulted = 1'b0;
+  sample_watch_peak = 0;
+  sample_watch_phase = 0;
+  sample_watch_on = 1'b1;
+  u_plant.set_load(amps, slope);
+  ramp_clocks = longint'((amps - RampBase) / slope * ClocksPerUs) + RampTailCycles * ClocksPerCycle;
+  repeat (ramp_clocks) begin
+    @(negedge clk);
+    if (fault === 1'b1) result.faulted = 1'b1;
+    for (int k = 0; k < NumPhases; k++)
+      if (u_plant.il[k] > result.peak_phase) begin
+        result.peak_phase = u_plant.il[k];
+        result.peak_phase_index = k;
+      end
+  end
+  sample_watch_on = 1'b0;
+  result.sample_peak = sample_watch_peak;
+  result.sample_phase = sample_watch_phase;
+  reg_read(AddrFaultStatus, result.fault_status);
+endtask
+
+task automatic test_ramp_from_shed();
+  bit ok;
+  int active;
+  real amps;
+  real mean;
+  string slopes_text;
+  real slopes[$];
+  ramp_result_t results[$];
+  ramp_result_t result;
+  string what;
+  int file;
+
+  if (!$value$plusargs("ACTIVE=%d", active)) active = 1;
+  if (!$value$plusargs("LOAD=%f", amps)) amps = 60.0;
+  if (!$value$plusargs("SLOPES=%s", slopes_text)) slopes_text = "5,10,15,20,40";
+  parse_amps(slopes_text, slopes);
+  check(slopes.size() > 0, $sformatf("bad slope list: +SLOPES=%s", slopes_text));
+
+  begin_test(longint'(slopes.size()) * 5000 * ClocksPerUs);
+  u_plant.set_load(RampBase);
+  reg_write(AddrSoftStartRate, 16'(RampStartRate));
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (!ok) return;
+  read_oc_phase_level();
+
+  foreach (slopes[i]) begin
+    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d phases", amps, slopes[i], active);
+    settle_output(200, {what, ", at 3 A"}, mean);
+    shed_for_ramp(active, what, ok);
+    wait_clocks(RampLeadCycles * ClocksPerCycle);
+    run_ramp_case(amps, slopes[i], result);
+    results.push_back(result);
+    note($sformatf("%s: largest sample %0d on phase %0d, peak inductor current %.1f A on phase %0d, FAULT_STATUS 0x%04h, currents at the end%s",
+                   what, result.sample_peak, result.sample_phase, result.peak_phase,
+                   result.peak_phase_index, result.fault_status, phase_currents()));
+    check(!result.faulted, $sformatf("%s: fault_o high", what));
+    check(result.fault_status == 16'h0000, $sformatf("%s: FAULT_STATUS 0x%04h", what,
+                                                     result.fault_status));
+    check(result.sample_peak < oc_phase_level_read, $sformatf(
+          "%s: phase %0d current sample %0d reaches the per-phase OC level %0d", what,
+          result.sample_phase, result.sample_peak, oc_phase_level_read));
+
+    // Back to 3 A for the next shed
+    if (result.faulted) restart_for_ramp(what);
+    u_plant.set_load(RampBase, ReleaseSlew);
+    wait_us((amps - RampBase) / ReleaseSlew + 20.0);
+  end
+
+  file = $fopen({out_dir, "/ramp_from_shed.txt"}, "w");
+  if (file != 0) begin
+    $fdisplay(file, "# ramps from %0d phases to %.0f A, per-phase level %0d", active, amps,
+              oc_phase_level_read);
+    $fdisplay(file, "# slope_a_per_us sample_peak sample_phase peak_phase_a peak_phase fault_status");
+    foreach (results[i])
+      $fdisplay(file, "%.0f %0d %0d %.1f %0d 0x%04h", results[i].slope, results[i].sample_peak,
+                results[i].sample_phase, results[i].peak_phase, results[i].peak_phase_index,
+                results[i].fault_status);
+    $fclose(file);
+  end
+endtask
+
+// On-time guard of a LINEAR pulse that a STEP crosses
+// One phase with u held at 100 (6 counts, clamped up to ton_min 100),
+// toff_min 60, every STEP exactly 8 clocks and no lockout. The error ADC is
+// pinned at 0 and strobes at carrier 9 mod 16. Two codes of 20 at carriers
+// 457 and 473 confirm STEP A, which holds phase 0 high at 482 to 489. It
+// falls at 490, outside its window, so the off-time guard delays the next
+// rise to carrier 38. Codes of 20 at 25, 41 and 57 confirm STEP B at 66 to
+// 73, inside the window. That pulse began in LINEAR and must keep its
+// on-time guard, so it falls at carrier 138 after 100 clocks high.
+// Carriers are those of the clock in which the pins show an edge, taken
+// from the steady rise of phase 0 one clock after its cycle start, so a
+// LINEAR pulse of n counts is high at 1 to n. We hold the plant output at
+// the mean of these pulses and keep the current sense pins idle, because
+// with the ADC pinned the open-loop phase current would pass any level.
+localparam int GuardU = 100;
+localparam int GuardTonMin = 100;
+localparam int GuardToffMin = 60;
+localparam int GuardStrobeCarrier = 9;
+localparam int GuardCode = 20;
+localparam int GuardRise = 38;
+localparam int GuardFall = 138;
+localparam int GuardFirstCode = 457;
+localparam int GuardStepARise = 482;
+localparam int GuardStepAFall = 490;
+localparam int GuardWatchEnd = 300;
+
+longint unsigned guard_cycle_clock = 0;
+
+function automatic int guard_carrier(input longint unsigned clock);
+  return int'((clock - guard_cycle_clock) % ClocksPerCycle);
+endfunction
+
+task automatic wait_guard_strobe(input int carrier, output longint unsigned strobe_clock);
+  longint unsigned limit;
+  limit = clock_count + 2 * ClocksPerCycle;
+  strobe_clock = 0;
+  while (clock_count < limit) begin
+    @(negedge clk);
+    if (err_valid === 1'b1 && guard_carrier(clock_count) == carrier) begin
+      strobe_clock = clock_count;
+      return;
+    end
+  end
+  fail($sformatf("no error strobe at carrier %0d", carrier));
+endtask
+
+task automatic test_step_guard_crossed();
+  bit ok;
+  longint unsigned limit;
+  longint unsigned strobe_clock;
+  longint unsigned rise_clock;
+  int residue;
+  int step_a_from;
+  int step_a_to;
+  int rise;
+  int fall;
+  logic pwm_q;
+
+  begin_test(SoftStartClocks + 400 * ClocksPerUs);
+  u_adc.pin(1'b1, 0);
+  direct_isense = 1'b1;
+  direct_isense_valid = '0;
+  u_plant.force_output(1'b1, real'(GuardTonMin) / real'(ClocksPerCycle) * u_plant.vin);
+
+  set_phase_management(1'b0);
+  set_populated(1);
+  reg_write(AddrDpwmDither, 16'h0000);
+  reg_write(AddrCompUMin, 16'(GuardU));
+  reg_write(AddrCompUMax, 16'(GuardU));
+  reg_write(AddrDpwmTonMin, 16'(GuardTonMin));
+  reg_write(AddrDpwmToffMin, 16'(GuardToffMin));
+  reg_write(AddrFastStepClocks, 16'h0808);
+  reg_write(AddrFastLockout, 16'h0000);
+  reg_write(AddrDetReleaseLevel, 16'd4095);
+  reg_write(AddrSoftStartRate, 16'(RampStartRate));
+  u_monitor.ton_min = GuardTonMin;
+  u_monitor.toff_min = GuardToffMin;
+  pulse_ton_min = GuardTonMin;
+  pulse_toff_min = GuardToffMin;
+  set_enable(1'b1);
+  wait_pgood(SoftStartClocks + 40_000, ok);
+  check(ok, "rail did not reach ON");
+  if (!ok) return;
+  wait_clocks(4 * ClocksPerCycle);
+
+  // Carrier from the steady rise of phase 0
+  pwm_q = pwm[0];
+  limit = clock_count + 2 * ClocksPerCycle;
+  rise_clock = 0;
+  while (clock_count < limit && rise_clock == 0) begin
+    @(negedge clk);
+    if (pwm[0] === 1'b1 && pwm_q !== 1'b1) rise_clock = clock_count;
+    pwm_q = pwm[0];
+  end
+  check(rise_clock != 0, "phase 0 never rises");
+  if (rise_clock == 0) return;
+  guard_cycle_clock = rise_clock - 1;
+
+  // Strobes at carrier 9 mod 16
+  limit = clock_count + ClocksPerCycle;
+  while (err_valid !== 1'b1 && clock_count < limit) @(negedge clk);
+  residue = guard_carrier(clock_count) % SampleSpacing;
+  u_adc.strobe_phase = (u_adc.strobe_phase + GuardStrobeCarrier + SampleSpacing - residue) %
+      SampleSpacing;
+  wait_clocks(8 * SampleSpacing);
+  wait_guard_strobe(GuardStrobeCarrier + 4 * SampleSpacing, strobe_clock);
+  if (strobe_clock == 0) return;
+  wait_clocks(2 * ClocksPerCycle);
+
+  // STEP A from codes at 457 and 473
+  wait_guard_strobe(GuardFirstCode - SampleSpacing, strobe_clock);
+  u_adc.override_next(GuardCode, 2);
+  step_a_from = -1;
+  step_a_to = -1;
+  pwm_q = pwm[0];
+  while (guard_carrier(clock_count) != GuardStrobeCarrier) begin
+    @(negedge clk);
+    if (pwm[0] === 1'b1 && pwm_q !== 1'b1) step_a_from = guard_carrier(clock_count);
+    if (pwm[0] !== 1'b1 && pwm_q === 1'b1) step_a_to = guard_carrier(clock_count);
+    pwm_q = pwm[0];
+  end
+  check(err_valid === 1'b1, "no error strobe at carrier 9 after STEP A");
+
+  // STEP B from codes at 25, 41 and 57
+  u_adc.override_next(GuardCode, 3);
+  rise = -1;
+  fall = -1;
+  while (guard_carrier(clock_count) != GuardWatchEnd) begin
+    @(negedge clk);
+    if (pwm[0] === 1'b1 && pwm_q !== 1'b1 && rise < 0) rise = guard_carrier(clock_count);
+    if (pwm[0] !== 1'b1 && pwm_q === 1'b1 && fall < 0) fall = guard_carrier(clock_count);
+    pwm_q = pwm[0];
+  end
+  note($sformatf("STEP A high from carrier %0d, low again at %0d; next pulse rises at %0d and falls at %0d, %0d clocks high",
+                 step_a_from, step_a_to, rise, fall, fall - rise));
+  check(step_a_from == GuardStepARise && step_a_to == GuardStepAFall, $sformatf(
+        "STEP A not seen at carriers %0d to %0d (high from %0d, low at %0d)", GuardStepARise,
+        GuardStepAFall - 1, step_a_from, step_a_to));
+  check(rise == GuardRise, $sformatf("pulse after STEP A rises at carrier %0d, not %0d", rise,
+                                     GuardRise));
+  check(fall == GuardFall, $sformatf(
+        "pulse that STEP B crossed falls at carrier %0d after %0d clocks high, expected %0d after %0d",
+        fall, fall - rise, GuardFall, GuardTonMin));
+endtask
+
 task automatic run_fast_test(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1526,6 +1934,8 @@ task automatic run_fast_test(input string name, output bit found);
     "false_trigger": test_false_trigger();
     "rated_step": test_rated_step();
     "limit_in_fast_mode": test_limit_in_fast_mode();
+    "ramp_from_shed": test_ramp_from_shed();
+    "step_guard_crossed": test_step_guard_crossed();
     default: found = 1'b0;
   endcase
 endtask
