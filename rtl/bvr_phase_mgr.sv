@@ -1,8 +1,9 @@
-// Phase manager. It filters the total current and, in ON, adds phases at a
-// cycle start when the active phases carry more than the add level each (as
-// many at once as the latest total needs) or the count is below its floor,
-// or starts a drop after the dwell when the phases that stay would carry
-// less than the drop level each. A drop keeps the leaving phase active while
+// Phase manager. It filters the total current and, in ON, adds phases as
+// soon as the total predicted from the latest samples and their rise passes
+// the add level of the active phases (as many at once as that total needs),
+// or at a cycle start when the count is below its floor, and starts a drop
+// after the dwell when the phases that stay would carry less than the drop
+// level each. A drop keeps the leaving phase active while
 // the balance steers its current away, and removes it once a sample shows it
 // near zero or the time-out runs out. STEP and a VID rise set every
 // populated phase at once, and a fast mode or lockout holds the count and
@@ -39,12 +40,25 @@ module bvr_phase_mgr
   localparam int unsigned FilterDiffW = FilterW + 1;
   localparam int unsigned LevelW = IsenseSumW + PhaseCountW;
 
+  // Predicted total, latest codes plus their rise less 8 codes per phase
+  localparam int unsigned RiseW = IsenseW + 2;
+  localparam int unsigned RiseSumW = RiseW + 3;
+  localparam int unsigned PredictW = IsenseSumW + 2;
+  localparam int unsigned RiseNoise = 8;
+
   typedef logic [FilterW-1:0] filter_t;
   typedef logic signed [FilterDiffW-1:0] filter_diff_t;
   typedef logic [LevelW-1:0] level_t;
+  typedef logic signed [RiseW-1:0] rise_t;
+  typedef logic signed [RiseSumW-1:0] rise_sum_t;
+  typedef logic [PredictW-1:0] predict_t;
 
   filter_t filter_q, filter_d;
-  isense_sum_t total_q;
+  isense_array_t latest_q, latest_d;
+  rise_t [NumPhases-1:0] rise_q, rise_d;
+  isense_sum_t latest_sum_q, latest_sum_d;
+  rise_sum_t rise_sum_q, rise_sum_d;
+  predict_t predict_q, predict_d;
   phase_count_t count_q, count_d;
   logic dropping_q, dropping_d;
   dwell_t dwell_q, dwell_d;
@@ -77,6 +91,37 @@ module bvr_phase_mgr
   assign filter_d = total_valid_i ?
       filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
 
+  // Latest code and rise per active phase
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      latest_d[k] = latest_q[k];
+      rise_d[k]   = rise_q[k];
+      if (isense_valid_i[k]) begin
+        latest_d[k] = isense_data_i[k];
+        rise_d[k]   = rise_t'({2'b00, isense_data_i[k]}) - rise_t'({2'b00, latest_q[k]});
+      end
+      if (!running || phase_count_t'(k) >= count_q) begin
+        latest_d[k] = '0;
+        rise_d[k]   = '0;
+      end
+    end
+  end
+
+  // Sums over the active phases, then the prediction a clock later
+  always_comb begin
+    latest_sum_d = '0;
+    rise_sum_d   = '0;
+    for (int k = 0; k < NumPhases; k++) begin
+      if (phase_count_t'(k) < count_q) begin
+        latest_sum_d = latest_sum_d + isense_sum_t'(latest_q[k]);
+        rise_sum_d   = rise_sum_d + rise_sum_t'(rise_q[k]) - rise_sum_t'(RiseNoise);
+      end
+    end
+  end
+
+  assign predict_d = predict_t'(latest_sum_q) +
+      (rise_sum_q[RiseSumW-1] ? '0 : (predict_t'(rise_sum_q) << 1));
+
   // A minimum above the populated count acts as the populated count
   assign floor_count = (cfg_i.min_active < populated_i) ? cfg_i.min_active : populated_i;
   assign below_floor = count_q < floor_count;
@@ -86,16 +131,16 @@ module bvr_phase_mgr
   assign current = level_t'(filter_q >> FilterFracW);
   assign add_level = level_t'(count_q) * level_t'(cfg_i.add_level);
   assign drop_level = (level_t'(count_q) - level_t'(1)) * level_t'(cfg_i.drop_level);
-  // Adds use the latest total, because the filter lags a fast ramp by tens of amperes
-  assign add_wanted = level_t'(total_q) > add_level;
+  // Adds use the prediction, because the filter lags a fast ramp by tens of amperes
+  assign add_wanted = level_t'(predict_q) > add_level;
   assign drop_wanted = !at_floor && (current < drop_level);
 
-  // Smallest count that carries the latest total at the add level or less.
+  // Smallest count that carries the predicted total at the add level or less.
   // The levels only rise with the count, so counting the ones exceeded is enough.
   always_comb begin
     needed_count = phase_count_t'(1);
     for (int unsigned count = 1; count < NumPhases; count++) begin
-      if (level_t'(total_q) > level_t'(count) * level_t'(cfg_i.add_level)) begin
+      if (level_t'(predict_q) > level_t'(count) * level_t'(cfg_i.add_level)) begin
         needed_count = phase_count_t'(count + 1);
       end
     end
@@ -133,10 +178,11 @@ module bvr_phase_mgr
     end else if (freeze_i) begin
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
-    end else if (cycle_start_i && dropping_q && (add_wanted || at_floor)) begin
+    end else if (dropping_q && (add_wanted || (cycle_start_i && at_floor))) begin
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
-    end else if (cycle_start_i && (add_wanted || below_floor) && count_q < populated_i) begin
+    end else if (!dropping_q && (add_wanted || (cycle_start_i && below_floor)) &&
+                 count_q < populated_i) begin
       count_d = add_count;
       dwell_restart = 1'b1;
     end else if (cycle_start_i && dropping_q && ready) begin
@@ -158,7 +204,11 @@ module bvr_phase_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_q <= '0;
-      total_q <= '0;
+      latest_q <= '0;
+      rise_q <= '0;
+      latest_sum_q <= '0;
+      rise_sum_q <= '0;
+      predict_q <= '0;
       count_q <= CfgDefault.dpwm.populated;
       dropping_q <= 1'b0;
       dwell_q <= '0;
@@ -166,7 +216,11 @@ module bvr_phase_mgr
       zero_seen_q <= 1'b0;
     end else begin
       filter_q <= filter_d;
-      if (total_valid_i) total_q <= total_i;
+      latest_q <= latest_d;
+      rise_q <= rise_d;
+      latest_sum_q <= latest_sum_d;
+      rise_sum_q <= rise_sum_d;
+      predict_q <= predict_d;
       count_q <= count_d;
       dropping_q <= dropping_d;
       dwell_q <= dwell_d;
@@ -189,8 +243,8 @@ module bvr_phase_mgr
       (count_d >= count_q) || set_all_i || vid_rise_i || !running || (count_q > populated_i) || (count_d == count_q - 1'b1))
   `BVR_ASSERT(a_add_within_populated, (count_d > count_q) |-> count_d <= populated_i)
   `BVR_ASSERT(
-      a_changes_at_cycle_start,
-      (count_d != count_q) |-> cycle_start_i || set_all_i || vid_rise_i || !running || (count_q > populated_i))
+      a_drops_at_cycle_start,
+      (count_d < count_q) |-> cycle_start_i || set_all_i || vid_rise_i || !running || (count_q > populated_i))
   // Filter and counters saturate, never wrap
   `BVR_ASSERT(a_filter_in_range, filter_q <= filter_t'({{IsenseSumW{1'b1}}, {FilterFracW{1'b0}}}))
   `BVR_ASSERT(a_dwell_saturates, !dwell_restart |-> dwell_d >= dwell_q)

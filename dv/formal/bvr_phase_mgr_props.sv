@@ -2,22 +2,20 @@
 module bvr_phase_mgr_props
   import bvr_pkg::*;
 (
-    input logic         clk_i,
-    input logic         rst_ni,
-    input phase_cfg_t   cfg_i,
-    input phase_count_t populated_i,
-    input seq_state_e   seq_state_i,
-    input logic         cycle_start_i,
-    input logic         set_all_i,
-    input logic         vid_rise_i,
-    input logic         total_valid_i,
-    input isense_sum_t  total_i,
-    input phase_count_t active_count_o,
-    input logic         dropping_o,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input phase_cfg_t                    cfg_i,
+    input phase_count_t                  populated_i,
+    input seq_state_e                    seq_state_i,
+    input logic                          cycle_start_i,
+    input logic                          set_all_i,
+    input logic                          vid_rise_i,
+    input phase_count_t                  active_count_o,
+    input logic                          dropping_o,
     // Internal state for the induction lemmas
-    input phase_count_t count_q,
-    input timeout_t     timeout_q,
-    input isense_sum_t  total_q
+    input phase_count_t                  count_q,
+    input timeout_t                      timeout_q,
+    input logic         [IsenseSumW+1:0] predict_q
 );
 
   `include "bvr_assert.svh"
@@ -38,20 +36,23 @@ module bvr_phase_mgr_props
   timeout_t drop_cycles_q;
   logic drop_expiring;
   logic drop_expired_q;
-  isense_sum_t latest_total_q;
   phase_count_t needed_count;
   phase_count_t add_target;
   phase_count_t add_target_q;
+  logic add_wanted;
+  logic add_wanted_q;
 
   assign running = seq_state_i == SEQ_ON && cfg_i.enable;
   assign drop_expiring = dropping_o && cycle_start_i &&
       9'(drop_cycles_q) + 9'd1 >= 9'(cfg_i.drop_timeout_cycles);
 
-  // Count an add must reach, from the latest total of this clock
+  // Count an add must reach, from the predicted total of this clock
+  assign add_wanted = level_t'(predict_q) > level_t'(active_count_o) * level_t'(cfg_i.add_level);
+
   always_comb begin
     needed_count = phase_count_t'(NumPhases);
     for (int count = NumPhases - 1; count >= 1; count--) begin
-      if (level_t'(latest_total_q) <= level_t'(count) * level_t'(cfg_i.add_level)) begin
+      if (level_t'(predict_q) <= level_t'(count) * level_t'(cfg_i.add_level)) begin
         needed_count = phase_count_t'(count);
       end
     end
@@ -71,8 +72,8 @@ module bvr_phase_mgr_props
       populated_q <= '0;
       drop_expired_q <= 1'b0;
       drop_cycles_q <= '0;
-      latest_total_q <= '0;
       add_target_q <= '0;
+      add_wanted_q <= 1'b0;
     end else begin
       running_q <= running;
       set_all_q <= set_all_i;
@@ -83,7 +84,7 @@ module bvr_phase_mgr_props
       populated_q <= populated_i;
       drop_expired_q <= drop_expiring;
       add_target_q <= add_target;
-      if (total_valid_i) latest_total_q <= total_i;
+      add_wanted_q <= add_wanted;
       if (!dropping_o) begin
         drop_cycles_q <= '0;
       end else if (cycle_start_i && drop_cycles_q != CyclesMax) begin
@@ -124,7 +125,6 @@ module bvr_phase_mgr_props
                               (count_q <= populated_q || populated_i != populated_q || !running_q));
       l_timeout : assert (!dropping_o || timeout_q == drop_cycles_q);
       l_dropping : assert (!dropping_o || count_q > phase_count_t'(MinActivePhases));
-      l_total : assert (latest_total_q == total_q);
     end
   end
 
@@ -132,7 +132,8 @@ module bvr_phase_mgr_props
     if (!init_q && !first_q) begin
       p_within_populated : assert ((active_count_o <= populated_i || populated_i != populated_q) &&
                                    active_count_o >= phase_count_t'(1));
-      p_count_at_cycle_start : assert (!count_moved || cycle_start_q);
+      p_drop_count_at_cycle_start : assert (!count_dropped || cycle_start_q);
+      p_add_wanted : assert (!count_added || add_wanted_q || cycle_start_q);
       p_drop_one : assert (!count_dropped || (dropping_q && active_count_o == active_q - 1'b1));
       p_add_target : assert (!count_added || active_count_o == add_target_q);
       p_set_all : assert (!(set_all_q && active_count_o != populated_i && populated_i == populated_q));
@@ -145,7 +146,8 @@ module bvr_phase_mgr_props
 `else
   `BVR_ASSERT(p_within_populated, ##1 (active_count_o <= populated_i || $changed(populated_i)) &&
               active_count_o >= phase_count_t'(1))
-  `BVR_ASSERT(p_count_at_cycle_start, count_moved |-> cycle_start_q)
+  `BVR_ASSERT(p_drop_count_at_cycle_start, count_dropped |-> cycle_start_q)
+  `BVR_ASSERT(p_add_wanted, count_added |-> add_wanted_q || cycle_start_q)
   `BVR_ASSERT(p_drop_one, count_dropped |-> dropping_q && active_count_o == active_q - 1'b1)
   `BVR_ASSERT(p_add_target, count_added |-> active_count_o == add_target_q)
   `BVR_ASSERT(p_set_all, set_all_i ##1 $stable(populated_i) |-> active_count_o == populated_i)
