@@ -5,7 +5,10 @@
 // and writes each accumulator in place while the trim register holds, so all
 // trims still move together when the last phase is written. A clear or a
 // count change cancels the pass in flight, which keeps the accumulators
-// steady for the whole pass and lets the mean be summed serially too.
+// steady for the whole pass and lets the mean be summed serially too. For
+// some passes after the count rises, each trim also carries a proportional
+// share term, so the phases that were added take their share within a few
+// cycles instead of the hundreds that the integral step needs.
 module bvr_current_balance
   import bvr_pkg::*;
 (
@@ -78,6 +81,14 @@ module bvr_current_balance
   localparam int unsigned DeltaW = TrimAccW + 4;
   localparam int unsigned SumW = DeltaW + 1;
 
+  // Share term after a rise, 2 (S / N - I_k) duty LSB for 32 passes
+  localparam int unsigned ShareWindow = 32;
+  localparam int unsigned ShareWindowW = $clog2(ShareWindow + 1);
+  localparam int unsigned ShareErrorW = IsenseSumW + 1;
+  localparam int unsigned ShareProductW = ShareErrorW + RecipW + 1;
+  localparam int unsigned ShareShift = 14;
+  localparam int unsigned ShareMax = (1 << (TrimW - 1)) - 1;
+
   localparam logic signed [TrimAccW-1:0] AccMax = ((1 <<< TrimLimitW) - 1) <<< TrimFracW;
 
   typedef logic [StepW-1:0] step_t;
@@ -96,6 +107,9 @@ module bvr_current_balance
   typedef logic signed [DeltaW-1:0] delta_t;
   typedef logic signed [SumW-1:0] trim_sum_t;
   typedef logic signed [TrimW:0] half_trim_t;
+  typedef logic [ShareWindowW-1:0] share_window_t;
+  typedef logic signed [ShareErrorW-1:0] share_error_t;
+  typedef logic signed [ShareProductW-1:0] share_product_t;
 
   // round(2^15 / N), only a constant table
   function automatic recip_t reciprocal(phase_count_t count);
@@ -144,6 +158,15 @@ module bvr_current_balance
   delta_t delta_q, delta_d;
 
   trim_acc_t [NumPhases-1:0] acc_q, acc_d;
+
+  // Share term
+  share_window_t window_q, window_d;
+  logic pass_share_q, pass_share_d;
+  share_error_t share_error_q, share_error_d;
+  share_product_t share_product_q, share_product_d;
+  trim_t share_value;
+  trim_array_t share_q, share_d;
+  half_trim_t [NumPhases-1:0] trim_sum;
   trim_array_t trim_q, trim_d;
   half_trim_t [NumPhases-1:0] half_trim;
 
@@ -205,6 +228,14 @@ module bvr_current_balance
     if (count_changed || !running) weight_d = weight_t'(FullWeight);
   end
 
+  // Share window, restarted by every rise of the count
+  always_comb begin
+    window_d = window_q;
+    if (pass_start && window_q != '0) window_d = window_q - 1'b1;
+    if (active_count_i > count_prev_q) window_d = share_window_t'(ShareWindow);
+    if (active_count_i < count_prev_q || clear_all) window_d = '0;
+  end
+
   // Pass schedule
   always_comb begin
     step_d = '0;
@@ -234,6 +265,7 @@ module bvr_current_balance
     pass_gain_d = pass_gain_q;
     pass_limit_d = pass_limit_q;
     pass_boost_d = pass_boost_q;
+    pass_share_d = pass_share_q;
     if (cycle_start_i) begin
       for (int k = 0; k < NumPhases; k++) begin
         snap_d[k] = active_mask[k] ? latest_d[k] : '0;
@@ -243,6 +275,7 @@ module bvr_current_balance
       pass_gain_d = cfg_i.gain_shift;
       pass_limit_d = cfg_i.trim_limit[TrimW-1] ? '0 : cfg_i.trim_limit[TrimLimitW-1:0];
       pass_boost_d = dropping_i;
+      pass_share_d = window_q != '0 && !dropping_i;
     end else if (step_q == step_t'(StepWriteLast)) begin
       pass_d = 1'b0;
     end
@@ -322,6 +355,28 @@ module bvr_current_balance
     end
   end
 
+  // Share term, S - N * I_k times round(2^15 / N), rounded at 2^14
+  always_comb begin
+    share_error_d   = share_error_q;
+    share_product_d = share_product_q;
+    if (error_step) begin
+      share_error_d = share_error_t'({1'b0, total_q}) -
+          share_error_t'({1'b0, pass_count_q}) * share_error_t'({1'b0, snap_q[error_index]});
+    end
+    if (shift_step) begin
+      share_product_d = share_product_t'(share_error_q) *
+          share_product_t'({1'b0, reciprocal(pass_count_q)});
+    end
+  end
+
+  always_comb begin
+    share_product_t rounded;
+    rounded = (share_product_q + share_product_t'(1 << (ShareShift - 1))) >>> ShareShift;
+    if (rounded > share_product_t'(ShareMax)) share_value = trim_t'(ShareMax);
+    else if (rounded < -share_product_t'(ShareMax)) share_value = -trim_t'(ShareMax);
+    else share_value = trim_t'(rounded);
+  end
+
   // Increment minus the mean
   always_comb begin
     base_shift = shift_t'(BaseShift) - pass_gain_q;
@@ -357,6 +412,16 @@ module bvr_current_balance
     end
   end
 
+  always_comb begin
+    for (int k = 0; k < NumPhases; k++) begin
+      share_d[k] = share_q[k];
+      if (write_active && write_index == phase_index_t'(k)) begin
+        share_d[k] = pass_share_q ? share_value : '0;
+      end
+      if (clear_all || count_changed || !active_mask[k]) share_d[k] = '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       latest_q <= '0;
@@ -381,6 +446,11 @@ module bvr_current_balance
       share_leaving_q <= 1'b0;
       delta_q <= '0;
       acc_q <= '0;
+      window_q <= '0;
+      pass_share_q <= 1'b0;
+      share_error_q <= '0;
+      share_product_q <= '0;
+      share_q <= '0;
     end else begin
       latest_q <= latest_d;
       snap_q <= snap_d;
@@ -404,6 +474,11 @@ module bvr_current_balance
       share_leaving_q <= share_leaving_d;
       delta_q <= delta_d;
       acc_q <= acc_d;
+      window_q <= window_d;
+      pass_share_q <= pass_share_d;
+      share_error_q <= share_error_d;
+      share_product_q <= share_product_d;
+      share_q <= share_d;
     end
   end
 
@@ -414,7 +489,11 @@ module bvr_current_balance
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       half_trim[k] = half_trim_t'(acc_q[k][TrimAccW-1:TrimFracW-1]) + half_trim_t'(1);
-      trim_d[k] = trim_hold ? trim_q[k] : trim_t'(half_trim[k] >>> 1);
+      trim_sum[k]  = (half_trim[k] >>> 1) + half_trim_t'(share_q[k]);
+      if (trim_hold) trim_d[k] = trim_q[k];
+      else if (trim_sum[k] > half_trim_t'(ShareMax)) trim_d[k] = trim_t'(ShareMax);
+      else if (trim_sum[k] < -half_trim_t'(ShareMax)) trim_d[k] = -trim_t'(ShareMax);
+      else trim_d[k] = trim_t'(trim_sum[k]);
     end
   end
 
