@@ -93,15 +93,18 @@ through one datapath that serves one phase per clock:
      -
    * - t + 9
      - (A >>> 19) x R_N into ``mean_q``
-     - Share error of phase k in clock t + 9 + k
+     - Share error of phase k, and S - N I_k, in clock t + 9 + k
    * - t + 10 to t + 17
      -
-     - Shift by h_k and subtract the mean in clock t + 10 + k
+     - Shift by h_k and subtract the mean, and (S - N I_k) x R_N, in
+       clock t + 10 + k
    * - t + 11 to t + 18
      -
-     - Add to accumulator k and saturate in clock t + 11 + k
+     - Add to accumulator k and saturate, and round and saturate the
+       share term q_k, in clock t + 11 + k
    * - t + 19
-     - Round the accumulators into ``trim_q``
+     - Round the accumulators, add the share terms and saturate into
+       ``trim_q``
      -
 
 The trims then reach the DPWM at t + 20. The earliest sampling point after
@@ -158,6 +161,27 @@ re-centred instead, and after a drop from three to two phases they kept
 3 and -3 duty LSB from the three-phase interleave, where two phases need
 about 0. One of the two phases then sank current for hundreds of cycles,
 the sense read it as 0 A and the total read 2 A high at a 5 A load.
+
+The share term after a rise rides along the same serial datapath, with
+a 4 x 8 multiply for N I_k, a 12 x 17 multiply by R_N and the rounding
+and clamp in the write clock, so it costs one multiplier, a 6-bit window
+count and eight 10-bit registers. We chose a proportional term for a
+fixed window rather than a larger integral step because the trim to
+current path is already an integrator with one to two cycles of delay.
+An integral term fast enough to move 20 A within the overcurrent
+debounce rings, while the proportional term at 2 (S / N - I_k) gives a
+loop gain of 0.21 per cycle at every N, which keeps the poles within a
+radius of 0.73 for a delay of two cycles (0.70 for one). Twice that gain
+made no difference to the peak phase current of the ramps from one phase,
+because that peak comes before the first pass after the add, so we kept
+the better damped value. Dividing by N through R_N keeps the gain the
+same at every count, where S - N I_k alone would give 0.10 at N = 2 and
+0.42 at N = 8. The term lasts 32 passes after each rise, which is twice
+what a difference needs to fall to 1 %, and then stops with a step of
+whatever residue the static offsets leave, a few duty LSB, which the
+integral takes over as it does after any count change. A pass that
+starts while dropping writes 0 for every q_k, so the term never fights
+the drop steering.
 
 The trim is the accumulator rounded to nearest, not its integer part. With
 a floor, two large samples on one phase push its accumulator a few
@@ -235,25 +259,44 @@ rules run every clock in one priority chain:
    N: N takes the populated count.
 2. ``freeze_i``: N holds, a drop in progress is cancelled and the dwell
    restarts.
-3. At a cycle start: the cancel of a drop (by the add level or the floor),
-   an add (by the add level or because N is below the floor), then the end
-   of a drop, then the start of a drop.
+3. In any clock, the cancel of a drop and an add by the add level. At a
+   cycle start also the cancel of a drop and an add by the floor, then
+   the end of a drop, then the start of a drop.
 
 The levels are per phase, so the thresholds are N x ``add_level`` and
 (N - 1) x ``drop_level``. Both are 4 x 11-bit products that we compute
-combinationally, because they feed only the cycle-start decision. The
+combinationally from registers, next to the compare of the registered
+prediction, so the path is one product and one 15-bit compare. The
 output mux hands the DPWM the populated count directly outside ON, which
 keeps OFF, soft start and soft stop exactly as in the build without phase
 management.
 
-Adds compare the latest total rather than the filtered one, because the
+Adds compare a predicted total rather than the filtered one, because the
 filter lags a 2 A/us ramp by about 40 A, which at four phases is enough to
-reach the per-phase overcurrent level. An add takes the count at once to
-the smallest M that carries the latest total at ``add_level`` per phase
+reach the per-phase overcurrent level. The unit keeps its own copy of the
+latest code of every active phase and its rise since the previous sample,
+and sums both over the active phases in one clock (two 8-input adder
+trees of 11 and 13 bits). The prediction L + 2 max(E, 0) is formed in the
+next clock and registered, and the levels compare it in the clock after
+that, so an add follows a strobe by four clocks. The rise term is what
+makes the add early enough. At one phase a sample comes once per
+switching cycle, and a ramp of 15 A/us moves 20 A between two samples,
+so a decision from the level alone is a cycle late whatever the level.
+Twice the rise looks two samples ahead, which is when an added phase has
+started at its own cycle start and been sampled once. With once the rise,
+a 15 A/us ramp from one phase to 120 A still carried phase 0 to 31.7 A,
+and with twice the rise the same run peaked at 29.2 A. The 8 codes that
+each phase's rise loses keep sense noise of plus or minus 4 codes out of
+the prediction entirely, so a steady load adds exactly as it did on the
+latest total. The adds come in any clock, because the DPWM already takes
+a count change at any clock for the set-all and starts each added phase
+at its own next cycle start, and the compensator's gain shift follows a
+rise at once. Drops stay at cycle starts. An add takes the count at once
+to the smallest M that carries the prediction at ``add_level`` per phase
 (at least N + 1, at most the populated count), with no dwell. One add per
 cycle start fell behind a slow ramp from one phase (design review row
-AD). M comes from seven compares of the total against N x ``add_level``,
-formed combinationally next to the levels. A GPU load rises much faster
+AD). M comes from seven compares of the prediction against N x
+``add_level``, formed combinationally next to the levels. A GPU load rises much faster
 than the dwell, and the STEP path covers real steps anyway by setting
 every populated phase at once. A drop needs the dwell since the
 last count change and then steers first. It ends at the first sample of
