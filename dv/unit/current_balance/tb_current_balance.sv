@@ -353,16 +353,27 @@ module tb_current_balance;
     step(CycleMin - 1);
   endtask
 
+  // Inside the window after a rise of N each pass also writes the share term
+  // q = ((S - N I) x R_N + 2^13) >>> 14, which the trim adds to the rounded accumulator
   task automatic check_share(input int count, input code_list_t codes, input int passes,
-                             input string what);
+                             input bit in_window, input string what);
     int sum;
     longint error;
     int expected;
+    int share;
     sum = 0;
     for (int k = 0; k < count; k++) sum += codes[k];
     for (int k = 0; k < NumPhases; k++) begin
       error = (k < count) ? longint'(8 * sum - 8 * count * codes[k]) : 0;
       expected = int'((passes * error * 32768 + 2097152) >>> 22);
+      share = 0;
+      if (in_window && k < count) begin
+        share = int'(((longint'(sum) - count * codes[k]) *
+                      bvr_balance_model_pkg::ReciprocalTable[count] + 8192) >>> 14);
+      end
+      expected += share;
+      if (expected > 511) expected = 511;
+      if (expected < -511) expected = -511;
       if (int'(trims[k]) != expected) begin
         mismatch($sformatf("%s, trim of phase %0d", what, k), int'(trims[k]), expected);
       end
@@ -370,12 +381,14 @@ module tb_current_balance;
   endtask
 
   task automatic share_at(input int count, input code_list_t codes);
+    bit rise;
+    rise = count > int'(active_count);
     active_count = phase_count_t'(count);
     step(2);
     share_cycle(codes);
-    check_share(count, codes, 1, $sformatf("first pass at N = %0d", count));
+    check_share(count, codes, 1, rise, $sformatf("first pass at N = %0d", count));
     share_cycle(codes);
-    check_share(count, codes, 2, $sformatf("second pass at N = %0d", count));
+    check_share(count, codes, 2, rise, $sformatf("second pass at N = %0d", count));
   endtask
 
   task automatic test_share_counts();
@@ -405,7 +418,7 @@ module tb_current_balance;
 
     // The new phases still read 0 A at the first pass and rise
     share_cycle(three);
-    check_share(8, three, 1, "first pass after five phases joined");
+    check_share(8, three, 1, 1'b1, "first pass after five phases joined");
 
     // Five phases leave in the mean sum of a pass
     cycle_start = 1'b1;
