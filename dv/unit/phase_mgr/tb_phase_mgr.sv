@@ -7,6 +7,7 @@ module tb_phase_mgr;
   localparam bit StopAtFirstFailure = 1'b0;
   localparam int DefaultWatchdog = 2_000_000;
   localparam int TotalDelay = 4;
+  localparam int PredictWait = 3;
 
   logic clk;
   logic rst_n = 1'b1;
@@ -293,9 +294,39 @@ module tb_phase_mgr;
     step();
     check(model.filtered() == target && model.latest_total == target, $sformatf(
           "latest total %0d and filter %0d, expected %0d", model.latest_total, model.filtered(), target));
+    settle_prediction(target);
     total_code = target;
     cycle_phase = cycle_clocks - 1;
     cycles_on = was_on;
+  endtask
+
+  // Latest codes of the active phases summed to the target, so the predicted
+  // total is the target once the rises are 0, and the cycle samples stay there
+  // The populated count is held at N while the codes move, because a rise on
+  // the way would add phases at a level of its own. An add that the target
+  // calls for comes in the clocks after the populated count is restored. The
+  // phases outside N sample 0, as an added phase starts from 0 A.
+  task automatic settle_prediction(int target);
+    phase_count_t saved_populated;
+    int count;
+    count = int'(active_count);
+    if (count < 1) return;
+    for (int k = 0; k < NumPhases; k++) begin
+      phase_code[k] = (k < count) ? clip_code(target / count + ((k < target % count) ? 1 : 0)) : 0;
+    end
+    saved_populated = populated;
+    if (int'(populated) > count) populated = phase_count_t'(count);
+    for (int round = 0; round < 2; round++) begin
+      for (int k = 0; k < count; k++) begin
+        request_sample[k] = 1'b1;
+        request_code[k] = phase_code[k];
+      end
+      step();
+      step();
+    end
+    wait_clocks(PredictWait);
+    populated = saved_populated;
+    step();
   endtask
 
   // One cycle start alone, with no strobe around it
