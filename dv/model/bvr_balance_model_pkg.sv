@@ -12,6 +12,11 @@ package bvr_balance_model_pkg;
   localparam int PassLatency = 19;
   localparam int AvpLatency = 5;
   localparam int LeaveWeightMax = 8;
+  localparam int RiseAllowance = 8;
+  localparam int PredictLatency = 2;
+  localparam int ShareWindow = 32;
+  localparam int ShareMax = 511;
+  localparam int TrimMax = 511;
   localparam longint ReciprocalTable[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
 
   // Floor shift of a signed value
@@ -50,6 +55,12 @@ package bvr_balance_model_pkg;
     longint z;
     int latest_total;
 
+    // Latest code and rise per phase, and the predicted total on its way to the rules
+    int code[NumPhases];
+    int rise[NumPhases];
+    int predicted_pipe[PredictLatency];
+    int predicted;
+
     // What the last clock decided, for the tests
     int rule;
     bit drop_started;
@@ -68,6 +79,10 @@ package bvr_balance_model_pkg;
       zero_seen = 0;
       z = 0;
       latest_total = 0;
+      foreach (code[k]) code[k] = 0;
+      foreach (rise[k]) rise[k] = 0;
+      foreach (predicted_pipe[i]) predicted_pipe[i] = 0;
+      predicted = 0;
       rule = 0;
       drop_started = 0;
       drop_timed_out = 0;
@@ -83,13 +98,26 @@ package bvr_balance_model_pkg;
       return (in.state == SEQ_ON && in.cfg.enable) ? n : in.populated;
     endfunction
 
-    // Count after an add: the smallest that carries the latest total at the
+    // Predicted total of the active phases from the codes and rises of this clock
+    function int predict(int count);
+      int level;
+      int excess;
+      level  = 0;
+      excess = 0;
+      for (int k = 0; k < count && k < NumPhases; k++) begin
+        level += code[k];
+        excess += rise[k] - RiseAllowance;
+      end
+      return level + 2 * ((excess > 0) ? excess : 0);
+    endfunction
+
+    // Count after an add: the smallest that carries the predicted total at the
     // add level, at least one more and at most the populated count
     function int add_target(phase_in_t in);
       int target;
       target = NumPhases;
       for (int count = NumPhases - 1; count >= 1; count--) begin
-        if (latest_total <= count * int'(in.cfg.add_level)) target = count;
+        if (predicted <= count * int'(in.cfg.add_level)) target = count;
       end
       if (target < n + 1) target = n + 1;
       if (target > in.populated) target = in.populated;
@@ -107,6 +135,7 @@ package bvr_balance_model_pkg;
       int floor;
 
       ip = filtered();
+      predicted = predicted_pipe[PredictLatency-1];
       floor = int'(in.cfg.min_active) < in.populated ? int'(in.cfg.min_active) : in.populated;
       next_n = n;
       next_dropping = dropping;
@@ -136,14 +165,14 @@ package bvr_balance_model_pkg;
         rule = 4;
         next_dropping = 0;
         restart = 1;
-      end else if (in.cycle_start && dropping &&
-                   (latest_total > n * int'(in.cfg.add_level) || n <= floor)) begin
+      end else if (dropping && (predicted > n * int'(in.cfg.add_level) ||
+                                (in.cycle_start && n <= floor))) begin
         rule = 5;
         next_dropping = 0;
         drop_cancelled = 1;
         restart = 1;
-      end else if (in.cycle_start && !dropping && n < in.populated &&
-                   (latest_total > n * int'(in.cfg.add_level) || n < floor)) begin
+      end else if (!dropping && n < in.populated && (predicted > n * int'(in.cfg.add_level) ||
+                                                     (in.cycle_start && n < floor))) begin
         rule = 6;
         next_n = add_target(in);
         restart = 1;
@@ -181,6 +210,19 @@ package bvr_balance_model_pkg;
         latest_total = in.total;
       end
 
+      // Predicted total of this clock, then the codes and rises of the next
+      for (int i = PredictLatency - 1; i > 0; i--) predicted_pipe[i] = predicted_pipe[i-1];
+      predicted_pipe[0] = predict(active(in));
+      for (int k = 0; k < NumPhases; k++) begin
+        if (in.state != SEQ_ON || !in.cfg.enable || k >= active(in)) begin
+          code[k] = 0;
+          rise[k] = 0;
+        end else if (in.isense_valid[k]) begin
+          rise[k] = in.isense[k] - code[k];
+          code[k] = in.isense[k];
+        end
+      end
+
       n = next_n;
       dropping = next_dropping;
     endfunction
@@ -204,6 +246,7 @@ package bvr_balance_model_pkg;
     int     n;
     longint limit;
     longint increment[NumPhases];
+    int     share[NumPhases];
   } pass_t;
 
   // Current balance, one call of tick() per clock out of reset
@@ -215,6 +258,8 @@ package bvr_balance_model_pkg;
   class balance_model;
     int latest[NumPhases];
     longint acc[NumPhases];
+    int share[NumPhases];
+    int window;
     int trims[NumPhases];
     int weight;
     int previous_n;
@@ -240,6 +285,8 @@ package bvr_balance_model_pkg;
     function void reset();
       foreach (latest[k]) latest[k] = 0;
       foreach (acc[k]) acc[k] = 0;
+      foreach (share[k]) share[k] = 0;
+      window = 0;
       foreach (trims[k]) trims[k] = 0;
       weight = LeaveWeightMax;
       previous_n = NumPhases;
@@ -256,9 +303,11 @@ package bvr_balance_model_pkg;
       pass_boosted = 0;
     endfunction
 
-    // Rounded to nearest, halves upward
+    // Accumulator rounded to nearest with halves upward, plus the share term
     function int trim(int phase);
-      return int'((acc[phase] + (longint'(1) <<< (TrimFracW - 1))) >>> TrimFracW);
+      longint rounded;
+      rounded = (acc[phase] + (longint'(1) <<< (TrimFracW - 1))) >>> TrimFracW;
+      return int'(sat(rounded + share[phase], -TrimMax, TrimMax));
     endfunction
 
     function void tick(balance_in_t in);
@@ -270,6 +319,8 @@ package bvr_balance_model_pkg;
       longint mean;
       longint limit;
       longint next_acc[NumPhases];
+      int next_share[NumPhases];
+      int next_window;
       int gain;
       int shift;
       bit clear_all;
@@ -325,6 +376,14 @@ package bvr_balance_model_pkg;
         pass.n = in.n;
         pass.limit = limit;
         for (int k = 0; k < NumPhases; k++) pass.increment[k] = 0;
+        for (int k = 0; k < NumPhases; k++) pass.share[k] = 0;
+        if (window > 0 && !in.dropping) begin
+          for (int k = 0; k < in.n; k++) begin
+            longint product;
+            product = (longint'(sum) - longint'(in.n) * snapshot[k]) * ReciprocalTable[in.n];
+            pass.share[k] = int'(sat((product + 8192) >>> 14, -ShareMax, ShareMax));
+          end
+        end
         pass_saturated = 0;
         for (int k = 0; k < in.n; k++) begin
           longint error;
@@ -354,6 +413,7 @@ package bvr_balance_model_pkg;
           !in.cfg.enable || count_change;
       if (clear_all) passes.delete();
       foreach (next_acc[k]) next_acc[k] = acc[k];
+      foreach (next_share[k]) next_share[k] = share[k];
       pass_written = 0;
       if (passes.size() > 0 && passes[0].clock + PassLatency - 1 == now) begin
         pass = passes.pop_front();
@@ -361,10 +421,26 @@ package bvr_balance_model_pkg;
         for (int k = 0; k < NumPhases; k++)
         if (k < pass.n && k < in.n) begin
           next_acc[k] = sat(acc[k] + pass.increment[k], -pass.limit, pass.limit);
+          next_share[k] = pass.share[k];
         end
       end
-      for (int k = 0; k < NumPhases; k++) if (clear_all || k >= in.n) next_acc[k] = 0;
+      for (int k = 0; k < NumPhases; k++) begin
+        if (clear_all || k >= in.n) begin
+          next_acc[k] = 0;
+          next_share[k] = 0;
+        end
+      end
       foreach (acc[k]) acc[k] = next_acc[k];
+      foreach (share[k]) share[k] = next_share[k];
+
+      // Share window: opened by a rise of N, closed by a fall or a clear by the state
+      next_window = window;
+      if (pass_now && window > 0) next_window = window - 1;
+      if (in.n > previous_n) next_window = ShareWindow;
+      if (in.n < previous_n || in.state == SEQ_OFF || in.state == SEQ_SOFT_START ||
+          in.state == SEQ_FAULT || !in.cfg.enable)
+        next_window = 0;
+      window = next_window;
 
       weight = w;
       previous_n = in.n;

@@ -1801,12 +1801,17 @@ module tb_model;
     expect_equal("no drop below the floor", phase_cycle(model, in), 9);
     expect_equal("still one phase", model.n, 1);
 
-    // From one phase a total above add_level (96) adds the second
-    in.total_valid = 1'b1;
-    in.total = 97;
+    // From one phase a predicted total above add_level (96) adds the second.
+    // A first strobe of 60 gives A = 60 + 2 x 52 = 164, so M = 2.
+    in.isense_valid = 8'b0000_0001;
+    in.isense[0] = 60;
     model.tick(in);
-    in.total_valid = 1'b0;
-    expect_equal("add from one phase", phase_cycle(model, in), 6);
+    in.isense_valid = '0;
+    model.tick(in);
+    model.tick(in);
+    expect_equal("one phase until A shows", model.n, 1);
+    model.tick(in);
+    expect_equal("add from one phase", model.rule, 6);
     expect_equal("two phases", model.n, 2);
 
     // A drop in progress is cancelled once the floor reaches N
@@ -1829,6 +1834,64 @@ module tb_model;
     expect_equal("add towards P", phase_cycle(model, in), 6);
     expect_equal("N at P", model.n, 5);
     expect_equal("held at P", phase_cycle(model, in), 9);
+  endtask
+
+  // Predicted add: phase 0 sampled at 112 after 30 gives r = 82, E = 74 and
+  // A = 260, so M = 3 at add_level 96, and N is 3 from four clocks after the
+  // strobe clock, in no particular carrier position
+  task automatic test_phase_predict();
+    bvr_balance_model_pkg::phase_mgr_model model;
+    bvr_balance_model_pkg::phase_in_t in;
+
+    model = new();
+    in = phase_idle();
+    model.n = 1;
+    in.isense_valid = 8'b0000_0001;
+    in.isense[0] = 30;
+    model.tick(in);
+    in.isense_valid = '0;
+    repeat (10) model.tick(in);
+    expect_equal("A of a first sample of 30", model.predicted, 74);
+    expect_equal("no add at A = 74", model.n, 1);
+
+    in.isense_valid = 8'b0000_0001;
+    in.isense[0] = 112;
+    model.tick(in);
+    in.isense_valid = '0;
+    model.tick(in);
+    model.tick(in);
+    expect_equal("still one phase", model.n, 1);
+    model.tick(in);
+    expect_equal("predicted total", model.predicted, 260);
+    expect_equal("add outside a cycle start", model.rule, 6);
+    expect_equal("three phases", model.n, 3);
+
+    // The added phases hold 0 until they are sampled, so A falls by 8 per phase
+    repeat (3) model.tick(in);
+    expect_equal("A at three phases", model.predicted, 112 + 2 * (74 - 16));
+    expect_equal("no second add", model.n, 3);
+
+    // Outside ON the codes clear and A follows at 0
+    in.state = SEQ_SOFT_STOP;
+    repeat (4) model.tick(in);
+    expect_equal("A outside ON", model.predicted, 0);
+
+    // A drop in progress is cancelled by A in any clock
+    model = new();
+    in = phase_idle();
+    model.n = 2;
+    model.dropping = 1'b1;
+    in.isense_valid = 8'b0000_0011;
+    in.isense[0] = 100;
+    in.isense[1] = 100;
+    model.tick(in);
+    in.isense_valid = '0;
+    model.tick(in);
+    model.tick(in);
+    expect_equal("drop still on", model.dropping, 1);
+    model.tick(in);
+    expect_equal("drop cancelled by A", model.rule, 5);
+    expect_equal("N kept", model.n, 2);
   endtask
 
   // Current balance
@@ -1902,6 +1965,74 @@ module tb_model;
     expect_equal("trim rounds to 0", model.trims[0], 0);
   endtask
 
+  // Share after a rise: at N = 2 with I_0 = 320 and I_1 = 0 a pass in the
+  // window writes q_0 = -320 and q_1 = 320, and the pass that starts with the
+  // window at 0 writes 0
+  task automatic test_balance_share();
+    bvr_balance_model_pkg::balance_model model;
+    bvr_balance_model_pkg::balance_in_t in;
+
+    model = new();
+    model.previous_n = 1;
+    in = balance_idle(2);
+    in.isense_valid = 8'b0000_0011;
+    in.isense[0] = 320;
+    in.isense[1] = 0;
+    model.tick(in);
+    in.isense_valid = '0;
+    expect_equal("window opened by the rise", model.window, 32);
+
+    for (int pass = 0; pass <= 32; pass++) begin
+      longint start = 1 + 40 * pass;
+      balance_until(model, start, in);
+      in.cycle_start = 1'b1;
+      model.tick(in);
+      in.cycle_start = 1'b0;
+      balance_until(model, start + 19, in);
+      if (pass < 32) begin
+        expect_equal($sformatf("share of phase 0, pass %0d", pass), model.share[0], -320);
+        expect_equal($sformatf("share of phase 1, pass %0d", pass), model.share[1], 320);
+      end else begin
+        expect_equal("share after the window", model.share[0], 0);
+        expect_equal("share after the window", model.share[1], 0);
+      end
+      if (pass == 0) begin
+        model.tick(in);
+        expect_equal("trim of phase 0 with its share", model.trims[0],
+                     int'((model.acc[0] + (longint'(1) <<< 21)) >>> 22) - 320);
+      end
+    end
+    expect_equal("window spent", model.window, 0);
+
+    // While dropping a pass in the window writes 0 and still counts down
+    model = new();
+    model.previous_n = 1;
+    in = balance_idle(2);
+    in.isense_valid = 8'b0000_0011;
+    in.isense[0] = 320;
+    model.tick(in);
+    in.isense_valid = '0;
+    in.dropping = 1'b1;
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 21, in);
+    expect_equal("no share while dropping", model.share[0], 0);
+    expect_equal("window counted down while dropping", model.window, 31);
+
+    // A clear by the state closes the window and clears the share
+    in.dropping = 1'b0;
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 41, in);
+    expect_equal("share written", model.share[1], 320);
+    in.state = SEQ_FAULT;
+    model.tick(in);
+    expect_equal("share cleared with the accumulators", model.share[1], 0);
+    expect_equal("window closed by the clear", model.window, 0);
+  endtask
+
   // Every trim is cleared at a count change, and a pass in flight is dropped.
   // At N = 3 with codes 10, 20 and 30: S = 60, W = 24, e = 240, 0 and -240,
   // so the increments are 7680, 0 and -7680.
@@ -1944,6 +2075,13 @@ module tb_model;
     expect_equal("phase 1 at N = 3", model.acc[1], 0);
     expect_equal("phase 2 at N = 3", model.acc[2], -7680);
 
+    // The rise to 3 opened the share window, so the pass of clock 40 also
+    // wrote q = ((60 - 3 I) x 10923 + 2^13) >>> 14, that is 20, 0 and -20
+    expect_equal("share of phase 0 at N = 3", model.share[0], 20);
+    expect_equal("share of phase 1 at N = 3", model.share[1], 0);
+    expect_equal("share of phase 2 at N = 3", model.share[2], -20);
+    expect_equal("window after one pass", model.window, 31);
+
     // Pass in clock 70, count change in clock 73: nothing is written in clock 88
     balance_until(model, 70, in);
     in.cycle_start = 1'b1;
@@ -1956,6 +2094,9 @@ module tb_model;
     balance_until(model, 90, in);
     expect_equal("cancelled pass, phase 0", model.acc[0], 0);
     expect_equal("cancelled pass, phase 1", model.acc[1], 0);
+
+    expect_equal("share cleared by the fall to 2", model.share[0], 0);
+    expect_equal("window closed by the fall to 2", model.window, 0);
 
     // No pass starts in a count-change clock
     in.n = 3;
@@ -2850,6 +2991,8 @@ module tb_model;
       "fast_seq_populated": test_fast_seq_populated();
       "fast_seq_follow": test_fast_seq_follow();
       "phase_floor":  test_phase_floor();
+      "phase_predict": test_phase_predict();
+      "balance_share": test_balance_share();
       "balance_pass_clear": test_balance_pass_clear();
       "balance_count_change": test_balance_count_change();
       "load_line_hysteresis": test_load_line_hysteresis();
