@@ -700,8 +700,10 @@ Settings
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears
 the trims and returns N to ``dpwm.populated``). A reset clears every
-accumulator, trim, latest code, filter, total and count, sets w to 8, N to 8
-and dropping to 0. The active count follows ``dpwm.populated`` from the
+accumulator, trim, share term, latest code, rise, filter, total and
+count, sets w to 8, N to 8 and dropping to 0. For the rules that compare
+N with N of the previous clock, N before the first clock after reset is
+8. The active count follows ``dpwm.populated`` from the
 first clock after reset because the state is then OFF.
 
 Phase manager ports
