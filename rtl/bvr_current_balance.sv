@@ -437,7 +437,7 @@ module bvr_current_balance
       pass_boost_q <= 1'b0;
       pass_weight_q <= weight_t'(FullWeight);
       weight_q <= weight_t'(FullWeight);
-      count_prev_q <= '0;
+      count_prev_q <= phase_count_t'(NumPhases);
       acc_sum_q <= '0;
       mean_q <= '0;
       leave_term_q <= '0;

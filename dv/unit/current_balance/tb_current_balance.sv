@@ -353,8 +353,18 @@ module tb_current_balance;
     step(CycleMin - 1);
   endtask
 
+  // Share term of a pass in the window after a rise
+  function automatic int share_term(input int count, input int sum, input int code);
+    longint product;
+    product = longint'(sum - count * code) * longint'((32768 + count / 2) / count);
+    product = (product + 8192) >>> 14;
+    if (product > 511) product = 511;
+    if (product < -511) product = -511;
+    return int'(product);
+  endfunction
+
   task automatic check_share(input int count, input code_list_t codes, input int passes,
-                             input string what);
+                             input string what, input bit window = 1'b0);
     int sum;
     longint error;
     int expected;
@@ -363,19 +373,25 @@ module tb_current_balance;
     for (int k = 0; k < NumPhases; k++) begin
       error = (k < count) ? longint'(8 * sum - 8 * count * codes[k]) : 0;
       expected = int'((passes * error * 32768 + 2097152) >>> 22);
+      if (window && k < count) expected += share_term(count, sum, codes[k]);
+      if (expected > 511) expected = 511;
+      if (expected < -511) expected = -511;
       if (int'(trims[k]) != expected) begin
         mismatch($sformatf("%s, trim of phase %0d", what, k), int'(trims[k]), expected);
       end
     end
   endtask
 
+  // A rise of the count opens the share window, a fall closes it
   task automatic share_at(input int count, input code_list_t codes);
+    bit window;
+    window = count > int'(active_count);
     active_count = phase_count_t'(count);
     step(2);
     share_cycle(codes);
-    check_share(count, codes, 1, $sformatf("first pass at N = %0d", count));
+    check_share(count, codes, 1, $sformatf("first pass at N = %0d", count), window);
     share_cycle(codes);
-    check_share(count, codes, 2, $sformatf("second pass at N = %0d", count));
+    check_share(count, codes, 2, $sformatf("second pass at N = %0d", count), window);
   endtask
 
   task automatic test_share_counts();
@@ -405,7 +421,7 @@ module tb_current_balance;
 
     // The new phases still read 0 A at the first pass and rise
     share_cycle(three);
-    check_share(8, three, 1, "first pass after five phases joined");
+    check_share(8, three, 1, "first pass after five phases joined", 1'b1);
 
     // Five phases leave in the mean sum of a pass
     cycle_start = 1'b1;
