@@ -466,6 +466,14 @@ against it.
    * - ``ripple_random``
      - Two seeds of 300,000 clocks of strobe streams with late and missing
        strobes, count changes, stops, fast modes and resets
+   * - ``credit_example``
+     - The on-time credit example of the specification at ``ton_min`` 8
+       and 30, pulse by pulse, and a stop, a fault and a one-clock count
+       change around the mean removal, after which every pulse is n
+   * - ``credit_zero_sum``
+     - 80 single STEP and RELEASE events and STEP into RELEASE and back,
+       at eight carrier positions and lengths from 10 to 260 clocks. Over
+       nine cycles every phase gets exactly the same on-time
 
 The testbench monitor checks pulses and gaps against ``ton_min`` and
 ``toff_min`` wherever the specification applies the guards, and each test

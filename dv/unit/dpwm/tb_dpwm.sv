@@ -103,6 +103,8 @@ module tb_dpwm;
       "fault": test_fault();
       "fast_modes": test_fast_modes();
       "step_guard": test_step_guard();
+      "credit_example": test_credit_example();
+      "credit_zero_sum": test_credit_zero_sum();
       "switching": test_switching();
       "reset": test_reset();
       "random", "random_seed2", "random_seed3": test_random();

@@ -1281,3 +1281,160 @@ task automatic test_average_bounds();
   foreach (values[index]) expect_register(values[index], expected[index], "bounds");
   wait_clocks(2 * Period);
 endtask
+
+// On-time credit: the example of the specification, at ton_min 8 and 30
+task automatic run_credit_example(int ton, string what);
+  int master;
+  int low;
+  int repaid_short;
+  int repaid_tail;
+
+  cfg.ton_min = count_t'(ton);
+  start_switching(NumPhases, 50 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 120);
+  mode = MODE_RELEASE;
+  wait_clock(master + 380);
+  mode = MODE_LINEAR;
+  wait_clock(master + 4 * Period);
+
+  // Phases 0, 1, 6 and 7 hold +25, and a pulse of 25 is clamped to ton_min
+  low = ton > 25 ? ton : 25;
+  repaid_short = 50 - 25;
+  if (low > repaid_short) repaid_tail = 50 - (25 - (50 - low));
+  else repaid_tail = 50;
+  for (int k = 0; k < 2; k++) begin
+    check_cycle(k, master + spec_offset(NumPhases, k), 50, what);
+    check_cycle(k, master + Period + spec_offset(NumPhases, k), low, what);
+    check_cycle(k, master + 2 * Period + spec_offset(NumPhases, k), repaid_tail, what);
+    check_cycle(k, master + 3 * Period + spec_offset(NumPhases, k), 50, what);
+  end
+  for (int k = 2; k < 6; k++) begin
+    check_cycle(k, master + spec_offset(NumPhases, k), 0, what);
+    check_cycle(k, master + Period + spec_offset(NumPhases, k), 75, what);
+    check_cycle(k, master + 2 * Period + spec_offset(NumPhases, k), 50, what);
+  end
+  // Phase 6 samples in the first LINEAR clock and repays a cycle later
+  check_cycle(6, master + 384, 50, what);
+  check_cycle(6, master + Period + 384, low, what);
+  check_cycle(6, master + 2 * Period + 384, repaid_tail, what);
+  check_cycle(6, master + 3 * Period + 384, 50, what);
+  check_cycle(7, master + 448, low, what);
+  check_cycle(7, master + Period + 448, repaid_tail, what);
+  check_cycle(7, master + 2 * Period + 448, 50, what);
+endtask
+
+// A clear before the removal and after it leaves every later pulse at n
+task automatic run_credit_clear(int kind, string what);
+  int master;
+  int count;
+
+  cfg.ton_min = count_t'(CfgDefault.dpwm.ton_min);
+  start_switching(NumPhases, 50 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 120);
+  mode = MODE_RELEASE;
+  wait_clock(master + 380);
+  mode = MODE_LINEAR;
+  count = NumPhases;
+  case (kind)
+    // Stop for one clock before the removal
+    0: begin
+      wait_clock(master + 383);
+      switching = 1'b0;
+      wait_clock(master + 384);
+      switching = 1'b1;
+    end
+    // Count change for one clock after the removal
+    1: begin
+      wait_clock(master + 390);
+      active_count = phase_count_t'(NumPhases - 1);
+      wait_clock(master + 391);
+      active_count = phase_count_t'(NumPhases);
+    end
+    // Fault for one clock before the removal
+    2: begin
+      wait_clock(master + 382);
+      fault = 1'b1;
+      wait_clock(master + 383);
+      fault = 1'b0;
+    end
+    default: ;
+  endcase
+  wait_clock(master + 5 * Period);
+  for (int k = 0; k < count; k++) begin
+    for (int cycle = 2; cycle < 4; cycle++) begin
+      check_cycle(k, master + cycle * Period + spec_offset(NumPhases, k), 50, what);
+    end
+  end
+endtask
+
+task automatic test_credit_example();
+  run_credit_example(int'(CfgDefault.dpwm.ton_min), "credit example");
+  run_credit_example(30, "credit example at ton_min 30");
+  run_credit_clear(0, "credit cleared by a stop");
+  run_credit_clear(1, "credit cleared by a count change");
+  run_credit_clear(2, "credit cleared by a fault");
+  $display("credit_example: 5 cases checked");
+endtask
+
+// Every phase ends a single fast mode with the same on-time, because the repayment takes out
+// exactly each phase's deviation from the mean of the driving phases
+task automatic run_credit_event(int first_mode, int start, int length, int second_length,
+                                int n, string what);
+  int master;
+  int high[NumPhases];
+  int begin_clock[NumPhases];
+  int span;
+  int clock;
+
+  start_switching(NumPhases, n * 16);
+  master = 3 * Period;
+  span = 9 * Period;
+  // Each phase's window starts with its cycle before the event, whose pulse the event can cut
+  for (int k = 0; k < NumPhases; k++) begin
+    high[k] = 0;
+    begin_clock[k] = master - Period + spec_offset(NumPhases, k) + 1;
+  end
+  for (clock = master - Period; clock < master + span; clock++) begin
+    wait_clock(clock);
+    if (clock == master + start) mode = fast_mode_e'(first_mode);
+    if (clock == master + start + length) begin
+      mode = second_length > 0 ? (first_mode == MODE_STEP ? MODE_RELEASE : MODE_STEP) : MODE_LINEAR;
+    end
+    if (clock == master + start + length + second_length) mode = MODE_LINEAR;
+    for (int k = 0; k < NumPhases; k++) begin
+      if (clock >= begin_clock[k] && clock < begin_clock[k] + span && pwm[k] === 1'b1) high[k]++;
+    end
+  end
+  for (int k = 1; k < NumPhases; k++) begin
+    if (high[k] != high[0]) begin
+      fail($sformatf("%s: phase %0d on-time %0d, phase 0 %0d", what, k, high[k], high[0]));
+    end
+  end
+endtask
+
+task automatic test_credit_zero_sum();
+  int starts[8] = '{0, 37, 101, 190, 255, 300, 411, 480};
+  int events;
+
+  events = 0;
+  foreach (starts[i]) begin
+    for (int j = 0; j < 4; j++) begin
+      // Lengths from about toff_min to over half a carrier cycle
+      run_credit_event(MODE_RELEASE, starts[i], 20 + 80 * j, 0, 100,
+                       $sformatf("RELEASE at %0d for %0d", starts[i], 20 + 80 * j));
+      run_credit_event(MODE_STEP, starts[i], 10 + 40 * j, 0, 100,
+                       $sformatf("STEP at %0d for %0d", starts[i], 10 + 40 * j));
+      events += 2;
+    end
+    run_credit_event(MODE_STEP, starts[i], 60, 200, 100,
+                     $sformatf("STEP into RELEASE at %0d", starts[i]));
+    run_credit_event(MODE_RELEASE, starts[i], 200, 40, 100,
+                     $sformatf("RELEASE into STEP at %0d", starts[i]));
+    events += 2;
+  end
+  $display("credit_zero_sum: %0d events, every phase with equal on-time", events);
+endtask
