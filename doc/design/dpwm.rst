@@ -248,25 +248,25 @@ On-time credit
 ^^^^^^^^^^^^^^
 
 Each channel keeps its credit in ``credit_q`` (12 bits signed). The count
-compares two flops, the pin
-``pwm_q`` and ``wish_high_q``, which holds ``driving_q`` and p < n of the
-clock before, so the credit adder never sits behind the pin decision.
-``driving_q`` is ``in_service_q`` without the STEP override. It is loaded
-from ``serve_next_q`` at the cycle end and cleared by a stop or fault, and
-only a driving phase counts. A phase that is not driving always holds a
-credit of 0, because it stops driving only through a clear.
+compares two flops, the pin ``pwm_q`` and ``wish_high_q``, which holds
+``driving_q`` and p < n of the clock before, so the credit adder never sits
+behind the pin decision. ``driving_q`` is ``in_service_q`` without the STEP
+override. It is loaded from ``serve_next_q`` at the cycle end and cleared
+by a stop or fault, and only a driving phase counts. In LINEAR the two
+flops agree except where a guard holds the pin. A phase that is not driving
+always holds a credit of 0, because it stops driving only through a clear.
 
 The repayment is taken at the sampling point when ``repay_allowed_i`` is
 high, which ``bvr_dpwm`` raises from a 3-bit count of LINEAR clocks once
 the mode has been LINEAR for the present clock and the seven before. We
-store it in ``repay_q``
-already negated and clamped to plus or minus 64, so the dither stage can
-form ``count_adjusted_q`` = (v >> 4) + ``repay_q`` + dither in one adder
-with the dither bit as a carry, next to ``count_raw_q``. The clamp stage
-clamps both counts in parallel. ``on_count_q`` takes the adjusted one only
-while ``repay_live_q`` is set, which a clear drops. In the cycle-start
-clock ``booking_q`` takes ``on_count_q - linear_count_q``, so what the
-credit books is exactly what the pin got, clamp included.
+store it in ``repay_q`` already negated and clamped to plus or minus 64, so
+the dither stage can form ``count_adjusted_q`` = (v >> 4) + ``repay_q`` +
+dither in one adder with the dither bit as a carry, next to
+``count_raw_q``. The clamp stage clamps both counts in parallel.
+``on_count_q`` takes the adjusted one only while ``repay_live_q`` is set,
+which a clear drops. In the cycle-start clock ``booking_q`` takes
+``on_count_q - linear_count_q``, so what the credit books is exactly what
+the pin got, clamp included.
 
 The credit adder sums four registered terms (the credit, the booking, the
 count of plus or minus 1 and the removal) in 14 bits and saturates the
@@ -276,14 +276,15 @@ the 32-bit add of the budget.
 ``bvr_dpwm`` forms the mean. It registers the mode, to find the return to
 LINEAR, and the active count, to find a count change. The clock x of a
 return to LINEAR sets ``remove_q[0]``. In clock x + 1 the credits enter a
-pipeline of four pair adds, two quad adds, the total, the product with
-R_M and the rounding shift, one per clock, and the channels' driving flags
+pipeline of four pair adds, two quad adds, the total, the product with R_M
+and the rounding shift, one per clock, and the channels' driving flags
 enter ``member_q``, whose count selects R_M two clocks later. So
 ``mean_q``, ``remove_q[5]`` and ``member_q[5]`` meet the channels in clock
-x + 6. A stop, a fault or a count change in any of those
-clocks drops the valid bit. The product of the 15-bit signed total and
-the 16-bit unsigned R_N fits the 16 by 16 multiply of the budget. Exits can follow each other closer
-than six clocks, and each one then runs through the pipeline on its own.
+x + 6. A stop, a fault or a count change in any of those clocks, or a count
+below two, drops the valid bit. The product of the 15-bit signed total and
+the 16-bit unsigned R_M fits the 16 by 16 multiply of the budget. Exits can
+follow each other closer than six clocks, and each one then runs through
+the pipeline on its own.
 
 Transition cycle example
 ^^^^^^^^^^^^^^^^^^^^^^^^
