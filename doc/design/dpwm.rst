@@ -467,7 +467,7 @@ against it.
    * - ``ripple_random``
      - Two seeds of 300,000 clocks of strobe streams with late and missing
        strobes, count changes, stops, fast modes and resets
-   * - ``credit_example``
+   * - ``credit_repay``
      - The on-time credit example of the specification at ``ton_min`` 8
        and 30, pulse by pulse, and a stop, a fault and a one-clock count
        change around the mean removal, after which every pulse is n

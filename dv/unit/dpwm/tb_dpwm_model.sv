@@ -26,6 +26,13 @@ module tb_dpwm_model
   localparam int Slots = 8;
   localparam int SlotClocks = Period / Slots;
   localparam int DutyMax = 8191;
+  localparam int CreditMin = -2048;
+  localparam int CreditMax = 2047;
+  localparam int RepayMax = 64;
+  localparam int BookDelay = 5;
+  localparam int RemoveDelay = 6;
+  localparam int RepayWait = 7;
+  localparam int Reciprocal[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
 
   typedef enum int {
     PIN_TRI,
@@ -38,7 +45,7 @@ module tb_dpwm_model
   duty_t duty_held;
   pin_e pin[NumPhases];
   int level_since[NumPhases];
-  bit fast_pulse[NumPhases];
+  bit step_pulse[NumPhases];
   bit serving[NumPhases];
   bit serve_next[NumPhases];
   bit step_join[NumPhases];
@@ -50,6 +57,23 @@ module tb_dpwm_model
   int next_offset[NumPhases];
   int next_length[NumPhases];
   int next_count[NumPhases];
+  bit driving[NumPhases];
+
+  // On-time credit state, and what it did
+  int credit[NumPhases];
+  int count_change[NumPhases];
+  bit booking[NumPhases];
+  int booking_clock[NumPhases];
+  int booking_change[NumPhases];
+  int booking_base[NumPhases];
+  int removal_clock[$];
+  int removal_mean[$];
+  bit removal_set[$][NumPhases];
+  fast_mode_e previous_mode;
+  int linear_clocks;
+  int repayment_of[NumPhases];
+  int repaid;
+  int removals;
 
   // Ripple canceller state, and what the latest strobe did
   longint estimate[Slots];
@@ -85,17 +109,23 @@ module tb_dpwm_model
   endfunction
 
   function automatic int cycle_count(int level, int dither_index, bit dither_on, int ton, int toff,
-                                     int length);
-    int count = (level >> 4);
+                                     int length, int repayment);
+    int count = (level >> 4) - repayment;
     if (dither_on && (level % 16) > bitrev4(dither_index)) count++;
-    if (count == 0) return 0;
+    if (count <= 0) return 0;
     if (count < ton) return ton;
     if (count > length - toff) return (length - toff < 0) ? 0 : length - toff;
     return count;
   endfunction
 
+  function automatic int sat_credit(int value);
+    if (value < CreditMin) return CreditMin;
+    if (value > CreditMax) return CreditMax;
+    return value;
+  endfunction
+
   function automatic bit canceller_count(int count);
-    return count == 3 || count == 5 || count == 6 || count == 7;
+    return count >= 2;
   endfunction
 
   // u' of a strobe of u in this clock, with the state update of the specification
@@ -145,11 +175,16 @@ module tb_dpwm_model
       seeded = 0;
       previous_output = 0;
       paired = 0;
+      previous_mode = MODE_LINEAR;
+      linear_clocks = RepayWait;
+      removal_clock.delete();
+      removal_mean.delete();
+      removal_set.delete();
       duty_register <= '0;
       for (int k = 0; k < NumPhases; k++) begin
         pin[k] = PIN_TRI;
         level_since[k] = LongAgo;
-        fast_pulse[k] = 0;
+        step_pulse[k] = 0;
         serving[k] = 0;
         serve_next[k] = 0;
         step_join[k] = 0;
@@ -161,6 +196,11 @@ module tb_dpwm_model
         next_offset[k] = 0;
         next_length[k] = Period;
         next_count[k] = 0;
+        driving[k] = 0;
+        credit[k] = 0;
+        count_change[k] = 0;
+        booking[k] = 0;
+        repayment_of[k] = 0;
       end
       pwm <= '0;
       oe <= '0;
@@ -172,8 +212,20 @@ module tb_dpwm_model
       bit run;
       bit engaged;
       bit pair_engaged;
+      bit clear_all;
+      bit removal;
       carrier = now % Period;
       run = switching && !fault;
+
+      // Credit clears and the mean removal due in this clock
+      clear_all = !run || int'(active_count) != previous_count || int'(active_count) < 2;
+      if (clear_all) begin
+        removal_clock.delete();
+        removal_mean.delete();
+        removal_set.delete();
+      end
+      removal = removal_clock.size() > 0 && removal_clock[0] == now;
+      if (removal) removals++;
 
       // Ripple canceller and pair average, ahead of the duty register
       engaged = switching && canceller_count(int'(active_count));
@@ -212,6 +264,10 @@ module tb_dpwm_model
         int   ending;
         int   held;
         pin_e next;
+        bit   clears;
+        bit   wish;
+        int   change;
+        int   credit_before;
 
         target = spec_offset(int'(active_count), k);
         active = k < int'(active_count);
@@ -230,6 +286,18 @@ module tb_dpwm_model
         end
         held = (pin[k] == PIN_TRI) ? Period : now - level_since[k] + 1;
         want = position < on_count[k];
+        wish = want;
+        clears = clear_all || !active;
+        credit_before = credit[k];
+
+        // A clear before the cycle start gives back the count without repayment
+        if (booking[k] && clears) begin
+          if (now < booking_clock[k] + Lead) begin
+            next_count[k] = booking_base[k];
+            repayment_of[k] = 0;
+          end
+          if (now <= booking_clock[k] + Lead) booking[k] = 0;
+        end
         step_drive = mode == MODE_STEP && populated;
         release_drive = mode == MODE_RELEASE;
 
@@ -246,20 +314,34 @@ module tb_dpwm_model
         end else if (release_drive) begin
           if (pin[k] != PIN_TRI) next = PIN_LOW;
         end else if (!serving[k]) begin
-          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min) || fast_pulse[k]) next = PIN_TRI;
+          if (pin[k] != PIN_HIGH || held >= int'(cfg.ton_min) || step_pulse[k]) next = PIN_TRI;
         end else begin
           case (pin[k])
-            PIN_HIGH: if (!want && (held >= int'(cfg.ton_min) || fast_pulse[k])) next = PIN_LOW;
+            PIN_HIGH: if (!want && (held >= int'(cfg.ton_min) || step_pulse[k])) next = PIN_LOW;
             PIN_LOW:  if (want && held >= int'(cfg.toff_min)) next = PIN_HIGH;
             default:  next = want ? PIN_HIGH : PIN_LOW;
           endcase
         end
 
-        fast_pulse[k] = next == PIN_HIGH &&
-            ((run && (step_drive || release_drive)) || (pin[k] == PIN_HIGH && fast_pulse[k]));
+        // Only a pulse that STEP raised loses the on-time guard, a LINEAR pulse keeps it
+        if (next != PIN_HIGH) step_pulse[k] = 0;
+        else if (pin[k] != PIN_HIGH) step_pulse[k] = run && step_drive;
         if (next == PIN_TRI) level_since[k] = LongAgo;
         else if ((next == PIN_HIGH) != (pin[k] == PIN_HIGH)) level_since[k] = now + 1;
         pin[k] = next;
+
+        // Credit: the count of the previous clock, the booking and the removal
+        change = count_change[k];
+        if (booking[k] && now == booking_clock[k] + BookDelay) begin
+          change += booking_change[k];
+          booking[k] = 0;
+        end
+        if (removal && removal_set[0][k]) change -= removal_mean[0];
+        if (clears) credit[k] = 0;
+        else if (change != 0) credit[k] = sat_credit(credit[k] + change);
+        count_change[k] = 0;
+        if (!clears && driving[k])
+          count_change[k] = int'(next == PIN_HIGH) - int'(wish);
 
         // Counter leaves tracking when the phase commits or is forced on by STEP
         if (idle) begin
@@ -271,20 +353,31 @@ module tb_dpwm_model
         // Sampling point
         if (position == length - Lead) begin
           int level;
+          int repayment;
+          int base;
           serve_next[k] = active && run;
           next_offset[k] = target;
           next_length[k] = Period + (idle ? 0 : wrap_delta(target - ending));
           level = latest + int'(trim[k]);
           if (level < 0) level = 0;
           if (level > 8191) level = 8191;
-          next_count[k] = cycle_count(
-            level,
-            dither_cycle[k],
-            cfg.dither_en,
-            int'(cfg.ton_min),
-            int'(cfg.toff_min),
-            next_length[k]
-          );
+          repayment = 0;
+          if (mode == MODE_LINEAR && linear_clocks >= RepayWait && active && run) begin
+            repayment = credit_before;
+            if (repayment > RepayMax) repayment = RepayMax;
+            if (repayment < -RepayMax) repayment = -RepayMax;
+          end
+          base = cycle_count(level, dither_cycle[k], cfg.dither_en, int'(cfg.ton_min),
+                             int'(cfg.toff_min), next_length[k], 0);
+          next_count[k] = cycle_count(level, dither_cycle[k], cfg.dither_en, int'(cfg.ton_min),
+                                      int'(cfg.toff_min), next_length[k], repayment);
+          booking[k] = !clears;
+          booking_clock[k] = now;
+          booking_change[k] = next_count[k] - base;
+          booking_base[k] = base;
+          repayment_of[k] = clears ? 0 : repayment;
+          if (clears) next_count[k] = base;
+          if (next_count[k] != base) repaid++;
         end
         if (!run) serve_next[k] = 0;
 
@@ -298,7 +391,9 @@ module tb_dpwm_model
           cycle_length[k] = next_length[k];
           end_offset[k] = next_offset[k];
           on_count[k] = next_count[k];
+          driving[k] = start;
         end
+        if (!run) driving[k] = 0;
         if (!run || !step_drive) step_join[k] = 0;
         else if (unused) step_join[k] = 1;
         if (!run) serving[k] = 0;
@@ -309,6 +404,30 @@ module tb_dpwm_model
         pwm[k] <= next == PIN_HIGH;
         oe[k] <= next != PIN_TRI;
       end
+
+      if (removal) begin
+        void'(removal_clock.pop_front());
+        void'(removal_mean.pop_front());
+        void'(removal_set.pop_front());
+      end
+
+      // Mean of the credits when a fast mode ends, over the phases that drive in the next clock
+      if (mode == MODE_LINEAR && previous_mode != MODE_LINEAR) begin
+        int total;
+        int members;
+        total = 0;
+        members = 0;
+        foreach (credit[k]) begin
+          total += credit[k];
+          members += int'(driving[k]);
+        end
+        removal_clock.push_back(now + RemoveDelay);
+        removal_mean.push_back((total * Reciprocal[members] + 16384) >>> 15);
+        removal_set.push_back(driving);
+      end
+      linear_clocks = (mode == MODE_LINEAR) ? linear_clocks + 1 : 0;
+      if (linear_clocks > RepayWait) linear_clocks = RepayWait;
+      previous_mode = mode;
 
       duty_held = duty_t'(latest);
       duty_register <= duty_held;

@@ -567,6 +567,88 @@ task automatic test_step_guard();
   check_cycle(0, next + Period, width, "after STEP in the off-time wait");
 endtask
 
+// A LINEAR pulse that a STEP crosses keeps its on-time guard from its rise
+task automatic test_step_guard_example();
+  int master;
+  int late_rise;
+
+  for (int exit_case = 0; exit_case < 2; exit_case++) begin
+    start_switching(NumPhases, 100 * 16);
+    cfg.ton_min  = count_t'(100);
+    cfg.toff_min = count_t'(40);
+    clear_logs();
+    master = 3 * Period;
+
+    // STEP ending just before the cycle start of phase 1 delays its rise to p = 38
+    wait_clock(master + 50);
+    mode = MODE_STEP;
+    wait_clock(master + 61);
+    mode = MODE_LINEAR;
+    late_rise = master + 62 + 40;
+
+    // Second STEP inside the window, or past it but before ton_min
+    if (exit_case == 0) begin
+      wait_clock(master + 120);
+      mode = MODE_STEP;
+      wait_clock(master + 130);
+    end else begin
+      wait_clock(master + 160);
+      mode = MODE_STEP;
+      wait_clock(master + 170);
+    end
+    mode = MODE_LINEAR;
+    wait_clock(master + 400);
+
+    if (!has_value(rise_log[1], late_rise))
+      fail($sformatf("step guard case %0d: phase 1 did not rise at %0d", exit_case, late_rise));
+    if (width_of(1, late_rise) != 100) begin
+      fail($sformatf("step guard case %0d: phase 1 pulse %0d clocks, expected 100", exit_case,
+                     width_of(1, late_rise)));
+    end
+  end
+endtask
+
+// On-time credit: a RELEASE over the windows of phases 2 to 5 at n = 50
+task automatic test_credit_example();
+  int master;
+  int release_end;
+  int widths[2][4][NumPhases];
+
+  // From the first cycle sampled seven LINEAR clocks after the RELEASE, at ton_min 8 and 30
+  for (int setting = 0; setting < 2; setting++) begin
+    for (int k = 0; k < NumPhases; k++) begin
+      bit lost = k >= 2 && k <= 5;
+      widths[setting][0][k] = lost ? 75 : (setting == 0 ? 25 : 30);
+      widths[setting][1][k] = (setting == 0 || lost) ? 50 : 45;
+      widths[setting][2][k] = 50;
+      widths[setting][3][k] = 50;
+    end
+  end
+
+  for (int setting = 0; setting < 2; setting++) begin
+    start_switching(NumPhases, 50 * 16);
+    if (setting == 1) cfg.ton_min = count_t'(30);
+    clear_logs();
+    master = 3 * Period;
+    wait_clock(master + 120);
+    mode = MODE_RELEASE;
+    release_end = master + 380;
+    wait_clock(release_end);
+    mode = MODE_LINEAR;
+    wait_clock(master + 6 * Period);
+
+    for (int k = 0; k < NumPhases; k++) begin
+      int first = master + spec_offset(NumPhases, k);
+      while (first - Lead < release_end + 7) first += Period;
+      for (int cycle = 0; cycle < 4; cycle++) begin
+        check_cycle(k, first + cycle * Period, widths[setting][cycle][k],
+                    $sformatf("credit ton_min %0d cycle %0d", int'(cfg.ton_min), cycle));
+      end
+    end
+  end
+  $display("credit: %0d repaid cycles, %0d removals", model.repaid, model.removals);
+endtask
+
 task automatic test_switching();
   int on_at;
   int off_at;
@@ -832,13 +914,13 @@ task automatic test_ripple_reseed();
   active_count = phase_count_t'(5);
   check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 6 and back");
 
-  // Out through a bypassed count and back
+  // Out through the bypassed count and back
   learn_example(ripple_slot_of[ripple_slot_of.size()-1] + 1);
   wait_clocks(30);
-  active_count = phase_count_t'(4);
+  active_count = phase_count_t'(1);
   wait_clocks(1);
   active_count = phase_count_t'(5);
-  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 4 and back");
+  check_reseeded(ripple_slot_of[ripple_slot_of.size()-1] + 1, "5 to 1 and back");
 
   // Count change in the strobe clock itself
   active_count = phase_count_t'(7);
@@ -1010,24 +1092,28 @@ task automatic test_ripple_saturation();
   if (last_seen() != 8191) mismatch("u' from c = -256", last_seen(), 8191);
 endtask
 
-// One, two and eight phases see u exactly, four phases the pair average of u
+// One phase sees u exactly, and two, four and eight phases learn the example like three
 task automatic test_ripple_bypass();
-  int counts[4] = '{1, 2, 4, 8};
-  foreach (counts[index]) begin
-    int previous = -1;
-    start_canceller(counts[index]);
-    for (int strobe = 0; strobe < 8 * 40; strobe++) begin
-      int slot = strobe % 8;
-      int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
-      int expected = value;
-      if (counts[index] == 4 && previous >= 0) expected = (value + previous + 1) >> 1;
-      previous = value;
-      strobe_slot(slot, value);
-      if (last_seen() != expected) begin
-        fail($sformatf("N=%0d: u' %0d, expected %0d from u %0d", counts[index], last_seen(),
-                       expected, value));
-      end
+  int counts[3] = '{2, 4, 8};
+  start_canceller(1);
+  for (int strobe = 0; strobe < 8 * 40; strobe++) begin
+    int slot = strobe % 8;
+    int value = 20 * example_pattern[slot] - 8000 + $urandom_range(0, 200);
+    strobe_slot(slot, value);
+    if (last_seen() != value) begin
+      fail($sformatf("N=1: u' %0d, expected u %0d", last_seen(), value));
     end
+  end
+
+  foreach (counts[index]) begin
+    start_canceller(counts[index]);
+    strobe_slot(5, example_pattern[5]);
+    if (last_seen() != example_pattern[5]) begin
+      fail($sformatf("N=%0d: reseed strobe not uncorrected", counts[index]));
+    end
+    play_pattern(example_pattern, 6, 8 * 130);
+    play_pattern(example_pattern, 6, 16);
+    check_flat(16, example_corrected, $sformatf("example at N=%0d", counts[index]));
   end
 endtask
 
@@ -1035,10 +1121,9 @@ endtask
 bit pair_focus;
 
 function automatic phase_count_t random_count();
-  int engaged_counts[4] = '{3, 5, 6, 7};
   if (pair_focus && $urandom_range(0, 1) != 0) return phase_count_t'(4);
-  if ($urandom_range(0, 3) != 0) return phase_count_t'(engaged_counts[$urandom_range(0, 3)]);
-  return phase_count_t'($urandom_range(1, NumPhases));
+  if ($urandom_range(0, 3) != 0) return phase_count_t'($urandom_range(2, NumPhases));
+  return phase_count_t'(1);
 endfunction
 
 // Random strobe streams with count changes, stops, fast modes and resets against the model
@@ -1140,8 +1225,9 @@ task automatic test_average_example();
   foreach (values[index]) expect_register(values[index], expected[index], "example");
 
   // The mean of 1600 and 1632 is 1616, 101 counts with nothing to dither, where 1632 alone
-  // would give 102
-  expect_register(1600, 1299, "pin check");
+  // would give 102. A fresh start keeps the canceller's corrections at 0.
+  start_canceller(4);
+  expect_register(1600, 1600, "pin check");
   expect_register(1632, 1616, "pin check");
   clear_logs();
   begin
@@ -1214,27 +1300,30 @@ task automatic test_average_fast();
   wait_clocks(5);
   mode = MODE_LINEAR;
   expect_register(3101, 3101, "first after a strobe in STEP");
-  expect_register(3103, 3102, "paired after a strobe in STEP");
+
+  // Every strobe so far came in its slot, and the canceller now corrects u by the steps it
+  // has learnt, so the u' of each strobe is given in the comment
+  expect_register(3103, 3103, "paired after a strobe in STEP");  // u' 3104
 
   // RELEASE, left in the clock after its strobe
   mode = MODE_RELEASE;
-  expect_register(2900, 2900, "in RELEASE");
+  expect_register(2900, 2902, "in RELEASE");  // u' 2902
   mode = MODE_LINEAR;
-  expect_register(2950, 2950, "first after RELEASE");
-  expect_register(2951, 2951, "paired after RELEASE");
+  expect_register(2950, 2952, "first after RELEASE");  // u' 2952
+  expect_register(2951, 2952, "paired after RELEASE");  // u' 2952
 
   // LINEAR again in the strobe clock, and STEP entered in the strobe clock
   mode = MODE_STEP;
   wait_strobe_allowed();
   mode = MODE_LINEAR;
-  expect_register(3300, 3300, "LINEAR in the strobe clock");
-  expect_register(3302, 3301, "paired after LINEAR in the strobe clock");
+  expect_register(3300, 3300, "LINEAR in the strobe clock");  // u' 3300
+  expect_register(3302, 3302, "paired after LINEAR in the strobe clock");  // u' 3304
   wait_strobe_allowed();
   mode = MODE_STEP;
-  expect_register(3400, 3400, "STEP in the strobe clock");
+  expect_register(3400, 3406, "STEP in the strobe clock");  // u' 3406
   mode = MODE_LINEAR;
-  expect_register(3404, 3404, "first after STEP in the strobe clock");
-  expect_register(3408, 3406, "paired after STEP in the strobe clock");
+  expect_register(3404, 3404, "first after STEP in the strobe clock");  // u' 3404
+  expect_register(3408, 3408, "paired after STEP in the strobe clock");  // u' 3411
 endtask
 
 task automatic test_average_switching();
@@ -1273,17 +1362,41 @@ task automatic test_average_switching();
   expect_register(4520, 4510, "paired after reset");
 endtask
 
-// The mean stays in 0 to 8191 and rounds halves upward
+// The mean stays in 0 to 8191 and rounds halves upward. Each pair starts afresh, so the
+// canceller's corrections are 0.
 task automatic test_average_bounds();
-  int values[11] = '{0, 0, 8191, 8191, 8191, 0, 1, 0, 8190, 8191, 8190};
-  int expected[11] = '{0, 0, 4096, 8191, 8191, 4096, 1, 1, 4095, 8191, 8191};
-  start_canceller(4);
-  foreach (values[index]) expect_register(values[index], expected[index], "bounds");
+  int firsts[9] = '{0, 0, 8191, 8191, 0, 1, 0, 8190, 8191};
+  int seconds[9] = '{0, 8191, 8191, 0, 1, 0, 8190, 8191, 8190};
+  int expected[9] = '{0, 4096, 8191, 4096, 1, 1, 4095, 8191, 8191};
+  int high_low[8] = '{0, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
+  int saturated[8] = '{8100, 100, 8191, 8191, 8191, 8191, 8191, 8191};
+  int averaged[8] = '{128, 3968, 7936, 7936, 7936, 7936, 7936, 8064};
+  foreach (firsts[index]) begin
+    start_canceller(4);
+    expect_register(firsts[index], firsts[index], "bounds, first of a pair");
+    expect_register(seconds[index], expected[index], "bounds");
+  end
   wait_clocks(2 * Period);
+
+  // u' saturated inside a pair. With the pattern learnt, slot 1 corrects by 255 and slot 0 by
+  // -256, so u of 100 in slot 1 gives u' of 0 after 256 in slot 0, and 8100 in slot 0 gives
+  // 8191 after 7936.
+  start_canceller(4);
+  strobe_slot(0, 0);
+  play_pattern(high_low, 1, 8 * 100);
+  play_pattern(high_low, 1, 8);
+  play_pattern(saturated, 1, 8);
+  foreach (averaged[index]) begin
+    int seen = ripple_seen[ripple_seen.size()-8+index];
+    if (seen != averaged[index]) begin
+      fail($sformatf("saturated pair: duty %0d in slot %0d, expected %0d", seen,
+                     (index + 1) % 8, averaged[index]));
+    end
+  end
 endtask
 
 // On-time credit: the example of the specification, at ton_min 8 and 30
-task automatic run_credit_example(int ton, string what);
+task automatic run_credit_repay(int ton, string what);
   int master;
   int low;
   int repaid_short;
@@ -1371,13 +1484,13 @@ task automatic run_credit_clear(int kind, string what);
   end
 endtask
 
-task automatic test_credit_example();
-  run_credit_example(int'(CfgDefault.dpwm.ton_min), "credit example");
-  run_credit_example(30, "credit example at ton_min 30");
+task automatic test_credit_repay();
+  run_credit_repay(int'(CfgDefault.dpwm.ton_min), "credit example");
+  run_credit_repay(30, "credit example at ton_min 30");
   run_credit_clear(0, "credit cleared by a stop");
   run_credit_clear(1, "credit cleared by a count change");
   run_credit_clear(2, "credit cleared by a fault");
-  $display("credit_example: 5 cases checked");
+  $display("credit_repay: 5 cases checked");
 endtask
 
 // Every phase ends a single fast mode with the same on-time, because the repayment takes out
