@@ -105,6 +105,8 @@ module tb_dpwm;
       "step_guard": test_step_guard();
       "step_guard_example": test_step_guard_example();
       "credit_example": test_credit_example();
+      "credit_repay": test_credit_repay();
+      "credit_zero_sum": test_credit_zero_sum();
       "switching": test_switching();
       "reset": test_reset();
       "random", "random_seed2", "random_seed3": test_random();
