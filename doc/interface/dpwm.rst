@@ -337,6 +337,11 @@ by shortening or lengthening the pulse before the clamp. The deviations sum
 to zero over the phases, so the total on-time and the loop see only the
 rounding of the mean.
 
+The credit cannot balance a fast-mode pattern locked to the carrier
+itself, so that the on-window and the sampling point of the same phase lie
+inside a RELEASE in every cycle. That phase never repays, its credit
+saturates and its difference in duty stays.
+
 The state, cleared by reset, is a signed credit h_k for each phase, in
 clock counts and saturated to -2048 to 2047 at every change. In a clock t
 that *clears* phase k, h_k becomes 0 and nothing else below changes it.
@@ -380,10 +385,15 @@ is taken (a phase outside D holds 0). Then
 
 with M the number of phases in D and R_M the reciprocal table of the
 current balance (Current balance, load line and phase management, Balance
-trims), and R_0 = 0. H is formed exactly in 15 bits signed and m rounds
-H / M to nearest. In clock x + 6 every phase of D that the clock does not
-clear changes its credit by -m, together with that clock's other changes.
-A clock from x + 1 to x + 6 that clears every phase cancels the removal.
+trims), and R_0 = 0. H is formed exactly in 15 bits signed. Because R_M
+is itself rounded, m is only close to H / M, and the formula decides its
+value and the direction of every tie. In clock x + 6 every phase of D that
+the clock does not clear changes its credit by -m, together with that
+clock's other changes. A clock from x + 1 to x + 6 that clears every phase
+cancels the removal. A later return to LINEAR in a clock from x + 1 to
+x + 5 also cancels it, because the H of that return is taken before the
+removal of x lands and already holds the credits that it would remove. The
+later return then takes out the mean of both fast modes at once.
 
 A repayment therefore never sees a credit whose mean removal is still
 pending. It may fall in a cycle that a later fast mode overrides, and the
