@@ -415,6 +415,12 @@ module tb_dpwm_model
       if (mode == MODE_LINEAR && previous_mode != MODE_LINEAR) begin
         int total;
         int members;
+
+        // The credits summed here already hold what a pending removal would take out
+        removal_clock.delete();
+        removal_mean.delete();
+        removal_set.delete();
+
         total = 0;
         members = 0;
         foreach (credit[k]) begin
