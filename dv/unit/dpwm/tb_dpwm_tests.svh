@@ -1493,6 +1493,62 @@ task automatic test_credit_repay();
   $display("credit_repay: 5 cases checked");
 endtask
 
+// A RELEASE over phases 2 to 5 as in the example, then a STEP whose return to LINEAR in clock
+// 380 + gap takes the credits before or after the first removal lands in clock 386
+task automatic run_credit_double_exit(int gap, int tail, string what);
+  int master;
+
+  cfg.ton_min = count_t'(CfgDefault.dpwm.ton_min);
+  start_switching(NumPhases, 50 * 16);
+  clear_logs();
+  master = 3 * Period;
+  wait_clock(master + 120);
+  mode = MODE_RELEASE;
+  wait_clock(master + 380);
+  mode = MODE_LINEAR;
+  wait_clock(master + 382);
+  mode = MODE_STEP;
+  wait_clock(master + 380 + gap);
+  mode = MODE_LINEAR;
+  wait_clock(master + 4 * Period);
+
+  // Every STEP pulse outside its window falls in the first LINEAR clock
+  for (int k = 0; k < NumPhases; k++) begin
+    if (k == 6) continue;
+    if (width_of(k, master + 383) != gap - 2) begin
+      fail($sformatf("%s: phase %0d STEP pulse width %0d, expected %0d", what, k,
+                     width_of(k, master + 383), gap - 2));
+    end
+  end
+  if (width_of(6, master + 383) != 52) begin
+    fail($sformatf("%s: phase 6 STEP pulse width %0d, expected 52", what,
+                   width_of(6, master + 383)));
+  end
+
+  // Phases 2 to 5 hold -25, phases 0, 1 and 7 hold +25 and phase 6 holds +25 or +23
+  check_cycle(7, master + 448, 25, what);
+  check_cycle(7, master + Period + 448, 50, what);
+  for (int k = 0; k < 2; k++) begin
+    check_cycle(k, master + Period + spec_offset(NumPhases, k), 25, what);
+    check_cycle(k, master + 2 * Period + spec_offset(NumPhases, k), 50, what);
+  end
+  for (int k = 2; k < 6; k++) begin
+    check_cycle(k, master + Period + spec_offset(NumPhases, k), 75, what);
+    check_cycle(k, master + 2 * Period + spec_offset(NumPhases, k), 50, what);
+  end
+  check_cycle(6, master + Period + 384, tail, what);
+  check_cycle(6, master + 2 * Period + 384, 50, what);
+endtask
+
+// A second return within five clocks cancels the first removal and takes out the mean of both
+task automatic test_credit_double_exit();
+  // H = -184 after clock 384, so m = -23 and nothing of the first removal stays
+  run_credit_double_exit(4, 25, "return at x + 4");
+  // The first removal lands in clock 386 and stays, H = 30 and m = 4
+  run_credit_double_exit(6, 27, "return at x + 6");
+  $display("credit_double_exit: 2 cases checked");
+endtask
+
 // Every phase ends a single fast mode with the same on-time, because the repayment takes out
 // exactly each phase's deviation from the mean of the driving phases
 task automatic run_credit_event(int first_mode, int start, int length, int second_length,
