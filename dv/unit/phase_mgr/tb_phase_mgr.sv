@@ -293,9 +293,65 @@ module tb_phase_mgr;
     step();
     check(model.filtered() == target && model.latest_total == target, $sformatf(
           "latest total %0d and filter %0d, expected %0d", model.latest_total, model.filtered(), target));
+    present_prediction(target);
     total_code = target;
     cycle_phase = cycle_clocks - 1;
     cycles_on = was_on;
+  endtask
+
+  // Sample strobes that leave the predicted total A at target. The active
+  // codes first move to their background values by at most 8 codes a
+  // strobe, so nothing adds on the way, and then all of them step in one
+  // clock to codes whose sum and rise give the target.
+  task automatic present_prediction(int target);
+    int count;
+    int level;
+    int start_sum;
+    int guard;
+    bit moving;
+    count = model.n;
+    if (count < 1) return;
+    guard = 0;
+    do begin
+      moving = 1'b0;
+      request_sample = phase_mask_t'((1 << count) - 1);
+      for (int k = 0; k < count; k++) begin
+        request_code[k] = clip_code(phase_code[k]);
+        if (request_code[k] > model.code[k] + 8) request_code[k] = model.code[k] + 8;
+        if (request_code[k] != model.code[k]) moving = 1'b1;
+      end
+      repeat (3) step();
+      guard++;
+    end while (moving && guard < 40);
+
+    // Above that the codes fall to 0 first, which never adds, and phase 0
+    // rises by one or two codes where the sum must change by a multiple of three
+    start_sum = 0;
+    for (int k = 0; k < count; k++) start_sum += model.code[k];
+    if (target > start_sum + 8 * count) begin
+      request_sample = phase_mask_t'((1 << count) - 1);
+      foreach (request_code[k]) request_code[k] = 0;
+      repeat (3) step();
+      start_sum = 0;
+    end
+    if (target > start_sum + 8 * count && (target + 2 * start_sum + 16 * count) % 3 != 0) begin
+      request_sample = phase_mask_t'(1);
+      request_code[0] = model.code[0] + (target + 2 * start_sum + 16 * count) % 3;
+      repeat (3) step();
+      start_sum = 0;
+      for (int k = 0; k < count; k++) start_sum += model.code[k];
+    end
+    level = (target > start_sum + 8 * count) ? (target + 2 * start_sum + 16 * count) / 3 : target;
+    request_sample = phase_mask_t'((1 << count) - 1);
+    for (int k = 0; k < count; k++) begin
+      request_code[k] = clip_code(level / count + (k < level % count ? 1 : 0));
+    end
+    repeat (3) step();
+
+    // Past 255 a phase the target is out of reach, and the highest prediction stands in
+    if (level <= 255 * count)
+      check(model.predict(count) == target || int'(active_count) != count, $sformatf(
+            "predicted total %0d, expected %0d", model.predict(count), target));
   endtask
 
   // One cycle start alone, with no strobe around it
@@ -315,8 +371,11 @@ module tb_phase_mgr;
   task automatic reach_count(int n);
     phase_cfg_t saved;
     phase_count_t saved_populated;
+    bit saved_samples;
     int guard;
     saved = cfg;
+    saved_samples = samples_on;
+    samples_on = 1'b0;
     if (n < int'(MinActivePhases)) begin
       saved_populated = populated;
       populated = phase_count_t'(n);
@@ -349,6 +408,7 @@ module tb_phase_mgr;
     end
     cycles_on = 1'b0;
     cfg = saved;
+    samples_on = saved_samples;
     wait_clocks(2);
     check(model.n == n, $sformatf("could not reach %0d phases (at %0d)", n, model.n));
   endtask

@@ -207,16 +207,17 @@ task automatic test_drop_zero_level();
   expect_state(4, 1, "second drop started");
   settle_filter(4 * int'(cfg.add_level) + 1);
   single_cycle_start();
-  expect_state(4, 0, "drop cancelled by the add level");
+  // The prediction that cancels the drop adds a phase in the next clock
+  expect_state(5, 0, "drop cancelled by the add level, and a phase added");
   check(cancels == 1, "cancel not seen");
-  request_sample[3] = 1'b1;
-  request_code[3] = 1;
+  request_sample[4] = 1'b1;
+  request_code[4] = 1;
   step();
-  settle_filter(3 * int'(cfg.drop_level) - 1);
+  settle_filter(4 * int'(cfg.drop_level) - 1);
   single_cycle_start();
-  expect_state(4, 1, "third drop started");
+  expect_state(5, 1, "third drop started");
   single_cycle_start();
-  expect_state(4, 1, "a zero sample from before the drop ends nothing");
+  expect_state(5, 1, "a zero sample from before the drop ends nothing");
 endtask
 
 // With no zero sample the drop ends at the time-out-th cycle start
