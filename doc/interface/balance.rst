@@ -451,13 +451,18 @@ forms the predicted total
 
    L = c_0 + ... + c_(N-1)                     N = N(t)
    E = (r_0 - 8) + ... + (r_(N-1) - 8)
-   A = L + 2 * max(E, 0)                       (at most 5992)
+   A = L + 6 * max(E, 0)                       (at most 13896)
 
 and A shows in clock t + 2, where rules 5 and 6 use it. L is the current
 that the active phases carried at their latest samples, and E is the rise
 since the sample before, less one ampere (8 codes) per phase. On a rising
-load A is therefore about the current at the sample after next, which is
-when a phase added now has started and taken its first sample. Sense noise of
+load A is therefore about the current six sample intervals on. A phase
+that was active keeps carrying the ramp until the share term of the
+balance (see Share after a rise) has moved its surplus to the added
+phases. The term is written at the next cycle start and phase 0 reads it
+at its own sampling point, up to two cycles after the add, and the
+surplus then falls by about a fifth per cycle, so the count is sized for
+the current of those cycles. Sense noise of
 plus or minus 4 codes moves each r_k by at most 8 codes, so at a steady
 load E stays at or below 0 and A is L.
 
@@ -514,8 +519,8 @@ count from 1 to 8 with A <= M x ``add_level``, and 8 if there is none, so
 an add brings the count at once to where no active phase is expected to
 carry more than ``add_level``. For example, at N = 1 with phase 0 sampled
 at 112 (14 A) after 30 (3.75 A) in its previous cycle, r_0 = 82, E = 74
-and A = 260, so with the reset level of 96 M is 3, and for a strobe in
-clock t N is 3 from clock t + 4. The added phases hold
+and A = 556, so with the reset level of 96 M is 6, and for a strobe in
+clock t N is 6 from clock t + 4. The added phases hold
 c_k = r_k = 0 until their first samples, so A does not rise with N and
 the same sample cannot add twice. Under the floor alone (A not above
 N x ``add_level``) M is at most N and the count rises by one. Drops use
