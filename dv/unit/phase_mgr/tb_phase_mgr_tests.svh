@@ -78,6 +78,8 @@ task automatic test_hysteresis();
         1: value = high;
         default: value = low + int'(random_below(high - low + 1));
       endcase
+      // Samples carry the same current, since adds follow the samples
+      foreach (phase_code[k]) phase_code[k] = value / n + (k < value % n ? 1 : 0);
       settle_filter(value);
       cycles_on = 1'b1;
       wait_cycles(5);
@@ -85,6 +87,7 @@ task automatic test_hysteresis();
       expect_state(n, 0, $sformatf("%0d phases with the filtered current at %0d", n, value));
     end
   end
+  foreach (phase_code[k]) phase_code[k] = 40;
 endtask
 
 // The earliest drop comes at the dwell-th cycle start after ON or a change
@@ -579,6 +582,13 @@ task automatic test_vid_rise_floor();
 endtask
 
 // Random stimulus against the model
+// Phase samples that carry the total, shared by the active phases
+function automatic void share_load();
+  int count;
+  count = (model.n > 0) ? model.n : 1;
+  foreach (phase_code[k]) phase_code[k] = clip_code(total_code / count);
+endfunction
+
 task automatic test_random();
   int runs;
   int pick;
@@ -586,7 +596,7 @@ task automatic test_random();
   int ramp_to;
   bit floor_on;
   bit rise_on;
-  if (!$value$plusargs("RUNS=%d", runs)) runs = 400;
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 600;
   if (!$value$plusargs("FLOOR=%d", floor_on)) floor_on = 1'b0;
   if (!$value$plusargs("RISE=%d", rise_on)) rise_on = 1'b0;
   cycle_clocks = 16 + int'(random_below(24));
@@ -603,10 +613,12 @@ task automatic test_random();
         // A load rise that should cancel the drop in progress
         total_code = 2 * model.n * int'(cfg.add_level) + 60;
         if (total_code > 2040) total_code = 2040;
+        share_load();
         wait_cycles(1 + random_below(20));
       end else begin
         repeat (1 + random_below(40)) begin
           total_code += (ramp_to - total_code) / 4;
+          share_load();
           wait_cycle_start();
         end
       end
