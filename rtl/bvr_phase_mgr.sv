@@ -40,10 +40,10 @@ module bvr_phase_mgr
   localparam int unsigned FilterDiffW = FilterW + 1;
   localparam int unsigned LevelW = IsenseSumW + PhaseCountW;
 
-  // Predicted total, latest codes plus their rise less 8 codes per phase
+  // Predicted total, latest codes plus six times their rise less 8 codes per phase
   localparam int unsigned RiseW = IsenseW + 2;
   localparam int unsigned RiseSumW = RiseW + 3;
-  localparam int unsigned PredictW = IsenseSumW + 2;
+  localparam int unsigned PredictW = IsenseSumW + 3;
   localparam int unsigned RiseNoise = 8;
 
   typedef logic [FilterW-1:0] filter_t;
@@ -59,6 +59,7 @@ module bvr_phase_mgr
   isense_sum_t latest_sum_q, latest_sum_d;
   rise_sum_t rise_sum_q, rise_sum_d;
   predict_t predict_q, predict_d;
+  predict_t rise_gain;
   phase_count_t count_q, count_d;
   logic dropping_q, dropping_d;
   dwell_t dwell_q, dwell_d;
@@ -119,8 +120,9 @@ module bvr_phase_mgr
     end
   end
 
-  assign predict_d = predict_t'(latest_sum_q) +
-      (rise_sum_q[RiseSumW-1] ? '0 : (predict_t'(rise_sum_q) << 1));
+  // Six times the rise as two shifts, one three-input add of 14 bits
+  assign rise_gain = rise_sum_q[RiseSumW-1] ? '0 : predict_t'(rise_sum_q);
+  assign predict_d = predict_t'(latest_sum_q) + (rise_gain << 2) + (rise_gain << 1);
 
   // A minimum above the populated count acts as the populated count
   assign floor_count = (cfg_i.min_active < populated_i) ? cfg_i.min_active : populated_i;
