@@ -439,13 +439,17 @@ The phase manager keeps its own filter of the total with a fixed shift of
 s sets z = z + ((S * 256 - z) >>> 4) from clock s + 1, and the filtered
 current is I_p = z >> 8 in current codes. It runs in every state.
 
-For adds the unit keeps its own latest code c_k of every phase and the
-rise r_k of that code (signed). A strobe of phase k in clock t sets
-c_k to the code and r_k to the code minus c_k of clock t, both from clock
-t + 1. In every clock t in which the state is not ON, ``phase.enable`` is
-0 or k >= N(t), c_k and r_k are cleared from clock t + 1 instead, also
-when a strobe comes in clock t. From the values of every clock t the unit
-forms the predicted total
+For adds the unit keeps its own latest code c_k of every phase, the
+rise r_k of that code (signed) and a fresh mark f_k. A strobe of phase k
+in clock t sets c_k to the code and r_k to the code minus c_k of clock t,
+or to 0 when f_k is set in clock t, and clears f_k, all from clock t + 1.
+In every clock t in which N(t) differs from N(t - 1), every r_k is
+cleared and every f_k set from clock t + 1 instead, while a strobe in
+clock t still sets c_k. In every clock t in which the state is not ON,
+``phase.enable`` is 0 or k >= N(t), c_k and r_k are cleared and f_k is
+set from clock t + 1, also when a strobe comes in clock t. A reset sets
+every f_k. From the values of every clock t the unit forms the predicted
+total
 
 .. code-block:: text
 
@@ -462,7 +466,13 @@ balance (see Share after a rise) has moved its surplus to the added
 phases. The term is written at the next cycle start and phase 0 reads it
 at its own sampling point, up to two cycles after the add, and the
 surplus then falls by about a fifth per cycle, so the count is sized for
-the current of those cycles. Sense noise of
+the current of those cycles. A count change moves current between
+the phases without any change of the load. The phases that stay take up
+the current of a dropped phase, and an added phase starts from 0 A, so
+the next sample of each phase would show a rise that the factor of six
+turns into an add. The fresh mark keeps those samples out of E, so the
+rise of a phase counts again from its second sample under the new count.
+Sense noise of
 plus or minus 4 codes moves each r_k by at most 8 codes, so at a steady
 load E stays at or below 0 and A is L.
 
@@ -521,8 +531,8 @@ carry more than ``add_level``. For example, at N = 1 with phase 0 sampled
 at 112 (14 A) after 30 (3.75 A) in its previous cycle, r_0 = 82, E = 74
 and A = 556, so with the reset level of 96 M is 6, and for a strobe in
 clock t N is 6 from clock t + 4. The added phases hold
-c_k = r_k = 0 until their first samples, so A does not rise with N and
-the same sample cannot add twice. Under the floor alone (A not above
+c_k = r_k = 0 until their first samples, which give no rise, so A does
+not rise with N and the same sample cannot add twice. Under the floor alone (A not above
 N x ``add_level``) M is at most N and the count rises by one. Drops use
 the filtered I_p. The products use N and the settings
 of the same clock. The levels are per
