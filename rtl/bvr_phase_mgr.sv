@@ -56,6 +56,9 @@ module bvr_phase_mgr
   filter_t filter_q, filter_d;
   isense_array_t latest_q, latest_d;
   rise_t [NumPhases-1:0] rise_q, rise_d;
+  phase_mask_t fresh_q, fresh_d;
+  phase_count_t count_prev_q;
+  logic count_changed;
   isense_sum_t latest_sum_q, latest_sum_d;
   rise_sum_t rise_sum_q, rise_sum_d;
   predict_t predict_q, predict_d;
@@ -92,18 +95,29 @@ module bvr_phase_mgr
   assign filter_d = total_valid_i ?
       filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
 
+  assign count_changed = active_count_o != count_prev_q;
+
   // Latest code and rise per active phase
+  // Current moves between phases at a count change, so the first sample after one gives no rise.
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       latest_d[k] = latest_q[k];
       rise_d[k]   = rise_q[k];
+      fresh_d[k]  = fresh_q[k];
       if (isense_valid_i[k]) begin
         latest_d[k] = isense_data_i[k];
-        rise_d[k]   = rise_t'({2'b00, isense_data_i[k]}) - rise_t'({2'b00, latest_q[k]});
+        rise_d[k] = fresh_q[k] ? '0 :
+            rise_t'({2'b00, isense_data_i[k]}) - rise_t'({2'b00, latest_q[k]});
+        fresh_d[k] = 1'b0;
+      end
+      if (count_changed) begin
+        rise_d[k]  = '0;
+        fresh_d[k] = 1'b1;
       end
       if (!running || phase_count_t'(k) >= count_q) begin
         latest_d[k] = '0;
         rise_d[k]   = '0;
+        fresh_d[k]  = 1'b1;
       end
     end
   end
@@ -208,6 +222,8 @@ module bvr_phase_mgr
       filter_q <= '0;
       latest_q <= '0;
       rise_q <= '0;
+      fresh_q <= '1;
+      count_prev_q <= phase_count_t'(NumPhases);
       latest_sum_q <= '0;
       rise_sum_q <= '0;
       predict_q <= '0;
@@ -220,6 +236,8 @@ module bvr_phase_mgr
       filter_q <= filter_d;
       latest_q <= latest_d;
       rise_q <= rise_d;
+      fresh_q <= fresh_d;
+      count_prev_q <= active_count_o;
       latest_sum_q <= latest_sum_d;
       rise_sum_q <= rise_sum_d;
       predict_q <= predict_d;
