@@ -7,7 +7,6 @@ module tb_phase_mgr;
   localparam bit StopAtFirstFailure = 1'b0;
   localparam int DefaultWatchdog = 2_000_000;
   localparam int TotalDelay = 4;
-  localparam int PredictWait = 3;
 
   logic clk;
   logic rst_n = 1'b1;
@@ -294,39 +293,65 @@ module tb_phase_mgr;
     step();
     check(model.filtered() == target && model.latest_total == target, $sformatf(
           "latest total %0d and filter %0d, expected %0d", model.latest_total, model.filtered(), target));
-    settle_prediction(target);
+    present_prediction(target);
     total_code = target;
     cycle_phase = cycle_clocks - 1;
     cycles_on = was_on;
   endtask
 
-  // Latest codes of the active phases summed to the target, so the predicted
-  // total is the target once the rises are 0, and the cycle samples stay there
-  // The populated count is held at N while the codes move, because a rise on
-  // the way would add phases at a level of its own. An add that the target
-  // calls for comes in the clocks after the populated count is restored. The
-  // phases outside N sample 0, as an added phase starts from 0 A.
-  task automatic settle_prediction(int target);
-    phase_count_t saved_populated;
+  // Sample strobes that leave the predicted total A at target. The active
+  // codes first move to their background values by at most 8 codes a
+  // strobe, so nothing adds on the way, and then all of them step in one
+  // clock to codes whose sum and rise give the target.
+  task automatic present_prediction(int target);
     int count;
-    count = int'(active_count);
+    int level;
+    int start_sum;
+    int guard;
+    bit moving;
+    count = model.n;
     if (count < 1) return;
-    for (int k = 0; k < NumPhases; k++) begin
-      phase_code[k] = (k < count) ? clip_code(target / count + ((k < target % count) ? 1 : 0)) : 0;
-    end
-    saved_populated = populated;
-    if (int'(populated) > count) populated = phase_count_t'(count);
-    for (int round = 0; round < 2; round++) begin
+    guard = 0;
+    do begin
+      moving = 1'b0;
+      request_sample = phase_mask_t'((1 << count) - 1);
       for (int k = 0; k < count; k++) begin
-        request_sample[k] = 1'b1;
-        request_code[k] = phase_code[k];
+        request_code[k] = clip_code(phase_code[k]);
+        if (request_code[k] > model.code[k] + 8) request_code[k] = model.code[k] + 8;
+        if (request_code[k] != model.code[k]) moving = 1'b1;
       end
-      step();
-      step();
+      repeat (3) step();
+      guard++;
+    end while (moving && guard < 40);
+
+    // Above that the codes fall to 0 first, which never adds, and phase 0
+    // rises by one or two codes where the sum must change by a multiple of three
+    start_sum = 0;
+    for (int k = 0; k < count; k++) start_sum += model.code[k];
+    if (target > start_sum + 8 * count) begin
+      request_sample = phase_mask_t'((1 << count) - 1);
+      foreach (request_code[k]) request_code[k] = 0;
+      repeat (3) step();
+      start_sum = 0;
     end
-    wait_clocks(PredictWait);
-    populated = saved_populated;
-    step();
+    if (target > start_sum + 8 * count && (target + 2 * start_sum + 16 * count) % 3 != 0) begin
+      request_sample = phase_mask_t'(1);
+      request_code[0] = model.code[0] + (target + 2 * start_sum + 16 * count) % 3;
+      repeat (3) step();
+      start_sum = 0;
+      for (int k = 0; k < count; k++) start_sum += model.code[k];
+    end
+    level = (target > start_sum + 8 * count) ? (target + 2 * start_sum + 16 * count) / 3 : target;
+    request_sample = phase_mask_t'((1 << count) - 1);
+    for (int k = 0; k < count; k++) begin
+      request_code[k] = clip_code(level / count + (k < level % count ? 1 : 0));
+    end
+    repeat (3) step();
+
+    // Past 255 a phase the target is out of reach, and the highest prediction stands in
+    if (level <= 255 * count)
+      check(model.predict(count) == target || int'(active_count) != count, $sformatf(
+            "predicted total %0d, expected %0d", model.predict(count), target));
   endtask
 
   // One cycle start alone, with no strobe around it
@@ -346,8 +371,11 @@ module tb_phase_mgr;
   task automatic reach_count(int n);
     phase_cfg_t saved;
     phase_count_t saved_populated;
+    bit saved_samples;
     int guard;
     saved = cfg;
+    saved_samples = samples_on;
+    samples_on = 1'b0;
     if (n < int'(MinActivePhases)) begin
       saved_populated = populated;
       populated = phase_count_t'(n);
@@ -380,6 +408,7 @@ module tb_phase_mgr;
     end
     cycles_on = 1'b0;
     cfg = saved;
+    samples_on = saved_samples;
     wait_clocks(2);
     check(model.n == n, $sformatf("could not reach %0d phases (at %0d)", n, model.n));
   endtask
