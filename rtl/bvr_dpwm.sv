@@ -80,6 +80,7 @@ module bvr_dpwm
   phase_count_t count_q;
   fast_mode_e mode_q;
   logic count_changed;
+  logic linear_return;
   logic [SettleW-1:0] linear_run_q;
   logic repay_allowed;
   logic credit_clear_all;
@@ -131,6 +132,10 @@ module bvr_dpwm
       active_count_i < phase_count_t'(2);
   assign mean_rounded = (product_q + MeanRound) >>> MeanShift;
 
+  // A return to LINEAR drops the removals still in the pipeline. Its own sum is taken before they
+  // land and already holds the credits that they would take out.
+  assign linear_return = mode_i == MODE_LINEAR && mode_q != MODE_LINEAR;
+
   // Repayment waits until the last return to LINEAR has had its mean taken out
   assign repay_allowed = mode_i == MODE_LINEAR && linear_run_q == '1;
 
@@ -156,9 +161,9 @@ module bvr_dpwm
       end else if (linear_run_q != '1) begin
         linear_run_q <= linear_run_q + 1'b1;
       end
-      remove_q[0] <= mode_i == MODE_LINEAR && mode_q != MODE_LINEAR;
+      remove_q[0] <= linear_return;
       for (int unsigned stage = 1; stage < RemoveLatency; stage++) begin
-        remove_q[stage] <= remove_q[stage-1] && !credit_clear_all;
+        remove_q[stage] <= remove_q[stage-1] && !credit_clear_all && !linear_return;
       end
       member_q[1] <= driving;
       for (int unsigned stage = 2; stage < RemoveLatency; stage++) begin
@@ -228,6 +233,7 @@ module bvr_dpwm
   `BVR_ASSERT(a_active_in_range, active_count_i <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_populated_in_range, cfg_i.populated <= phase_count_t'(NumPhases))
   `BVR_ASSERT(a_pwm_within_oe, (pwm_o & ~pwm_oe_o) == '0)
+  `BVR_ASSERT(a_one_removal, $onehot0(remove_q))
   `BVR_ASSERT(a_mean_in_range,
               remove_q[RemoveLatency-2] |-> mean_rounded >= MeanLow && mean_rounded <= MeanHigh)
   `BVR_ASSERT_KNOWN(a_cycle_start_known, cycle_start_o)

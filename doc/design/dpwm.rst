@@ -282,9 +282,18 @@ enter ``member_q``, whose count selects R_M two clocks later. So
 ``mean_q``, ``remove_q[5]`` and ``member_q[5]`` meet the channels in clock
 x + 6. A stop, a fault or a count change in any of those clocks, or a count
 below two, drops the valid bit. The product of the 15-bit signed total and
-the 16-bit unsigned R_M fits the 16 by 16 multiply of the budget. Exits can
-follow each other closer than six clocks, and each one then runs through
-the pipeline on its own.
+the 16-bit unsigned R_M fits the 16 by 16 multiply of the budget.
+
+Exits can follow each other closer than six clocks (a one-clock RELEASE
+right after a STEP, for example). The later exit then takes its sum before
+the earlier removal lands, so applying both would take the first mean out
+twice. We clear ``remove_q[1]`` to ``remove_q[5]`` in the clock of every
+return to LINEAR, and the later removal takes out the mean of both fast
+modes. The alternative of netting the pending removal out of the later
+sum needs the earlier mean, which is ready only in clock x + 5, and a
+multiply by the member count and another add in front of the pair adds.
+That would lengthen the pipeline, while the clear is one gate on the
+valid bits and at most one removal is ever in flight.
 
 Transition cycle example
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -369,6 +378,8 @@ Assertions
      - Without a count, booking or removal the credit holds
    * - ``a_mean_in_range``
      - The rounded mean fits the credit's 12 bits
+   * - ``a_one_removal``
+     - At most one mean removal is in the pipeline
 
 Verification
 ^^^^^^^^^^^^
@@ -475,6 +486,11 @@ against it.
      - 80 single STEP and RELEASE events and STEP into RELEASE and back,
        at eight carrier positions and lengths from 10 to 260 clocks. Over
        nine cycles every phase gets exactly the same on-time
+   * - ``credit_exits``
+     - A STEP or RELEASE and then the other, whose exit comes two, five or
+       six clocks after the first, at four carrier positions. Every phase
+       gets its LINEAR on-time plus the removals that the specification
+       lands, which the test forms from the pins and the on-windows
 
 The testbench monitor checks pulses and gaps against ``ton_min`` and
 ``toff_min`` wherever the specification applies the guards, and each test

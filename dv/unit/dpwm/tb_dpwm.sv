@@ -107,6 +107,7 @@ module tb_dpwm;
       "credit_example": test_credit_example();
       "credit_repay": test_credit_repay();
       "credit_zero_sum": test_credit_zero_sum();
+      "credit_exits": test_credit_exits();
       "switching": test_switching();
       "reset": test_reset();
       "random", "random_seed2", "random_seed3": test_random();

@@ -1551,3 +1551,93 @@ task automatic test_credit_zero_sum();
   end
   $display("credit_zero_sum: %0d events, every phase with equal on-time", events);
 endtask
+
+// Three modes, then LINEAR, with exits that follow within a few clocks. Every phase must end with its LINEAR on-time
+// plus the removals that the rule of the specification lands, computed here from the pins and
+// the on-windows. A return to LINEAR within five clocks cancels the removal still pending.
+task automatic run_credit_exits(int start, int lengths[3], fast_mode_e modes[3], int n,
+                                string what);
+  int master;
+  int span;
+  int high[NumPhases];
+  int begin_clock[NumPhases];
+  int counted;
+  int landed;
+  int pending_clock;
+  int pending_mean;
+  int change_at;
+  int step_index;
+  int expected;
+  fast_mode_e previous;
+
+  start_switching(NumPhases, n * 16);
+  master = 3 * Period;
+  span = 9 * Period;
+  for (int k = 0; k < NumPhases; k++) begin
+    high[k] = 0;
+    begin_clock[k] = master - Period + spec_offset(NumPhases, k) + 1;
+  end
+  counted = 0;
+  landed = 0;
+  pending_clock = -1;
+  pending_mean = 0;
+  step_index = 0;
+  change_at = master + start;
+  previous = MODE_LINEAR;
+
+  for (int clock = master - Period; clock < master + span; clock++) begin
+    wait_clock(clock);
+    if (step_index <= 3 && clock == change_at) begin
+      mode = step_index < 3 ? modes[step_index] : MODE_LINEAR;
+      if (step_index < 3) change_at += lengths[step_index];
+      step_index++;
+    end
+
+    // Pin of this clock against the wish of the last one
+    for (int k = 0; k < NumPhases; k++) begin
+      int position = (clock - 1 - spec_offset(NumPhases, k)) % Period;
+      if (pwm[k] === 1'b1) counted++;
+      if (position < n) counted--;
+      if (clock >= begin_clock[k] && clock < begin_clock[k] + span && pwm[k] === 1'b1) high[k]++;
+    end
+
+    // Removals as the specification lands them
+    if (clock == pending_clock) begin
+      landed += pending_mean;
+      pending_clock = -1;
+    end
+    if (mode == MODE_LINEAR && previous != MODE_LINEAR) begin
+      int sum = counted - NumPhases * landed;
+      pending_clock = clock + 6;
+      pending_mean = (sum * 4096 + 16384) >>> 15;
+    end
+    previous = mode;
+  end
+
+  expected = 9 * n + landed;
+  for (int k = 0; k < NumPhases; k++) begin
+    if (high[k] != expected) begin
+      fail($sformatf("%s: phase %0d on-time %0d, expected %0d", what, k, high[k], expected));
+    end
+  end
+endtask
+
+task automatic test_credit_exits();
+  int starts[4] = '{0, 101, 255, 411};
+  int events;
+
+  events = 0;
+  foreach (starts[i]) begin
+    run_credit_exits(starts[i], '{96, 1, 1}, '{MODE_STEP, MODE_LINEAR, MODE_RELEASE}, 100,
+                     $sformatf("STEP, RELEASE two clocks after its exit, at %0d", starts[i]));
+    run_credit_exits(starts[i], '{200, 1, 4}, '{MODE_RELEASE, MODE_LINEAR, MODE_STEP}, 100,
+                     $sformatf("RELEASE, STEP five clocks after its exit, at %0d", starts[i]));
+    run_credit_exits(starts[i], '{60, 3, 2}, '{MODE_STEP, MODE_LINEAR, MODE_RELEASE}, 100,
+                     $sformatf("STEP, RELEASE five clocks after its exit, at %0d", starts[i]));
+    run_credit_exits(starts[i], '{96, 2, 4}, '{MODE_STEP, MODE_LINEAR, MODE_RELEASE}, 100,
+                     $sformatf("STEP, RELEASE six clocks after its exit, at %0d", starts[i]));
+    events += 4;
+  end
+  $display("credit_exits: %0d events, every phase with its LINEAR on-time and the removals",
+           events);
+endtask

@@ -213,5 +213,10 @@ marked `known_issue`, so they run and report but do not fail CI.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion and its formal proof only.
+- The DPWM unit model still removes the credit mean at every return to
+  LINEAR, also where a later return within five clocks cancels the
+  pending removal, so its pins differ from the RTL after such a pair of
+  exits. The test's own on-time checks, written from the specification,
+  pass. Test: dpwm/credit_exits.
 - With the present offset table no phase moves by more than 192 counts, so
   the wrap of an offset change into -256 to 255 is never exercised.
