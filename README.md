@@ -193,11 +193,6 @@ marked `known_issue`, so they run and report but do not fail CI.
   down within a few cycles and oc_phase does not latch. Every other ramp
   of 5 to 40 A/us from one and two active phases, to 60 and 120 A, keeps
   its samples at 213 or less. Test: top/ramp_from_shed_1ph_120a.
-- A second return to LINEAR within five clocks of the last one must cancel
-  the mean removal of the first and take out the mean of both. The DPWM
-  still lands both removals, so after a RELEASE and a two-clock STEP the
-  phases away from the RELEASE hold a credit of 50 instead of 25 and the
-  next pulse of phase 7 is dropped. Test: dpwm/credit_double_exit.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). Two follow-on rules were tried
@@ -218,10 +213,5 @@ marked `known_issue`, so they run and report but do not fail CI.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion and its formal proof only.
-- The DPWM unit model still removes the credit mean at every return to
-  LINEAR, also where a later return within five clocks cancels the
-  pending removal, so its pins differ from the RTL after such a pair of
-  exits. The test's own on-time checks, written from the specification,
-  pass. Test: dpwm/credit_exits.
 - With the present offset table no phase moves by more than 192 counts, so
   the wrap of an offset change into -256 to 255 is never exercised.
