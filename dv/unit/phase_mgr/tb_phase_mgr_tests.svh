@@ -826,6 +826,76 @@ task automatic test_add_jump();
   expect_state(8, 0, "any load above an add level of 0 adds every phase");
 endtask
 
+// One strobe of each listed phase in this clock
+task automatic strobe_codes(int codes[NumPhases], phase_mask_t phases);
+  request_sample = phases;
+  foreach (codes[k]) request_code[k] = codes[k];
+  step();
+endtask
+
+// N after the clocks that follow a strobe, up to the clock that shows its add
+task automatic expect_add_after_strobe(int held, int added, string what);
+  repeat (2) begin
+    expect_state(held, 0, what);
+    step();
+  end
+  expect_state(held, 0, what);
+  step();
+  expect_state(added, 0, what);
+endtask
+
+// The add of the specification's example, and the fresh mark after it
+task automatic test_add_example();
+  int codes[NumPhases];
+  cfg.dwell_cycles = 16'd750;
+  restart();
+  reach_count(1);
+  cycles_on = 1'b0;
+  expect_state(1, 0, "one phase");
+
+  // Phase 0 reaches 30 without a rise above 8 codes, then holds it
+  foreach (codes[k]) codes[k] = 0;
+  while (model.code[0] != 30) begin
+    codes[0] = (model.code[0] < 22) ? model.code[0] + 8 : 30;
+    strobe_codes(codes, phase_mask_t'(1));
+  end
+  strobe_codes(codes, phase_mask_t'(1));
+  wait_clocks(4);
+  expect_state(1, 0, "phase 0 at 30");
+
+  // 112 after 30: r_0 = 82, E = 74 and A = 556, so N is 6 from the fourth clock
+  codes[0] = 112;
+  strobe_codes(codes, phase_mask_t'(1));
+  check(model.predict(1) == 556, $sformatf("predicted total %0d, expected 556",
+                                           model.predict(1)));
+  expect_add_after_strobe(1, 6, "spec example of an add from one phase");
+
+  // A strobe in the count-change clock loads 120 and leaves the mark set
+  codes[0] = 120;
+  strobe_codes(codes, phase_mask_t'(1));
+  check(model.code[0] == 120 && model.rise[0] == 0, $sformatf(
+        "strobe in the count-change clock: code %0d rise %0d, expected 120 and 0",
+        model.code[0], model.rise[0]));
+
+  // First samples under six phases give no rise, so A = L = 530 adds nothing. Phase
+  // 0 alone would give E = 12 and A = 602 without its mark.
+  codes[0] = 180;
+  for (int k = 1; k < 6; k++) codes[k] = 70;
+  strobe_codes(codes, phase_mask_t'(8'h3f));
+  check(model.predict(6) == 530, $sformatf("first samples: predicted total %0d, expected 530",
+                                           model.predict(6)));
+  expect_add_after_strobe(6, 6, "first samples after an add");
+  wait_clocks(4);
+  expect_state(6, 0, "first samples after an add");
+
+  // The second samples count: E = -8 + 5 x 2 = 2 and A = 592, so N is 7
+  for (int k = 1; k < 6; k++) codes[k] = 80;
+  strobe_codes(codes, phase_mask_t'(8'h3f));
+  check(model.predict(6) == 592, $sformatf("second samples: predicted total %0d, expected 592",
+                                           model.predict(6)));
+  expect_add_after_strobe(6, 7, "second samples after an add");
+endtask
+
 // Test dispatch
 // Every group runs in a process of its own and so becomes a C++ function
 // of its own. Verilator inlines every helper call, and one process for all
@@ -836,6 +906,7 @@ task automatic run_level_test(input string name, output bit found);
   case (name)
     "add_drop_levels": test_add_drop_levels();
     "add_jump": test_add_jump();
+    "add_example": test_add_example();
     default: found = 1'b0;
   endcase
 endtask
