@@ -443,9 +443,9 @@ For adds the unit keeps its own latest code c_k of every phase, the
 rise r_k of that code (signed) and a fresh mark f_k. A strobe of phase k
 in clock t sets c_k to the code and r_k to the code minus c_k of clock t,
 or to 0 when f_k is set in clock t, and clears f_k, all from clock t + 1.
-In every clock t in which N(t) differs from N(t - 1), every r_k is
-cleared and every f_k set from clock t + 1 instead, while a strobe in
-clock t still sets c_k. In every clock t in which the state is not ON,
+In every clock t in which N(t) is below N(t - 1), every r_k is cleared
+and every f_k set from clock t + 1 instead, while a strobe in clock t
+still sets c_k. In every clock t in which the state is not ON,
 ``phase.enable`` is 0 or k >= N(t), c_k and r_k are cleared and f_k is
 set from clock t + 1, also when a strobe comes in clock t. A reset sets
 every f_k. From the values of every clock t the unit forms the predicted
@@ -466,12 +466,13 @@ balance (see Share after a rise) has moved its surplus to the added
 phases. The term is written at the next cycle start and phase 0 reads it
 at its own sampling point, up to two cycles after the add, and the
 surplus then falls by about a fifth per cycle, so the count is sized for
-the current of those cycles. A count change moves current between
+the current of those cycles. A count change also moves current between
 the phases without any change of the load. The phases that stay take up
 the current of a dropped phase, and an added phase starts from 0 A, so
-the next sample of each phase would show a rise that the factor of six
-turns into an add. The fresh mark keeps those samples out of E, so the
-rise of a phase counts again from its second sample under the new count.
+their next samples would show a rise that the factor of six turns into
+an add. The fresh mark keeps those samples out of E. After a rise the
+phases that were active keep their rise, because on a ramp that is
+served by several small adds it is the only measure of the load.
 Sense noise of
 plus or minus 4 codes moves each r_k by at most 8 codes, so at a steady
 load E stays at or below 0 and A is L.
