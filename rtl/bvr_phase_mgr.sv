@@ -58,7 +58,7 @@ module bvr_phase_mgr
   rise_t [NumPhases-1:0] rise_q, rise_d;
   phase_mask_t fresh_q, fresh_d;
   phase_count_t count_prev_q;
-  logic count_changed;
+  logic count_fell;
   isense_sum_t latest_sum_q, latest_sum_d;
   rise_sum_t rise_sum_q, rise_sum_d;
   predict_t predict_q, predict_d;
@@ -95,10 +95,10 @@ module bvr_phase_mgr
   assign filter_d = total_valid_i ?
       filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
 
-  assign count_changed = active_count_o != count_prev_q;
+  assign count_fell = active_count_o < count_prev_q;
 
   // Latest code and rise per active phase
-  // Current moves between phases at a count change, so the first sample after one gives no rise.
+  // The phases that stay take up a dropped phase's current, so their next samples give no rise.
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       latest_d[k] = latest_q[k];
@@ -110,7 +110,7 @@ module bvr_phase_mgr
             rise_t'({2'b00, isense_data_i[k]}) - rise_t'({2'b00, latest_q[k]});
         fresh_d[k] = 1'b0;
       end
-      if (count_changed) begin
+      if (count_fell) begin
         rise_d[k]  = '0;
         fresh_d[k] = 1'b1;
       end
