@@ -1624,8 +1624,10 @@ endtask
 // to its reset value, and 50 switching cycles later the load ramps to
 // +LOAD at each slope of +SLOPES (A/us), with a fresh shed before each. No
 // cause may latch and no sensed sample may reach the per-phase level during
-// the ramp and the 200 switching cycles after it. Everything judged here
-// comes from the pins.
+// the ramp and the 200 switching cycles after it. With +POSITIONS above 1
+// each slope is run that many times, the ramp starting +SPACING clocks
+// further after a rise of phase 0 each time. Everything judged here comes
+// from the pins.
 localparam real RampBase = 3.0;
 localparam int RampShedDwell = 5;
 localparam int RampShedTimeout = 16;
@@ -1636,6 +1638,7 @@ localparam real RampShedLimitUs = 3000.0;
 
 typedef struct {
   real slope;
+  int position;
   int sample_peak;
   int sample_phase;
   real peak_phase;
@@ -1686,10 +1689,21 @@ task automatic restart_for_ramp(input string what);
   check(ok, $sformatf("%s: rail did not restart", what));
 endtask
 
+task automatic wait_phase0_rise(input string what);
+  longint unsigned limit;
+  limit = clock_count + 4 * ClocksPerCycle;
+  @(negedge clk);
+  while (!(pwm[0] === 1'b1 && pwm_oe[0] === 1'b1) && clock_count < limit) @(negedge clk);
+  while (pwm[0] === 1'b1 && clock_count < limit) @(negedge clk);
+  while (!(pwm[0] === 1'b1 && pwm_oe[0] === 1'b1) && clock_count < limit) @(negedge clk);
+  check(clock_count < limit, $sformatf("%s: no rise of phase 0", what));
+endtask
+
 task automatic run_ramp_case(input real amps, input real slope, output ramp_result_t result);
   longint unsigned ramp_clocks;
 
   result.slope = slope;
+  result.position = 0;
   result.peak_phase = 0.0;
   result.peak_phase_index = 0;
   result.faulted = 1'b0;
@@ -1724,14 +1738,18 @@ task automatic test_ramp_from_shed();
   ramp_result_t result;
   string what;
   int file;
+  int positions;
+  int spacing;
 
   if (!$value$plusargs("ACTIVE=%d", active)) active = 1;
+  if (!$value$plusargs("POSITIONS=%d", positions)) positions = 1;
+  if (!$value$plusargs("SPACING=%d", spacing)) spacing = 64;
   if (!$value$plusargs("LOAD=%f", amps)) amps = 60.0;
   if (!$value$plusargs("SLOPES=%s", slopes_text)) slopes_text = "5,10,15,20,40";
   parse_amps(slopes_text, slopes);
   check(slopes.size() > 0, $sformatf("bad slope list: +SLOPES=%s", slopes_text));
 
-  begin_test(longint'(slopes.size()) * 5000 * ClocksPerUs);
+  begin_test(longint'(slopes.size()) * positions * 5000 * ClocksPerUs);
   u_plant.set_load(RampBase);
   reg_write(AddrSoftStartRate, 16'(RampStartRate));
   start_rail(ok);
@@ -1739,12 +1757,20 @@ task automatic test_ramp_from_shed();
   if (!ok) return;
   read_oc_phase_level();
 
-  foreach (slopes[i]) begin
+  foreach (slopes[i])
+  for (int position = 0; position < positions; position++) begin
     what = $sformatf("ramp to %.0f A at %.0f A/us from %0d phases", amps, slopes[i], active);
+    if (positions > 1)
+      what = $sformatf("%s, %0d clocks after a rise of phase 0", what, position * spacing);
     settle_output(200, {what, ", at 3 A"}, mean);
     shed_for_ramp(active, what, ok);
     wait_clocks(RampLeadCycles * ClocksPerCycle);
+    if (positions > 1) begin
+      wait_phase0_rise(what);
+      wait_clocks(position * spacing);
+    end
     run_ramp_case(amps, slopes[i], result);
+    result.position = position * spacing;
     results.push_back(result);
     note($sformatf("%s: largest sample %0d on phase %0d, peak inductor current %.1f A on phase %0d, FAULT_STATUS 0x%04h, currents at the end%s",
                    what, result.sample_peak, result.sample_phase, result.peak_phase,
@@ -1766,9 +1792,10 @@ task automatic test_ramp_from_shed();
   if (file != 0) begin
     $fdisplay(file, "# ramps from %0d phases to %.0f A, per-phase level %0d", active, amps,
               oc_phase_level_read);
-    $fdisplay(file, "# slope_a_per_us sample_peak sample_phase peak_phase_a peak_phase fault_status");
+    $fdisplay(file, "# slope_a_per_us start_clocks sample_peak sample_phase peak_phase_a peak_phase fault_status");
     foreach (results[i])
-      $fdisplay(file, "%.0f %0d %0d %.1f %0d 0x%04h", results[i].slope, results[i].sample_peak,
+      $fdisplay(file, "%.0f %0d %0d %0d %.1f %0d 0x%04h", results[i].slope, results[i].position,
+                results[i].sample_peak,
                 results[i].sample_phase, results[i].peak_phase, results[i].peak_phase_index,
                 results[i].fault_status);
     $fclose(file);
