@@ -190,8 +190,10 @@ three clear rules of Balance trims). Between passes q_k holds.
 The product is 2 (S / N - I_k) to within the rounding of R_N, that is two
 duty LSB per current code (0.125 A) that phase k lies below the mean,
 and it is exact at N = 2, 4 and 8. The terms sum to zero unless one of
-them saturates. For example, at N = 2 with I_0 = 320 (40 A) and I_1 = 0,
-S - 2 I_0 = -320 and q_0 = -320, while q_1 = 320.
+them saturates. For example, at N = 2 with I_0 = 240 (30 A) and I_1 = 0,
+S - 2 I_0 = -240 and q_0 = -240, while q_1 = 240. Codes stop at 255, so
+|q_k| is at most 2 x 255 x (N - 1) / N, that is 446 at eight phases and
+255 at two, and the saturation of q_k at plus or minus 511 never acts.
 
 A trim of one duty LSB changes a phase current by 1.465 mV / 150 nH over
 one switching cycle (1.333 us), 0.104 current codes per cycle on the
@@ -202,10 +204,11 @@ because R_N takes out the factor N of S - N I_k. The snapshot is up to
 one cycle old and the new trim reaches the phase at its next sampling
 point, so the loop has one to two cycles of delay. Its poles then lie
 inside a radius of 0.73, and a difference falls to 1 % within about 15
-passes, well inside the window of 32. The saturation at plus or minus
-511 duty LSB limits the slope of a large difference to about 5 A/us
-(0.75 V across 150 nH), for example at N = 8 with one phase 35 A above
-the mean, where q asks for -560.
+passes, well inside the window of 32. The largest term, 446 duty LSB at
+eight phases, puts 0.65 V across 150 nH, so a large difference closes at
+no more than about 4.4 A/us. A phase above 31.875 A reads 255, and from
+there on its term no longer grows with its current, so the loop gain
+falls while its code is saturated.
 
 Drop steering
 ~~~~~~~~~~~~~
