@@ -595,20 +595,23 @@ not pass yet. Test names are written as area/test.
        eight phases with fast mode on, 148.2 mV with it off, no fault)
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
-       populated. An add uses the total snapshotted one switching cycle
-       before, so the first add comes 1.33 to 2.67 us after the load
-       passes 12 A, and adds of one phase per cycle start fall behind a
-       ramp of 20 A per cycle. The one phase passes 30 A 1.2 us after the
-       crossing and carries up to 52 A before help arrives. The detector
-       stays below its step level, so no STEP sets every phase.
+       populated, with adds at a cycle start from the total snapshotted
+       one switching cycle before. The first add comes 1.33 to 2.67 us
+       after the load passes 12 A, and adds of one phase per cycle start
+       fall behind a ramp of 20 A per cycle. The one phase passes 30 A
+       1.2 us after the crossing and carries up to 52 A before help
+       arrives. The detector stays below its step level, so no STEP sets
+       every phase.
      - medium
-     - An add now takes the count to the smallest M with S <= M x
-       ``add_level``, at least N + 1 and at most the populated count, so
-       one cycle start serves any ramp within one period. The delay of
-       the first add stays, and the added phases start from 0 A, so the
-       one phase keeps its surplus until the balance moves it. That part
-       is open and stays a known issue.
-     - phase_mgr/add_jump, top/false_trigger_4ph (known issue)
+     - Adds compare, in any clock, a total predicted from the latest
+       phase samples and their rise, A = L + 6 max(E, 0), and take the
+       count at once to the smallest M with A <= M x ``add_level``, at
+       least N + 1 and at most the populated count. The added phases
+       start from 0 A, and for 32 passes after the rise a share term of
+       the balance pulls the phases that were active toward the mean.
+     - phase_mgr/add_jump, phase_mgr/random, top/ramp_from_shed_1ph_60a,
+       top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_60a,
+       top/ramp_from_shed_2ph_120a, current_balance/share_counts
    * - AE
      - ``phase.min_active`` written to 0. The floor would be
        min(0, P) = 0 and a drop in ON would take N from 1 to 0.

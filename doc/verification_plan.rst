@@ -198,7 +198,8 @@ Built units
        top/rated_step_5ph, top/rated_step_7ph, top/balance_long_run_n5,
        top/balance_long_run_n7
    * - Phase manager rules against a clock model from the
-       specification: add at each level of the latest total and drop at
+       specification: add in any clock at each level of the total
+       predicted from the phase samples and their rise, and drop at
        each level of the filtered total, and one code past each,
        hysteresis band, dwell counted from ON, from a cancel and from a
        completed drop, one drop per dwell, the low-sample rule (a code
@@ -492,6 +493,15 @@ any fault fails the test.
        20 us after, target 3 from that state
      - top/step_from_shed (``phase.min_active`` written to 2),
        top/step_from_shed_1ph (the default floor of 1)
+   * - Rated load ramps from one and two active phases of eight with
+       shedding on, at 5 to 40 A/us to 60 and 120 A: no cause latched and
+       no current sample at the pins reaching the per-phase level in
+       force during the ramp and the 200 cycles after it, and the worst
+       ramp (15 A/us from one phase) started at 16 carrier positions 32
+       clocks apart
+     - top/ramp_from_shed_1ph_60a, top/ramp_from_shed_1ph_120a (known
+       issue), top/ramp_from_shed_2ph_60a, top/ramp_from_shed_2ph_120a,
+       top/ramp_from_shed_1ph_sweep
    * - With fast mode on, no current sample of any phase at the pins
        reaches the per-phase overcurrent level in force (read from
        ``OC_PHASE``, 250 at reset) from the start of a rated step to the
