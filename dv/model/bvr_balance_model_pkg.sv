@@ -13,6 +13,7 @@ package bvr_balance_model_pkg;
   localparam int AvpLatency = 5;
   localparam int LeaveWeightMax = 8;
   localparam int RiseAllowance = 8;
+  localparam int RiseFactor = 6;
   localparam int PredictLatency = 2;
   localparam int ShareWindow = 32;
   localparam int ShareMax = 511;
@@ -108,7 +109,7 @@ package bvr_balance_model_pkg;
         level += code[k];
         excess += rise[k] - RiseAllowance;
       end
-      return level + 2 * ((excess > 0) ? excess : 0);
+      return level + RiseFactor * ((excess > 0) ? excess : 0);
     endfunction
 
     // Count after an add: the smallest that carries the predicted total at the
