@@ -227,13 +227,17 @@ endtask
 task automatic test_drop_timeout();
   int timeout_settings[] = '{0, 1, 2, 5, 17};
   int seen;
+  int level;
   cfg.dwell_cycles = 16'd1;
   samples_on = 1'b1;
-  foreach (phase_code[k]) phase_code[k] = 40;
+
+  // Samples that carry the filtered current, so their rise adds nothing
+  level = 7 * int'(cfg.drop_level) - 1;
+  foreach (phase_code[k]) phase_code[k] = level / NumPhases + (k < level % NumPhases ? 1 : 0);
   foreach (timeout_settings[i]) begin
     cfg.drop_timeout_cycles = timeout_t'(timeout_settings[i]);
     restart();
-    settle_filter(7 * int'(cfg.drop_level) - 1);
+    settle_filter(level);
     cycles_on = 1'b1;
     while (!model.dropping) step();
     seen = 0;
