@@ -442,41 +442,25 @@ The phase manager keeps its own filter of the total with a fixed shift of
 s sets z = z + ((S * 256 - z) >>> 4) from clock s + 1, and the filtered
 current is I_p = z >> 8 in current codes. It runs in every state.
 
-For adds the unit keeps its own latest code c_k of every phase, the
-rise r_k of that code (signed) and a fresh mark f_k. A strobe of phase k
-in clock t sets c_k to the code and r_k to the code minus c_k of clock t,
-or to 0 when f_k is set in clock t, and clears f_k, all from clock t + 1.
-In every clock t in which N(t) is below N(t - 1), every r_k is cleared
-and every f_k set from clock t + 1 instead, while a strobe in clock t
-still sets c_k. In every clock t in which the state is not ON,
-``phase.enable`` is 0 or k >= N(t), c_k and r_k are cleared and f_k is
-set from clock t + 1, also when a strobe comes in clock t. A reset sets
-every f_k. From the values of every clock t the unit forms the predicted
-total
+For adds the unit keeps its own latest code c_k of every phase and the
+rise r_k of that code (signed). A strobe of phase k in clock t sets
+c_k to the code and r_k to the code minus c_k of clock t, both from clock
+t + 1. In every clock t in which the state is not ON, ``phase.enable`` is
+0 or k >= N(t), c_k and r_k are cleared from clock t + 1 instead, also
+when a strobe comes in clock t. From the values of every clock t the unit
+forms the predicted total
 
 .. code-block:: text
 
    L = c_0 + ... + c_(N-1)                     N = N(t)
    E = (r_0 - 8) + ... + (r_(N-1) - 8)
-   A = L + 6 * max(E, 0)                       (at most 13896)
+   A = L + 2 * max(E, 0)                       (at most 5992)
 
 and A shows in clock t + 2, where rules 5 and 6 use it. L is the current
 that the active phases carried at their latest samples, and E is the rise
 since the sample before, less one ampere (8 codes) per phase. On a rising
-load A is therefore about the current six sample intervals on. A phase
-that was active keeps carrying the ramp until the share term of the
-balance (see Share after a rise) has moved its surplus to the added
-phases. The term is written at the next cycle start and phase 0 reads it
-at its own sampling point, up to two cycles after the add, and the
-surplus then falls by about a fifth per cycle, so the count is sized for
-the current of those cycles. A count change also moves current between
-the phases without any change of the load. The phases that stay take up
-the current of a dropped phase, and an added phase starts from 0 A, so
-their next samples would show a rise that the factor of six turns into
-an add. The fresh mark keeps those samples out of E. After a rise the
-phases that were active keep their rise, because on a ramp that is
-served by several small adds it is the only measure of the load.
-Sense noise of
+load A is therefore about the current at the sample after next, which is
+when a phase added now has started and taken its first sample. Sense noise of
 plus or minus 4 codes moves each r_k by at most 8 codes, so at a steady
 load E stays at or below 0 and A is L.
 
@@ -533,10 +517,10 @@ count from 1 to 8 with A <= M x ``add_level``, and 8 if there is none, so
 an add brings the count at once to where no active phase is expected to
 carry more than ``add_level``. For example, at N = 1 with phase 0 sampled
 at 112 (14 A) after 30 (3.75 A) in its previous cycle, r_0 = 82, E = 74
-and A = 556, so with the reset level of 96 M is 6, and for a strobe in
-clock t N is 6 from clock t + 4. The added phases hold
-c_k = r_k = 0 until their first samples, which give no rise, so A does
-not rise with N and the same sample cannot add twice. Under the floor alone (A not above
+and A = 260, so with the reset level of 96 M is 3, and for a strobe in
+clock t N is 3 from clock t + 4. The added phases hold
+c_k = r_k = 0 until their first samples, so A does not rise with N and
+the same sample cannot add twice. Under the floor alone (A not above
 N x ``add_level``) M is at most N and the count rises by one. Drops use
 the filtered I_p. The products use N and the settings
 of the same clock. The levels are per
