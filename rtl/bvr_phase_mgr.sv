@@ -40,10 +40,10 @@ module bvr_phase_mgr
   localparam int unsigned FilterDiffW = FilterW + 1;
   localparam int unsigned LevelW = IsenseSumW + PhaseCountW;
 
-  // Predicted total, latest codes plus six times their rise less 8 codes per phase
+  // Predicted total, latest codes plus their rise less 8 codes per phase
   localparam int unsigned RiseW = IsenseW + 2;
   localparam int unsigned RiseSumW = RiseW + 3;
-  localparam int unsigned PredictW = IsenseSumW + 3;
+  localparam int unsigned PredictW = IsenseSumW + 2;
   localparam int unsigned RiseNoise = 8;
 
   typedef logic [FilterW-1:0] filter_t;
@@ -56,13 +56,9 @@ module bvr_phase_mgr
   filter_t filter_q, filter_d;
   isense_array_t latest_q, latest_d;
   rise_t [NumPhases-1:0] rise_q, rise_d;
-  phase_mask_t fresh_q, fresh_d;
-  phase_count_t count_prev_q;
-  logic count_fell;
   isense_sum_t latest_sum_q, latest_sum_d;
   rise_sum_t rise_sum_q, rise_sum_d;
   predict_t predict_q, predict_d;
-  predict_t rise_gain;
   phase_count_t count_q, count_d;
   logic dropping_q, dropping_d;
   dwell_t dwell_q, dwell_d;
@@ -95,29 +91,18 @@ module bvr_phase_mgr
   assign filter_d = total_valid_i ?
       filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
 
-  assign count_fell = active_count_o < count_prev_q;
-
   // Latest code and rise per active phase
-  // The phases that stay take up a dropped phase's current, so their next samples give no rise.
   always_comb begin
     for (int k = 0; k < NumPhases; k++) begin
       latest_d[k] = latest_q[k];
       rise_d[k]   = rise_q[k];
-      fresh_d[k]  = fresh_q[k];
       if (isense_valid_i[k]) begin
         latest_d[k] = isense_data_i[k];
-        rise_d[k] = fresh_q[k] ? '0 :
-            rise_t'({2'b00, isense_data_i[k]}) - rise_t'({2'b00, latest_q[k]});
-        fresh_d[k] = 1'b0;
-      end
-      if (count_fell) begin
-        rise_d[k]  = '0;
-        fresh_d[k] = 1'b1;
+        rise_d[k]   = rise_t'({2'b00, isense_data_i[k]}) - rise_t'({2'b00, latest_q[k]});
       end
       if (!running || phase_count_t'(k) >= count_q) begin
         latest_d[k] = '0;
         rise_d[k]   = '0;
-        fresh_d[k]  = 1'b1;
       end
     end
   end
@@ -134,9 +119,8 @@ module bvr_phase_mgr
     end
   end
 
-  // Six times the rise as two shifts, one three-input add of 14 bits
-  assign rise_gain = rise_sum_q[RiseSumW-1] ? '0 : predict_t'(rise_sum_q);
-  assign predict_d = predict_t'(latest_sum_q) + (rise_gain << 2) + (rise_gain << 1);
+  assign predict_d = predict_t'(latest_sum_q) +
+      (rise_sum_q[RiseSumW-1] ? '0 : (predict_t'(rise_sum_q) << 1));
 
   // A minimum above the populated count acts as the populated count
   assign floor_count = (cfg_i.min_active < populated_i) ? cfg_i.min_active : populated_i;
@@ -222,8 +206,6 @@ module bvr_phase_mgr
       filter_q <= '0;
       latest_q <= '0;
       rise_q <= '0;
-      fresh_q <= '1;
-      count_prev_q <= phase_count_t'(NumPhases);
       latest_sum_q <= '0;
       rise_sum_q <= '0;
       predict_q <= '0;
@@ -236,8 +218,6 @@ module bvr_phase_mgr
       filter_q <= filter_d;
       latest_q <= latest_d;
       rise_q <= rise_d;
-      fresh_q <= fresh_d;
-      count_prev_q <= active_count_o;
       latest_sum_q <= latest_sum_d;
       rise_sum_q <= rise_sum_d;
       predict_q <= predict_d;

@@ -15,7 +15,7 @@ module bvr_phase_mgr_props
     // Internal state for the induction lemmas
     input phase_count_t                  count_q,
     input timeout_t                      timeout_q,
-    input logic         [IsenseSumW+2:0] predict_q
+    input logic         [IsenseSumW+1:0] predict_q
 );
 
   `include "bvr_assert.svh"
