@@ -307,7 +307,6 @@ module tb_phase_mgr;
     int count;
     int level;
     int start_sum;
-    int remainder;
     int guard;
     bit moving;
     count = model.n;
@@ -326,27 +325,23 @@ module tb_phase_mgr;
     end while (moving && guard < 40);
 
     // Above that the codes fall to 0 first, which never adds, and phase 0
-    // rises by a few codes where the sum must change by a multiple of
-    // RiseFactor + 1
+    // rises by one or two codes where the sum must change by a multiple of three
     start_sum = 0;
     for (int k = 0; k < count; k++) start_sum += model.code[k];
-    if (target > start_sum + RiseAllowance * count) begin
+    if (target > start_sum + 8 * count) begin
       request_sample = phase_mask_t'((1 << count) - 1);
       foreach (request_code[k]) request_code[k] = 0;
       repeat (3) step();
       start_sum = 0;
     end
-    remainder = (target + RiseFactor * (start_sum + RiseAllowance * count)) % (RiseFactor + 1);
-    if (target > start_sum + RiseAllowance * count && remainder != 0) begin
+    if (target > start_sum + 8 * count && (target + 2 * start_sum + 16 * count) % 3 != 0) begin
       request_sample = phase_mask_t'(1);
-      request_code[0] = model.code[0] + remainder;
+      request_code[0] = model.code[0] + (target + 2 * start_sum + 16 * count) % 3;
       repeat (3) step();
       start_sum = 0;
       for (int k = 0; k < count; k++) start_sum += model.code[k];
     end
-    if (target > start_sum + RiseAllowance * count)
-      level = (target + RiseFactor * (start_sum + RiseAllowance * count)) / (RiseFactor + 1);
-    else level = target;
+    level = (target > start_sum + 8 * count) ? (target + 2 * start_sum + 16 * count) / 3 : target;
     request_sample = phase_mask_t'((1 << count) - 1);
     for (int k = 0; k < count; k++) begin
       request_code[k] = clip_code(level / count + (k < level % count ? 1 : 0));
