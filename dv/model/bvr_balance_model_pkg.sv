@@ -13,7 +13,7 @@ package bvr_balance_model_pkg;
   localparam int AvpLatency = 5;
   localparam int LeaveWeightMax = 8;
   localparam int RiseAllowance = 8;
-  localparam int RiseFactor = 6;
+  localparam int RiseFactor = 2;
   localparam int PredictLatency = 2;
   localparam int ShareWindow = 32;
   localparam int ShareMax = 511;
@@ -56,11 +56,9 @@ package bvr_balance_model_pkg;
     longint z;
     int latest_total;
 
-    // Latest code, rise and fresh mark per phase, and the predicted total on its way to the rules
+    // Latest code and rise per phase, and the predicted total on its way to the rules
     int code[NumPhases];
     int rise[NumPhases];
-    bit fresh[NumPhases];
-    int previous_active;
     int predicted_pipe[PredictLatency];
     int predicted;
 
@@ -84,8 +82,6 @@ package bvr_balance_model_pkg;
       latest_total = 0;
       foreach (code[k]) code[k] = 0;
       foreach (rise[k]) rise[k] = 0;
-      foreach (fresh[k]) fresh[k] = 1;
-      previous_active = NumPhases;
       foreach (predicted_pipe[i]) predicted_pipe[i] = 0;
       predicted = 0;
       rule = 0;
@@ -218,24 +214,15 @@ package bvr_balance_model_pkg;
       // Predicted total of this clock, then the codes and rises of the next
       for (int i = PredictLatency - 1; i > 0; i--) predicted_pipe[i] = predicted_pipe[i-1];
       predicted_pipe[0] = predict(active(in));
-
-      // The first sample after a count change or a clear gives no rise
       for (int k = 0; k < NumPhases; k++) begin
         if (in.state != SEQ_ON || !in.cfg.enable || k >= active(in)) begin
           code[k] = 0;
           rise[k] = 0;
-          fresh[k] = 1;
-        end else if (active(in) != previous_active) begin
-          if (in.isense_valid[k]) code[k] = in.isense[k];
-          rise[k] = 0;
-          fresh[k] = 1;
         end else if (in.isense_valid[k]) begin
-          rise[k] = fresh[k] ? 0 : in.isense[k] - code[k];
+          rise[k] = in.isense[k] - code[k];
           code[k] = in.isense[k];
-          fresh[k] = 0;
         end
       end
-      previous_active = active(in);
 
       n = next_n;
       dropping = next_dropping;
