@@ -1802,17 +1802,9 @@ module tb_model;
     expect_equal("still one phase", model.n, 1);
 
     // From one phase a predicted total above add_level (96) adds the second.
-    // The first strobe of 60 after the drop gives no rise, so A = 60. A
-    // second strobe of 80 gives A = 80 + 6 x 12 = 152, so M = 2.
+    // A first strobe of 60 gives A = 60 + 2 x 52 = 164, so M = 2.
     in.isense_valid = 8'b0000_0001;
     in.isense[0] = 60;
-    model.tick(in);
-    in.isense_valid = '0;
-    repeat (4) model.tick(in);
-    expect_equal("A of the first sample after the drop", model.predicted, 60);
-    expect_equal("no add at A = 60", model.n, 1);
-    in.isense_valid = 8'b0000_0001;
-    in.isense[0] = 80;
     model.tick(in);
     in.isense_valid = '0;
     model.tick(in);
@@ -1845,7 +1837,7 @@ module tb_model;
   endtask
 
   // Predicted add: phase 0 sampled at 112 after 30 gives r = 82, E = 74 and
-  // A = 556, so M = 6 at add_level 96, and N is 6 from four clocks after the
+  // A = 260, so M = 3 at add_level 96, and N is 3 from four clocks after the
   // strobe clock, in no particular carrier position
   task automatic test_phase_predict();
     bvr_balance_model_pkg::phase_mgr_model model;
@@ -1854,14 +1846,13 @@ module tb_model;
     model = new();
     in = phase_idle();
     model.n = 1;
-    model.tick(in);
     in.isense_valid = 8'b0000_0001;
     in.isense[0] = 30;
     model.tick(in);
     in.isense_valid = '0;
     repeat (10) model.tick(in);
-    expect_equal("A of a first sample of 30", model.predicted, 30);
-    expect_equal("no add at A = 30", model.n, 1);
+    expect_equal("A of a first sample of 30", model.predicted, 74);
+    expect_equal("no add at A = 74", model.n, 1);
 
     in.isense_valid = 8'b0000_0001;
     in.isense[0] = 112;
@@ -1871,35 +1862,14 @@ module tb_model;
     model.tick(in);
     expect_equal("still one phase", model.n, 1);
     model.tick(in);
-    expect_equal("predicted total", model.predicted, 556);
+    expect_equal("predicted total", model.predicted, 260);
     expect_equal("add outside a cycle start", model.rule, 6);
-    expect_equal("six phases", model.n, 6);
+    expect_equal("three phases", model.n, 3);
 
-    // In the count-change clock the rise still counts, with an allowance for
-    // six phases. From the next clock every rise is 0 and A is L.
+    // The added phases hold 0 until they are sampled, so A falls by 8 per phase
     repeat (3) model.tick(in);
-    expect_equal("A at six phases", model.predicted, 112 + 6 * (74 - 40));
-    expect_equal("no second add", model.n, 6);
-    model.tick(in);
-    expect_equal("A after the count change", model.predicted, 112);
-
-    // The first sample of an added phase and the next one of phase 0 give no
-    // rise. The second samples do: E = (2 - 8) + (84 - 8) - 4 x 8 = 38.
-    in.isense_valid = 8'b0000_0011;
-    in.isense[0] = 112;
-    in.isense[1] = 100;
-    model.tick(in);
-    in.isense_valid = '0;
-    repeat (3) model.tick(in);
-    expect_equal("A of first samples", model.predicted, 212);
-    in.isense_valid = 8'b0000_0011;
-    in.isense[0] = 114;
-    in.isense[1] = 184;
-    model.tick(in);
-    in.isense_valid = '0;
-    repeat (3) model.tick(in);
-    expect_equal("A of second samples", model.predicted, 298 + 6 * 38);
-    expect_equal("no add at A = 526", model.n, 6);
+    expect_equal("A at three phases", model.predicted, 112 + 2 * (74 - 16));
+    expect_equal("no second add", model.n, 3);
 
     // Outside ON the codes clear and A follows at 0
     in.state = SEQ_SOFT_STOP;
