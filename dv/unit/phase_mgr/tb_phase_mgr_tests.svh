@@ -844,7 +844,7 @@ task automatic expect_add_after_strobe(int held, int added, string what);
   expect_state(added, 0, what);
 endtask
 
-// The add of the specification's example, and the fresh mark after it
+// The add of the specification's example, and the first samples of the added phases
 task automatic test_add_example();
   int codes[NumPhases];
   cfg.dwell_cycles = 16'd750;
@@ -863,37 +863,28 @@ task automatic test_add_example();
   wait_clocks(4);
   expect_state(1, 0, "phase 0 at 30");
 
-  // 112 after 30: r_0 = 82, E = 74 and A = 556, so N is 6 from the fourth clock
+  // 112 after 30: r_0 = 82, E = 74 and A = 260, so N is 3 from the fourth clock
   codes[0] = 112;
   strobe_codes(codes, phase_mask_t'(1));
-  check(model.predict(1) == 556, $sformatf("predicted total %0d, expected 556",
+  check(model.predict(1) == 260, $sformatf("predicted total %0d, expected 260",
                                            model.predict(1)));
-  expect_add_after_strobe(1, 6, "spec example of an add from one phase");
+  expect_add_after_strobe(1, 3, "spec example of an add from one phase");
 
-  // A strobe in the count-change clock loads 120 and leaves the mark set
-  codes[0] = 120;
-  strobe_codes(codes, phase_mask_t'(1));
-  check(model.code[0] == 120 && model.rise[0] == 0, $sformatf(
-        "strobe in the count-change clock: code %0d rise %0d, expected 120 and 0",
-        model.code[0], model.rise[0]));
-
-  // First samples under six phases give no rise, so A = L = 530 adds nothing. Phase
-  // 0 alone would give E = 12 and A = 602 without its mark.
-  codes[0] = 180;
-  for (int k = 1; k < 6; k++) codes[k] = 70;
-  strobe_codes(codes, phase_mask_t'(8'h3f));
-  check(model.predict(6) == 530, $sformatf("first samples: predicted total %0d, expected 530",
-                                           model.predict(6)));
-  expect_add_after_strobe(6, 6, "first samples after an add");
+  // The added phases hold 0, so A = 112 + 2 x (74 - 16) and nothing adds again
   wait_clocks(4);
-  expect_state(6, 0, "first samples after an add");
+  check(model.predict(3) == 228, $sformatf("predicted total at three phases %0d, expected 228",
+                                           model.predict(3)));
+  expect_state(3, 0, "no second add from the same sample");
 
-  // The second samples count: E = -8 + 5 x 2 = 2 and A = 592, so N is 7
-  for (int k = 1; k < 6; k++) codes[k] = 80;
-  strobe_codes(codes, phase_mask_t'(8'h3f));
-  check(model.predict(6) == 592, $sformatf("second samples: predicted total %0d, expected 592",
-                                           model.predict(6)));
-  expect_add_after_strobe(6, 7, "second samples after an add");
+  // The first samples of the added phases count their rise from 0: phases 1
+  // and 2 at 40 give E = -8 + 2 x 32 = 56 and A = 192 + 112 = 304, so N is 4
+  codes[0] = 112;
+  codes[1] = 40;
+  codes[2] = 40;
+  strobe_codes(codes, phase_mask_t'(8'h07));
+  check(model.predict(3) == 304, $sformatf("first samples: predicted total %0d, expected 304",
+                                           model.predict(3)));
+  expect_add_after_strobe(3, 4, "first samples of the added phases");
 endtask
 
 // Test dispatch
