@@ -74,22 +74,31 @@ Ripple canceller
 ~~~~~~~~~~~~~~~~
 
 The compensator updates u once every 64 clocks, eight times per carrier
-cycle, and u carries the output ripple aliased into a pattern that repeats
-every carrier cycle. At one, two, four and eight active phases every phase
-samples u at the same point of that pattern. At three, five, six and seven
-phases the sampling points fall in different update intervals, so without
-a correction each phase would see its own part of the pattern as a static
-duty offset of tens of duty LSB (one duty LSB drives about 2.9 A between
-phases in the reference plant). The canceller removes the pattern. It keeps
-a slow estimate of u for each of the eight update intervals (*slots*) of the
-carrier and subtracts from every new u its slot's deviation from the mean
-of the eight. A constant u passes unchanged, and each phase sees the mean of
-the pattern.
+cycle, and each phase takes u from the update interval (*slot*) that holds
+its sampling point. Anything in u that repeats in step with the carrier
+therefore reaches the phases as a different static duty offset for each
+slot, and one duty LSB of offset drives about 2.9 A between phases in the
+reference plant. The output ripple of three, five, six or seven phases
+gives such a pattern, and a load that repeats in step with the carrier
+gives one at every count. For example, load steps at 1 MHz give a pattern
+of six updates (four load periods in three carrier cycles). At eight
+phases phase k then takes updates k, k + 8, k + 16 and so on, which are
+positions k, k + 2 and k + 4 of the pattern, so the even phases see one
+half of it and the odd phases the other. At two and four phases this
+pattern happens to reach every phase alike, but a load at another period
+does not (steps at 500 kHz at four phases, or at 750 kHz at two).
+
+The canceller removes every such pattern. It keeps a slow estimate of u
+for each of the eight slots of the carrier and subtracts from every new u
+its slot's deviation from the mean of the eight. A constant u passes
+unchanged, and each phase sees the mean of the pattern. The canceller is
+engaged at every count from two to eight phases. A single phase has no
+other phase to differ from, so it takes u directly.
 
 A ``duty_valid`` strobe in clock t falls in slot s = floor(carrier(t) / 64),
 0 to 7, where carrier(t) is the master carrier in clock t. The canceller is
 *engaged* in clock t when ``switching_i`` is high and the active count N(t)
-is 3, 5, 6 or 7. Its state, all of it cleared by reset, is:
+is 2 or more. Its state, all of it cleared by reset, is:
 
 * eight estimates E_0 to E_7, unsigned 21 bits in units of 1/256 duty LSB
   (E_s is within 8 of 256 u for a steady u),
@@ -135,13 +144,12 @@ asserts that spacing. No estimate wraps. E_s stays within 0 to
 for any u from 0 to 8191, and F stays below 2^24.
 
 The duty register d holds u', or at four phases the pair average below,
-and every rule below (and the sampling point above) reads d. The correction of a strobe depends only on
-state that was in place before it, so the canceller adds no clock between a
-strobe and the cycles that use it. A count change, a stop or a fault that
-stops switching restarts the estimates from the present u, and the
-canceller is bypassed at one, two, four and eight phases, so one, two and
-eight phases see exactly the u of the compensator, and four phases its
-pair average.
+and every rule below (and the sampling point above) reads d. The
+correction of a strobe depends only on state that was in place before it,
+so the canceller adds no clock between a strobe and the cycles that use
+it. A count change, a stop or a fault that stops switching restarts the
+estimates from the present u, and at one phase the canceller is bypassed,
+so a single phase sees exactly the u of the compensator.
 
 For example, at N = 3 with a steady pattern of u = 540, 552, 561, 548,
 536, 528, 532, 536 in slots 0 to 7, the mean is 541.625. The estimates
@@ -150,6 +158,12 @@ settle within 8 of 256 times those values, slot 2 gets c = 19 (561 -
 slot once the estimates have settled, whichever slot the reseed fell in.
 The estimates move by 1/16 of the remaining error per carrier cycle, so a
 pattern is learnt with a time constant of about 16 carrier cycles (21 us).
+The learning runs only in LINEAR, so strobes taken while a fast mode
+drives the pins do not count toward it.
+
+The correction is clamped to plus or minus 256 duty LSB, far beyond the
+patterns it has to remove. Load steps of 40 A at 1 MHz give slot means of
+u within about 40 duty LSB of their mean at 0.6 and at 1.2 V.
 
 Seen from the loop, the canceller is linear and time-invariant at the
 strobe rate while it is engaged, with u' = (1 - C) u and
@@ -163,8 +177,8 @@ passes DC unchanged. Near the loop crossover it changes the gain by about
 +0.24 dB and the phase by less than 0.1 degree. Below about 7.5 kHz it
 adds a lead of 3.5 strobes, so a ramp of r duty LSB per strobe reaches the
 phases as u + 3.5 r, which is the mean of the carrier cycle. Target 1 is
-measured at u, before the canceller. The loop margins at three, five, six
-and seven phases include it (see Compensator).
+measured at u, before the canceller. The loop margins at two to eight
+phases include it (see Compensator).
 
 Pair average at four phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -197,20 +211,22 @@ nearest with halves upward and lies in 0 to 8191. In every case u'_p
 becomes u', and paired is set when the average is engaged. So the first
 strobe at four phases, the first after a fast mode and the first after
 switching starts go out unaveraged, and the average adds no clock between
-a strobe and the cycles that use it. At N = 4 the canceller is bypassed,
-so u' is u there.
+a strobe and the cycles that use it. The canceller is engaged at N = 4 as
+at every other count from two, so the average takes its output u'.
 
-Seen from the loop, the average is w = ((1 + z^-1) / 2) u at 6 MHz while it
-is engaged. Its gain is cos(pi f / 6 MHz), so -0.009 dB at 85 kHz, and its
+Seen from the loop, the average is w = ((1 + z^-1) / 2) u' at 6 MHz while
+it is engaged. Its gain is cos(pi f / 6 MHz), so -0.009 dB at 85 kHz, and its
 delay is half a strobe (32 clocks), 2.55 degrees of phase at 85 kHz. It
 passes DC unchanged and notches 3 MHz. The loop margins at four phases
-include it (see Compensator). At the other counts d is u' as before,
-because the phase current band holds there in the tests that run with
-spread phase resistances (three to eight phases), and the shorter delay
-is kept.
+include it behind the canceller (see Compensator). At the other counts d
+is u', because the phase current band holds there in the tests that run
+with spread phase resistances (three to eight phases), and the shorter
+delay is kept.
 
-For example, at N = 4 with paired clear and strobes u = 1001, 1000,
-1003, 998, the duty register holds 1001 (the first strobe goes out
+For example, when switching starts at N = 4 in LINEAR with strobes
+u = 1001, 1000, 1003, 998 in consecutive slots, the canceller reseeds on
+the first strobe and its corrections for the next three are still 0, so
+u' = u. The duty register holds 1001 (the first strobe goes out
 unaveraged), then 1001 ((1001 + 1000 + 1) >> 1), 1002 and 1001.
 
 Duty latch, dither and clamp
@@ -223,15 +239,16 @@ sampling point phase k computes its count for the next cycle:
 
    v      = sat(d + trim_k, 0, 8191)
    dither = 1 if dither_en and (v mod 16) > bitrev4(c_k) else 0
-   n      = (v >>> 4) + dither
-   n      = 0                    if n = 0
-          = ton_min              if 0 < n < ton_min
-          = L_k - toff_min       if n > L_k - toff_min   (0 if negative)
-          = n                    otherwise
+   r      = (v >>> 4) + dither - a
+   n      = 0                    if r <= 0
+          = ton_min              if 0 < r < ton_min
+          = L_k - toff_min       if r > L_k - toff_min   (0 if negative)
+          = r                    otherwise
 
-where c_k is the phase's 4-bit cycle count, bitrev4 reverses its bits, and
+where c_k is the phase's 4-bit cycle count, bitrev4 reverses its bits,
 L_k is the length of the cycle being computed (512 except in a transition
-cycle). c_k is 0 after reset and counts one up at each of the phase's
+cycle), and a is the repayment of the phase's on-time credit (0 unless On-time
+credit below gives the cycle one). c_k is 0 after reset and counts one up at each of the phase's
 cycle starts (every clock with p_k = 0, also while it is tri-stated,
 except the cycle start at which the phase is tri-stated after its sampling
 point saw it inactive), after its use. With a steady active count, the
@@ -305,6 +322,105 @@ p_k = 138, not at 100. A phase that STEP did not drive in its last clock
 keeps its pulse and guards. The off-time count starts from the fall. A phase
 that STEP drove without being active keeps switching until its next
 sampling point, where the active count decides as in Offset changes.
+
+On-time credit
+~~~~~~~~~~~~~~
+
+STEP and RELEASE drive every phase alike, but the LINEAR pulses they
+replace lie at a different carrier position in each phase. A RELEASE blanks
+the pulses whose on-windows it covers, and a STEP adds less on-time to a
+phase that was high anyway. When the load repeats in step with the carrier
+the same phases lose or gain at every event, and their currents walk apart.
+So each active phase keeps a credit h_k, the on-time that it got beyond
+what LINEAR would have given it. When a fast mode ends the mean of the
+credits is taken out, because that common part is what the fast mode meant
+to add or remove and the loop owns it. Each phase then pays its own
+deviation back over its next LINEAR pulses, at most 64 counts per pulse,
+by shortening or lengthening the pulse before the clamp. The deviations sum
+to zero over the phases, so the total on-time and the loop see only the
+rounding of the mean.
+
+The credit cannot balance a fast-mode pattern locked to the carrier
+itself, so that the on-window and the sampling point of the same phase lie
+inside a RELEASE in every cycle. That phase never repays, its credit
+saturates and its difference in duty stays.
+
+The state, cleared by reset, is a signed credit h_k for each phase, in
+clock counts and saturated to -2048 to 2047 at every change. In a clock t
+that *clears* phase k, h_k becomes 0 and nothing else below changes it.
+Clock t clears every phase when ``switching_i`` is low, ``fault_i`` is
+high, N(t) differs from N(t - 1) or N(t) is below 2, and clears phase k
+also when k >= N(t). A single phase has nothing to balance.
+
+Counting. Phase k *drives* its present cycle when the sampling point of
+that cycle saw it active with ``switching_i`` high and ``fault_i`` low and
+no stop or fault came since. A cycle that STEP began in a phase that was
+not driving is not driven, so a phase that joins during STEP counts
+nothing until its first driven cycle. For every clock t in which phase k
+drives its present cycle and that does not clear it, h_k changes by
+P - W in clock t + 1, where P is 1 if phase k's pin is high in clock
+t + 1 and W is 1 if p_k < n in clock t. In LINEAR the pin follows
+p_k < n, so the count moves only while a fast mode drives the pin and
+where a guard delays a rise or a fall, for example the rise of a phase
+whose on-window starts within ``toff_min`` of the fall that a STEP exit
+forced.
+
+Repayment. At a sampling point of phase k in clock s, with the mode LINEAR
+in clock s and in the seven clocks before it and the phase driving the next
+cycle (active, ``switching_i`` high and ``fault_i`` low in clock s), the
+repayment of the next cycle is a = clamp(h_k, -64, 64), with h_k as it
+stands at the start of clock s (after clock s - 1). At every other sampling
+point a = 0. Let n_0 be the count that the clamp of Duty latch, dither and
+clamp gives with a = 0 in the same clock. If a clock from s to s + 3 clears
+phase k, the cycle gets n = n_0 and is booked with nothing. Otherwise,
+unless the cycle start clock s + 4 clears the phase, the credit changes by
+n - n_0 in clock s + 5. The clamp thus decides what a pulse pays, and a
+pulse cut by the clamp leaves the rest for the next one.
+
+Mean removal. In a clock x whose mode is LINEAR and whose previous clock
+was STEP or RELEASE, the phases that drive their present cycle in clock
+x + 1 form the set D, and the sum H of the eight credits after clock x
+is taken (a phase outside D holds 0). Then
+
+.. code-block:: text
+
+   m = (H * R_M + 16384) >>> 15
+
+with M the number of phases in D and R_M the reciprocal table of the
+current balance (Current balance, load line and phase management, Balance
+trims), and R_0 = 0. H is formed exactly in 15 bits signed. Because R_M
+is itself rounded, m is only close to H / M, and the formula decides its
+value and the direction of every tie. In clock x + 6 every phase of D that
+the clock does not clear changes its credit by -m, together with that
+clock's other changes. A clock from x + 1 to x + 6 that clears every phase
+cancels the removal. A later return to LINEAR in a clock from x + 1 to
+x + 5 also cancels it, because the H of that return is taken before the
+removal of x lands and already holds the credits that it would remove. The
+later return then takes out the mean of both fast modes at once.
+
+A repayment therefore never sees a credit whose mean removal is still
+pending. It may fall in a cycle that a later fast mode overrides, and the
+counting then books back what the pin did not get. A clock can carry a
+count, a booking and a removal at once, and they add before the
+saturation. No credit is kept through a fault, a stop or a
+count change, and a phase outside the active count holds 0. The clamp
+keeps every repaid pulse within ``ton_min`` and L_k - ``toff_min``, so
+the guards and the invariants are unchanged. The dither and the balance
+trims act on v ahead of the credit and are not affected by it.
+
+For example, take eight phases at n = 50 with ``ton_min`` = 8 and a RELEASE
+in the clocks from carrier 120 to 379 of one carrier cycle. It covers the
+whole on-window of phases 2 to 5 and none of the others. Phases 2 to 5 end
+with h_k = -50 and the others with 0, so H = -200, M = 8 and m = -25. After
+the removal phases 2 to 5 hold -25 and the others hold +25. Phase 7 repays
+in the same carrier cycle with a pulse of 25. Phases 0 to 5 repay in the
+next one, with pulses of 25 for phases 0 and 1 and of 75 for phases 2 to 5.
+Phase 6, whose sampling point at carrier 380 is the first LINEAR clock,
+repays one cycle later with 25. Over those cycles every phase gets the
+on-time of its pulses of 50 less 25, and every credit ends at 0. With
+``ton_min`` = 30 instead, the repaying pulses of 25 are clamped to 30.
+Those phases book -20, keep +5, and pay it back with a pulse of 45 in their
+following cycle.
 
 Outputs
 ~~~~~~~

@@ -78,6 +78,8 @@ task automatic test_hysteresis();
         1: value = high;
         default: value = low + int'(random_below(high - low + 1));
       endcase
+      // Samples carry the same current, since adds follow the samples
+      foreach (phase_code[k]) phase_code[k] = value / n + (k < value % n ? 1 : 0);
       settle_filter(value);
       cycles_on = 1'b1;
       wait_cycles(5);
@@ -85,6 +87,7 @@ task automatic test_hysteresis();
       expect_state(n, 0, $sformatf("%0d phases with the filtered current at %0d", n, value));
     end
   end
+  foreach (phase_code[k]) phase_code[k] = 40;
 endtask
 
 // The earliest drop comes at the dwell-th cycle start after ON or a change
@@ -207,29 +210,34 @@ task automatic test_drop_zero_level();
   expect_state(4, 1, "second drop started");
   settle_filter(4 * int'(cfg.add_level) + 1);
   single_cycle_start();
-  expect_state(4, 0, "drop cancelled by the add level");
+  // The prediction that cancels the drop adds a phase in the next clock
+  expect_state(5, 0, "drop cancelled by the add level, and a phase added");
   check(cancels == 1, "cancel not seen");
-  request_sample[3] = 1'b1;
-  request_code[3] = 1;
+  request_sample[4] = 1'b1;
+  request_code[4] = 1;
   step();
-  settle_filter(3 * int'(cfg.drop_level) - 1);
+  settle_filter(4 * int'(cfg.drop_level) - 1);
   single_cycle_start();
-  expect_state(4, 1, "third drop started");
+  expect_state(5, 1, "third drop started");
   single_cycle_start();
-  expect_state(4, 1, "a zero sample from before the drop ends nothing");
+  expect_state(5, 1, "a zero sample from before the drop ends nothing");
 endtask
 
 // With no zero sample the drop ends at the time-out-th cycle start
 task automatic test_drop_timeout();
   int timeout_settings[] = '{0, 1, 2, 5, 17};
   int seen;
+  int level;
   cfg.dwell_cycles = 16'd1;
   samples_on = 1'b1;
-  foreach (phase_code[k]) phase_code[k] = 40;
+
+  // Samples that carry the filtered current, so their rise adds nothing
+  level = 7 * int'(cfg.drop_level) - 1;
+  foreach (phase_code[k]) phase_code[k] = level / NumPhases + (k < level % NumPhases ? 1 : 0);
   foreach (timeout_settings[i]) begin
     cfg.drop_timeout_cycles = timeout_t'(timeout_settings[i]);
     restart();
-    settle_filter(7 * int'(cfg.drop_level) - 1);
+    settle_filter(level);
     cycles_on = 1'b1;
     while (!model.dropping) step();
     seen = 0;
@@ -578,6 +586,13 @@ task automatic test_vid_rise_floor();
 endtask
 
 // Random stimulus against the model
+// Phase samples that carry the total, shared by the active phases
+function automatic void share_load();
+  int count;
+  count = (model.n > 0) ? model.n : 1;
+  foreach (phase_code[k]) phase_code[k] = clip_code(total_code / count);
+endfunction
+
 task automatic test_random();
   int runs;
   int pick;
@@ -585,7 +600,7 @@ task automatic test_random();
   int ramp_to;
   bit floor_on;
   bit rise_on;
-  if (!$value$plusargs("RUNS=%d", runs)) runs = 400;
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 600;
   if (!$value$plusargs("FLOOR=%d", floor_on)) floor_on = 1'b0;
   if (!$value$plusargs("RISE=%d", rise_on)) rise_on = 1'b0;
   cycle_clocks = 16 + int'(random_below(24));
@@ -602,10 +617,12 @@ task automatic test_random();
         // A load rise that should cancel the drop in progress
         total_code = 2 * model.n * int'(cfg.add_level) + 60;
         if (total_code > 2040) total_code = 2040;
+        share_load();
         wait_cycles(1 + random_below(20));
       end else begin
         repeat (1 + random_below(40)) begin
           total_code += (ramp_to - total_code) / 4;
+          share_load();
           wait_cycle_start();
         end
       end
@@ -809,6 +826,67 @@ task automatic test_add_jump();
   expect_state(8, 0, "any load above an add level of 0 adds every phase");
 endtask
 
+// One strobe of each listed phase in this clock
+task automatic strobe_codes(int codes[NumPhases], phase_mask_t phases);
+  request_sample = phases;
+  foreach (codes[k]) request_code[k] = codes[k];
+  step();
+endtask
+
+// N after the clocks that follow a strobe, up to the clock that shows its add
+task automatic expect_add_after_strobe(int held, int added, string what);
+  repeat (2) begin
+    expect_state(held, 0, what);
+    step();
+  end
+  expect_state(held, 0, what);
+  step();
+  expect_state(added, 0, what);
+endtask
+
+// The add of the specification's example, and the first samples of the added phases
+task automatic test_add_example();
+  int codes[NumPhases];
+  cfg.dwell_cycles = 16'd750;
+  restart();
+  reach_count(1);
+  cycles_on = 1'b0;
+  expect_state(1, 0, "one phase");
+
+  // Phase 0 reaches 30 without a rise above 8 codes, then holds it
+  foreach (codes[k]) codes[k] = 0;
+  while (model.code[0] != 30) begin
+    codes[0] = (model.code[0] < 22) ? model.code[0] + 8 : 30;
+    strobe_codes(codes, phase_mask_t'(1));
+  end
+  strobe_codes(codes, phase_mask_t'(1));
+  wait_clocks(4);
+  expect_state(1, 0, "phase 0 at 30");
+
+  // 112 after 30: r_0 = 82, E = 74 and A = 260, so N is 3 from the fourth clock
+  codes[0] = 112;
+  strobe_codes(codes, phase_mask_t'(1));
+  check(model.predict(1) == 260, $sformatf("predicted total %0d, expected 260",
+                                           model.predict(1)));
+  expect_add_after_strobe(1, 3, "spec example of an add from one phase");
+
+  // The added phases hold 0, so A = 112 + 2 x (74 - 16) and nothing adds again
+  wait_clocks(4);
+  check(model.predict(3) == 228, $sformatf("predicted total at three phases %0d, expected 228",
+                                           model.predict(3)));
+  expect_state(3, 0, "no second add from the same sample");
+
+  // The first samples of the added phases count their rise from 0: phases 1
+  // and 2 at 40 give E = -8 + 2 x 32 = 56 and A = 192 + 112 = 304, so N is 4
+  codes[0] = 112;
+  codes[1] = 40;
+  codes[2] = 40;
+  strobe_codes(codes, phase_mask_t'(8'h07));
+  check(model.predict(3) == 304, $sformatf("first samples: predicted total %0d, expected 304",
+                                           model.predict(3)));
+  expect_add_after_strobe(3, 4, "first samples of the added phases");
+endtask
+
 // Test dispatch
 // Every group runs in a process of its own and so becomes a C++ function
 // of its own. Verilator inlines every helper call, and one process for all
@@ -819,6 +897,7 @@ task automatic run_level_test(input string name, output bit found);
   case (name)
     "add_drop_levels": test_add_drop_levels();
     "add_jump": test_add_jump();
+    "add_example": test_add_example();
     default: found = 1'b0;
   endcase
 endtask
