@@ -164,17 +164,20 @@ Built units
      - every top test with the balance at its reset values
    * - Ripple canceller of the DPWM: slots, engagement, reseeds, the
        correction only in the slot after the previous strobe's, rounding
-       and clamps, the estimates frozen outside LINEAR, bypass at one,
-       two, four and eight phases. The model is checked against hand
-       cases, and its u' decides the predicted width of every fully driven
-       PWM cycle at the top level
+       and clamps, the estimates frozen outside LINEAR, bypass at one
+       phase and the worked example settled at two, three, four and
+       eight phases. The model is checked against hand cases, and its u'
+       decides the predicted width of every fully driven PWM cycle at the
+       top level
      - model/canceller, and every top test through the pulse check
    * - Pair average of the DPWM at four phases: engaged only while
        switching at N = 4 in LINEAR, the first strobe unaveraged after a
        count change (also one clock long or in the strobe clock), a fast
-       mode, a stop and a reset, the mean rounded with halves upward
-       within 0 to 8191, the example of the specification and its widths
-       at the pins, u passed exactly at one, two and eight phases. The
+       mode, a stop and a reset, the mean of the canceller outputs
+       rounded with halves upward within 0 to 8191, also with u'
+       saturated at 0 and 8191 inside a pair, the example of the
+       specification and its widths at the pins, u passed exactly at one
+       phase. The
        model is checked against hand cases, and its duty register decides
        the predicted width of every fully driven PWM cycle at the top
        level

@@ -434,8 +434,9 @@ apart. From the newest sample the delays add up to 82 to 170 clocks
 (214 to 443 ns). Each update is latched by one phase and moves that
 phase's trailing edge, so we model the modulator as one volt-second
 impulse per update. The margins below are for the longest wait, as
-``make test`` prints them in compensator/default_design. The shortest
-wait adds about 5 degrees.
+``make test`` prints them in compensator/default_design, with the ripple
+canceller of the DPWM in the loop (see Ripple canceller in the loop). The
+shortest wait adds about 5 degrees.
 
 .. list-table::
    :header-rows: 1
@@ -448,24 +449,24 @@ wait adds about 5 degrees.
      - Gain margin
    * - 0.6 V
      - 0 A
-     - 89.2 kHz
-     - 60.0 deg
-     - 17.2 dB
+     - 91.2 kHz
+     - 60.2 deg
+     - 16.5 dB
    * - 0.6 V
      - 120 A
-     - 81.6 kHz
-     - 74.2 deg
-     - 17.8 dB
+     - 83.6 kHz
+     - 74.0 deg
+     - 17.2 dB
    * - 1.2 V
      - 0 A
-     - 89.3 kHz
-     - 57.9 deg
-     - 15.5 dB
+     - 91.4 kHz
+     - 58.0 deg
+     - 15.1 dB
    * - 1.2 V
      - 120 A
-     - 86.1 kHz
+     - 88.1 kHz
      - 65.0 deg
-     - 15.9 dB
+     - 15.4 dB
 
 With fewer phases the script scales the design by 2^g, with the derivative
 span and shift of g, and evaluates every
@@ -578,8 +579,8 @@ Rounding the design to the registers changes C(z) by at most 0.003 dB and
 Ripple canceller in the loop
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-At three, five, six and seven active phases the ripple canceller of the
-DPWM sits between u and the duty register, so the loop gain there is
+At two to eight active phases the ripple canceller of the DPWM sits
+between u and the duty register, so the loop gain there is
 C(z) (1 - R(z)) P(z), where R(z) is the canceller's transfer function from
 the DPWM specification (called C(z) there) and P(z) the plant above:
 
@@ -601,16 +602,16 @@ engaged and with it bypassed, and both tables must meet the
 specification.
 
 Near the crossover 1 - R adds 0.24 dB and less than 0.1 degree. The
-crossover rises by 1.1 to 1.7 kHz, the phase margin by 0.3 to 0.6 degrees,
-and the gain margin falls by at most 0.5 dB. The canceller's poles at
-radius (15/16)^(1/8) = 0.9920, one next to each multiple of 750 kHz, stay
-in the closed loop as the slow modes in which the pattern is learnt
-(about 21 us), so the largest pole radius at these counts is 0.9923. The
-notches at the multiples of 750 kHz lie where the loop gain is below
--15 dB. The table gives the worst figures with the canceller engaged, as
-compensator/default_design prints them. At one, two and eight phases the
-DPWM passes u unchanged, and the table above applies. At four phases the
-pair average below is in the loop instead.
+crossover rises by 1.1 to 2.3 kHz, the worst phase margin by 0.1 to
+0.6 degrees, and the worst gain margin falls by at most 0.5 dB. The
+canceller's poles at radius (15/16)^(1/8) = 0.9920, one next to each
+multiple of 750 kHz, stay in the closed loop as the slow modes in which
+the pattern is learnt (about 21 us), so the largest pole radius at these
+counts is 0.9923. The notches at the multiples of 750 kHz lie where the
+loop gain is below -15 dB. The table gives the worst figures with the
+canceller engaged, as compensator/default_design prints them. At one
+phase the DPWM passes u unchanged, and the table above applies. At four
+phases the pair average below follows the canceller.
 
 .. list-table::
    :header-rows: 1
@@ -622,6 +623,12 @@ pair average below is in the loop instead.
      - Phase margin
      - Gain margin
      - Pole radius
+   * - 2
+     - 2
+     - 80.3 to 87.8 kHz
+     - 49.5 deg
+     - 12.5 dB
+     - 0.9922
    * - 3
      - 1
      - 59.6 to 66.5 kHz
@@ -646,6 +653,12 @@ pair average below is in the loop instead.
      - 56.3 deg
      - 16.2 dB
      - 0.9923
+   * - 8
+     - 0
+     - 83.5 to 91.4 kHz
+     - 58.0 deg
+     - 15.1 dB
+     - 0.9923
 
 Pair average in the loop
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -653,8 +666,8 @@ Pair average in the loop
 At four active phases the phases take every second strobe between them,
 one each. The DPWM writes the mean of the last two canceller outputs to
 the duty register there, so that each phase sees the noise of two strobes
-and no two phases share one. The canceller is bypassed
-at four phases, so the loop gain there is C(z) A(z) P(z) with
+and no two phases share one. The loop gain there is
+C(z) (1 - R(z)) A(z) P(z) with
 
 .. code-block:: text
 
@@ -665,13 +678,14 @@ cos(pi f / 6 MHz), -0.009 dB at 85 kHz, and its delay of half a strobe
 (32 clocks) costs 2.6 degrees there. It notches 3 MHz, which is where the
 phases that take every second strobe fold the loop back onto itself (see
 the next section). The first strobe after a count change, a fast mode or
-the start of switching goes out unaveraged, so ``comp_design.py`` checks
-four phases both with the average and without it, like the canceller.
+the start of switching goes out unaveraged, and a strobe out of its slot
+goes out uncorrected but averaged, so ``comp_design.py`` checks four
+phases with both stages, with each of them alone and with neither.
 
-With the average the crossover falls by 0.1 kHz, the phase margin by
-2.6 degrees and the gain margin by 1.0 dB. The worst corner stays at
-1.2 V, no load, the longest wait and no winding resistance. The table
-gives the worst figures at four phases with the average engaged, as
+Behind the canceller the average lowers the crossover by less than
+0.1 kHz, the phase margin by 2.6 degrees and the gain margin by 0.9 dB.
+The worst corner stays at 1.2 V, no load, the longest wait and no winding
+resistance. The table gives the worst figures at four phases, as
 compensator/default_design prints them, over every populated count from
 four to eight.
 
@@ -685,7 +699,19 @@ four to eight.
      - Phase margin
      - Gain margin
      - Pole radius
-   * - 4
+   * - 4, both
+     - 1
+     - 79.1 to 86.7 kHz
+     - 53.8 deg
+     - 14.1 dB
+     - 0.9922
+   * - 4, canceller alone
+     - 1
+     - 79.1 to 86.7 kHz
+     - 56.4 deg
+     - 15.1 dB
+     - 0.9923
+   * - 4, average alone
      - 1
      - 77.0 to 84.5 kHz
      - 53.6 deg

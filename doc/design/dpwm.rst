@@ -89,10 +89,10 @@ The subtract is 15 bits and the saturation a compare on the sign and the
 top bits, so the path from ``duty_i`` through the canceller, the duty mux
 and the channel's trim add and saturation (``level_sum``) into
 ``level_q`` holds two 15-bit adds, two saturations and four muxes (the
-fourth is the pair average's, below). The
-engagement decode (``switching_i`` and N in 3, 5, 6, 7, N equal to
-``count_q``) and the 3-bit slot compare run beside the subtract and only
-steer the canceller's output mux.
+fourth is the pair average's, below). The engagement decode
+(``switching_i`` and N of at least 2, N equal to ``count_q``) and the
+3-bit slot compare run beside the subtract and only steer the canceller's
+output mux.
 
 Everything else runs behind the strobe, T being the strobe clock.
 
@@ -129,7 +129,8 @@ Everything else runs behind the strobe, T being the strobe clock.
 
 The last three stages run every clock from the held state, so the
 correction is in place from T + 7, one clock inside the eight that the
-specification allows. Each stage holds one add of at most 25 bits or an
+specification allows. The pair average's ``pair_offset_q`` follows it
+from T + 8. Each stage holds one add of at most 25 bits or an
 8-way mux and a compare. Because the estimate and the sum are written in
 the same clock, F equals the sum of the estimates in every clock, which
 ``a_sum_matches`` checks. Nothing of the pipeline is visible before the
@@ -139,13 +140,19 @@ The estimates take 168 of the unit's flops. The unit has not been
 synthesized on its own.
 
 The pair average at four phases is the last stage of ``bvr_dpwm_ripple``.
-It keeps the previous output in ``previous_q`` and the flag in
-``paired_q``, and in the strobe clock it forms u + ``previous_q`` + 1 and
-halves it. We add u and not u', because the canceller is bypassed at four
-phases, and so the 14-bit add runs beside the canceller's subtract and
-only its output mux is added in series. ``paired_q`` needs no separate
-test for a count change, because only a count of four sets it, and a
-clock at any other count clears it (``a_paired_at_four`` checks this).
+It keeps the previous output u'_p in ``previous_q`` and the flag in
+``paired_q``. Adding u' itself would put a second add behind the
+canceller's subtract, so we hold u'_p - c in ``pair_offset_q`` (loaded
+every clock from ``previous_q`` and ``correction_q``, so it is ready one
+clock after the correction) and form u + ``pair_offset_q`` + 1 beside the
+subtract, together with u + u'_p + 1 for an uncorrected strobe. Where the
+subtract saturates, u' is 0 or 8191 and the sum is u'_p + 1 or
+u'_p + 8192, which need only ``previous_q``. The sign and the top bits of
+the subtract then pick one of the four sums, so only that mux and the
+average's output mux are added in series. ``a_pair_exact`` checks the
+chosen sum against u' + u'_p + 1. ``paired_q`` needs no separate test for
+a count change, because only a count of four sets it, and a clock at any
+other count clears it (``a_paired_at_four`` checks this).
 
 Phase counter
 ^^^^^^^^^^^^^

@@ -162,8 +162,8 @@ The learning runs only in LINEAR, so strobes taken while a fast mode
 drives the pins do not count toward it.
 
 The correction is clamped to plus or minus 256 duty LSB, far beyond the
-patterns it has to remove. Load steps of 40 A at 1 MHz give slot means of
-u within about 40 duty LSB of their mean at 0.6 and at 1.2 V.
+patterns it has to remove. Load steps of 40 A at 1 MHz with fast mode off
+need corrections of at most 49 duty LSB at 0.6 and at 1.2 V.
 
 Seen from the loop, the canceller is linear and time-invariant at the
 strobe rate while it is engaged, with u' = (1 - C) u and

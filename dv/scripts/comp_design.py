@@ -162,8 +162,8 @@ def closed_loop_radius(c_num, c_den, p_num, p_den):
 # Ripple canceller of the DPWM
 # At the strobe rate it acts as u' = (1 - C(z)) u with
 # C(z) = (1/16) (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (15/16) z^-8),
-# engaged at these active counts and bypassed at the others.
-CANCELLER_COUNTS = (3, 5, 6, 7)
+# engaged at these active counts and bypassed at one phase.
+CANCELLER_COUNTS = (2, 3, 4, 5, 6, 7, 8)
 CANCELLER_SLOTS = 8
 CANCELLER_SHIFT = 4
 
@@ -184,7 +184,7 @@ def canceller_tf():
 
 # Pair average of the DPWM
 # At four phases the duty register holds the mean of the last two canceller outputs, which is
-# (1 + z^-1) / 2 at the strobe rate.
+# (1 + z^-1) / 2 at the strobe rate behind the canceller.
 PAIR_AVERAGE_COUNTS = (4,)
 
 
@@ -193,19 +193,36 @@ def pair_average_tf():
     return np.array([0.5, 0.5]), np.array([1.0])
 
 
-def dpwm_filter_tf(phases):
+DPWM_STAGES = ("canceller", "average")
+
+
+def stage_names(filters):
+    """DPWM stages in the loop: True for all, False for none, or a tuple of names."""
+    if filters is True:
+        return DPWM_STAGES
+    return filters or ()
+
+
+def dpwm_filter_tf(phases, filters=True):
     """Filter between u and the duty register at this active count, None where u passes."""
-    if phases in CANCELLER_COUNTS:
-        return canceller_tf()
-    if phases in PAIR_AVERAGE_COUNTS:
-        return pair_average_tf()
-    return None
+    names = stage_names(filters)
+    stages = []
+    if "canceller" in names and phases in CANCELLER_COUNTS:
+        stages.append(canceller_tf())
+    if "average" in names and phases in PAIR_AVERAGE_COUNTS:
+        stages.append(pair_average_tf())
+    if not stages:
+        return None
+    num, den = np.array([1.0]), np.array([1.0])
+    for stage_num, stage_den in stages:
+        num, den = np.polymul(num, stage_num), np.polymul(den, stage_den)
+    return num, den
 
 
 def controller_tf(coef, phases, filters=True):
-    """PID, followed by the ripple canceller or the pair average where the DPWM engages one."""
+    """PID, followed by the ripple canceller and the pair average where the DPWM engages them."""
     c_num, c_den = pid_tf(*coef)
-    dpwm = dpwm_filter_tf(phases) if filters else None
+    dpwm = dpwm_filter_tf(phases, filters)
     if dpwm is not None:
         c_num, c_den = np.polymul(c_num, dpwm[0]), np.polymul(c_den, dpwm[1])
     return c_num, c_den
@@ -272,22 +289,36 @@ def print_counts(figures, shifts):
 def filters_title(filters):
     counts = ", ".join(str(count) for count in CANCELLER_COUNTS)
     pairs = ", ".join(str(count) for count in PAIR_AVERAGE_COUNTS)
-    state = "engaged" if filters else "bypassed"
-    return f"ripple canceller at {counts} phases and pair average at {pairs} phases {state}"
+    if filters is True or not filters:
+        state = "engaged" if filters else "bypassed"
+        return f"ripple canceller at {counts} phases and pair average at {pairs} phases {state}"
+    return f"{' and '.join(stage_names(filters))} alone engaged at {pairs} phases"
+
+
+# At four phases the first strobe after a fast mode goes out unaveraged but corrected, and a
+# strobe out of its slot uncorrected but averaged, so each stage alone must keep the margins
+# there too
+PARTIAL_FILTERS = (("canceller",), ("average",))
 
 
 def check_counts(coef, shifts):
     """Count table with and without the DPWM filters, and the margins that each must keep."""
     problems = []
-    for filters in (True, False):
-        figures = count_figures(coef, shifts, filters)
+    pair_shifts = {count: shifts[count] for count in PAIR_AVERAGE_COUNTS}
+    for filters in (True, False) + PARTIAL_FILTERS:
+        table_shifts = shifts if filters in (True, False) else pair_shifts
+        figures = count_figures(coef, table_shifts, filters)
         print("worst figures for each active count N, at every populated count from N to 8, both Vout,")
         print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR,")
         print(filters_title(filters))
-        print_counts(figures, shifts)
+        print_counts(figures, table_shifts)
         for count, worst in figures.items():
             where = worst["where"]
-            label = ", DPWM filter bypassed" if dpwm_filter_tf(count) is not None and not filters else ""
+            label = ""
+            if filters is False and dpwm_filter_tf(count) is not None:
+                label = ", DPWM filter bypassed"
+            elif filters not in (True, False):
+                label = f", {filters_title(filters)}"
             if worst["pm"] < PHASE_MARGIN_MIN:
                 problems.append(f"phase margin {worst['pm']:.1f} deg at {where['pm']}{label}")
             if worst["gm"] < GAIN_MARGIN_MIN:

@@ -93,12 +93,13 @@ them a missing feature, a data corruption or a hang.
   dither, minimum on and off times on every pulse, offset changes without a
   skipped or doubled pulse, and fault and fast-mode overrides. A ripple
   canceller keeps a slow estimate of u for each of the eight update slots
-  of the carrier and removes each slot's deviation from their mean at
-  three, five, six and seven phases, where the phases sample u at
-  different points of the aliased output ripple, so every phase gets the
-  same average duty at every count. At four phases the duty register
-  holds the mean of the last two updates, so each phase takes noise that
-  no other phase takes, and the phase currents do not walk apart.
+  of the carrier and removes each slot's deviation from their mean at two
+  to eight phases. The phases sample u in different slots, so a pattern
+  that repeats with the carrier (the aliased output ripple, or a load
+  stepping at 1 MHz) would otherwise give each phase its own average duty.
+  At four phases the duty register holds the mean of the last two
+  canceller outputs, so each phase takes noise that no other phase takes,
+  and the phase currents do not walk apart.
 - I2C target (7-bit address from a strap, 8-bit register pointer, 16-bit
   registers, auto-increment, repeated START, clock stretching, 50 ns spike
   filter, up to 1 MHz) and a register file that reaches every setting,
@@ -147,17 +148,17 @@ the breakdown.
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
 | Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.012 LSB at 5 A and -0.016 LSB at 120 A at 0.8 V, +0.002 LSB at 0.6 V and -0.028 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.020 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
 | Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.009 LSB at 5 A and -0.037 LSB at 120 A at 0.6 V, +0.001 LSB at 5 A and +0.006 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
-| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 208.3 ns at 0.8 V and 0.6 V, 203.1 ns at 1.2 V. 80 A and 120 A, 8 phases: 203.1 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
-| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.9 % or more at 0.6 V, 55.4 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
-| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.4 % or more at 0.6 V, 61.1 % or more at 1.2 V. 120 A: 68.5 % and 68.0 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
+| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 210.9 ns at 0.8 V, 216.1 ns at 0.6 V, 213.5 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
+| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 52.2 % or more at 0.6 V, 53.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
+| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.5 % or more at 0.6 V, 58.1 % or more at 1.2 V. 120 A: 68.1 % and 67.1 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 57.2 % and 57.0 % or more. 60 A: 59.0 % and 53.2 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.6 % or more. From one: 62.6 % or more against a lower bound, because the runs without fast mode trip the per-phase overcurrent | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
 | Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 8.53 A at steady load (top/balance_share_30a, four phases, resistances spread by plus or minus 20 %), 10.92 A in the windows, no cycle past its limit in the 116 top-level tests | `make test` (every top/ test) |
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 222 (27.75 A) at 120 A, 8 phases, 1.2 V. 216 (27.0 A) or less at 4 phases, 88 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
 | Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.4 mV at 120 A, 8 phases, 0.6 V, and 95.5 mV at 1.2 V. 81.2 and 55.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 14.9 % or more at 1.2 V and 8 phases, by only 2.8 % at 0.6 V and 8 phases, and at 4 phases by 0.2 % or more at 0.6 V and 7.1 % or more at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,442 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,217 at four and 1,030,388 at eight | `make false-triggers` |
-| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.9 dB or more, with the ripple canceller engaged at 3, 5, 6 and 7 phases and the pair average at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
-| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.12 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
+| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.5 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
+| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.13 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,293 of 2,294 (99.96 %), branches 2,652 of 2,662 (99.6 %), 323 of 323 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1066.7 ps, 48,688 cells | `make synth` |
@@ -170,7 +171,7 @@ Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI.
 
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
-  slew rate, 5 A) lags the reference by up to 42.4 mV against the test's
+  slew rate, 5 A) lags the reference by up to 46.2 mV against the test's
   limit of 40 mV. The same rise at eight fixed phases lags by 29.9 mV.
   Every populated phase is active from four clocks into the rise, and no
   fault or fast mode occurs. At one phase, phase 0 latches u where the
