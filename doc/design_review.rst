@@ -604,7 +604,7 @@ not pass yet. Test names are written as area/test.
        every phase.
      - medium
      - Adds compare, in any clock, a total predicted from the latest
-       phase samples and their rise, A = L + 6 max(E, 0), and take the
+       phase samples and their rise, A = L + 2 max(E, 0), and take the
        count at once to the smallest M with A <= M x ``add_level``, at
        least N + 1 and at most the populated count. The added phases
        start from 0 A, and for 32 passes after the rise a share term of

@@ -276,40 +276,30 @@ filter lags a 2 A/us ramp by about 40 A, which at four phases is enough to
 reach the per-phase overcurrent level. The unit keeps its own copy of the
 latest code of every active phase and its rise since the previous sample,
 and sums both over the active phases in one clock (two 8-input adder
-trees of 11 and 13 bits). The prediction L + 6 max(E, 0) is formed in the
-next clock as L plus the rise shifted by two and by one, a three-input add
-of 14 bits that fits the clock with room to spare, and registered. The
-levels compare it in the clock after that, so an add follows a strobe by
-four clocks. The rise term is what makes the add early enough. At one
-phase a sample comes once per switching cycle, and a ramp of 15 A/us
-moves 20 A between two samples, so a decision from the level alone is a
-cycle late whatever the level. The count must also cover what the phases
-that were active carry until the share term has pulled them down. Phase 0
-reads its trim at carrier 508, just before the master cycle start, so the
-share pass of the first cycle start after the add reaches it one cycle
-later, up to 2.6 us after the add. With twice the rise, a 15 A/us ramp
-from one phase to 60 A took phase 0 to code 255 at some start positions
-of an ideal model. With six times the rise and no fresh mark, the sweep
-of that ramp over 16 start positions (top/ramp_from_shed_1ph_sweep)
-peaked at 237, and with the mark at a fall of the count at 202. A share
-pass in the clock of the rise would let phase 0 take its term at its next
-sampling point, a cycle earlier. We left it out because that pass shares
-the serial datapath, the snapshot and the total strobe with the pass of
-the cycle start, and a rise within 19 clocks before a cycle start would
-have to cancel one of the two partway through its writes.
-
-The fresh mark keeps the current that moves between phases at a count
-change out of the rise. After a drop the phases that stay take up the
-current of the leaving one, and with six times the rise one shed to a
-single phase at 3 A ended at three phases. An added phase starts from
-0 A and is marked by the clear that holds it while it is above the count,
-so its first sample does not count as a rise either. We do not mark the
-phases that stay active at a rise. A slow ramp is served by two or three
-small adds, and with the mark at every change the sample of phase 0 after
-each add gave no rise, which left the sweep at 252 on one start position.
-The 8 codes that each phase's rise loses keep sense noise of plus or
-minus 4 codes out of the prediction entirely, so a steady load adds
-exactly as it did on the latest total. The adds come in any clock, because the DPWM already takes
+trees of 11 and 13 bits). The prediction L + 2 max(E, 0) is formed in the
+next clock and registered, and the levels compare it in the clock after
+that, so an add follows a strobe by four clocks. The rise term is what
+makes the add early enough. At one phase a sample comes once per
+switching cycle, and a ramp of 15 A/us moves 20 A between two samples,
+so a decision from the level alone is a cycle late whatever the level.
+Twice the rise looks two samples ahead, which is when an added phase has
+started at its own cycle start and been sampled once. With once the rise,
+a 15 A/us ramp from one phase to 120 A still carried phase 0 to 31.7 A,
+and with twice the rise the same run peaked at 29.2 A. Swept over 16
+start positions 32 clocks apart, the 15 A/us ramp from one phase to 60 A
+peaks at code 241 on phase 0 (top/ramp_from_shed_1ph_sweep), because
+phase 0 reads its trim at carrier 508, just before the master cycle
+start, and takes the share term of the first pass after an add up to
+2.6 us after it. Six times the rise brought that peak to 237, and to 202
+with the rises cleared at every drop, which a shed to one phase at 3 A
+then needed to stay at one phase. We kept twice the rise all the same,
+because with six times it a load change of 2 A/us at one phase and 2 A
+(21 codes a cycle) predicts more than the add level, and the AVP move
+and a step in a VID slew down with shed phases added phases that must
+stay off. The 8 codes that
+each phase's rise loses keep sense noise of plus or minus 4 codes out of
+the prediction entirely, so a steady load adds exactly as it did on the
+latest total. The adds come in any clock, because the DPWM already takes
 a count change at any clock for the set-all and starts each added phase
 at its own next cycle start, and the compensator's gain shift follows a
 rise at once. Drops stay at cycle starts. An add takes the count at once
