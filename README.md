@@ -157,7 +157,7 @@ the breakdown.
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.6 % or more. From one: 62.6 % or more against a lower bound, because the runs without fast mode trip the per-phase overcurrent | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
 | Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 8.53 A at steady load (top/balance_share_30a, four phases, resistances spread by plus or minus 20 %), 10.92 A in the windows, no cycle past its limit in the 116 top-level tests | `make test` (every top/ test) |
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 222 (27.75 A) at 120 A, 8 phases, 1.2 V. 216 (27.0 A) or less at 4 phases, 88 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
-| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 213 (26.6 A) or less in 19 of the 20 ramps, no fault in any. 255 in the ramp at 20 A/us from one phase to 120 A (a known issue) | `make test` (top/ramp_from_shed_*) |
+| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 213 (26.6 A) or less in 19 of the 20 ramps, no fault in any. 255 in the ramp at 20 A/us from one phase to 120 A (a known issue). 241 (30.1 A) at worst in the 15 A/us ramp from one phase to 60 A started at 16 carrier positions | `make test` (top/ramp_from_shed_*) |
 | Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.4 mV at 120 A, 8 phases, 0.6 V, and 95.5 mV at 1.2 V. 81.2 and 55.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 14.9 % or more at 1.2 V and 8 phases, by only 2.8 % at 0.6 V and 8 phases, and at 4 phases by 0.2 % or more at 0.6 V and 7.1 % or more at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,442 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,217 at four and 1,030,388 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.9 dB or more, with the ripple canceller engaged at 3, 5, 6 and 7 phases and the pair average at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
