@@ -1217,7 +1217,12 @@ task automatic test_repetitive_steps();
       if (fault === 1'b1) faulted = 1'b1;
     end
     if (step_entries == period_steps) missed++;
-    if (step_entries - period_steps > 1 || release_entries - period_releases > 1) chatter++;
+    if (step_entries - period_steps > 1 || release_entries - period_releases > 1) begin
+      chatter++;
+      if (chatter <= 5)
+        note($sformatf("period %0d: %0d STEP and %0d RELEASE entries", period,
+                       step_entries - period_steps, release_entries - period_releases));
+    end
   end
   sample_watch_on = 1'b0;
   spread_watch_on = 1'b0;
