@@ -1745,7 +1745,7 @@ task automatic test_ramp_from_shed();
   read_oc_phase_level();
 
   foreach (slopes[i]) begin
-    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d phases", amps, slopes[i], active);
+    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d active", amps, slopes[i], active);
     settle_output(200, {what, ", at 3 A"}, mean);
     shed_for_ramp(active, what, ok);
     wait_clocks(RampLeadCycles * ClocksPerCycle);
@@ -1769,7 +1769,7 @@ task automatic test_ramp_from_shed();
 
   file = $fopen({out_dir, "/ramp_from_shed.txt"}, "w");
   if (file != 0) begin
-    $fdisplay(file, "# ramps from %0d phases to %.0f A, per-phase level %0d", active, amps,
+    $fdisplay(file, "# ramps from %0d active phases to %.0f A, per-phase level %0d", active, amps,
               oc_phase_level_read);
     $fdisplay(file, "# slope_a_per_us sample_peak sample_phase peak_phase_a peak_phase fault_status");
     foreach (results[i])
