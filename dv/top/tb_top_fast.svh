@@ -1217,7 +1217,12 @@ task automatic test_repetitive_steps();
       if (fault === 1'b1) faulted = 1'b1;
     end
     if (step_entries == period_steps) missed++;
-    if (step_entries - period_steps > 1 || release_entries - period_releases > 1) chatter++;
+    if (step_entries - period_steps > 1 || release_entries - period_releases > 1) begin
+      chatter++;
+      if (chatter <= 5)
+        note($sformatf("period %0d: %0d STEP and %0d RELEASE entries", period,
+                       step_entries - period_steps, release_entries - period_releases));
+    end
   end
   sample_watch_on = 1'b0;
   spread_watch_on = 1'b0;
@@ -1759,7 +1764,7 @@ task automatic test_ramp_from_shed();
 
   foreach (slopes[i])
   for (int position = 0; position < positions; position++) begin
-    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d phases", amps, slopes[i], active);
+    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d active", amps, slopes[i], active);
     if (positions > 1)
       what = $sformatf("%s, %0d clocks after a rise of phase 0", what, position * spacing);
     settle_output(200, {what, ", at 3 A"}, mean);
@@ -1790,7 +1795,7 @@ task automatic test_ramp_from_shed();
 
   file = $fopen({out_dir, "/ramp_from_shed.txt"}, "w");
   if (file != 0) begin
-    $fdisplay(file, "# ramps from %0d phases to %.0f A, per-phase level %0d", active, amps,
+    $fdisplay(file, "# ramps from %0d active phases to %.0f A, per-phase level %0d", active, amps,
               oc_phase_level_read);
     $fdisplay(file, "# slope_a_per_us start_clocks sample_peak sample_phase peak_phase_a peak_phase fault_status");
     foreach (results[i])
