@@ -45,6 +45,12 @@ int judge_total_q = 0;
 int judge_latest = 0;
 int judge_step_age = AddJudgeStepClocks + 1;
 
+// Predicted total of the add rule, formed from the sense pins
+localparam int AddJudgeWindow = 6;
+int predict_code[NumPhases] = '{default: 0};
+int predict_rise[NumPhases] = '{default: 0};
+int predict_history[AddJudgeWindow] = '{default: 0};
+
 function automatic int rule_add_count(input int count, input int total);
   int m;
   int populated;
@@ -56,6 +62,29 @@ function automatic int rule_add_count(input int count, input int total);
                          (count + 1 < populated ? count + 1 : populated);
 endfunction
 
+// Latest code and rise of every active phase, and the predicted total
+// L + 2 max(E, 0) of the add rule, with E the rises less 8 codes each
+function automatic int predicted_total(input int count);
+  int latest;
+  int rise;
+  latest = 0;
+  rise = 0;
+  for (int k = 0; k < NumPhases; k++) begin
+    if (k >= count) begin
+      predict_code[k] = 0;
+      predict_rise[k] = 0;
+    end else if (isense_valid[k] === 1'b1) begin
+      predict_rise[k] = int'(isense_data[k]) - predict_code[k];
+      predict_code[k] = int'(isense_data[k]);
+    end
+    if (k < count) begin
+      latest += predict_code[k];
+      rise += predict_rise[k] - 8;
+    end
+  end
+  return latest + 2 * (rise > 0 ? rise : 0);
+endfunction
+
 always @(negedge clk) begin
   int now;
   int floor_count;
@@ -64,15 +93,19 @@ always @(negedge clk) begin
   if (add_judge_on && now > judge_count_q) begin
     add_judge_adds++;
     floor_count = int'(CfgDefault.phase.min_active);
-    asked = judge_cycle_q &&
-        (judge_total_q > judge_count_q * int'(CfgDefault.phase.add_level) ||
-         judge_count_q < floor_count) &&
+    asked = judge_cycle_q && judge_count_q < floor_count &&
         now == rule_add_count(judge_count_q, judge_total_q);
+    foreach (predict_history[age])
+      if (predict_history[age] > judge_count_q * int'(CfgDefault.phase.add_level) &&
+          now == rule_add_count(judge_count_q, predict_history[age]))
+        asked = 1'b1;
     if (!asked && judge_step_age > AddJudgeStepClocks && add_judge_errors++ == 0)
       fail($sformatf("active count rose from %0d to %0d with the latest total %0d codes%s",
                      judge_count_q, now, judge_total_q,
-                     judge_cycle_q ? "" : ", outside a cycle start"));
+                     $sformatf(" and the predicted total %0d", predict_history[0])));
   end
+  for (int age = AddJudgeWindow - 1; age > 0; age--) predict_history[age] = predict_history[age - 1];
+  predict_history[0] = predicted_total(now);
   judge_count_q = now;
   judge_cycle_q = carrier_at(clock_count) == 0;
   judge_total_q = judge_latest;
