@@ -1965,8 +1965,8 @@ module tb_model;
     expect_equal("trim rounds to 0", model.trims[0], 0);
   endtask
 
-  // Share after a rise: at N = 2 with I_0 = 320 and I_1 = 0 a pass in the
-  // window writes q_0 = -320 and q_1 = 320, and the pass that starts with the
+  // Share after a rise: at N = 2 with I_0 = 240 and I_1 = 0 a pass in the
+  // window writes q_0 = -240 and q_1 = 240, and the pass that starts with the
   // window at 0 writes 0
   task automatic test_balance_share();
     bvr_balance_model_pkg::balance_model model;
@@ -1976,7 +1976,7 @@ module tb_model;
     model.previous_n = 1;
     in = balance_idle(2);
     in.isense_valid = 8'b0000_0011;
-    in.isense[0] = 320;
+    in.isense[0] = 240;
     in.isense[1] = 0;
     model.tick(in);
     in.isense_valid = '0;
@@ -1990,8 +1990,8 @@ module tb_model;
       in.cycle_start = 1'b0;
       balance_until(model, start + 19, in);
       if (pass < 32) begin
-        expect_equal($sformatf("share of phase 0, pass %0d", pass), model.share[0], -320);
-        expect_equal($sformatf("share of phase 1, pass %0d", pass), model.share[1], 320);
+        expect_equal($sformatf("share of phase 0, pass %0d", pass), model.share[0], -240);
+        expect_equal($sformatf("share of phase 1, pass %0d", pass), model.share[1], 240);
       end else begin
         expect_equal("share after the window", model.share[0], 0);
         expect_equal("share after the window", model.share[1], 0);
@@ -1999,7 +1999,7 @@ module tb_model;
       if (pass == 0) begin
         model.tick(in);
         expect_equal("trim of phase 0 with its share", model.trims[0],
-                     int'((model.acc[0] + (longint'(1) <<< 21)) >>> 22) - 320);
+                     int'((model.acc[0] + (longint'(1) <<< 21)) >>> 22) - 240);
       end
     end
     expect_equal("window spent", model.window, 0);
@@ -2009,7 +2009,7 @@ module tb_model;
     model.previous_n = 1;
     in = balance_idle(2);
     in.isense_valid = 8'b0000_0011;
-    in.isense[0] = 320;
+    in.isense[0] = 240;
     model.tick(in);
     in.isense_valid = '0;
     in.dropping = 1'b1;
@@ -2026,11 +2026,28 @@ module tb_model;
     model.tick(in);
     in.cycle_start = 1'b0;
     balance_until(model, 41, in);
-    expect_equal("share written", model.share[1], 320);
+    expect_equal("share written", model.share[1], 240);
     in.state = SEQ_FAULT;
     model.tick(in);
     expect_equal("share cleared with the accumulators", model.share[1], 0);
     expect_equal("window closed by the clear", model.window, 0);
+
+    // The largest term: at N = 8 with one phase at 255 and the rest at 0,
+    // q_0 = -446 and the others 64
+    model = new();
+    model.previous_n = 7;
+    in = balance_idle(8);
+    in.isense_valid = '1;
+    in.isense[0] = 255;
+    model.tick(in);
+    in.isense_valid = '0;
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 20, in);
+    expect_equal("largest share at eight phases", model.share[0], -446);
+    for (int k = 1; k < NumPhases; k++)
+      expect_equal($sformatf("share of phase %0d at eight phases", k), model.share[k], 64);
   endtask
 
   // Every trim is cleared at a count change, and a pass in flight is dropped.
