@@ -34,7 +34,15 @@ fixes for rows AS and AU (the pair average at four phases and the VID
 rise), and rows BF to BI from one independent review of the fix for row
 AT (the gain shift), each of which read only the requirements and the
 changed sections and worked the cases through small integer models. Row
-BJ came from tracing the top-level VID rise test that still fails. A covering
+BJ came from tracing the top-level VID rise test that still fails. Row BK
+came from working a controller at the limits of the I2C timing table
+through the target's line filter. Rows BL to BO came from top-level runs on the reference plant that found an
+on-time guard lost under a STEP, phase currents that walked apart under
+rated load steps at 1 MHz with fast mode off and on, and a slow load ramp
+from one active phase that tripped the per-phase overcurrent. Rows BP to
+BU come from one independent review of their fixes, which read only the
+requirements and the changed sections and worked the cases through small
+integer models. A covering
 test listed as a known issue in the README runs in ``make test`` but does
 not pass yet. Test names are written as area/test.
 
@@ -161,10 +169,10 @@ not pass yet. Test names are written as area/test.
      - Detection is budgeted as crossing time plus (C + 1) samples plus
        the pipeline, worst case over step positions. Defaults are M = 4,
        D = 2, C = 1, step threshold 16 and release threshold 20.
-     - top/step_positions_boot and top/step_grid_8ph_0v6, _8ph_1v2,
-       _4ph_0v6, _4ph_1v2: each of the 16 clock positions. Detection is
-       within 250 ns in every case. The grids also judge the undershoot cut
-       and are known issues (see R10)
+     - top/step_positions_boot, top/step_grid_8ph_0v6 and _8ph_1v2 at
+       each of the 16 clock positions, top/step_grid_4ph_0v6 and _4ph_1v2
+       at four of them. Fast mode reaches the pins within 250 ns in every
+       case. The grids also judge the undershoot cut (see R10)
    * - R10
      - With fast mode the peak undershoot is about 16 mV. Without it the
        peak depends on the linear loop's tuning, so the 35 % cut can be
@@ -180,8 +188,9 @@ not pass yet. Test names are written as area/test.
        compensator/freq_response: the fixed-point response is within
        0.1 dB and 1 degree of the design. The step grids measure the cut
        with fast mode on and off at run time, with this compensator
-       unchanged. The cut reaches 35 % for 40 A at 8 phases but not at 4
-       phases or for 80 and 120 A steps (known issues)
+       unchanged. The cut reaches 35 % in every case: 40 A at 8 phases,
+       40 and 60 A at 4 phases, and 80 and 120 A at 8 phases
+       (top/step_grid_8ph_0v6_large and _8ph_1v2_large)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -194,9 +203,11 @@ not pass yet. Test names are written as area/test.
        raise.
      - top/slew_no_trigger_8ph, _4ph and _1ph and
        top/step_during_slew_8ph, _4ph and _shed, with the step at the
-       start, middle and end of a slew, step_detector/predict_ramp. The 8
-       and 4 phase cases pass; the 1 phase case is a known issue, because
-       one phase oscillates with the default compensator
+       start, middle and end of a slew, step_detector/predict_ramp. No
+       slew starts a fast mode at 8, 4 or 1 populated phases, and every
+       step during a slew reaches fast mode within 250 ns. At one phase
+       the slews run at 5 mV/us, because one phase cannot also carry the
+       30 A that a 20 mV/us rise puts into the output capacitor
    * - R12
      - Dropping from 5 to 4 phases at 60 A and 1.2 V dumps the dropped
        phase's 12 A into its diode, and d reaches about 10 plus noise
@@ -259,9 +270,10 @@ not pass yet. Test names are written as area/test.
        populated phases, so a 40 A step at 4 phases gets one STEP of the
        right length.
      - fast_seq/step_reentry, the 40 A cases of top/step_grid_4ph_0v6 and
-       _1v2. fast_seq/step_slow_ramp and top/step_grid_8ph_* are known
-       issues (one STEP delivers about 31 A of a 120 A ramp), and so is
-       top/step_grid_4ph_* for its 80 A cases
+       _1v2 (one STEP each). fast_seq/step_slow_ramp (a 120 A ramp from
+       0 A served by two to four STEP entries, cut of 35 % or more) and
+       top/step_grid_8ph_0v6_large and _8ph_1v2_large (80 and 120 A steps,
+       cut of 35 % or more)
    * - C
      - A real load step during or just after RELEASE is locked out, which
        loses the fast response for repetitive steps at 1 MHz.
@@ -443,10 +455,9 @@ not pass yet. Test names are written as area/test.
      - The per-phase defaults are 250 (31.25 A) and a debounce of 6, so a
        phase must stay past the level for six switching cycles (8 us).
        The sample saturates at 255, which is still beyond 250. The run
-       that latched was three samples in a row past 240. The step grids
-       have not been run again with the new defaults.
-     - top/step_grid_8ph_1v2 (known issue until run again),
-       protection/oc_phase
+       that latched was three samples in a row past 240.
+     - top/step_grid_8ph_1v2_large (80 and 120 A steps at 1.2 V and 8
+       phases, no fault with fast mode on), protection/oc_phase
    * - S
      - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
        down at 4 A/us each, the output overshoots by 102.4 mV and OV
@@ -454,7 +465,8 @@ not pass yet. Test names are written as area/test.
      - high
      - The default OV level was raised to 208 (130 mV), and then to 250
        by row AC.
-     - top/step_grid_8ph_0v6 (known issue), protection/ov
+     - top/step_grid_8ph_0v6_large (80 and 120 A steps and releases at
+       0.6 V and 8 phases, no fault with fast mode on), protection/ov
 
    * - T
      - Repetitive 40 A steps at 1 MHz at 1.2 V. Each STEP after the first
@@ -978,3 +990,151 @@ not pass yet. Test names are written as area/test.
        average of the latched duties would do that, and needs its own
        rule and review.
      - top/vid_rise_shed (known issue)
+   * - BK
+     - A controller at exactly the limits of the I2C timing table at 1 MHz
+       (SCL low 203 ns, repeated START set-up 10.4 ns, START hold 140 ns)
+       writes the pointer and sends a repeated START for the read. The
+       target releases SDA after its acknowledge 182 to 185 ns after SCL
+       falls, so SDA is high for about 31 ns before the START, and the
+       spike filter removes that pulse. The target sees no START and takes
+       the read address as a data byte.
+     - medium
+     - The timing table asks for SDA high for at least 60 ns before a
+       repeated START, which passes the filter. After a bit that the target
+       drove, SCL low time plus repeated START set-up time must therefore
+       be at least 245 ns plus the SDA rise time. The standard-mode,
+       fast-mode and Fast-mode Plus minima meet it (760 ns against 365 ns
+       at 1 MHz with the largest rise time).
+     - i2c_target/repeated_start, _100k and _hold_5ns, and
+       i2c_target/read_burst_400k: repeated STARTs after the target's
+       acknowledge at the minimum times of each mode. No test runs a
+       controller at the table's limits
+   * - BL
+     - A STEP crosses a LINEAR pulse inside its window: one phase, u clamped
+       up to ``ton_min`` = 100, ``toff_min`` = 60, STEPs of 8 clocks. STEP A
+       raises phase 0 outside its window, so its next pulse rises late at
+       p = 38, and STEP B holds that pulse high at p = 66 to 73. The pin
+       fell at p = 100 after 62 clocks, because the channel marked every
+       pulse that a fast mode drove as exempt from the guard.
+     - high
+     - Only a pulse that STEP raised is exempt. A pulse that began in
+       LINEAR keeps its guard, counted from its rise, also when a STEP
+       crossed it, so the example falls at p = 138. The on-time assertion
+       and the formal on-time property now cover every pulse that rose in
+       LINEAR over its whole high time, except where RELEASE ends it.
+     - dpwm/step_guard, dpwm/step_guard_example, top/step_guard_crossed,
+       ``make formal`` (dpwm_channel.pulse)
+   * - BM
+     - Eight phases, fast mode off, rated load steps at 1 MHz (four load
+       periods in three carrier cycles). u repeats every six updates and
+       phase k takes updates k, k + 8, k + 16, so the even phases see one
+       half of the pattern and the odd phases the other. Even phases got
+       14 to 16 more high clocks per three carrier cycles, and oc_phase
+       latched in half of the runs.
+     - high
+     - The ripple canceller is engaged at every count from two phases, so
+       any pattern that repeats in step with the carrier reaches every
+       phase as its mean. The loop margins include it at every count.
+     - top/repetitive_steps_no_fast_0v6 and _1v2, compensator/default_design,
+       the dpwm canceller tests
+   * - BN
+     - The same steps with fast mode on. STEP and RELEASE start at the same
+       carrier positions in every period, so a RELEASE blanks the pulses of
+       the same phases each time, and the balance is frozen under fast
+       modes and lockouts. Some phases got 40 to 60 fewer high clocks per
+       three carrier cycles, and oc_phase latched within 26 to 98 periods.
+     - high
+     - Each phase keeps an on-time credit against its LINEAR pulses while
+       it drives. The mean over the phases is removed when a fast mode
+       ends, and each phase repays its own deviation through its later
+       LINEAR pulses, clamped like any pulse, so the repayment sums to zero
+       over the phases.
+     - top/repetitive_steps_rated_* (three of the six are known issues
+       for a second STEP in one period, which the task's own check
+       counts), dpwm/credit_example, dpwm/credit_repay,
+       dpwm/credit_zero_sum
+   * - BO
+     - One active phase of eight at 3 A, the load ramps to 120 A at
+       15 A/us, too slow for the detector. The add waited for a snapshot
+       total one cycle old, which at one phase is one sense code and
+       saturates at 31.9 A, and the added phases started from 0 A with the
+       same duty. Phase 0 carried 36 to 93 A and oc_phase latched.
+     - high
+     - The phase manager adds in any clock from a predicted total, the
+       latest codes plus twice their rise, and the balance pulls every
+       phase toward the mean with a proportional share term for 32 passes
+       after the count rises.
+     - top/ramp_from_shed_1ph_60a, _1ph_120a, _2ph_60a and _2ph_120a,
+       model/phase_predict, model/balance_share
+   * - BP
+     - One active phase of eight, the load ramps from 3 A at 15 A/us. The
+       first sample after the ramp starts can see only part of the rise,
+       so the predicted total stays under the add level and the add comes
+       with the next sample, 20 A later. The share term then reaches phase
+       0 only at its sampling point in the cycle after the next pass. In a
+       model with an ideal voltage loop, 21 of 32 ramp start positions give
+       phase 0 a sample of 250 or more, and a closed-loop model of the
+       reference plant 2 of 8.
+     - high
+     - Open. Six times the rise in the predicted total held the worst
+       sample at 237 but added phases on load moves of 2 A/us, which
+       top/avp_move_shed and top/step_during_slew_shed rule out. A share
+       pass in the clock of the rise shares the one pass schedule with the
+       cycle-start pass and needs its own rule. The top-level sweep over 16
+       start positions 32 clocks apart peaks at 241, and the README lists
+       the thin margin as a known issue.
+     - top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_1ph_60a
+   * - BQ
+     - A load that steps up and down once per carrier cycle, locked to the
+       carrier (750 kHz), with eight phases, n = 50, a STEP at carrier 202
+       to 241 and a RELEASE at carrier 442 to 29 in every cycle. Phase 7
+       has its window and its sampling point inside the RELEASE in every
+       cycle, so it never repays, its credit saturates and it keeps 40
+       counts per cycle against 60 for the others.
+     - high
+     - None in the RTL. A fast-mode pattern locked to the carrier itself
+       can always cover the same phase, and the specification now says
+       that the credit cannot balance it. The purpose of the credit is a
+       periodic load that is not locked to 750 kHz, which rotates the
+       pattern over the phases (at 1 MHz the credits balance to within 0.1
+       count). Listed as a known issue.
+     - none (text). No test drives a load locked at 750 kHz
+   * - BR
+     - n = 60, ``ton_min`` = 40. A RELEASE holds a phase low to p = 47, a
+       relock STEP of 8 clocks raises it at p = 48, and LINEAR resumes at
+       p = 56 inside the window, so the pulse falls at p = 60 after 12
+       clocks, its last clocks decided in LINEAR.
+     - medium
+     - None. A pulse that STEP began is a fast-mode pulse, and STEP itself
+       ends pulses of ``step_min_clocks`` outside their windows, so a guard
+       here would protect nothing that the power stage does not already
+       see in fast mode. The channel behaved this way before, and the
+       specification states the rule. Listed as a known issue.
+     - dpwm/step_guard (a STEP-raised pulse inside its window falls at
+       p = n)
+   * - BS
+     - ``lockout_clocks`` = 0 and ``release_max_clocks`` = 1. A 96-clock
+       STEP ends, a one-clock RELEASE follows, and LINEAR returns two clocks
+       later, before the first mean removal has landed. Both removals land,
+       and the credits sum to -701, about 700 counts of on-time that no fast
+       mode asked for.
+     - low
+     - A return to LINEAR cancels a removal still pending from an earlier
+       return, so the later removal takes out the mean of both fast modes.
+     - dpwm/credit_exits
+   * - BT
+     - The share-term examples used phase currents of 40 A and 35 A above
+       the mean, which the 8-bit sense cannot report, and named a
+       saturation of the term that cannot act.
+     - low
+     - The examples use codes up to 255, and the text gives the real bound
+       of the term (446 at eight phases) and says that the loop gain falls
+       while a code sits at 255.
+     - model/balance_share
+   * - BU
+     - The credit text said that the mean removal rounds to nearest, which
+       the rounded reciprocal table does not do for every sum at five,
+       six and seven phases.
+     - low
+     - The formula decides the value and every tie.
+     - none (text)
