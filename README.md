@@ -28,12 +28,15 @@ rst_ni      ->|                                                              |
 
 This is release 1.0 of the block. Every feature of the requirements is in
 the RTL, every CI check passes (the known-issue tests below run in it
-and are reported), the whole block is laid out flat at
-384 MHz on ASAP7 with every net routed and no negative slack at either
-corner (`make pnr`), and the synthesized netlist passes its gate-level
-checks (`make gate`). The results below were measured on this RTL. The
-known issues at the end are corner cases and a missed sub-target, none of
-them a missing feature, a data corruption or a hang.
+and are reported), the present RTL meets timing at 384 MHz after
+synthesis (`make synth`), and its netlist passes the gate-level checks
+(`make gate`). The present RTL has not been laid out. The layout row of
+the results was measured with `make pnr` on an earlier revision, which
+had neither the on-time credit of the DPWM, the ripple canceller at two,
+four and eight phases, nor the predicted add and the share term of the
+phase manager and the balance. Every other result below was measured on
+the present RTL. The known issues at the end are corner cases and missed
+sub-targets, none of them a missing feature, a data corruption or a hang.
 
 ## Features
 
@@ -102,7 +105,12 @@ them a missing feature, a data corruption or a hang.
   stepping at 1 MHz) would otherwise give each phase its own average duty.
   At four phases the duty register holds the mean of the last two
   canceller outputs, so each phase takes noise that no other phase takes,
-  and the phase currents do not walk apart.
+  and the phase currents do not walk apart. An on-time credit per phase
+  counts what STEP and RELEASE give a phase beyond its LINEAR pulses, takes
+  out the mean over the phases when the fast mode ends, and pays each
+  phase's own deviation back through its next LINEAR pulses, so repeated
+  fast modes at the same carrier positions leave no lasting difference in
+  duty between phases.
 - I2C target (7-bit address from a strap, 8-bit register pointer, 16-bit
   registers, auto-increment, repeated START, clock stretching, 50 ns spike
   filter, up to 1 MHz) and a register file that reaches every setting,
@@ -165,9 +173,9 @@ the breakdown.
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.13 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,293 of 2,294 (99.96 %), branches 2,652 of 2,662 (99.6 %), 323 of 323 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
-| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +1066.7 ps, 48,688 cells | `make synth` |
-| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 54,275 cells, 7,085 um2 of cells in a 16,629 um2 core (42.6 % utilization), worst setup slack +514.6 ps at WC and +1629.2 ps at BC, worst hold slack +56.6 ps at WC and +21.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 48,688-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.5 mV | `make gate` |
+| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +982.3 ps, 59,022 cells | `make synth` |
+| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the earlier revision named above, not run on the present RTL: 54,275 cells, 7,085 um2 of cells in a 16,629 um2 core (42.6 % utilization), worst setup slack +514.6 ps at WC and +1629.2 ps at BC, worst hold slack +56.6 ps at WC and +21.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 59,022-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
 
 ## Known issues
 
