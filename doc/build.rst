@@ -535,7 +535,7 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of the last full
-``.ci/run``. It merged 256 data files: every unit and model test that
+``.ci/run``. It merged 293 data files: every unit and model test that
 passed, and the 18 tagged top-level tests in the coverage builds of the
 four shipped builds. The known issue ``fast_seq/ramp_82a`` failed and its
 data was left out. The 10 rows of ``exclusions.txt`` removed 20 points.
@@ -547,29 +547,37 @@ data was left out. The 10 rows of ``exclusions.txt`` removed 20 points.
    * - RTL file
      - Lines
      - Branches
+   * - ``bvr_dpwm.sv``
+     - 56 of 65 (86.2 %)
+     - 65 of 74 (87.8 %)
    * - ``bvr_compensator.sv``
-     - 100 of 101 (99.0 %)
-     - 113 of 115 (98.3 %)
+     - 107 of 108 (99.1 %)
+     - 121 of 123 (98.4 %)
+   * - ``bvr_dpwm_channel.sv``
+     - 250 of 251 (99.6 %)
+     - 285 of 287 (99.3 %)
    * - ``bvr_step_detector.sv``
      - 172 of 172
      - 200 of 204 (98.0 %)
    * - ``bvr_protection.sv``
      - 94 of 94
      - 120 of 122 (98.4 %)
-   * - ``bvr_current_balance.sv``, ``bvr_fast_seq.sv``,
-       ``bvr_i2c_target.sv``
+   * - ``bvr_fast_seq.sv``, ``bvr_i2c_target.sv``
      - every line
      - one branch missed in each
-   * - the other 18 files
+   * - the other 19 files
      - every line
      - every branch
    * - total
-     - 2,203 of 2,204 (99.95 %)
-     - 2,545 of 2,556 (99.6 %)
+     - 2,476 of 2,487 (99.6 %)
+     - 2,863 of 2,884 (99.3 %)
 
-All 294 cover points were hit. The misses sit in small saturating
-functions: the clamp of a coefficient scaled by the gain shift (no test
-writes a coefficient large enough), the clamps of the detector's window
+All 323 cover points were hit. In ``bvr_dpwm.sv`` the nine missed lines
+and branches are the rows of the reciprocal table that the on-time credit
+uses for its mean. The other misses
+sit in small saturating functions: the clamp of a coefficient scaled by
+the gain shift (no test writes a coefficient large enough), a credit
+saturation bound in the DPWM channel, the clamps of the detector's window
 and delay settings and the saturation of its run counts, and the
 saturation of the protection's debounce counts. They were read from the
 report and not analysed further.

@@ -157,21 +157,22 @@ the breakdown.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.012 LSB at 5 A and -0.016 LSB at 120 A at 0.8 V, +0.002 LSB at 0.6 V and -0.028 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.020 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
-| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.009 LSB at 5 A and -0.037 LSB at 120 A at 0.6 V, +0.001 LSB at 5 A and +0.006 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
-| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 210.9 ns at 0.8 V, 216.1 ns at 0.6 V, 213.5 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
-| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 52.2 % or more at 0.6 V, 53.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
-| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.5 % or more at 0.6 V, 58.1 % or more at 1.2 V. 120 A: 68.1 % and 67.1 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
-| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 57.2 % and 57.0 % or more. 60 A: 59.0 % and 53.2 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
-| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.6 % or more. From one: 62.6 % or more against a lower bound, because the runs without fast mode trip the per-phase overcurrent | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 8.53 A at steady load (top/balance_share_30a, four phases, resistances spread by plus or minus 20 %), 10.92 A in the windows, no cycle past its limit in the 116 top-level tests | `make test` (every top/ test) |
-| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 222 (27.75 A) at 120 A, 8 phases, 1.2 V. 216 (27.0 A) or less at 4 phases, 88 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
-| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 213 (26.6 A) or less in 19 of the 20 ramps, no fault in any. 255 in the ramp at 20 A/us from one phase to 120 A (a known issue). 241 (30.1 A) at worst in the 15 A/us ramp from one phase to 60 A started at 16 carrier positions | `make test` (top/ramp_from_shed_*) |
-| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.4 mV at 120 A, 8 phases, 0.6 V, and 95.5 mV at 1.2 V. 81.2 and 55.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 14.9 % or more at 1.2 V and 8 phases, by only 2.8 % at 0.6 V and 8 phases, and at 4 phases by 0.2 % or more at 0.6 V and 7.1 % or more at 1.2 V | `make test` (top/release_rated_*) |
-| False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,442 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,217 at four and 1,030,388 at eight | `make false-triggers` |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.009 LSB at 5 A and -0.012 LSB at 120 A at 0.8 V, -0.005 LSB at 0.6 V and -0.025 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.022 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
+| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.009 LSB at 5 A and -0.028 LSB at 120 A at 0.6 V, 0.000 LSB at 5 A and +0.007 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
+| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 205.7 ns at 0.8 V, 213.5 ns at 0.6 V, 223.9 ns at 1.2 V. 80 A and 120 A, 8 phases: 203.1 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*) |
+| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.1 % or more at 0.6 V, 52.2 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
+| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.4 % or more at 0.6 V, 59.5 % or more at 1.2 V. 120 A: 68.2 % and 67.1 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
+| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 56.6 % and 56.7 % or more. 60 A: 59.2 % and 61.2 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
+| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.5 % or more. From one: 48.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in the 130 top-level tests | `make test` (every top/ test) |
+| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 164 (20.5 A) at 120 A, 8 phases, 1.2 V. 155 (19.4 A) or less at 4 phases, 78 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
+| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 248 (31.0 A) in the ramp at 20 A/us from one phase to 120 A, 234 or less in every other ramp, also over 16 start positions of the ramp at 15 A/us from one phase to 60 A. No fault in any | `make test` (top/ramp_from_shed_*) |
+| Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on (largest sample 180) and both runs with fast mode off (largest sample 94). Three of the runs with fast mode on fail the test's own check of one STEP per period (a known issue) | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
+| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 143.4 mV at 120 A, 8 phases, 0.6 V, and 91.4 mV at 1.2 V. 80.8 and 52.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 16.6 % or more at 1.2 V and 8 phases, by only 1.0 % at 0.6 V and 8 phases, and at 4 phases by 3.0 % or more at 0.6 V and 9.9 % or more at 1.2 V | `make test` (top/release_rated_*) |
+| False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.5 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.13 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
-| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,293 of 2,294 (99.96 %), branches 2,652 of 2,662 (99.6 %), 323 of 323 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,476 of 2,487 (99.6 %), branches 2,863 of 2,884 (99.3 %), 323 of 323 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +982.3 ps, 59,022 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the earlier revision named above, not run on the present RTL: 54,275 cells, 7,085 um2 of cells in a 16,629 um2 core (42.6 % utilization), worst setup slack +514.6 ps at WC and +1629.2 ps at BC, worst hold slack +56.6 ps at WC and +21.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
@@ -180,42 +181,61 @@ the breakdown.
 ## Known issues
 
 Each item names the tests that show it. Those tests stay in `make test`
-marked `known_issue`, so they run and report but do not fail CI.
+marked `known_issue`, so they run and report but do not fail CI. Items
+without a marked test come from reviews or probes and say so.
 
+- The present RTL has not been laid out (`make pnr`). The layout row of
+  the results belongs to an earlier revision with 48,688 cells after
+  synthesis, and the present RTL has 59,022.
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
-  slew rate, 5 A) lags the reference by 42.4 mV against the test's
+  slew rate, 5 A) lags the reference by 46.0 mV against the test's
   limit of 40 mV. This figure holds for the testbench's ADC, which
   converts in every 16th clock (strobe position 0) and sends each code
   16 clocks after its conversion, with noise seed 1. At one phase the lag
   depends on where the ADC samples the output ripple, so other conversion
-  delays and strobe positions give other figures. The same rise at eight
-  fixed phases lags by 29.9 mV.
+  delays and strobe positions give other figures.
   Every populated phase is active from four clocks into the rise, and no
   fault or fast mode occurs. At one phase, phase 0 latches u where the
   aliased output ripple holds D near its peak, so the integrator settles
-  about 40 duty LSB below the duty that eight phases need. The integrator
-  is kept at the count change, so P makes up the difference through the
-  rise, at about 20 mV of extra lag. Test: top/vid_rise_shed.
-- A load ramp of 20 A/us from one active phase of eight to 120 A sets off
-  a short STEP, which makes every phase active. Phases 7 and 0, whose
-  sampling points come first, take the duty that the loop then asks for
-  and reach 36.6 A before RELEASE blanks the rest, so one sample of phase 0
-  reaches 255 against the test's limit of 249. The share term brings it
-  down within a few cycles and oc_phase does not latch. Every other ramp
-  of 5 to 40 A/us from one and two active phases, to 60 and 120 A, keeps
-  its samples at 213 or less. Test: top/ramp_from_shed_1ph_120a.
+  below the duty that eight phases need. The integrator is kept at the
+  count change, so P makes up the difference through the rise. Test:
+  top/vid_rise_shed.
+- Under rated load steps at 1 MHz with fast mode on, one period in 100
+  has a second STEP with no RELEASE between, at 0.6 V for both load pairs
+  and at 1.2 V for 20 to 60 A. The lockout rules allow it, since the
+  derivative has returned, but the test counts it as chatter. No fault
+  latches and the largest sample is 147. Tests:
+  top/repetitive_steps_rated_0v6_5a45a, _0v6_20a60a and _1v2_20a60a.
+- The add path leaves little margin in a load ramp from one active phase
+  of eight. At 20 A/us to 120 A a short STEP makes every phase active and
+  phase 0 reaches a sample of 248 against the level of 250 (35.1 A of
+  inductor current), and a review with an idealized voltage loop found
+  start positions of a 15 A/us ramp where phase 0 samples 250 or more
+  (design review row BP), which the top-level sweep over 16 positions did
+  not reproduce (234 at most). Tests: top/ramp_from_shed_1ph_120a and
+  top/ramp_from_shed_1ph_sweep pass, at these figures.
+- The on-time credit cannot balance a fast-mode pattern locked to the
+  carrier itself, such as load steps at exactly 750 kHz where the same
+  phase's window and sampling point fall inside a RELEASE in every cycle.
+  That phase never repays, its credit saturates and its duty stays lower
+  (design review row BQ, found by a review with an integer model, no
+  test).
+- A pulse that STEP began and that is inside its window when STEP ends
+  falls at p = n without the on-time guard, so after a relock STEP of 8
+  clocks it can be shorter than ``ton_min`` with its last clocks in
+  LINEAR (design review row BR, found by review, the specification states
+  the rule).
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
-  the linear loop (design review row Z). At the top level the 80 A steps meet target 3 with a cut of
-  58.4 % or more. Test: fast_seq/ramp_82a.
+  the linear loop (design review row Z). At the top level the 80 A steps
+  meet target 3 with a cut of 58.4 % or more. Test: fast_seq/ramp_82a.
 - RELEASE ends at its maximum time (1023 clocks) while the inductors still
-  carry about 18 A at 0.6 V and eight phases, so fast mode cuts the release
-  overshoot there by only 2.8 to 4.9 %, and at four phases and 0.6 V by
-  0.2 to 6.0 %. At eight phases and
-  0.6 V the sinking current after a release also pulls the output down
-  fast enough for four to seven STEP entries in the recovery. No release
-  faults. Tests: top/release_rated_*.
-- The block is 48,688 cells after synthesis (`make synth`) against the aim
+  carry current at 0.6 V and eight phases, so fast mode cuts the release
+  overshoot there by only 1.0 to 3.9 %, and at four phases and 0.6 V by
+  3.0 to 9.7 %. At eight phases and 0.6 V the sinking current after a
+  release also pulls the output down fast enough for three to seven STEP
+  entries in the recovery. No release faults. Tests: top/release_rated_*.
+- The block is 59,022 cells after synthesis (`make synth`) against the aim
   of 40,000.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
