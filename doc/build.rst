@@ -151,19 +151,18 @@ CI must finish on a machine with as few as two cores within its limit of
 system time of every process). The last measured run of ``.ci/run`` (which
 runs ``make ci``) was from a fresh clone with an empty home folder and an
 empty ccache, on an 8-core machine with no other build running. It used
-6,691 CPU seconds (6,413 user and 278 system) and took 15 minutes 17
+8,467 CPU seconds (8,221 user and 246 system) and took 19 minutes 25
 seconds of wall-clock time for everything: lint, elaboration, the 10
-formal proofs, 382 tests (18 of them in coverage builds of the top
+formal proofs, 406 tests (18 of them in coverage builds of the top
 level), 53 mutants in their own copies and the coverage report. The
-runner counted 2,385 CPU seconds of Verilator runs, compiles and links and
-4,214 of tests and mutant runs. Spread over two fully used cores that is
-about 56 minutes, which has not been measured. A run of the same tests
-and checks one documentation commit earlier, beside a layout flow with
-four threads, used 5,314 CPU seconds (1,825 and 3,418 in the runner's
-count), so the CPU time of the same work varies by about a quarter
-between runs on this machine, and the margin to 8,000 is about 16 % at
-the higher figure. The run before the pair average, the VID rise and the
-gain-shift rule used 4,939 CPU seconds for 363 tests.
+runner counted 2,638 CPU seconds of Verilator runs, compiles and links and
+5,727 of tests and mutant runs, of which the top-level tests took 4,031.
+That is over the budget of 8,000 CPU seconds. Spread over two fully used
+cores it is about 71 minutes, which has not been measured. The same work
+beside a synthesis, a gate-level run and the full false-trigger count
+used 8,466 CPU seconds. The run before the on-time credit, the canceller
+at every count from two phases, the predicted add and their tests used
+6,691 CPU seconds for 382 tests.
 
 The run before these changes used about 9,200 CPU seconds for fewer
 tests. The savings come from the compile options (unit and model

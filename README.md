@@ -143,12 +143,12 @@ mutants`). In the last run 52 were caught by the tests and 1 was proved
 equivalent to the original design by eqy.
 
 The last full `.ci/run` from a clean clone with an empty home folder used
-6,691 CPU seconds (user and system) and took 15 minutes 17 seconds of
-wall-clock time on an 8-core machine with no other build running (a run
-of the same tests and checks one documentation commit earlier, beside a
-layout, used 5,314). It gave 380 tests passed and 0 failed, and the 2 known-issue tests below ran
-and failed as listed. Lint and elaboration were clean in every build, all
-10 formal proofs passed, 52 mutants were killed and 1 was proved
+8,467 CPU seconds (8,221 user and 246 system) and took 19 minutes 25
+seconds of wall-clock time on an 8-core machine with no other build
+running, which is over the budget of 8,000 CPU seconds (a known issue).
+It gave 401 tests passed and 0 failed, and the 5 known-issue tests below
+ran and failed as listed. Lint and elaboration were clean in every build,
+all 10 formal proofs passed, 52 mutants were killed and 1 was proved
 equivalent, and coverage gave the figures below. `doc/build.rst` gives
 the breakdown.
 
@@ -235,6 +235,10 @@ without a marked test come from reviews or probes and say so.
   3.0 to 9.7 %. At eight phases and 0.6 V the sinking current after a
   release also pulls the output down fast enough for three to seven STEP
   entries in the recovery. No release faults. Tests: top/release_rated_*.
+- `.ci/run` used 8,467 CPU seconds in its last run against the budget of
+  8,000, so CI on a two-core machine is computed at about 71 minutes
+  (not measured), inside the 120-minute limit but outside the budget. The
+  top-level tests take 4,031 of the 5,727 CPU seconds of test runs.
 - The block is 59,022 cells after synthesis (`make synth`) against the aim
   of 40,000.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
