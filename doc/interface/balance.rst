@@ -191,8 +191,8 @@ The product is 2 (S / N - I_k) to within the rounding of R_N, that is two
 duty LSB per current code (0.125 A) that phase k lies below the mean,
 and it is exact at N = 2, 4 and 8. The terms sum to zero unless one of
 them saturates. For example, at N = 2 with I_0 = 240 (30 A) and I_1 = 0,
-S - 2 I_0 = -240 and q_0 = -240, while q_1 = 240. Codes stop at 255, so
-|q_k| is at most 2 x 255 x (N - 1) / N, that is 446 at eight phases and
+S - 2 I_0 = -240 and q_0 = -240, while q_1 = 240. Codes stop at 255, so the
+magnitude of q_k is at most 2 x 255 x (N - 1) / N, that is 446 at eight phases and
 255 at two, and the saturation of q_k at plus or minus 511 never acts.
 
 A trim of one duty LSB changes a phase current by 1.465 mV / 150 nH over
