@@ -71,7 +71,6 @@ module bvr_current_balance
   localparam int unsigned AccSumW = TrimAccW + 3;
   localparam int unsigned MeanDropW = 19;
   localparam int unsigned MeanTopW = AccSumW - MeanDropW;
-  localparam int unsigned RecipW = 16;
   localparam int unsigned MeanW = MeanTopW + RecipW + 1;
   localparam int unsigned MeanShift = 4;
 
@@ -102,7 +101,6 @@ module bvr_current_balance
   typedef logic signed [TrimAccW-1:0] trim_acc_t;
   typedef logic signed [AccSumW-1:0] acc_sum_t;
   typedef logic signed [MeanTopW-1:0] mean_top_t;
-  typedef logic [RecipW-1:0] recip_t;
   typedef logic signed [MeanW-1:0] mean_t;
   typedef logic signed [DeltaW-1:0] delta_t;
   typedef logic signed [SumW-1:0] trim_sum_t;
@@ -110,21 +108,6 @@ module bvr_current_balance
   typedef logic [ShareWindowW-1:0] share_window_t;
   typedef logic signed [ShareErrorW-1:0] share_error_t;
   typedef logic signed [ShareProductW-1:0] share_product_t;
-
-  // round(2^15 / N), only a constant table
-  function automatic recip_t reciprocal(phase_count_t count);
-    case (count)
-      4'd1: return recip_t'(32768);
-      4'd2: return recip_t'(16384);
-      4'd3: return recip_t'(10923);
-      4'd4: return recip_t'(8192);
-      4'd5: return recip_t'(6554);
-      4'd6: return recip_t'(5461);
-      4'd7: return recip_t'(4681);
-      4'd8: return recip_t'(4096);
-      default: return '0;
-    endcase
-  endfunction
 
   // Latest code per phase
   isense_array_t latest_q, latest_d;
@@ -326,7 +309,7 @@ module bvr_current_balance
     end
     if (step_q == step_t'(StepMeanMultiply)) begin
       mean_d = mean_t'(mean_top_t'(acc_sum_q >>> MeanDropW)) *
-          mean_t'({1'b0, reciprocal(pass_count_q)});
+          mean_t'({1'b0, phase_reciprocal(pass_count_q)});
     end
   end
 
@@ -365,7 +348,7 @@ module bvr_current_balance
     end
     if (shift_step) begin
       share_product_d = share_product_t'(share_error_q) *
-          share_product_t'({1'b0, reciprocal(pass_count_q)});
+          share_product_t'({1'b0, phase_reciprocal(pass_count_q)});
     end
   end
 

@@ -30,7 +30,6 @@ module bvr_dpwm
 
   `include "bvr_assert.svh"
 
-  localparam int unsigned RecipW = 16;
   localparam int unsigned PairW = CreditW + 1;
   localparam int unsigned QuadW = CreditW + 2;
   localparam int unsigned TotalW = CreditW + 3;
@@ -39,7 +38,6 @@ module bvr_dpwm
   localparam int unsigned RemoveLatency = 6;
   localparam int unsigned SettleW = 3;
 
-  typedef logic [RecipW-1:0] recip_t;
   typedef logic signed [PairW-1:0] pair_t;
   typedef logic signed [QuadW-1:0] quad_t;
   typedef logic signed [TotalW-1:0] total_t;
@@ -48,20 +46,6 @@ module bvr_dpwm
   localparam product_t MeanRound = product_t'(1 << (MeanShift - 1));
   localparam product_t MeanLow = -product_t'(1 << (CreditW - 1));
   localparam product_t MeanHigh = product_t'((1 << (CreditW - 1)) - 1);
-
-  function automatic recip_t reciprocal(phase_count_t count);
-    case (count)
-      4'd1: return recip_t'(32768);
-      4'd2: return recip_t'(16384);
-      4'd3: return recip_t'(10923);
-      4'd4: return recip_t'(8192);
-      4'd5: return recip_t'(6554);
-      4'd6: return recip_t'(5461);
-      4'd7: return recip_t'(4681);
-      4'd8: return recip_t'(4096);
-      default: return '0;
-    endcase
-  endfunction
 
   count_t carrier_q, carrier_d;
   logic cycle_start_q, cycle_start_d;
@@ -170,7 +154,7 @@ module bvr_dpwm
         member_q[stage] <= member_q[stage-1];
       end
       member_count_q <= phase_count_t'($countones(member_q[1]));
-      recip_q <= reciprocal(member_count_q);
+      recip_q <= phase_reciprocal(member_count_q);
       for (int unsigned pair = 0; pair < NumPhases / 2; pair++) begin
         pair_q[pair] <= pair_t'(credit[2*pair]) + pair_t'(credit[2*pair+1]);
       end

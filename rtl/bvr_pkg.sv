@@ -942,4 +942,23 @@ package bvr_pkg;
     endcase
   endfunction
 
+  // round(2^15 / N) for N = 1 to 8 phases, 0 otherwise: the factor that turns a sum over N phases
+  // into its mean with a product and a 15-bit shift. Only a constant table.
+  localparam int unsigned RecipW = 16;
+  typedef logic [RecipW-1:0] recip_t;
+
+  function automatic recip_t phase_reciprocal(phase_count_t count);
+    case (count)
+      4'd1: return recip_t'(32768);
+      4'd2: return recip_t'(16384);
+      4'd3: return recip_t'(10923);
+      4'd4: return recip_t'(8192);
+      4'd5: return recip_t'(6554);
+      4'd6: return recip_t'(5461);
+      4'd7: return recip_t'(4681);
+      4'd8: return recip_t'(4096);
+      default: return '0;
+    endcase
+  endfunction
+
 endpackage
