@@ -507,12 +507,11 @@ the line and every branch on it, ``branch`` only the branches on it, and
 ``branch:NAME`` only the branch of that name (``else``, ``cond_else`` and
 so on). Rows match by text rather than line number, so they survive edits
 above them. A row that matches no coverage point fails the report, so a
-stale exclusion cannot stay. There are two kinds of rows today. The
-``default`` arm of the I2C target's state case on the last bit can only be
-reached by the unused state code 7. The nine arms of the balance's
-reciprocal table are folded by Verilator into one expression, and their
-counters are dropped with it, so they read 0 although the lookup runs in
-every balance pass.
+stale exclusion cannot stay. There is one row today: the ``default`` arm
+of the I2C target's state case on the last bit, which only the unused
+state code 7 could reach. Functions of ``bvr_pkg`` (such as the reciprocal
+table of the balance and credit means) get no coverage points from
+Verilator, so they appear in neither figure.
 
 The cover points are the ``cover property`` statements of the bind modules
 in ``dv/coverage/`` (the verification plan lists them). The report sums
