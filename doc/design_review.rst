@@ -2,49 +2,16 @@ Design review
 =============
 
 The architecture was reviewed before design work started, by reviewers who
-had only the requirements and the architecture. Each row below is a fault
-they could show with a concrete case, the change made to the architecture,
-and the test that covers it. Rows A to C come from a second review of the
-architecture, and rows D to I from a review of four rule changes made after
-the units ran at the top level (STEP sizing scaled by the populated count,
-the hand-back offset bleed, trims cleared at a count change and the
-load-line hysteresis). Rows J to M come from working concrete cases through
-the compensator's gain shift with the active count and the limit rules at a
-fast-mode exit. Rows N to S come from case work on the settable phase floor
-and the overcurrent defaults, and rows T to X from case work on the
-follow-on STEP, both done against the requirements and the changed sections
-of the specification before the RTL by the author of the rule. Rows Y to AE
-come from one independent review of those three changes, which read only
-the requirements and the changed sections and worked cases through an
-integer copy of the detector and the sequencer with an averaged plant: rows
-Y and Z on the follow-on STEP, row AA on the limits during a hold (it also
-reopened row M), and rows AC to AE on the phase floor and the protection
-defaults. Row AB is the case that the row AA fix leaves open, and row AF
-came from the top-level runs of the merged design. Rows AG to AN come from
-one independent review of its fix (the ripple canceller of the DPWM), of
-the balance trims in soft start and of the phase current band, which read
-only the requirements and the changed sections and worked the rules
-through a bit-level copy of the canceller. Row AO came from the first
-top-level runs of the band. Rows AP to AR come from one independent review
-of the four-sample derivative at one and two phases and of the reset
-load-line filter shift, which read only the requirements and the changed
-sections. Rows AS to AU came from tracing the top-level tests that
-still failed. Rows AV to BE come from one independent review of their
-fixes for rows AS and AU (the pair average at four phases and the VID
-rise), and rows BF to BI from one independent review of the fix for row
-AT (the gain shift), each of which read only the requirements and the
-changed sections and worked the cases through small integer models. Row
-BJ came from tracing the top-level VID rise test that still fails. Row BK
-came from working a controller at the limits of the I2C timing table
-through the target's line filter. Rows BL to BO came from top-level runs on the reference plant that found an
-on-time guard lost under a STEP, phase currents that walked apart under
-rated load steps at 1 MHz with fast mode off and on, and a slow load ramp
-from one active phase that tripped the per-phase overcurrent. Rows BP to
-BU come from one independent review of their fixes, which read only the
-requirements and the changed sections and worked the cases through small
-integer models. A covering
-test listed as a known issue in the README runs in ``make test`` but does
-not pass yet. Test names are written as area/test.
+had only the requirements and the architecture. Every later change to it
+was reviewed in the same way, against the requirements and the changed
+sections of the specification, and a few rows come from top-level tests
+that showed a fault. Each row gives the failing case, its severity, the
+fix or the reason for none, and the test or run that covers it.
+
+Test names are written as area/test, and every test named runs in
+``make test``. A test marked as a known issue in its tests.txt runs there
+but does not pass yet, and its row says so. A measured figure in the last
+column is read from the log of the test named with it.
 
 .. list-table::
    :header-rows: 1
@@ -65,11 +32,14 @@ not pass yet. Test names are written as area/test.
        no deferral and no wait for a cycle start. Phases driven in STEP
        stay active after exit at the populated count's offsets. The drop
        dwell restarts at exit.
-     - top/step_from_shed: a 40 A step from the fewest phases the phase
-       manager keeps (two), no phase driven in STEP tri-stated afterwards,
-       target 3 measured from that state. The phase manager never sheds
-       below two phases, because a single phase oscillates with the
-       default compensator
+     - top/step_from_shed_1ph (one active phase, the floor at reset) and
+       top/step_from_shed (``phase.min_active`` written to 2), each a 40 A
+       step at three positions. No phase driven in STEP may be tri-stated
+       in the 20 us after it, and target 3 is measured from that state.
+       Fast mode comes within 203.1 ns in both, and the cut is at least
+       48.9 % from one phase and 61.5 % from two. One active phase is
+       stable with the default compensator because of the gain shift of
+       row J
    * - R2
      - The exit preload I = u_hold - P - D absorbs the derivative of the
        recovery, so u climbs by about Kd times the error change (160 LSB
@@ -91,10 +61,9 @@ not pass yet. Test names are written as area/test.
      - high
      - All reference changes go through one slew limiter, and the
        detector removes the predicted error response to it (the R11 fix).
-       The threshold raise first proposed was dropped, because it stays
-       on after the slew and delays a real step. Detecting on -Vout was
-       rejected, since a tracking output carries the slew for its whole
-       length.
+       A threshold raise is not used, because it stays on after the slew
+       and delays a real step. Detecting on -Vout is not used either,
+       since a tracking output carries the slew for its whole length.
      - ref_gen/vid_slew, ref_gen/exact_rate for the limiter.
        top/slew_no_trigger_8ph and top/step_during_slew_8ph (see R11)
    * - R4
@@ -159,8 +128,10 @@ not pass yet. Test names are written as area/test.
        update), compensator/swap_preload, compensator/bank_link,
        compensator/limit_change_exit, model/update_kinds, with u predicted
        by the reference model and the 1 LSB step checked at every swap.
-       At the top level every fast-mode exit is checked to move u by at
-       most 1 LSB in every test with the fast response wired in
+       top/swap_at_exit sends bank swaps over I2C that land before (5),
+       on (2) and after (4) a STEP exit update. At the top level every
+       fast-mode exit is checked to move u by at most 1 LSB in every test
+       with the fast response wired in
    * - R9
      - Detection time depends on where the step falls within a sample
        period. With a threshold of 24 and two confirmations, a step
@@ -170,9 +141,12 @@ not pass yet. Test names are written as area/test.
        the pipeline, worst case over step positions. Defaults are M = 4,
        D = 2, C = 1, step threshold 16 and release threshold 20.
      - top/step_positions_boot, top/step_grid_8ph_0v6 and _8ph_1v2 at
-       each of the 16 clock positions, top/step_grid_4ph_0v6 and _4ph_1v2
-       at four of them. Fast mode reaches the pins within 250 ns in every
-       case. The grids also judge the undershoot cut (see R10)
+       each of the 16 clock positions. Fast mode reaches the pins within
+       250 ns in every case, 223.9 ns at worst (top/step_grid_8ph_1v2,
+       position 3). The grids also judge the undershoot cut (see R10).
+       At four phases top/step_grid_4ph_0v6 and _4ph_1v2 run positions 3,
+       7, 11 and 15 only, so 12 of the 16 positions that the case asks for
+       are not run there
    * - R10
      - With fast mode the peak undershoot is about 16 mV. Without it the
        peak depends on the linear loop's tuning, so the 35 % cut can be
@@ -183,14 +157,16 @@ not pass yet. Test names are written as area/test.
        runs use it unchanged.
      - compensator/default_design: the package coefficients equal the
        quantized design, and the loop on the reference plant has a
-       crossover of 60 to 100 kHz, a phase margin of at least 45 degrees
-       and a gain margin of at least 6 dB at 0.6 and 1.2 V, 0 and 120 A.
+       crossover of 60 to 100 kHz at eight phases, a phase margin of at
+       least 45 degrees and a gain margin of at least 6 dB at 0.6 and
+       1.2 V, 0 and 120 A.
        compensator/freq_response: the fixed-point response is within
        0.1 dB and 1 degree of the design. The step grids measure the cut
        with fast mode on and off at run time, with this compensator
-       unchanged. The cut reaches 35 % in every case: 40 A at 8 phases,
-       40 and 60 A at 4 phases, and 80 and 120 A at 8 phases
-       (top/step_grid_8ph_0v6_large and _8ph_1v2_large)
+       unchanged. The cut reaches 35 % in every case (40 A at 8 phases,
+       40 and 60 A at 4 phases, and 80 and 120 A at 8 phases in
+       top/step_grid_8ph_0v6_large and _8ph_1v2_large). The smallest is
+       52.2 % (top/step_grid_8ph_1v2, 40 A, position 3)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -205,9 +181,11 @@ not pass yet. Test names are written as area/test.
        top/step_during_slew_8ph, _4ph and _shed, with the step at the
        start, middle and end of a slew, step_detector/predict_ramp. No
        slew starts a fast mode at 8, 4 or 1 populated phases, and every
-       step during a slew reaches fast mode within 250 ns. At one phase
-       the slews run at 5 mV/us, because one phase cannot also carry the
-       30 A that a 20 mV/us rise puts into the output capacitor
+       step during a slew reaches fast mode within 250 ns. At 8 and 4
+       phases the slews run at the reset rate of 20 mV/us. At one phase
+       they run at 5 mV/us, because one phase cannot also carry the 30 A
+       that a 20 mV/us rise puts into the output capacitor, so the slew
+       at the full rate from one phase that the case asks for is not run
    * - R12
      - Dropping from 5 to 4 phases at 60 A and 1.2 V dumps the dropped
        phase's 12 A into its diode, and d reaches about 10 plus noise
@@ -217,9 +195,12 @@ not pass yet. Test names are written as area/test.
      - Phases drop one per dwell. The leaving phase's current is steered
        to zero through its trim and it is tri-stated at the end of a
        pulse, or after a time-out.
-     - top/load_sweep: 2 to 120 A and back, 13 count changes, no
-       fast-mode entry, no skipped or doubled pulse, no phase tri-stated
-       carrying current. top/release_at_drop
+     - top/load_sweep: 2 to 120 A and back, 15 count changes between one
+       and eight phases, no fast-mode entry, no skipped or doubled pulse,
+       no phase tri-stated carrying current. top/release_at_drop.
+       top/false_trigger_8ph, _4ph and _1ph add and drop phases under
+       load with a short dwell and see no false trigger in 129,477,
+       102,437 and 123,855 armed samples
    * - R13
      - 40 A steps at 1 MHz and 0.6 V. All-on current rises at about
        600 A/us while the error path lags 100 ns or more, so each STEP
@@ -228,12 +209,13 @@ not pass yet. Test names are written as area/test.
      - high
      - Each STEP is sized at entry from the deficit estimate, bounded by
        the minimum and maximum times, with the derivative's return as an
-       earlier exit. A surplus gives a STEP of minimum length. The exit
-       preload moved the integrator by the exit's P, so repeated exits
-       walked it away. The offset of each exit preload is now bled back
-       out of the integrator, a quarter per update.
-     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us,
-       every step served with no fault, compensator/handback_bleed
+       earlier exit. A surplus gives a STEP of minimum length. Each exit
+       preload shifts the integrator by the exit's P, so we bleed that
+       offset back out, a quarter per update, to avoid a walk over
+       repeated exits.
+     - top/repetitive_steps_0v6 and _1v2: 40 A at 1 MHz for 50 us, 50
+       STEP entries in 50 periods and no fault in each.
+       compensator/handback_bleed
    * - R14
      - AVP code changes of 1 LSB toggle the reference continuously, each
        a small reference move seen by the detector and the loop.
@@ -415,7 +397,8 @@ not pass yet. Test names are written as area/test.
        measured peak. The rated current per populated count and the rule
        that no cause latches in a rated step with fast mode on are in the
        specification.
-     - top/step_grid_8ph_1v2, protection/oc_total
+     - top/step_grid_8ph_1v2_large (120 A from 2 A at 1.2 V, no fault
+       with fast mode on, total peak 137.4 A), protection/oc_total
    * - O
      - The floor is raised to 4 while a drop from 4 is in progress and
        the leaving phase has already shown a low sample. If the end of the
@@ -444,27 +427,29 @@ not pass yet. Test names are written as area/test.
      - None in this release. The phase is out for one switching cycle and
        both changes follow the levels. Cancelling at (N - 1) times the add
        level would avoid it and is left for a later rule change.
-     - No directed test. The random phase manager tests reach it against
-       the model.
+     - No directed test. phase_mgr/random, random_seed2, random_seed3,
+       random_floor and random_rise compare the active count with the
+       model in every clock, but no cover point shows that they reach
+       this case.
    * - R
      - A 2 A to 120 A step at 1.2 V with fast mode on, 8 phases. The
        surplus after STEP does not split evenly, one phase reaches 30 A
-       while the mean is 19 A, and one grid run latched ``oc_phase`` at
-       the old level of 240 with a debounce of 3.
+       while the mean is 19 A, and a per-phase level of 240 with a
+       debounce of 3 latches ``oc_phase``.
      - high
      - The per-phase defaults are 250 (31.25 A) and a debounce of 6, so a
        phase must stay past the level for six switching cycles (8 us).
-       The sample saturates at 255, which is still beyond 250. The run
-       that latched was three samples in a row past 240.
+       The sample saturates at 255, which is still beyond 250.
      - top/step_grid_8ph_1v2_large (80 and 120 A steps at 1.2 V and 8
-       phases, no fault with fast mode on), protection/oc_phase
+       phases, no fault with fast mode on, largest sample 164),
+       protection/oc_phase
    * - S
      - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
        down at 4 A/us each, the output overshoots by 102.4 mV and OV
-       latches at the old level of 100 mV.
+       latches at an OV level of 100 mV.
      - high
-     - The default OV level was raised to 208 (130 mV), and then to 250
-       by row AC.
+     - The default OV level is 250 (156.25 mV), for the reason given in
+       row AC.
      - top/step_grid_8ph_0v6_large (80 and 120 A steps and releases at
        0.6 V and 8 phases, no fault with fast mode on), protection/ov
 
@@ -489,10 +474,10 @@ not pass yet. Test names are written as area/test.
      - medium
      - The margin is its own setting (``fast.follow_margin``, 12 clocks at
        eight phases) and is scaled by 8 / N like the gains, so it is 24 at
-       four phases. At eight phases the first probe of a 40 A step grew by
-       2 to 6 clocks and that of an 80 or 120 A ramp by 11 to 16.
-     - top/step_grid_4ph_1v2 and top/step_grid_4ph_0v6 (40 A cases, one
-       STEP each), fast_seq/follow_on
+       four phases.
+     - top/step_grid_4ph_1v2 and top/step_grid_4ph_0v6 (40 A cases at
+       positions 3, 7, 11 and 15, one STEP each), fast_seq/follow_on.
+       Position 14 of the case is not run at four phases
    * - V
      - A 120 A ramp at 400 A/us at 1.2 V, position 7. The first STEP ends
        after 28 clocks and the first probe sizes exactly 40 = Q + 12, so it
@@ -500,10 +485,11 @@ not pass yet. Test names are written as area/test.
        sample period.
      - low
      - None. The follow-on stays armed until a sample returns below
-       ``step_exit_level``, and the next probe (46) starts it. The cut is
-       57.6 % against the 35 % target. A lower margin would start a second
-       STEP on 40 A steps (row U).
-     - top/step_grid_8ph_1v2 (80 and 120 A cases)
+       ``step_exit_level``, and the next probe (46) starts it. A lower
+       margin would start a second STEP on 40 A steps (row U).
+     - top/step_grid_8ph_1v2_large (80 and 120 A cases). At 120 A and
+       position 7 it enters STEP twice and cuts the undershoot by 73.9 %
+       against the 35 % target
    * - W
      - A step far above the rating, or an ADC pinned high. A STEP whose L
        is clamped to ``step_max_clocks`` ends by that L, arms a follow-on,
@@ -539,8 +525,9 @@ not pass yet. Test names are written as area/test.
        reference, ends it like any later L. With the samples of the example
        the follow-on lasts 48 clocks and the chain ends there.
      - fast_seq/follow_on_chain, fast_seq/ramp_122a (the chain delivers at
-       least 75 % of the step), fast_seq/follow_on, top/step_grid_8ph_0v6
-       and top/step_grid_8ph_1v2 (80 and 120 A cases)
+       least 75 % of the step), fast_seq/follow_on,
+       top/step_grid_8ph_0v6_large and top/step_grid_8ph_1v2_large (80 and
+       120 A cases)
    * - Z
      - A 2 to 82 A ramp at eight phases and 1.2 V. The first STEP ends by
        its size after 25 clocks with 42 A still missing. The two probes
@@ -552,22 +539,16 @@ not pass yet. Test names are written as area/test.
      - medium
      - None in this release. Qualifying the probe against the margin
        after taking off the sag since the reference (its size less
-       Gs * (past - S_ref) / 64) started follow-ons from 70 to 100 A that
-       left a surplus of 20 to 36 A in the plant of the sequencer
-       testbench, because the follow-on is still sized against the sagged
-       reference. Clearing the re-entry block on a sample at
-       ``step_level`` does not help either, because the step run of the
-       detector has not ended and raises no new ``step_event``. The 60 to
-       80 A steps keep one STEP and the linear loop. Four more rules
-       were worked through against the detector's figures in the same
-       plant and none was taken: a smaller margin gives 40 A steps a
-       second STEP, a threshold on d has a 2-count margin against the
-       plus or minus 8 of noise, a follow-on of the size less Q is 6 to 8
-       clocks long, and holding the exit while d stays at the relock level
-       serves 56 A of 80 A and lengthens every 40 A STEP. Nothing at the
-       probe tells an 80 A ramp from a 40 A step. The miss is listed in
-       the README, and the 80 A and 120 A steps at the top level meet
-       target 3.
+       Gs * (past - S_ref) / 64) starts follow-ons on 70 to 100 A steps
+       that leave a surplus of 20 to 36 A, because the follow-on is still
+       sized against the sagged reference. Clearing the re-entry block on
+       a sample at ``step_level`` does not help either, because the step
+       run of the detector has not ended and raises no new
+       ``step_event``. Nothing at the probe tells an 80 A ramp from a
+       40 A step, so a rule that starts a follow-on for the ramp also
+       gives a 40 A step a second STEP. The 60 to 80 A steps keep one STEP
+       and the linear loop. The miss is listed in the README, and the 80 A
+       and 120 A steps at the top level meet target 3.
      - fast_seq/ramp_82a (known issue, the STEP delivers 38.9 A of 80 A)
    * - AA
      - u_hold = 820 and u_max is lowered to 700 during a STEP. The exit
@@ -603,8 +584,9 @@ not pass yet. Test names are written as area/test.
        of about 150 mV, and an error code of -256 is still beyond it. The
        specification states the release peaks and the bound.
      - protection/ov (150 mV held without a fault), and the releases at
-       400 A/us of top/release_rated_* (measured 142.4 mV at 0.6 V and
-       eight phases with fast mode on, 148.2 mV with it off, no fault)
+       400 A/us of top/release_rated_*, with no fault. The highest peak is
+       143.4 mV with fast mode on and 147.3 mV with it off, at 0.6 V and
+       eight phases (top/release_rated_8ph_0v6)
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
        populated, with adds at a cycle start from the total snapshotted
@@ -650,9 +632,9 @@ not pass yet. Test names are written as area/test.
        for each of the eight update slots of the carrier and subtracts
        from each new u its slot's deviation from the mean of the eight,
        with no added clock. Feeding every channel the u of one sampling
-       point was rejected because it adds up to one cycle of delay for the
+       point is not used, because it adds up to one cycle of delay for the
        later phases (phase margin 37.6 to 40.2 degrees), and a smaller
-       derivative gain at three phases left 19.3 degrees. Rows AG to AN
+       derivative gain at three phases leaves 19.3 degrees. Rows AG to AN
        review the fix.
      - dpwm/ripple_* (unit), model/canceller, the top-level pulse check
        through the canceller model, top/rated_step_3ph,
@@ -669,7 +651,7 @@ not pass yet. Test names are written as area/test.
      - Inside the windows, and in SOFT_START while switching, every
        active phase stays within 20 A of the mean, and an overcurrent
        latch in a test that did not set out to cause one fails the band.
-     - the phase current band in every top-level test
+     - the band monitor, which runs in every top/ test
    * - AH
      - 64 cycles after a fast mode is too short. N = 3 at 1.2 V with a
        51-count pulse and STEP over carrier clocks 0 to 128: phase 0's
@@ -679,7 +661,12 @@ not pass yet. Test names are written as area/test.
      - medium
      - The window after the later of a fast-mode end and its lockout end
        is 384 cycles, in which 7.1 A decays to 1.3 A.
-     - the phase current band in top/step_grid_*, top/repetitive_*
+     - top/rated_step_3ph (one STEP at three phases, then 1,550 cycles
+       judged in the band, largest deviation 3.61 A). In top/step_grid_*
+       and top/repetitive_steps_* the steady band judges no cycle, because
+       each falls in a window or in a state that the band leaves out, so
+       only its overcurrent rule applies there. Three of the repetitive
+       runs are known issues for another check (row BN)
    * - AI
      - The band's reasoning was wrong in three places: 512 cycles are not
        three balance time constants at N = 3, a one-phase offset at N = 3
@@ -700,10 +687,10 @@ not pass yet. Test names are written as area/test.
        A stop with no strobe while stopped also let old estimates continue.
      - medium
      - Reseed only when the canceller becomes engaged or N changes, which
-       now clears the seeded flag in the clock itself. A strobe outside
+       clears the seeded flag in the clock itself. A strobe outside
        the expected slot goes out uncorrected once and updates its own
        slot. The DPWM asserts a strobe spacing of 64 clocks or more.
-     - dpwm unit tests of out-of-slot strobes, stops and count changes
+     - dpwm/ripple_slot, dpwm/ripple_stop, dpwm/ripple_reseed
    * - AK
      - The worked example was wrong. With the floored update E - (E >> 4)
        + 16 u an estimate settles at 256 u from below but at 256 u + 15
@@ -711,10 +698,10 @@ not pass yet. Test names are written as area/test.
        phases saw 541 and 542, a 2.9 A offset.
      - low
      - The update rounds, E - ((E + 8) >> 4) + 16 u, a dead band of 8/256
-       LSB either way. The example now has a mean that is not a half and
+       LSB either way. The example has a mean that is not a half and
        gives u' = 542 in every slot from every seed slot in a bit-level
        model.
-     - the dpwm unit test of the worked example from every seed slot
+     - dpwm/ripple_example (every seed slot)
    * - AL
      - The canceller is a loop element that the documents did not state.
        At the strobe rate it is u' = (1 - C) u, +0.24 dB and under 0.1
@@ -727,9 +714,11 @@ not pass yet. Test names are written as area/test.
        counts where it is engaged, and a closed-loop run at three and
        seven phases measures the margin.
      - compensator/default_design, compensator/freq_response,
-       top/loop_gain_3ph, top/loop_gain_7ph
+       top/loop_gain_3ph_1v2, top/loop_gain_3ph_0v6_45a,
+       top/loop_gain_7ph_1v2 and top/loop_gain_7ph_0v6_105a (measured
+       phase margins of 53.6 to 60.9 degrees)
    * - AM
-     - Trims run in soft start (as first proposed) with every pulse at
+     - Trims run in soft start with every pulse at
        ``ton_min`` or skipped. The trim does not reach the pins, so passes
        integrate without feedback. At g = 4 a 1.5 A mismatch at a 15 A
        share winds a trim to 41 LSB in 290 cycles, which lands on the
@@ -739,7 +728,8 @@ not pass yet. Test names are written as area/test.
        bounds the phase currents until the first pass by the resistance
        mismatch (about 20 % of the share), with equal average duty from
        the canceller.
-     - current_balance unit tests (accumulators cleared in SOFT_START),
+     - current_balance/trims_random and trims_random_seed7 (SOFT_START
+       among the random sequencer states, trims compared with the model),
        top/rated_step_3ph (soft start at three phases)
    * - AN
      - Points where two correct implementations would differ: the width
@@ -753,8 +743,8 @@ not pass yet. Test names are written as area/test.
        itself, lockout is LINEAR, the sampling point reads u', every
        canceller register is reset, and the band averages each phase over
        the master carrier cycle with the active count of that cycle.
-     - dpwm unit tests and the top-level canceller model in the pulse
-       check
+     - dpwm/ripple_* and dpwm/average_*, and the top-level canceller
+       model in the pulse check
    * - AO
      - The first band applied in every steady cycle of ON, also after a
        load step without fast mode, and the 20 A bound applied after every
@@ -768,8 +758,11 @@ not pass yet. Test names are written as area/test.
        change), and the 20 A bound holds in soft start and after switch-on
        and drops, where a circulating current has no other cause. An
        undeclared overcurrent latch fails the band in every case.
-     - the phase current band in top/step_grid_*, top/repetitive_steps_*,
-       top/step_from_shed
+     - top/step_grid_*, top/repetitive_steps_* and top/step_from_shed,
+       with no band error and no undeclared overcurrent latch. The steady
+       band judges none of their cycles, because each falls in a window or
+       in a state that the band leaves out. Three of the repetitive runs
+       are known issues for another check (row BN)
    * - AP
      - At one phase a phase takes u once in eight updates, so derivative
        noise folds down from every multiple of 750 kHz, and a span of four
@@ -813,7 +806,7 @@ not pass yet. Test names are written as area/test.
        by about 22 LSB per cycle, nearly white, which walks the phase
        currents apart by 2.4 to 3.3 A (standard deviation), and the
        one-LSB toggling of the trims adds 1.6 to 2.5 A. A first-order model
-       of each phase driven by the traced duties reproduces the distances
+       of each phase driven by the sampled duties reproduces the distances
        with a correlation of 0.98. The band assumed 2.4 A in all, and the
        spread grows as one over the square root of R.
      - medium
@@ -822,26 +815,28 @@ not pass yet. Test names are written as area/test.
        noise of two updates that no other phase takes. It adds half a
        strobe of delay, 2.55 degrees at 85 kHz, and the design script
        includes it in the margins at four phases.
-     - top/balance_share_30a (7.98 A), top/loop_gain_4ph_1v2 (8.35 A),
-       model/pair_average, dpwm unit tests of the average
+     - top/balance_share_30a and top/loop_gain_4ph_1v2 (largest band
+       deviation 3.42 A and 3.15 A at four phases), model/pair_average,
+       dpwm/average_example, average_count, average_fast,
+       average_switching, average_bounds and average_random
    * - AT
      - An add from two to three phases at 1.2 V and 27 A. The gain shift
        changes one carrier cycle after the count, the new phase pulls the
        output up, D swings to -359 and u to 430, and the swap preload of
        the gain change takes u_prev, so I = u_prev - P folds the derivative
        kick into the integrator for good (I loses 385 LSB and recovers at
-       0.06 LSB per update). The output sank 84 mV and a release was
-       confirmed before the four-sample derivative. On this design the
-       same adds lose 50 to 120 LSB of I, and the add from one to two
-       phases 207 LSB.
+       0.06 LSB per update). With the plain difference as the derivative
+       the output sinks 84 mV and a release is confirmed. With the
+       four-sample derivative the same adds lose 50 to 120 LSB of I, and
+       the add from one to two phases 207 LSB.
      - medium
      - A change of the gain shift alone is no swap. The first update under
        the new g is a normal update with I, D_prev and the sample history
        kept and the hand-back offset taken out, so P and D take the new
        scale at once and the integrator stays. A rising count reaches g in
        the next clock instead of at the next cycle start.
-     - compensator unit tests of the gain change, top/false_trigger_4ph,
-       top/step_during_slew_shed, top/vid_rise_shed
+     - compensator/gain_change, top/false_trigger_4ph,
+       top/step_during_slew_shed, top/vid_rise_shed (known issue, row BJ)
    * - AU
      - A 40 A step from one active phase of eight in the middle of a VID
        slew up. At one phase u sits at its upper limit for four updates
@@ -856,20 +851,21 @@ not pass yet. Test names are written as area/test.
        under way, and the phase manager keeps every populated phase active
        for as long (rule 1). AVP moves and slews down leave the count
        alone, because at u = 0 every added phase would sink current.
-     - top/step_during_slew_shed, top/vid_rise_shed, top/vid_fall_shed,
-       top/avp_move_shed, ref_gen and phase_mgr unit tests of the rise
+     - top/step_during_slew_shed, top/vid_rise_shed (known issue, row
+       BJ), top/vid_fall_shed, top/avp_move_shed, ref_gen/vid_rise_example,
+       vid_rise_avp, vid_rise_lowered and vid_rise_command,
+       phase_mgr/vid_rise, vid_rise_floor and random_rise
    * - AV
      - The VID rise text gave about 35 A of charging current at "the reset
        slew rate of 683". 683 is the soft-start rate, and it gives 2.5
        mV/us and 3.75 A, below one add level. At the reset slew rate of
-       5461 (20 mV/us) the charging current is 30 A, and one phase of
-       eight carried 39 to 45 A in the traced run.
+       5461 (20 mV/us) the charging current is 30 A, which a single active
+       phase of eight carries on top of the load (row AU).
      - low
      - The text gives 30 A at the reset rate of 5461 with its derivation
-       and the traced figures. The example keeps the rate of 683 and
-       gives the figures at 5461 too.
-     - top/step_during_slew_shed (reset rate), ref_gen unit test of the
-       example
+       and the figures at one phase of eight. The example keeps the rate
+       of 683 and gives the figures at 5461 too.
+     - top/step_during_slew_shed (reset rate), ref_gen/vid_rise_example
    * - AW
      - At a slew rate of 1 a rise of 320 codes takes 54.6 ms, and every
        populated phase stays active for all of it for a charging current
@@ -879,7 +875,10 @@ not pass yet. Test names are written as area/test.
        block does not know the output capacitance. The specification
        states the cost, and software that slews slowly can raise the
        floor or accept it.
-     - none at a rate of 1 (ref_gen unit tests cover the end of a rise)
+     - No test runs a long rise at a rate of 1. ref_gen/exact_rate moves
+       one code at a rate of 1 with ``vid_rise_o`` checked against the
+       testbench model in every clock, and ref_gen/vid_rise_example and
+       vid_rise_lowered cover the end of a rise
    * - AX
      - At 5 A after a rise from one phase, the count steps back from 8 to 1
        by one phase per dwell (about 7 ms), and a rise every 5 ms keeps
@@ -887,9 +886,10 @@ not pass yet. Test names are written as area/test.
      - low
      - None. The specification states the cost of one dwell and the
        drops after it. ``phase.dwell_cycles`` sets the pace.
-     - top/vid_rise_shed (drops resume after the rise)
+     - top/vid_rise_shed, a known issue for its lag (row BJ), whose log
+       shows the drops resuming after the rise
    * - AY
-     - Every rise from light load now changes the count from 1 to 8 in the
+     - Every rise from light load changes the count from 1 to 8 in the
        middle of the ramp, and under the rules of row AT that change was a
        swap preload that folds D into I. The top-level rise from one phase
        overshot the reference by 105 mV, because g also waited 253 clocks
@@ -897,32 +897,34 @@ not pass yet. Test names are written as area/test.
      - medium
      - The row AT fix (no preload at a change of g alone, and a rising
        count reaching g in the next clock).
-     - top/vid_rise_shed
+     - top/vid_rise_shed, a known issue for its lag (row BJ). The output
+       stays within 0.38 mV above ``vref_o`` during the rise
    * - AZ
      - By the figures of row AS, averaging two updates cuts the walk by
        about 1/sqrt(2) and leaves the one-LSB toggling of the trims, so
        the distance might stay above the band.
      - medium
-     - Measured with the average: the worst distance is 7.98 A at 30 A
-       and 8.35 A in the loop-gain run (8.08 and 6.59 A, 8.58 and 7.97 A
-       on two more noise seeds), inside the 10 A band.
+     - With the average, the band's largest deviation at four phases is
+       3.42 A at 30 A (top/balance_share_30a) and 3.15 A in
+       top/loop_gain_4ph_1v2, inside the 10 A band.
      - top/balance_share_30a, top/loop_gain_4ph_1v2
    * - BA
      - Each phase takes its own independent update at every count from 2
        to 8, not only at four, so the walk should be about as large at
        five to eight phases.
      - medium
-     - The average stays at four phases, where the band failed. The tests
-       with resistances spread by plus or minus 20 % pass the band at
-       three, five, six and seven phases (with the canceller) and at eight.
-       Two phases run with the spread in top/balance_long_run_n2.
+     - The average is used at four phases only. The tests with
+       resistances spread by plus or minus 20 % pass the band at three,
+       five, six and seven phases (with the canceller) and at eight, with
+       a largest deviation of 3.71 A (top/balance_long_run_n3). Two phases
+       run with the spread in top/balance_long_run_n2.
      - top/balance_long_run_n3, _n5, _n6, _n7, top/balance_share_120a,
        top/balance_long_run_n2
    * - BB
      - The gain of the average at 85 kHz was given as -0.002 dB. It is
        -0.009 dB.
      - low
-     - Corrected.
+     - The specification gives -0.009 dB.
      - compensator/default_design (margins with the average)
    * - BC
      - u' named the canceller output in one section and the duty register
@@ -939,14 +941,15 @@ not pass yet. Test names are written as area/test.
      - The text says it is high from the first clock in which r holds a
        stepped value to the first clock in which r equals the goal, both
        included.
-     - ref_gen unit test of the example
+     - ref_gen/vid_rise_example
    * - BE
      - A VID raised so late in soft start that its marked clock falls in
        SOFT_START lost its rise, and the rest of the ramp ran in ON with
        the count free to drop.
      - low
      - The rise also runs under REF_SOFT_START and carries into ON.
-     - ref_gen unit test of a rise across the hand-over
+     - ref_gen/vid_rise_command (a VID raised during soft start, with the
+       rise carried into REF_TRACK)
    * - BF
      - The hand-back offset O cancels the P of an exit under the old g. Two
        phases leave a RELEASE at x = -80 and the count rises to eight
@@ -954,13 +957,13 @@ not pass yet. Test names are written as area/test.
        output is above the reference (145 LSB from one phase).
      - low
      - The first update under a new g takes the whole offset out (B = O).
-     - compensator unit test of the offset at a gain change
+     - compensator/gain_change (offset taken out whole)
    * - BG
      - The example of the step of u at a change of g held only with
        Kf = 0, because D_prev keeps the old scale.
      - low
      - The example says Kf = 0.
-     - none (text)
+     - None. The fix corrects the specification's text
    * - BH
      - The text said that an exit after a count fall in the first clock
        after a hold runs under the g of the last hold clock, which is wrong
@@ -968,28 +971,28 @@ not pass yet. Test names are written as area/test.
      - low
      - The exit runs under the g of its entry clock, as the register rule
        gives.
-     - compensator unit tests of the gain shift in a hold
+     - compensator/gain_change, compensator/hold_count_edge
    * - BI
      - The previous count of the rising-count rule had no reset value, so
        a unit test that leaves reset at one phase could see g = 3 at once
        or at the first cycle start.
      - low
      - The previous count resets to 8.
-     - compensator unit test of the reset value
+     - compensator/gain_change (previous count of 8 after reset)
    * - BJ
      - A VID rise from one active phase of eight at 5 A (0.8 to 1.0 V at
        20 mV/us). At one phase, phase 0 latches u where the aliased ripple
        holds D near its peak (D swings from -138 to +125 in a cycle), so
        I settles about 40 duty LSB below the duty of eight phases. The
        integrator is kept at the count change to eight, and P carries the
-       40 LSB through the rise, which lags by 42.4 mV against 29.9 mV at
-       eight fixed phases.
+       40 LSB through the rise, so the output lags the reference.
      - low
-     - None in this release. Raising I by 40 LSB at the count change
-       brought the lag to 31.1 mV in a trace. A preload of I from a slow
-       average of the latched duties would do that, and needs its own
-       rule and review.
-     - top/vid_rise_shed (known issue)
+     - None in this release. A preload of I from a slow average of the
+       latched duties would cut the lag, and it needs its own rule and
+       review.
+     - top/vid_rise_shed (known issue). The output lags ``vref_o`` by up
+       to 46.0 mV against the test's limit of 40 mV. No test runs the rise
+       at eight fixed phases
    * - BK
      - A controller at exactly the limits of the I2C timing table at 1 MHz
        (SCL low 203 ns, repeated START set-up 10.4 ns, START hold 140 ns)
@@ -1005,7 +1008,8 @@ not pass yet. Test names are written as area/test.
        be at least 245 ns plus the SDA rise time. The standard-mode,
        fast-mode and Fast-mode Plus minima meet it (760 ns against 365 ns
        at 1 MHz with the largest rise time).
-     - i2c_target/repeated_start, _100k and _hold_5ns, and
+     - i2c_target/repeated_start, repeated_start_100k and
+       repeated_start_hold_5ns, and
        i2c_target/read_burst_400k: repeated STARTs after the target's
        acknowledge at the minimum times of each mode. No test runs a
        controller at the table's limits
@@ -1020,7 +1024,7 @@ not pass yet. Test names are written as area/test.
      - Only a pulse that STEP raised is exempt. A pulse that began in
        LINEAR keeps its guard, counted from its rise, also when a STEP
        crossed it, so the example falls at p = 138. The on-time assertion
-       and the formal on-time property now cover every pulse that rose in
+       and the formal on-time property cover every pulse that rose in
        LINEAR over its whole high time, except where RELEASE ends it.
      - dpwm/step_guard, dpwm/step_guard_example, top/step_guard_crossed,
        ``make formal`` (dpwm_channel.pulse)
@@ -1036,7 +1040,7 @@ not pass yet. Test names are written as area/test.
        any pattern that repeats in step with the carrier reaches every
        phase as its mean. The loop margins include it at every count.
      - top/repetitive_steps_no_fast_0v6 and _1v2, compensator/default_design,
-       the dpwm canceller tests
+       dpwm/ripple_*
    * - BN
      - The same steps with fast mode on. STEP and RELEASE start at the same
        carrier positions in every period, so a RELEASE blanks the pulses of
@@ -1049,10 +1053,12 @@ not pass yet. Test names are written as area/test.
        ends, and each phase repays its own deviation through its later
        LINEAR pulses, clamped like any pulse, so the repayment sums to zero
        over the phases.
-     - top/repetitive_steps_rated_* (three of the six are known issues
-       for a second STEP in one period, which the task's own check
-       counts), dpwm/credit_example, dpwm/credit_repay,
-       dpwm/credit_zero_sum
+     - top/repetitive_steps_rated_*, dpwm/credit_example,
+       dpwm/credit_repay, dpwm/credit_zero_sum. Three of the six rated
+       runs are known issues (0.6 V with both load pairs, 1.2 V with
+       20 and 60 A). Each has one period in 100 with a second STEP, which
+       the test's check of one STEP or RELEASE per period counts. No
+       rated run latches a fault
    * - BO
      - One active phase of eight at 3 A, the load ramps to 120 A at
        15 A/us, too slow for the detector. The add waited for a snapshot
@@ -1076,14 +1082,13 @@ not pass yet. Test names are written as area/test.
        phase 0 a sample of 250 or more, and a closed-loop model of the
        reference plant 2 of 8.
      - high
-     - Open. Six times the rise in the predicted total held the worst
-       sample at 237 but added phases on load moves of 2 A/us, which
-       top/avp_move_shed and top/step_during_slew_shed rule out. A share
-       pass in the clock of the rise shares the one pass schedule with the
-       cycle-start pass and needs its own rule. The top-level sweep over 16
-       start positions 32 clocks apart peaks at 241, and the README lists
-       the thin margin as a known issue.
-     - top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_1ph_60a
+     - Open. A larger weight on the rise in the predicted total would add
+       phases on the slow load moves of top/avp_move_shed and
+       top/step_during_slew_shed. A share pass in the clock of the rise
+       shares the one pass schedule with the cycle-start pass and needs
+       its own rule. The README lists the thin margin as a known issue.
+     - top/ramp_from_shed_1ph_sweep (16 start positions 32 clocks apart,
+       largest sample 234), top/ramp_from_shed_1ph_60a
    * - BQ
      - A load that steps up and down once per carrier cycle, locked to the
        carrier (750 kHz), with eight phases, n = 50, a STEP at carrier 202
@@ -1093,12 +1098,13 @@ not pass yet. Test names are written as area/test.
        counts per cycle against 60 for the others.
      - high
      - None in the RTL. A fast-mode pattern locked to the carrier itself
-       can always cover the same phase, and the specification now says
+       can always cover the same phase, and the specification says
        that the credit cannot balance it. The purpose of the credit is a
        periodic load that is not locked to 750 kHz, which rotates the
        pattern over the phases (at 1 MHz the credits balance to within 0.1
        count). Listed as a known issue.
-     - none (text). No test drives a load locked at 750 kHz
+     - None. The fix corrects the specification's text, and no test
+       drives a load locked at 750 kHz
    * - BR
      - n = 60, ``ton_min`` = 40. A RELEASE holds a phase low to p = 47, a
        relock STEP of 8 clocks raises it at p = 48, and LINEAR resumes at
@@ -1108,8 +1114,8 @@ not pass yet. Test names are written as area/test.
      - None. A pulse that STEP began is a fast-mode pulse, and STEP itself
        ends pulses of ``step_min_clocks`` outside their windows, so a guard
        here would protect nothing that the power stage does not already
-       see in fast mode. The channel behaved this way before, and the
-       specification states the rule. Listed as a known issue.
+       see in fast mode. The specification states the rule. Listed as a
+       known issue.
      - dpwm/step_guard (a STEP-raised pulse inside its window falls at
        p = n)
    * - BS
@@ -1137,4 +1143,4 @@ not pass yet. Test names are written as area/test.
        six and seven phases.
      - low
      - The formula decides the value and every tie.
-     - none (text)
+     - None. The fix corrects the specification's text
