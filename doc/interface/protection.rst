@@ -289,38 +289,38 @@ then off at run time (``top/release_rated_*``).
      - Lowest phase current, fast on (A)
    * - 120 to 0 A, 8 phases
      - 0.6
-     - 142.4
-     - 148.2
-     - 13.9
-     - -13.0
+     - 143.4
+     - 147.3
+     - 12.8
+     - -10.8
    * - 120 to 0 A, 8 phases
      - 1.2
-     - 95.5
-     - 112.2
-     - 60.8
-     - -16.0
+     - 91.4
+     - 110.3
+     - 64.9
+     - -11.1
    * - 60 to 0 A, 4 phases
      - 0.6
-     - 83.9
-     - 80.7
-     - 72.4
-     - -17.4
+     - 80.8
+     - 84.4
+     - 75.5
+     - -13.1
    * - 60 to 0 A, 4 phases
      - 1.2
-     - 55.2
-     - 61.2
-     - 101.1
-     - -15.2
+     - 52.0
+     - 59.6
+     - 104.3
+     - -14.2
 
 No release latched a fault with fast mode on or off. The 0.6 V case at
-eight phases comes within 14 mV of the OV level, above the 133 mV that an
+eight phases comes within 13 mV of the OV level, above the 133 mV that an
 averaged model had estimated, because RELEASE ends at its maximum time
 (1023 clocks, 2.66 us) while the inductors need about 3.75 us to lose
-120 A at 32 A/us, and the linear loop then carries the rest. Fast mode
-cuts the peak by 15 to 24 % at 1.2 V but only by 3 to 5 % at 0.6 V, and at
-four phases and 0.6 V it raises the peak at two of the four positions
-(by up to 4 %), because the release falls at only 16 A/us per four phases
-there and RELEASE adds little to what the linear loop already does.
+120 A at 32 A/us, and the linear loop then carries the rest. At eight
+phases fast mode cuts the peak by 17 to 25 % at 1.2 V but only by 1 to
+4 % at 0.6 V. At four phases it cuts 10 to 18 % at 1.2 V and 3 to 10 %
+at 0.6 V, where the release falls at only 16 A/us per four phases and
+RELEASE adds little to what the linear loop already does.
 
 Latch and pins
 ~~~~~~~~~~~~~~
