@@ -669,41 +669,52 @@ and not on the sample check.
        143 (255) from one
      - top/step_grid_*, top/step_positions_boot, top/step_from_shed,
        top/step_from_shed_1ph
+
+The release figures below were read from the logs of ``make test`` on the
+present RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 30 22
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
    * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 142.4 mV (227.9 LSB) on and 148.2 mV (237.1 LSB) off at 0.6 V.
-       95.5 mV (152.7 LSB) on and 112.2 mV (179.4 LSB) off at 1.2 V
+     - 143.4 mV (229.5 LSB) on and 147.3 mV (235.6 LSB) off at 0.6 V.
+       91.4 mV (146.2 LSB) on and 110.3 mV (176.5 LSB) off at 1.2 V
      - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2
    * - Release overshoot above the setpoint, 60 A at 4 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 83.9 mV (134.2 LSB) on and 80.7 mV (129.1 LSB) off at 0.6 V.
-       55.2 mV (88.4 LSB) on and 61.2 mV (97.9 LSB) off at 1.2 V
+     - 80.8 mV (129.2 LSB) on and 84.4 mV (135.0 LSB) off at 0.6 V.
+       52.0 mV (83.1 LSB) on and 59.6 mV (95.4 LSB) off at 1.2 V
      - top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
    * - Cut of the release overshoot by fast mode, range over the four
        positions
      - none
-     - 2.8 % to 4.9 % at 8 phases, 0.6 V. 14.9 % to 24.0 % at 8 phases,
-       1.2 V. -4.0 % to 1.9 % at 4 phases, 0.6 V, where fast mode gives
-       the higher overshoot at two of the four positions. 5.8 % to 22.9 %
-       at 4 phases, 1.2 V
+     - 1.0 % to 3.9 % at 8 phases, 0.6 V. 16.6 % to 24.8 % at 8 phases,
+       1.2 V. 3.0 % to 9.7 % at 4 phases, 0.6 V. 9.9 % to 17.6 % at
+       4 phases, 1.2 V
      - top/release_rated_*
    * - Lowest phase current in a rated release, fast mode on and off
      - none
-     - -13.0 A and -15.1 A at 8 phases, 0.6 V. -16.0 A and -20.1 A at 8
-       phases, 1.2 V. -17.4 A and -14.1 A at 4 phases, 0.6 V. -15.2 A
-       and -16.0 A at 4 phases, 1.2 V
+     - -10.8 A and -11.4 A at 8 phases, 0.6 V. -11.1 A and -13.2 A at 8
+       phases, 1.2 V. -13.1 A and -10.9 A at 4 phases, 0.6 V. -14.2 A
+       and -14.2 A at 4 phases, 1.2 V
      - top/release_rated_*
 
 No release case latched a fault, with fast mode on or off. At 0.6 V
-RELEASE ran for 944 to 1023 clocks, at or near ``fast.release_max_clocks``
+RELEASE ran for 1008 to 1023 clocks, at or near ``fast.release_max_clocks``
 (1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
 inductor total of eight phases needs to fall by 120 A at 0.6 V. A run of
 top/release_rated_8ph_0v6 with ``+TRACE=8`` shows the first case leaving
 RELEASE with about 18 A still in the inductors and the overshoot peaking
 about 200 clocks later, with the linear loop pulsing again. At eight
-phases and 0.6 V, 4 to 7 STEP entries followed in the recovery of each
+phases and 0.6 V, 3 to 7 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
