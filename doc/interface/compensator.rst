@@ -109,7 +109,7 @@ of the integrator again (B), so it fades with a time constant of
 1 / ln(4/3), about 3.5 updates (0.58 us), held updates leave it alone, and
 I - O is the integrator the loop would have without the hand-back. The
 1 LSB bound of an exit holds for the exit update itself. Each normal update
-after it moves u by up to |O| / 4 on top of its own P, I and D terms,
+after it moves u by up to a quarter of the magnitude of O on top of its own P, I and D terms,
 which is how the integrator returns to the loop's own value. The integrator range
 of plus or minus 16384 duty LSB is wider than any preload needs (u_target -
 P with u_target at most 8191 and P at most 4096 in magnitude), so a preload

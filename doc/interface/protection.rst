@@ -143,83 +143,82 @@ samples at mid on-time.
    * - 0 to 120 A, 8 phases
      - 0.6
      - on
-     - 24.6
-     - 6.65
-     - 137.2
-     - 42.8
+     - 21.8
+     - 9.45
+     - 145.9
+     - 34.1
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 0.6
      - off
      - 28.8
      - 2.45
-     - 159.0
-     - 21.0
+     - 158.9
+     - 21.1
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 1.2
      - on
-     - 34.6
-     - -3.35
-     - 139.0
-     - 41.0
+     - 24.6
+     - 6.65
+     - 137.4
+     - 42.6
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 120 A, 8 phases
      - 1.2
      - off
-     - 30.4
-     - 0.85
-     - 160.0
-     - 20.0
+     - 28.3
+     - 2.95
+     - 159.6
+     - 20.4
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 60 A, 4 phases
      - 0.6
      - on
-     - 24.9
-     - 6.35
-     - 67.4
-     - 112.6
+     - 22.1
+     - 9.15
+     - 66.6
+     - 113.4
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 0.6
      - off
-     - 30.1
-     - 1.15
-     - 80.8
-     - 99.2
+     - 25.5
+     - 5.75
+     - 81.2
+     - 98.8
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 1.2
      - on
-     - 36.1
-     - -4.85
-     - 67.0
-     - 113.0
+     - 24.0
+     - 7.25
+     - 67.5
+     - 112.5
      - ``top/step_grid_4ph_1v2``
    * - 0 to 60 A, 4 phases
      - 1.2
      - off
-     - 31.1
-     - 0.15
-     - 82.9
-     - 97.1
+     - 28.9
+     - 2.35
+     - 82.8
+     - 97.2
      - ``top/step_grid_4ph_1v2``
    * - 30 to 120 A, 8 phases
      - 0.8
      - on
-     - 21.7
-     - 9.55
-     - 137.5
-     - 42.5
+     - 22.4
+     - 8.85
+     - 137.1
+     - 42.9
      - ``top/rated_step_8ph``
 
 No cause latched in any of these cases, with fast mode on or off. The
-total stays at least 20 A under its level everywhere. The per-phase peaks
-of the table are peaks of the inductor current with its ripple, and at
-1.2 V one phase passes 31.25 A with fast mode on (34.6 A at eight phases,
-36.1 A at four) while the mean stays near 17 A. The sense does not see
-those peaks, because it takes each phase at mid on-time, where the
-current is at its cycle mean.
+total stays at least 34 A under its level with fast mode on and at least
+20 A under it with fast mode off. The per-phase peaks of the table include
+the ripple of the inductor current. The sense does not see those peaks,
+because it takes each phase at mid on-time, where the current is at its
+cycle mean.
 
 The rule for the sense is stricter. In the recovery of every rated step
 with fast mode on (the step grids at four and eight phases, 0.6 and
@@ -234,8 +233,8 @@ and 120 A). From phases that share equally that is at most about 25.5 A
 (code 204), and a phase that carried more than the mean before the step
 carries that excess on top, which the phase current band of the balance
 limits at steady load. The step tests assert the rule and print the
-largest sample of each test. The largest is 222 (27.75 A) in
-``top/step_grid_8ph_1v2_large``, and no other grid passes 189.
+largest sample of each test. The largest is 164 (20.5 A) in
+``top/step_grid_8ph_1v2_large``, and no other grid passes 160.
 
 We cannot buy headroom with the level, because the sense saturates at 255
 (31.875 A) and a level of 255 would turn the check off. At 250 a saturated
@@ -243,9 +242,11 @@ sample is still beyond the level, and the margin comes from the debounce.
 A phase has to stay past 31.25 A at mid on-time for six switching cycles
 (8 us) to latch, which a recovery does not do and a real overload does.
 Anything faster than that is left to the cycle-by-cycle limit of the power
-stage. The total level of 1.5 times the rated current leaves 20 A over the
-highest total of a rated recovery and still latches a steady overload of
-that size after four evaluations. With six or fewer populated phases the
+stage. The total level of 1.5 times the rated current leaves 34 A over the
+highest total of a rated recovery with fast mode on (145.9 A in
+``top/step_grid_8ph_0v6_large``) and 20 A over the highest with it off
+(159.6 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
+overload of that size after four evaluations. With six or fewer populated phases the
 total cannot pass 1440 unless a phase passes 250, so the per-phase level
 is the one that acts there. Software that wants a total limit at a lower
 count writes ``prot.oc_total_level`` itself, for example 12 codes per
@@ -256,9 +257,13 @@ That an overload past the levels still latches is shown at the unit by
 ``protection/oc_total`` and ``protection/ov`` (the second sample of -251),
 and through the pins by ``top/prot_oc_phase`` and ``top/prot_oc_total``.
 
-A step from phases that the phase manager has shed is judged the same way
-(``top/step_from_shed`` and ``top/step_from_shed_1ph``), and the largest
-sample there is 143 (17.9 A).
+A step from phases that the phase manager has shed is judged the same way.
+With fast mode on, the largest sample is 78 (9.75 A) from two active phases
+(``top/step_from_shed``) and 76 (9.5 A) from one
+(``top/step_from_shed_1ph``). The ramps of 5 to 40 A/us from one and two
+active phases (``top/ramp_from_shed_*``) are judged the same way and come
+much closer to the level. Their largest sample is 248 (31.0 A), in the
+20 A/us ramp to 120 A from one phase (``top/ramp_from_shed_1ph_120a``).
 
 Release overshoot
 ~~~~~~~~~~~~~~~~~
@@ -313,10 +318,9 @@ then off at run time (``top/release_rated_*``).
      - -14.2
 
 No release latched a fault with fast mode on or off. The 0.6 V case at
-eight phases comes within 13 mV of the OV level, above the 133 mV that an
-averaged model had estimated, because RELEASE ends at its maximum time
-(1023 clocks, 2.66 us) while the inductors need about 3.75 us to lose
-120 A at 32 A/us, and the linear loop then carries the rest. At eight
+eight phases comes within 13 mV of the OV level. There RELEASE ends at its
+maximum time (1023 clocks, 2.66 us) while the inductors need about 3.75 us
+to lose 120 A at 32 A/us, and the linear loop carries the rest. At eight
 phases fast mode cuts the peak by 17 to 25 % at 1.2 V but only by 1 to
 4 % at 0.6 V. At four phases it cuts 10 to 18 % at 1.2 V and 3 to 10 %
 at 0.6 V, where the release falls at only 16 A/us per four phases and

@@ -192,12 +192,10 @@ VID rise
 ~~~~~~~~
 
 A VID slew up draws the charging current of the output capacitance on top
-of the load, 30 A at the reset slew rate of 5461 (20 mV/us into 1.5 mF),
-and with phases shed that current lands on the active phases alone. From
-one phase of eight at 5 A, that phase carried 39 to 45 A before the adds
-of the phase manager came and took it over only slowly (design review row
-AU). The generator therefore tells
-the phase manager while a rise of the VID is under way, on its output
+of the load, 30 A at the reset slew rate of 5461 (20 mV/us into 1.5 mF).
+With phases shed, that current lands on the active phases alone until
+the phase manager adds phases for it. The generator therefore tells the
+phase manager while a rise of the VID is under way, on its output
 ``vid_rise_o``, and the phase manager keeps every populated phase active
 for as long (see Phase manager). AVP moves do not raise it.
 
