@@ -18,8 +18,9 @@ initial state.
 
 Tests are named area/test below, where the area is the folder of the
 ``tests.txt`` that lists it (``top`` is ``dv/top``, ``model`` is
-``dv/model/tb_model``, the others are under ``dv/unit``). A test that is
-a known issue in the README runs but does not pass.
+``dv/model/tb_model``, the others are under ``dv/unit``). A test marked
+``known_issue`` in its list is a known issue. It runs with the others but
+does not pass.
 
 Built units
 -----------
@@ -334,8 +335,7 @@ Built units
    * - STEP exits by return, sized time and maximum
      - fast_seq/step_exits
    * - A 120 A ramp at 400 A/us served by the STEP and its follow-on
-       (two entries, 68 clocks of STEP, inductors peak at 136.9 A in the
-       last run)
+       (two entries, 68 clocks of STEP, inductors peak at 136.9 A)
      - fast_seq/step_slow_ramp
    * - Re-entry only after a return below ``step_exit_level``
      - fast_seq/step_reentry
@@ -502,8 +502,8 @@ any fault fails the test.
        force during the ramp and the 200 cycles after it, and the worst
        ramp (15 A/us from one phase) started at 16 carrier positions 32
        clocks apart
-     - top/ramp_from_shed_1ph_60a, top/ramp_from_shed_1ph_120a (known
-       issue), top/ramp_from_shed_2ph_60a, top/ramp_from_shed_2ph_120a,
+     - top/ramp_from_shed_1ph_60a, top/ramp_from_shed_1ph_120a,
+       top/ramp_from_shed_2ph_60a, top/ramp_from_shed_2ph_120a,
        top/ramp_from_shed_1ph_sweep
    * - With fast mode on, no current sample of any phase at the pins
        reaches the per-phase overcurrent level in force (read from
@@ -557,6 +557,18 @@ any fault fails the test.
        step, no chatter, no fault, output inside the OV and UV levels, no
        growth of the surplus current
      - top/repetitive_steps_0v6, top/repetitive_steps_1v2
+   * - Repetitive steps at 1 MHz between rated loads of eight phases
+       (5 and 45 A, 20 and 60 A) for 100 periods with the reset settings,
+       at 0.6, 1.0 and 1.2 V: the same checks. The 5 and 45 A steps with
+       fast mode off at 0.6 and 1.2 V: no fault and no current sample
+       reaching the per-phase level
+     - top/repetitive_steps_rated_0v6_5a45a (known issue),
+       top/repetitive_steps_rated_1v0_5a45a,
+       top/repetitive_steps_rated_1v2_5a45a,
+       top/repetitive_steps_rated_0v6_20a60a (known issue),
+       top/repetitive_steps_rated_1v0_20a60a,
+       top/repetitive_steps_rated_1v2_20a60a (known issue),
+       top/repetitive_steps_no_fast_0v6, top/repetitive_steps_no_fast_1v2
    * - Fewer than one false trigger per million samples (target 4), at
        1, 4 and 8 populated phases with shedding on, 0.6 and 1.2 V, a tenth
        of rated and rated load, with VID slews, AVP moves and phase-count
@@ -568,12 +580,10 @@ any fault fails the test.
        most, disarmed by the fault
      - top/adc_pinned_fast_high, top/adc_pinned_fast_low
 
-The figures below were read from the logs of the tests named, run on
-this tree with the follow-on STEP, the compensator gain shift, the phase
-floor, the time-shared balance and the protection levels of the
-specification (per-phase OC at 250 for six samples, OV at 250).
-``make false-triggers`` was not run on this tree, and the false-trigger
-counts come from the 100,000-sample tests.
+The figures below come from the logs of ``make test`` on the present RTL,
+one test log for each figure, at the seeds of the test lists.
+``make false-triggers`` runs outside CI, and its counts are not given
+here.
 
 .. list-table::
    :header-rows: 1
@@ -586,101 +596,96 @@ counts come from the 100,000-sample tests.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 218.7 ns at 8 phases, 213.5 ns at 4 phases
-     - top/step_positions_boot, top/step_grid_*
+     - 223.9 ns at 8 phases, 213.5 ns at 4 phases, 205.7 ns with the
+       reset settings, 203.1 ns from one and from two active phases
+     - top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
+       top/step_positions_boot, top/step_from_shed, top/step_from_shed_1ph
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 54.3 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
+     - 53.1 % at 0.6 V, 52.2 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 61.0 % or more at 80 A and 69.5 % or more at 120 A at 0.6 V,
-       58.7 % and 67.9 % at 1.2 V, two STEPs (entry and follow-on) in
+     - 58.4 % or more at 80 A and 68.2 % or more at 120 A at 0.6 V,
+       59.5 % and 67.1 % at 1.2 V, two STEPs (entry and follow-on) in
        every case
      - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 47.4 % or more at 0.6 V and 54.1 % or more at 1.2 V
+     - 56.6 % or more at 0.6 V and 56.7 % or more at 1.2 V, one STEP in
+       every case
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
-   * - Undershoot cut, 40 A from two and from one active phase of 8
+   * - Undershoot cut, 40 A from two and from one active phase of 8, at
+       positions 0, 6 and 11
      - 35 %
-     - 76.9 % or more from two phases. From one phase every run without
-       fast mode trips ``oc_phase`` after 57 to 66 mV, and the cuts against
-       that lower bound are 52.8 %, 13.6 % and 23.2 %, with 28.0, 49.6 and
-       51.1 mV of undershoot with fast mode. These are with the plain
-       difference, and the last table has the four-sample derivative
+     - 61.5 %, 62.6 % and 62.5 % from two phases (16.1, 15.6 and 16.3 mV
+       with fast mode), 52.0 %, 48.9 % and 59.8 % from one (21.6, 21.4
+       and 20.7 mV). No cause latched with fast mode off
      - top/step_from_shed, top/step_from_shed_1ph
-   * - Peak current in the recovery, largest case, fast mode on and off
-     - none
-     - 8 phases, 120 A at 1.2 V: 35.1 A per phase and 138.4 A total on,
-       30.7 A and 159.6 A off. 4 phases, 60 A: 28.0 A and 67.5 A on,
-       30.9 A and 83.0 A off. Rated step from a quarter of rated at
-       8 phases: 21.7 A and 137.5 A
-     - top/step_grid_*, top/rated_step_8ph
-   * - Average output error and spread of the per-cycle means at a
-       quarter of rated and at rated load
-     - 1 LSB average
-     - Averages within 0.06 LSB at every count but three, where a
-       per-phase overcurrent latched soon after soft start before the
-       ripple canceller. With it, +0.017 and +0.019 LSB at three phases,
-       with spreads of 11.8 and 10.0 LSB. Spreads of 26 and 21 LSB at one
-       phase and 18 LSB at two with the plain difference (the four-sample
-       derivative is in the last table), 9 and 12 LSB at four and 4.0 to
-       8.0 LSB at five to eight phases
-     - top/rated_step_1ph to top/rated_step_8ph
-   * - u at a limit written in a fast mode, longest run against the error
-     - 8 updates
-     - 3 for ``u_max`` in STEP and 3 for ``u_min`` in RELEASE
-     - top/limit_in_fast_mode
-   * - False triggers, 0.6 and 1.2 V, light and rated load
-     - fewer than 1 per million samples
-     - 0 in 129,468 armed samples at 8 phases and 0 in 123,744 at one
-       phase. At four phases one active phase latched a per-phase
-       overcurrent after 23,218 samples. With the ripple canceller the
-       four-phase run reached 102,403 samples and confirmed one release,
-       and with the four-sample derivative as well it passes. ``make
-       false-triggers`` on the present design: 0 in 1,008,837 samples at
-       one populated phase, 1,029,217 at four and 1,030,388 at eight
-     - top/false_trigger_8ph, top/false_trigger_1ph, top/false_trigger_4ph,
-       ``make false-triggers``
-
-The figures below were read from the logs of ``python3 dv/run_tests.py
---no-coverage`` runs of the tests named, on a later tree than the table
-above, whose rows were not run again for them. Every test named passed
-except top/step_from_shed_1ph, which failed on its undershoot cut (18.4 %,
-21.6 % and 28.1 % against the lower bound from its ``oc_phase`` trips)
-and not on the sample check.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 14 30 22
-
-   * - Figure
-     - Target
-     - Measured
-     - Test
    * - Largest current sample of any phase in a rated step and its
        recovery, fast mode on (off in parentheses)
      - below 250
-     - 222, 27.75 A (250) at 8 phases, 1.2 V, 120 A. 185 (241) at 8
-       phases, 0.6 V, 120 A. 189 (228) and 186 (232) at 4 phases, 60 A,
-       1.2 and 0.6 V. 88 (125) and 86 (99) at 8 phases, 40 A, 1.2 and
-       0.6 V. 141 from 60 A at boot. 130 (255) from two active phases and
-       143 (255) from one
+     - 164 (189) at 8 phases, 1.2 V, 80 and 120 A. 160 (211) at 8
+       phases, 0.6 V, 80 and 120 A. 155 (192) and 155 (182) at 4 phases,
+       1.2 and 0.6 V. 77 (74) and 68 (76) at 8 phases, 40 A, 1.2 and
+       0.6 V. 127 with the reset settings. 78 (189) from two active
+       phases and 76 (193) from one
      - top/step_grid_*, top/step_positions_boot, top/step_from_shed,
        top/step_from_shed_1ph
-
-The release figures below were read from the logs of ``make test`` on the
-present RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 14 30 22
-
-   * - Figure
-     - Target
-     - Measured
-     - Test
+   * - Largest current sample in a ramp from shed phases and the 200
+       cycles after it
+     - below 250
+     - 248 from one phase to 120 A (at 20 A/us), 212 from one phase to
+       60 A (at 15 A/us), 234 in the sweep of 16 start positions, 168
+       from two phases to 120 A and 150 from two phases to 60 A
+     - top/ramp_from_shed_1ph_120a, top/ramp_from_shed_1ph_60a,
+       top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_120a,
+       top/ramp_from_shed_2ph_60a
+   * - Average output minus setpoint over 1,000 cycles at a quarter of
+       rated and at rated load, and the spread of the per-cycle means
+     - 1 LSB average, 16 LSB spread (the testbench's)
+     - Averages within 0.022 LSB at every count. Spreads of 8.69 and
+       7.89 LSB at one phase, 2.37 and 2.41 at two, 11.78 and 9.33 at
+       three, 3.01 and 2.59 at four, 7.04 and 8.56 at five, 5.46 and
+       5.83 at six, 4.42 and 4.95 at seven, 3.73 and 3.81 at eight
+     - top/rated_step_1ph to top/rated_step_8ph
+   * - Average output minus setpoint over 1,000 cycles (target 2), no
+       load line, 0.8 V
+     - 1 LSB
+     - -0.009 LSB at 5 A, -0.012 LSB at 120 A
+     - top/steady_state_5a, top/steady_state_120a
+   * - Average output minus setpoint minus load line over 1,000 cycles
+       (target 2), 1 mOhm
+     - 1 LSB
+     - -0.009 LSB at 0.6 V and 5 A, -0.028 LSB at 0.6 V and 120 A,
+       0.000 LSB at 1.2 V and 5 A, +0.007 LSB at 1.2 V and 120 A. The AVP
+       code held still over each window (8, 192, 8 and 192)
+     - top/load_line_0v6_light, top/load_line_0v6_full,
+       top/load_line_1v2_light, top/load_line_1v2_full
+   * - Moves of ``vref_o`` over 2 ms under sense noise, 1 mOhm
+     - none
+     - 0 at 60 A (mean sensed total 480.07 codes, exact offset 96.01
+       codes) and 0 at 60.3125 A (482.56 codes, 96.51 codes), with the
+       AVP code at 96 in both
+     - top/avp_noise, top/avp_noise_half_code
+   * - u at a limit written in a fast mode, longest run against the error
+     - 8 updates
+     - 5 for ``u_max`` in STEP and 4 for ``u_min`` in RELEASE
+     - top/limit_in_fast_mode
+   * - STEP or RELEASE entries per period of repetitive rated steps at
+       1 MHz, 100 periods, fast mode on
+     - one per period
+     - One in every period at 1.0 V for both load pairs and at 1.2 V
+       for 5 and 45 A. One period with two STEPs at 0.6 V for both pairs
+       and at 1.2 V for 20 and 60 A (known issues). No cause latched in
+       any run, with fast mode on or off
+     - top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_0v6,
+       top/repetitive_steps_no_fast_1v2
+   * - False triggers, 0.6 and 1.2 V, light and rated load
+     - fewer than 1 per million samples
+     - 0 in 123,855 armed samples at one populated phase, 0 in 102,437
+       at four and 0 in 129,477 at eight
+     - top/false_trigger_1ph, top/false_trigger_4ph, top/false_trigger_8ph
    * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
@@ -710,70 +715,11 @@ present RTL.
 No release case latched a fault, with fast mode on or off. At 0.6 V
 RELEASE ran for 1008 to 1023 clocks, at or near ``fast.release_max_clocks``
 (1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
-inductor total of eight phases needs to fall by 120 A at 0.6 V. A run of
-top/release_rated_8ph_0v6 with ``+TRACE=8`` shows the first case leaving
-RELEASE with about 18 A still in the inductors and the overshoot peaking
-about 200 clocks later, with the linear loop pulsing again. At eight
+inductor total of eight phases needs to fall by 120 A at 0.6 V. At eight
 phases and 0.6 V, 3 to 7 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
-
-The figures below were read from the logs of ``python3 dv/run_tests.py
--j 2 --no-coverage`` runs on the tree with the four-sample derivative at
-one and two active phases and the load-line filter shift of 9. The tests
-that ran were top/rated_step_1ph, top/rated_step_2ph, top/step_from_shed,
-top/step_from_shed_1ph, top/avp_noise, top/avp_noise_half_code,
-top/load_line_0v6_light, top/load_line_0v6_full, top/load_line_1v2_full,
-top/regs_reset, top/steady_state_5a, top/steady_state_120a,
-top/step_grid_8ph_0v6, top/step_grid_4ph_1v2, top/repetitive_steps_0v6
-and top/random_seed1, and every one passed. The rows of the tables above
-were not run again on this tree, apart from the figures that this table
-replaces.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 14 30 22
-
-   * - Figure
-     - Target
-     - Measured
-     - Test
-   * - Spread of the per-cycle means at one and two phases, at a quarter
-       of rated and at rated load
-     - 16 LSB (the testbench's)
-     - 8.69 LSB (-4.42 to 4.27) and 7.89 LSB (-4.00 to 3.89) at one
-       phase, 2.71 LSB (-1.33 to 1.38) and 2.18 LSB (-1.10 to 1.08) at
-       two. Averages within 0.012 LSB
-     - top/rated_step_1ph, top/rated_step_2ph
-   * - Undershoot cut, 40 A from two and from one active phase of 8, at
-       positions 0, 6 and 11
-     - 35 %
-     - 74.2 %, 84.6 % and 70.4 % from two phases (16.3, 15.9 and 16.1 mV
-       with fast mode). From one phase every run without fast mode trips
-       ``oc_phase`` after 68.9 to 73.0 mV, and the cuts against that lower
-       bound are 63.2 %, 73.8 % and 73.1 % (25.3, 19.0 and 19.7 mV with
-       fast mode)
-     - top/step_from_shed, top/step_from_shed_1ph
-   * - Moves of ``vref_o`` over 2 ms under sense noise, 1 mOhm
-     - none
-     - 0 at 60 A (mean sensed total 480.04 codes, exact offset 96.01
-       codes) and 0 at 60.3125 A (482.55 codes, 96.51 codes), with the
-       AVP code at 96 in both
-     - top/avp_noise, top/avp_noise_half_code
-   * - Average output minus setpoint over 1,000 cycles (target 2), no
-       load line, 0.8 V
-     - 1 LSB
-     - -0.012 LSB at 5 A, -0.016 LSB at 120 A
-     - top/steady_state_5a, top/steady_state_120a
-   * - Average output minus setpoint minus load line over 1,000 cycles
-       (target 2), 1 mOhm
-     - 1 LSB
-     - -0.011 LSB at 0.6 V and 5 A, -0.037 LSB at 0.6 V and 120 A,
-       +0.006 LSB at 1.2 V and 120 A. The AVP code held still over each
-       window (8, 192 and 192)
-     - top/load_line_0v6_light, top/load_line_0v6_full,
-       top/load_line_1v2_full
 
 Whole block at the top level
 ----------------------------
@@ -830,138 +776,101 @@ its running sum and slope estimate, as the design description says).
 Phase current band results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures below were read from the logs of ``python3 dv/run_tests.py
---no-coverage`` runs of the tests named, on the tree with the ripple
-canceller of the DPWM and before the four-sample derivative at one and two
-phases (which changes the loop at those counts only). Each gives the largest deviation of a phase from the
-mean of the active phases in one carrier cycle, with the count and the
-number of cycles judged, under the band (10 A, 14 A at two phases) and
-under the 20 A bound of the windows and soft start. The pulse check found
-no cycle off its width predicted from the canceller model's u' in any of
-these runs.
+The table gives, from the logs of ``make test``, the largest deviation of a
+phase from the mean of the active phases in one carrier cycle, with the
+count and the number of cycles judged, under the band (10 A, 14 A at two
+phases) and under the 20 A bound of the windows and soft start. Every one
+of the 130 top-level tests, which between them cover the four builds,
+reports its band verdicts.
+None has a cycle past its limit or an overcurrent latch that it did not
+set out to cause, and the pulse check found no cycle off its predicted
+width in any of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 26 26 20
+   :widths: 34 33 33
 
    * - Test
      - Band
      - Windows and soft start
-     - Result
    * - ``rated_step_3ph``
-     - 3.73 A, N = 3, 1550 cycles
+     - 3.61 A, N = 3, 1550 cycles
      - 2.44 A, N = 3, 60 cycles
-     - passed
    * - ``balance_long_run_n3``
-     - 7.34 A, N = 4, 8984 cycles
-     - 5.20 A, N = 4, 2560 cycles
-     - passed
+     - 3.71 A, N = 3, 8984 cycles
+     - 3.92 A, N = 3, 2560 cycles
    * - ``load_sweep``
-     - 9.46 A, N = 2, 3216 cycles
-     - 11.54 A, N = 2, 4545 cycles
-     - passed
+     - 2.72 A, N = 6, 3216 cycles
+     - 4.50 A, N = 3, 4545 cycles
    * - ``load_line_1v2_light``
-     - 8.95 A, N = 4, 2014 cycles
-     - 9.10 A, N = 2, 3380 cycles
-     - passed
+     - 3.63 A, N = 3, 2017 cycles
+     - 4.33 A, N = 3, 3380 cycles
    * - ``false_trigger_4ph``
      - never applied
-     - 5.52 A, N = 2, 33 cycles
-     - failed, one false trigger (passes with the four-sample derivative)
-   * - ``steady_state_5ph_light``
-     - 2.30 A, N = 5, 728 cycles
      - never applied
-     - passed
+   * - ``steady_state_5ph_light``
+     - 2.19 A, N = 5, 728 cycles
+     - never applied
    * - ``steady_state_5ph_rated``
      - 2.42 A, N = 5, 728 cycles
      - never applied
-     - passed
    * - ``steady_state_7ph_light``
      - 2.18 A, N = 7, 728 cycles
      - never applied
-     - passed
    * - ``steady_state_7ph_rated``
      - 2.72 A, N = 7, 727 cycles
      - never applied
-     - passed
    * - ``rated_step_5ph``
-     - 2.96 A, N = 5, 1547 cycles
+     - 2.31 A, N = 5, 1547 cycles
      - 1.63 A, N = 5, 60 cycles
-     - passed
    * - ``rated_step_7ph``
      - 2.95 A, N = 7, 1547 cycles
      - 2.29 A, N = 7, 60 cycles
-     - passed
    * - ``balance_long_run_n5``
-     - 4.32 A, N = 8, 8504 cycles
-     - 3.25 A, N = 7, 1536 cycles
-     - passed
+     - 2.79 A, N = 7, 8504 cycles
+     - 3.85 A, N = 5, 1536 cycles
    * - ``balance_long_run_n7``
-     - 3.84 A, N = 8, 8024 cycles
-     - 3.09 A, N = 7, 512 cycles
-     - passed
+     - 2.78 A, N = 7, 8024 cycles
+     - 2.84 A, N = 7, 512 cycles
    * - ``steady_state_5a``
-     - 4.78 A, N = 8, 476 cycles
-     - 4.38 A, N = 8, 357 cycles
-     - passed
+     - 4.12 A, N = 8, 476 cycles
+     - 3.30 A, N = 7, 357 cycles
    * - ``steady_state_120a``
-     - 4.59 A, N = 8, 727 cycles
+     - 2.89 A, N = 8, 727 cycles
      - never applied
-     - passed
    * - ``soft_start``
      - never applied
      - never applied
-     - passed
    * - ``step_grid_8ph_0v6``
      - never applied
      - never applied
-     - passed
    * - ``random_seed1``
-     - 2.80 A, N = 8, 144 cycles
-     - 6.80 A, N = 8, 451 cycles
-     - passed
+     - 2.58 A, N = 8, 144 cycles
+     - 5.79 A, N = 8, 451 cycles
    * - ``balance_share_30a``
-     - 12.28 A, N = 4, 8744 cycles
-     - 5.72 A, N = 4, 2048 cycles
-     - failed, band
+     - 3.42 A, N = 4, 8744 cycles
+     - 3.42 A, N = 4, 2048 cycles
    * - ``step_grid_8ph_1v2``
      - never applied
      - never applied
-     - passed
    * - ``step_grid_8ph_1v2_large``
      - never applied
      - never applied
-     - passed
    * - ``step_grid_4ph_0v6``
      - never applied
      - never applied
-     - passed
    * - ``step_from_shed``
      - never applied
-     - 3.93 A, N = 2, 50 cycles
-     - passed
+     - 1.36 A, N = 2, 44 cycles
    * - ``step_from_shed_1ph``
      - never applied
-     - 1.96 A, N = 2, 15 cycles
-     - failed, undershoot cut
+     - 1.16 A, N = 2, 15 cycles
    * - ``repetitive_steps_0v6``
      - never applied
      - never applied
-     - passed
    * - ``repetitive_steps_1v2``
      - never applied
      - never applied
-     - passed
-
-``step_during_slew_shed`` latched the per-phase overcurrent, which the
-band checker counts as a failure, and stopped on the watchdog without a
-summary. Every other top-level test, in all four builds, ran except
-``regs_write_read``, and none of them broke a limit of the band. Those
-runs used an earlier form of the checker that also applied the 20 A bound
-after load changes, rises of N and fast modes. The present form judges a
-subset of those cycles, and only the tests in the table were run with it.
-``rated_step_1ph`` and ``rated_step_2ph`` still fail on the spread of
-their per-cycle means.
 
 A coefficient write or swap request over I2C takes tens of microseconds,
 while a STEP lasts some tens of clocks. The whole-block tests therefore
@@ -1010,7 +919,7 @@ mode.
        top/random_whole_seed13, top/random_whole_no_phase_mgmt,
        top/random_whole_no_telemetry_avg, top/random_whole_stripped
 
-The figures below come from ``make test`` on this tree. Each random run
+The figures below come from ``make test`` on the present RTL. Each random run
 simulates about 8 ms (3 million clocks after the first soft start).
 In the random runs every exit and swap preload that the checker judged
 moved u by 0 LSB, the scoreboard found no mismatch, and the only faults
@@ -1027,39 +936,39 @@ once while the ADC stayed silent, and every other clear was granted.
      - Swap preloads judged
      - Largest step (LSB)
    * - top/bank_write_in_fast_mode
-     - 4, 3
-     - 7
-     - 1
+     - 5, 3
+     - 8
+     - 3
      - at most 1
    * - top/random_whole_seed11
-     - 9, 7
+     - 9, 6
+     - 15
+     - 4
+     - 0
+   * - top/random_whole_seed12
+     - 10, 6
      - 16
      - 2
      - 0
-   * - top/random_whole_seed12
-     - 7, 6
-     - 13
-     - 3
-     - 0
    * - top/random_whole_seed13
-     - 9, 6
-     - 15
-     - 6
+     - 9, 7
+     - 16
+     - 4
      - 0
    * - top/random_whole_no_phase_mgmt
-     - 8, 5
-     - 13
-     - 4
+     - 12, 7
+     - 18
+     - 3
      - 0
    * - top/random_whole_no_telemetry_avg
-     - 2, 2
-     - 4
-     - 4
+     - 3, 3
+     - 6
+     - 5
      - 0
    * - top/random_whole_stripped
-     - 8, 3
-     - 11
-     - 2
+     - 10, 3
+     - 13
+     - 3
      - 0
 
 Invariants and corner cases
