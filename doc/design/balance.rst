@@ -109,15 +109,14 @@ through one datapath that serves one phase per clock:
 
 The trims then reach the DPWM at t + 20. The earliest sampling point after
 a cycle start belongs to phase 1 at eight phases (clock t + 60), so every
-phase still takes the trims of the pass of its own cycle, exactly as with
-the old eight-clock pipeline.
+phase takes the trims of the pass of its own cycle.
 
 Each accumulator is written in place in its own clock, so the register
 that feeds ``trims_o`` holds from t + 12 to t + 19 and every trim still
 moves in one clock. One read port serves both the mean sum (clocks t + 1
 to t + 8) and the write (clocks t + 11 to t + 18). This only works if the
 accumulators cannot change while a pass is in flight, so a clear of every
-accumulator now cancels the pass, just as a count change always did.
+accumulator cancels the pass, as a count change does.
 Outside the block the difference cannot be seen, because a clear comes
 from a state or enable change that lasts far longer than a pass. The
 cycle starts come 512 clocks apart, so a pass always ends long before the
@@ -126,7 +125,7 @@ next one starts, and ``a_pass_alone`` and ``a_pass_ends`` check it.
 The per-phase datapath is one 7 x 8 multiply and a 16-bit subtract for
 the share error, one variable left shift and a 36-bit subtract, and one
 37-bit add with the clamp against the trim limit, each in its own stage.
-Before this the eight phases had one copy each, about 18,000 cells in all.
+The eight phases share that one copy in turn.
 
 The reason for the weighted form is R4 of the design review. Any error
 that uses a truncated or reciprocal-scaled mean current sums to a small
@@ -149,18 +148,17 @@ cycles). The balance is an integrator around that lag, and its gain
 grows with N - 1. A shift of 12 would give a damping of 0.67 at N = 8,
 but at two to four phases the ripple that aliases into u at each phase's
 sampling point leaves static offsets of several amperes, and at that
-shift they stood for thousands of cycles in closed-loop runs at 5 A. So
-we took 10, which gives about 0.33 at N = 8 by calculation and clears
+shift they take thousands of cycles to clear at 5 A. So we took 10, which gives about 0.33 at N = 8 by calculation and clears
 those offsets within a dwell.
 
 Every accumulator is cleared when the active count changes, and a pass
 in flight then writes nothing. What the trims learn is partly the ripple
 in u that each phase samples at its own carrier position, and those
-positions move with N. Before this rule the remaining trims were
-re-centred instead, and after a drop from three to two phases they kept
-3 and -3 duty LSB from the three-phase interleave, where two phases need
-about 0. One of the two phases then sank current for hundreds of cycles,
-the sense read it as 0 A and the total read 2 A high at a 5 A load.
+positions move with N. Re-centring the remaining trims instead would
+keep, after a drop from three to two phases, trims of about 3 and -3 duty
+LSB from the three-phase interleave, where two phases need about 0. One
+of the two phases would then sink current for hundreds of cycles, which
+the sense reads as 0 A, so the total would read high.
 
 The share term after a rise rides along the same serial datapath, with
 a 4 x 8 multiply for N I_k, a 12 x 17 multiply by R_N and the rounding
@@ -171,10 +169,10 @@ current path is already an integrator with one to two cycles of delay.
 An integral term fast enough to move 20 A within the overcurrent
 debounce rings, while the proportional term at 2 (S / N - I_k) gives a
 loop gain of 0.21 per cycle at every N, which keeps the poles within a
-radius of 0.73 for a delay of two cycles (0.70 for one). Twice that gain
-made no difference to the peak phase current of the ramps from one phase,
-because that peak comes before the first pass after the add, so we kept
-the better damped value. Dividing by N through R_N keeps the gain the
+radius of 0.73 for a delay of two cycles (0.70 for one). A higher gain
+cannot lower the peak phase current of the ramps from one phase, because
+that peak comes before the first pass after the add, so we keep the
+better damped value. Dividing by N through R_N keeps the gain the
 same at every count, where S - N I_k alone would give 0.10 at N = 2 and
 0.42 at N = 8. The term lasts 32 passes after each rise, which is twice
 what a difference needs to fall to 1 %, and then stops with a step of
@@ -186,8 +184,8 @@ the drop steering.
 The trim is the accumulator rounded to nearest, not its integer part. With
 a floor, two large samples on one phase push its accumulator a few
 hundredths of an LSB negative, the trim becomes -1, and at 20 A the phase
-loses most of its 2.5 A (the top-level per-phase overcurrent test fails
-exactly this way). Rounding keeps small accumulators at a trim of 0.
+loses most of its 2.5 A (with truncation the top-level per-phase
+overcurrent test would fail this way). Rounding keeps small accumulators at a trim of 0.
 
 The leave weight ``weight_q`` only matters for phase N - 1. It steps down
 by one per pass while the phase manager drops that phase and up by one
@@ -232,7 +230,7 @@ holds the code only near a code centre. With sense noise of plus or minus
 4 codes on every sample of eight phases and R = 64, the filtered offset
 keeps 0.13 code of noise at f = 6, and with its mean half a code from the
 held code the nearer band edge is only 1.9 standard deviations away, so
-``vref_o`` moved several hundred times a second. At f = 9 the noise is
+``vref_o`` would move several hundred times a second. At f = 9 the noise is
 0.046 code and the edge 5.5 standard deviations away. The hysteresis still
 lets the code come to rest up to 0.75 code from the mean after a load
 change, and from there noise can move it once more, to the nearest code,
@@ -245,7 +243,7 @@ have cost static error that target 2 can't spare.
 The output register is cleared whenever the enable is low, and the filter
 keeps running, so enabling the load line gives a settled offset at the
 next total strobe. Slewing of the offset belongs to the reference
-generator, whose own integer hysteresis now resets to 0.
+generator, whose own integer hysteresis resets to 0.
 
 Phase manager
 ^^^^^^^^^^^^^
@@ -283,20 +281,18 @@ makes the add early enough. At one phase a sample comes once per
 switching cycle, and a ramp of 15 A/us moves 20 A between two samples,
 so a decision from the level alone is a cycle late whatever the level.
 Twice the rise looks two samples ahead, which is when an added phase has
-started at its own cycle start and been sampled once. With once the rise,
-a 15 A/us ramp from one phase to 120 A still carried phase 0 to 31.7 A,
-and with twice the rise the same run peaked at 29.2 A. Swept over 16
-start positions 32 clocks apart, the 15 A/us ramp from one phase to 60 A
-peaks at code 241 on phase 0 (top/ramp_from_shed_1ph_sweep), because
+started at its own cycle start and been sampled once. With twice the
+rise, the 15 A/us ramp from one phase to 120 A peaks at 27.2 A in phase 0,
+and the worst ramp of that test (20 A/us) reaches a sample of 248, two
+codes under the per-phase level (top/ramp_from_shed_1ph_120a). Swept over
+16 start positions 32 clocks apart, the 15 A/us ramp from one phase to
+60 A peaks at code 234 on phase 0 (top/ramp_from_shed_1ph_sweep), because
 phase 0 reads its trim at carrier 508, just before the master cycle
 start, and takes the share term of the first pass after an add up to
-2.6 us after it. Six times the rise brought that peak to 237, and to 202
-with the rises cleared at every drop, which a shed to one phase at 3 A
-then needed to stay at one phase. We kept twice the rise all the same,
-because with six times it a load change of 2 A/us at one phase and 2 A
-(21 codes a cycle) predicts more than the add level, and the AVP move
-and a step in a VID slew down with shed phases added phases that must
-stay off. The 8 codes that
+2.6 us after it. A larger factor would lower these peaks, but it also
+lets slow load changes at one phase add phases that must stay off. At six
+times the rise, a change of 2 A/us at one phase and 2 A (21 codes a
+cycle) already predicts more than the add level. The 8 codes that
 each phase's rise loses keep sense noise of plus or minus 4 codes out of
 the prediction entirely, so a steady load adds exactly as it did on the
 latest total. The adds come in any clock, because the DPWM already takes
@@ -304,9 +300,9 @@ a count change at any clock for the set-all and starts each added phase
 at its own next cycle start, and the compensator's gain shift follows a
 rise at once. Drops stay at cycle starts. An add takes the count at once
 to the smallest M that carries the prediction at ``add_level`` per phase
-(at least N + 1, at most the populated count), with no dwell. One add per
-cycle start fell behind a slow ramp from one phase (design review row
-AD). M comes from seven compares of the prediction against N x
+(at least N + 1, at most the populated count), with no dwell, because
+one add per cycle start falls behind a slow ramp from one phase (design
+review row AD). M comes from seven compares of the prediction against N x
 ``add_level``, formed combinationally next to the levels. A GPU load rises much faster
 than the dwell, and the STEP path covers real steps anyway by setting
 every populated phase at once. A drop needs the dwell since the
@@ -346,13 +342,10 @@ populated count, with no drop, in the clock after every clock with
 ``vid_rise_i`` high. A VID slew down and AVP moves leave the count alone,
 because at u = 0 every added phase would sink current.
 
-One phase used to be out of reach because the default compensator
-oscillated with the inductance of a single phase, eight times that of the
-design point (a closed-loop run at 5 A and 0.8 V grew to plus or minus
-90 mV within 200 cycles of the drop to one phase). A floor of one is the
-default now, and it relies on a compensator that is stable at every active
-count (see the compensator section). ``MinActivePhases`` in ``bvr_pkg`` is now only the lowest legal
-floor. A board whose compensator is not stable at low counts keeps its
+The default floor of one relies on a compensator that is stable at every
+active count, although a single phase has eight times the inductance of
+the design point (see the compensator section). ``MinActivePhases`` in
+``bvr_pkg`` is only the lowest legal floor. A board whose compensator is not stable at low counts keeps its
 rail there by writing a higher floor.
 
 Verification
@@ -363,9 +356,8 @@ cycle model written from the specification. It compares every latest
 code, trim, total strobe and AVP offset at the ports on every clock. The
 testbench moves the write clock of each pass in the model to the latency
 of the specification and drops the model's passes in flight at a clear,
-as the specification now says. Both steps do nothing once the model
-follows the specification itself. Its cycles are at least 24 clocks long, so that one pass
-ends before the next cycle start.
+as the specification says. Its cycles are at least 24 clocks long, so that
+one pass ends before the next cycle start.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +368,7 @@ ends before the next cycle start.
    * - ``trims_fixed``
      - A fixed imbalance at gain shift 2 drives trims to the limit
    * - ``trims_random``, ``trims_random_seed7``
-     - About 115,000 clocks of random samples, counts, drops, freezes,
+     - About 130,000 clocks of random samples, counts, drops, freezes,
        driven masks, states, enables, gain shifts and limits, with
        saturation, the drop boost and a nonzero mean removal reached
    * - ``drop_weight``

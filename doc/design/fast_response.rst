@@ -138,11 +138,10 @@ lasts at least four clocks whatever the settings.
 The entering sample is a poor judge of the deficit. A 40 A step at
 400 A/us is confirmed about 190 ns after it starts, but the sample that
 confirms it was converted one sample period earlier, in the middle of the
-ramp, so its jump is only part of the final one. When the length from that
-sample could end the STEP, most 40 A steps got 12 to 19 clocks and the
-STEP was over before the next sample could resize it. The re-entry block
-then kept it from starting again, and a second dip followed. So a
-positive deficit from the entering sample only records a length, and the
+ramp, so its jump is only part of the final one. If the length from that
+sample could end the STEP, a 40 A step would be over before the next
+sample could resize it, the re-entry block would keep it from starting
+again, and a second dip would follow. So a positive deficit from the entering sample only records a length, and the
 STEP waits for the next sample. A deficit at or below the minimum still
 ends it at the minimum, because that is the case of inductors that
 already carry surplus current (repetitive steps), where a long STEP would
@@ -152,9 +151,9 @@ A long ramp is the hard case for this scheme. The samples lag the pins by
 the ADC conversion, the pipeline and half the moving-sum window, so the L
 that ends a STEP was computed from data taken while the load was still
 rising, and once the all-on slew has outrun the ramp the estimate stops
-growing. On a 120 A ramp at 400 A/us the STEP therefore ends after 23 to
-33 clocks with the load still climbing, and the re-entry block keeps a
-second STEP out until d comes back down. The linear loop, held to its slow
+growing. On a 120 A ramp at 400 A/us a single STEP therefore ends with
+the load still climbing, and the re-entry block keeps a second STEP out
+until d comes back down. The linear loop, held to its slow
 slew by ``u_max``, then has to carry the rest of the ramp.
 
 The follow-on STEP fixes this. After a STEP that ended by the L of a later
@@ -162,128 +161,64 @@ sample, we keep sizing the samples that follow against the same reference,
 and a relock sample whose size exceeds the STEP's length Q by more than
 the margin Gm starts a new STEP right away, with no lockout. The growth of
 the size from the sample that ended the STEP to the probe is the deficit
-that the newer data still shows, and it is what separates the cases:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Case (8 phases, 0.6 and 1.2 V)
-     - Growth at the first probe
-     - d at the probe
-   * - 40 A, 16 positions
-     - 2 to 6 clocks
-     - 28 to 43
-   * - 80 A and 120 A ramps
-     - 11 to 16 clocks
-     - 43 to 73
-
-These figures come from a debug print in the top-level step grids and are
-not part of ``make test``. We took a margin of 12 clocks at eight phases.
-It keeps every 40 A step at one STEP, and a ramp whose first probe falls
-just short is caught by the next probe one sample later, because the
-follow-on stays armed until a sample returns below ``step_exit_level``. The
-margin is scaled by 8 / N like the gains, because at four phases a deficit
-takes twice as many clocks. With a fixed margin of 8, a 40 A step at four
-phases that was detected early (153.6 ns) grew by 18 clocks and got a
-second STEP.
+that the newer data still shows, and it is what separates the cases. A
+40 A step shows little growth at its first probe, while an 80 A or 120 A
+ramp shows much more. We took a margin of 12 clocks at eight phases, on
+the high side, because a ramp whose first probe falls just short is caught
+by the next probe one sample later (the follow-on stays armed until a
+sample returns below ``step_exit_level``). The margin is scaled by 8 / N
+like the gains, because at four phases a deficit takes twice as many
+clocks. In the step grids of ``make test`` every 40 A step at eight phases
+gets one STEP and every 80 A and 120 A step two (top/step_grid_8ph_* and
+their ``_large`` variants), and every 40 A and 60 A step at four phases
+gets one (top/step_grid_4ph_*).
 
 Two details keep the follow-on out of the repetitive-step case. A STEP
 ended by the entering sample's size arms nothing, because an entering size
-at or below the minimum means the inductors already carry surplus, and the
-samples after such a STEP sized 13 to 17 clocks against an 8-clock STEP in
-40 A steps at 1 MHz at 1.2 V, which gave a second STEP in 17 of 50
-periods. And the probe needs the relock level, so it only fires while the
-output is still falling fast.
+at or below the minimum means the inductors already carry surplus, and in
+repetitive steps the samples after such a STEP size it longer than its
+8 clocks. And the probe needs the relock level, so it only fires while the
+output is still falling fast. Repetitive 40 A steps at 1 MHz get exactly
+one STEP a period (top/repetitive_steps_0v6 and top/repetitive_steps_1v2).
+Between rated loads of eight phases, one period in 100 still gets a second
+STEP at 0.6 V and with the 20 and 60 A pair at 1.2 V
+(top/repetitive_steps_rated_*, known issues).
 
 The follow-on is an ordinary entry for the rest of the sequencer, except
 that it keeps the reference of the STEP that started the chain. Its first
 L is the probe's size against that reference, and that L can end it like
-any later one, so its own later samples can re-arm the next follow-on. We
-first took the probe's ``past`` and slope as the new reference. The probe
-comes one or two samples after the STEP, so its ``past`` already holds the
-sag of the deficit that is left, and the follow-on was sized only to the
-growth since the probe. On a 2 to 122 A ramp that left about 40 % of the
-step to the linear loop. Against the first reference, the same samples
-give one follow-on of 48 clocks (fast_seq/follow_on_chain).
+any later one, so its own later samples can re-arm the next follow-on.
+The probe comes one or two samples after the STEP, so its own ``past``
+already holds the sag of the deficit that is left, and a follow-on sized
+against it would cover only the growth since the probe. Against the first
+reference, a 2 to 122 A ramp gets two entries and 68 clocks of STEP, which
+deliver 105.8 A of the 120 A (fast_seq/ramp_122a).
 
 The probe's size goes through the same three sizing stages as any other
 sample, and the entry is decided in the clock the size comes out, three
-clocks after the probe, so the decision sees one 13-bit compare more than
-before. At entry the kept ``sum`` of the probe goes through the stages
+clocks after the probe, so the decision sees one more 13-bit compare. At entry the kept ``sum`` of the probe goes through the stages
 again against the held reference. Samples are 16 clocks apart, so at most
 one probe is in flight and one register serves the entry.
 
-Steps of 60 to 80 A can still fall between the two rules. A probe made
-after the STEP shows only the deficit that is left, yet it is compared
-with Q + Gm, which counts the delivered current twice. On a 2 to 82 A ramp
-the probes sized 32 and 36 against Q + Gm = 37, and d then settled between
-9 and 19, so no further probe and no return came. Comparing the probe
-with Gm alone, after taking off the sag since the reference, started
-follow-ons on 70 to 100 A ramps that overshot by 20 to 36 A in the plant
-of the sequencer testbench, because the follow-on itself is still sized
-against the sagged reference. We left the rule as it is for now, and
-fast_seq/ramp_82a stays as a known issue.
+Steps of 60 to 80 A can fall between the two rules. A probe made after
+the STEP shows only the deficit that is left, yet it is compared with
+Q + Gm, which counts the delivered current twice. On a 2 to 82 A ramp the
+probes stay under Q + Gm and d settles above the return level, so neither
+a follow-on nor a return comes, and one STEP of 25 clocks delivers 38.9 A
+of the 80 A (fast_seq/ramp_82a, a known issue). Comparing the probe with
+Gm alone, after taking off the sag since the reference, would start
+follow-ons that overshoot, because the follow-on itself is sized against
+the sagged reference.
 
-With the follow-on sized against the first reference, the step grids of
-``make test`` (top/step_grid_8ph_0v6 and top/step_grid_8ph_1v2) gave these
-undershoot cuts against the same build with ``fast.enable`` at 0. The
-figures in parentheses are those of the earlier rule, in which the
-follow-on took the probe's ``past`` as its reference. The run was made
-before the reference model followed the change, so its scoreboard
-reported mismatches in the follow-on STEPs.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 10 17 17 44
-
-   * - Step
-     - Position
-     - 0.6 V
-     - 1.2 V
-     - STEP entries and clocks (0.6 V, 1.2 V)
-   * - 80 A
-     - 3
-     - 64.4 % (64.5)
-     - 63.3 % (63.5)
-     - 2 and 54, 2 and 57
-   * - 80 A
-     - 11
-     - 59.0 % (59.1)
-     - 68.7 % (59.4)
-     - 2 and 48, 2 and 66
-   * - 120 A
-     - 7
-     - 67.5 % (65.5)
-     - 74.5 % (57.6)
-     - 2 and 83, 2 and 81
-   * - 120 A
-     - 15
-     - not measured
-     - not measured
-     - 2 and 88, 2 and 89
-
-At position 15 the case without fast mode follows an overvoltage fault
-after the 120 A case at position 7, so it has no undershoot to compare
-with. With fast mode that step dipped 32.8 mV at 0.6 V and 29.2 mV at
-1.2 V (32.5 and 35.9 mV with the earlier rule). The same faults come in
-both rules, and at 0.6 V a fault also follows the fast-mode half of the
-grid, so the 40 A case at position 0 without fast mode is lost too. The
-earlier rule also latched a phase overcurrent in the 120 A case at
-position 7 at 1.2 V, which the new one did not. The inductors now peak
-higher on the longest ramps (146.5 A against 134.0 A for 120 A at
-position 15 at 0.6 V), because the later samples of a follow-on still see
-the sag since the first reference. Every 40 A step kept one STEP of 20 to
-27 clocks at eight phases, and detection took at most 208.3 ns.
-
-Before this rule we tried two other ways, in top-level runs with the
-scoreboard comparison off. Adding half the clocks elapsed at a later
-sample's decision to its size lifted the 80 A cut from about 34 % to 60 %,
-but left 120 A at 18 to 20 % at one position and grew some 40 A STEPs to
-47 clocks. Letting a STEP that ended by its length restart on any relock
-sample met 35 % on every 80 A and 120 A case, but under 40 A steps at
-1 MHz it started a second STEP in most periods at 1.2 V and latched OV at
-0.6 V. The follow-on is that restart, gated by the growth of the deficit.
+In the step grids at eight phases the two STEPs of an 80 A or 120 A step
+last 54 to 91 clocks in all, and every 40 A step keeps one STEP of 20 to
+29 clocks. The inductors peak at up to 145.9 A on the 120 A steps
+(top/step_grid_8ph_0v6_large), because the later samples of a follow-on
+still see the sag since the first reference. The undershoot cuts are
+tabled in the verification plan. A plain restart on any relock sample
+after a STEP that ended by its length would serve the ramps as well, but
+under repetitive steps it would start a second STEP in most periods. The
+follow-on is that restart, gated by the growth of the deficit.
 
 The physics behind the gains is the following. One all-on clock adds about
 8 x (12 V - Vout) / 150 nH x 2.604 ns, which is 1.56 A at 0.8 V. A jump of
@@ -308,12 +243,9 @@ for the largest d (8 x 4095 + 7) is 32767.
 Defaults
 ^^^^^^^^
 
-The reset values were chosen in closed-loop runs of the top-level
-testbench (plant, ADC noise of plus or minus 2 LSB, 8 phases, 0.6, 0.8 and
-1.2 V, 40 A steps at 400 A/us at each of the 16 positions in a sample
-period). Those runs are scratch work and are not part of ``make test``,
-so the figures below only explain the choice. The committed measurement of
-target 3 belongs to the top-level transient tests.
+The reset values suit the reference plant with ADC noise of plus or minus
+2 LSB at 0.6 to 1.2 V. The figures below come from the tests named with
+them, and the full measurement of target 3 is in the verification plan.
 
 .. list-table::
    :header-rows: 1
@@ -328,45 +260,43 @@ target 3 belongs to the top-level transient tests.
        keeps the noise bound of d at plus or minus 8
    * - ``confirm``
      - 1
-     - One extra sample keeps a single noisy d from firing, and the pins
-       still went high 166 to 216 ns after the start of a 40 A step
+     - One extra sample keeps a single noisy d from firing, and fast mode
+       still reaches the pins within 223.9 ns of the start of a 40 A step
+       (top/step_grid_8ph_1v2)
    * - ``step_level``
      - 16
-     - The largest d seen in steady state was 9 at 8 phases and 14 at 4
-       phases, so 16 keeps a margin while a 40 A ramp still crosses it
-       early
+     - Above the steady-state d of ripple and noise with a margin, while a
+       40 A ramp still crosses it early. The false-trigger tests see no
+       event in over 100,000 armed samples at one, four and eight phases
+       (top/false_trigger_*)
    * - ``release_level``
      - 20
-     - Above the 1-phase ripple residue and the 4-phase noise (-14)
+     - Above the 1-phase ripple residue and the 4-phase noise
    * - ``step_exit_level``
      - 6
-     - STEP normally ends by its size, so the return is only a backstop.
-       Values from 2 to 12 made no difference.
+     - STEP normally ends by its size, so the return is only a backstop
    * - ``release_exit_level``
      - 0
      - RELEASE should end when the inductor current has come down to the
        load, which is when d turns positive. Each code of exit level ends
        RELEASE about 3 A early, and the compensator then restarts from a
-       duty that was right for the old load. For a 40 A release the
-       overshoot grew from about 30 mV at 0 to about 42 mV at 8.
+       duty that was right for the old load
    * - ``relock_step_level``
      - 24
      - Well above the noise, so only a real step cuts a RELEASE short
    * - ``predict_shift``, ``predict_latency``
      - 5, 2
      - The DAC register and the ADC conversion put the error two samples
-       behind the code. With k = 5 the extremes of d during 0.8 to 1.2 V
-       slews at 20 mV/us stayed at the noise level (-10 to 11), and at
-       50 mV/us they were -12 to 15 against -30 to 31 without prediction.
-       k = 3 and k = 7 both left more of the slew in d.
+       behind the code. With k = 5 a reference ramp at 20 or 50 mV/us
+       gives no event (step_detector/predict_ramp), and VID slews at the
+       full rate give no fast mode (top/slew_no_trigger_*)
    * - ``step_gain``, ``slope_gain``
      - 21, 14
-     - The physical values worked out above. With them the worst
-       undershoot of a 40 A step was 16.9 mV at 0.8 V against 36.6 mV with
-       fast mode disabled. Larger step gains made the resized STEPs
-       overshoot, and in repetitive 40 A steps at 1.2 V (compensator hold
-       masked) a step gain of 26 tripped the per-phase overcurrent where 21
-       did not.
+     - The physical values worked out above. With them a 40 A step at
+       eight phases dips at most 16.2 mV at 0.6 V and 16.6 mV at 1.2 V,
+       against 34.6 and 34.8 mV at the same positions with fast mode off
+       (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2). Larger step gains
+       make the resized STEPs overshoot
    * - ``step_min_clocks``, ``step_max_clocks``
      - 8, 96
      - A short STEP for a surplus, and 96 clocks (about 150 A of all-on
@@ -374,17 +304,17 @@ target 3 belongs to the top-level transient tests.
    * - ``release_max_clocks``
      - 1023
      - The current falls at only 32 A/us at 0.6 V, so an 80 A release
-       needs most of the 2.7 us that 1023 clocks give. At 384 clocks an
-       80 A release ended with current still to remove.
+       needs most of the 2.7 us that 1023 clocks give. A 120 A release at
+       0.6 V and eight phases runs to the maximum
+       (top/release_rated_8ph_0v6)
    * - ``lockout_clocks``
      - 192
      - Half a microsecond, enough for the overshoot after a STEP to show in
        d and pass
    * - ``follow_margin``
      - 12
-     - Between the growth of 40 A steps (at most 6 clocks at eight phases,
-       9 when scaled from four) and that of 80 A and 120 A ramps (11 and
-       more), on the high side, because a probe that misses is followed by
+     - Between the growth of 40 A steps and that of 80 A and 120 A ramps,
+       on the high side, because a probe that misses is followed by
        another
 
 Assertions

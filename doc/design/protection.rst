@@ -112,47 +112,39 @@ Overcurrent defaults
 The levels have to clear the current that a rated step leaves behind, not
 just the rated current. After a step the inductors must carry the load and
 recharge the output capacitors as well, so the total overshoots the new
-load for a few microseconds, by up to 19 A on a 0 to 120 A step with fast
-mode on and 40 A without. The old total level of 1200 (150 A) sat below
-the 120 A cases, and the sensed total stayed above it for the four
-evaluations of the debounce, so they latched ``oc_total``. We raised the
-total level to 1440 (180 A), 1.5 times the rated current of eight phases,
-which leaves 20 A over the highest recovery that the step grids now
-measure. The measured peaks and their headroom are tabled in the
-specification (Protection, Recovery currents).
+load for a few microseconds. A 0 to 120 A step at eight phases peaks at a
+total of 145.9 A with fast mode on (top/step_grid_8ph_0v6_large) and
+159.6 A without (top/step_grid_8ph_1v2_large). The total level is 1440
+(180 A), 1.5 times the rated current of eight phases, which leaves 20 A
+over the higher of the two. The measured peaks and their headroom are
+tabled in the specification (Protection, Recovery currents).
 
-The per-phase level was 240 (30 A) with a debounce of 3, and it was short
-of headroom. We expected STEP to split the surplus evenly, about 139 / 8 =
-17.4 A a phase in the worst 120 A case. It does not. The phases sit at
-different points of their carriers when STEP starts and ends, and at 1.2 V
-one phase reaches 34.6 A at eight phases and 36.1 A at four. With the old
-defaults one 1.2 V grid run latched ``oc_phase`` at 120 A, so one phase
-stayed past 240 for three samples in a row.
+STEP does not split the surplus evenly. The phases sit at different points
+of their carriers when STEP starts and ends, so one phase can carry well
+above its share. In the step grids the inductor current of one phase peaks
+at 24.6 A with fast mode on and 28.9 A without, against 15 A a phase at
+the rated 120 A.
 
-The level cannot move far, because the 8-bit sample saturates at 255
-(31.875 A) and a level of 255 would turn the check off. We take 250
-(31.25 A), so a saturated sample still counts, and we double the debounce
-to 6. A phase must now be past 31.25 A at mid on-time for six switching
-cycles in a row (8 us) before ``oc_phase`` latches. The step grids at 0.6
-and 1.2 V pass with these defaults and no cause latches, although the
-peaks above pass the level, so the margin is in the debounce and not in
-the level. A real overload keeps a phase high for far longer than 8 us and
-still trips, and anything faster is the power stage's own cycle-by-cycle
-limit.
+The per-phase level cannot move far, because the 8-bit sample saturates at
+255 (31.875 A) and a level of 255 would turn the check off. We take 250
+(31.25 A), so a saturated sample still counts, with a debounce of 6. A
+phase must be past 31.25 A at mid on-time for six switching cycles in a
+row (8 us) before ``oc_phase`` latches. A real overload keeps a phase high
+for far longer than that and still trips, and anything faster is the
+power stage's own cycle-by-cycle limit. In the recovery of the step grids
+no sample passes 164, but a 20 A/us ramp from one active phase to 120 A
+reaches 248 (top/ramp_from_shed_1ph_120a), two codes under the level.
 
 A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,
-32 A/us for eight phases. An earlier grid that released at full speed saw
-about 100 mV and latched OV at the old level of 160 (100 mV). We first
-raised the level to 208 (130 mV), but the case work of the design review
-(row AC) put the worst rated release above that. The full 120 A falling
-at 32 A/us leaves about 225 uC on 1.5 mF, 150 mV, and an averaged estimate
-with the detection delay and the loop included peaks at 133 mV with 26
-samples beyond 208 in a row. The OV level is therefore 250 (156.25 mV),
-above that physical bound. The window of the error ADC ends at 160 mV, so
-OV now acts mostly on a rail that is driven high from outside or an ADC
-pinned at -256, which is still beyond the level. The grids now take the
-load back at 40 A/us, so no test measures a rated release.
+32 A/us for eight phases. The full 120 A falling at 32 A/us leaves about
+225 uC on 1.5 mF, 150 mV, and the case work of the design review (row AC)
+put the worst rated release above 130 mV. The OV level is therefore 250
+(156.25 mV), above that physical bound. The window of the error ADC ends
+at 160 mV, so OV acts mostly on a rail that is driven high from outside or
+an ADC pinned at -256, which is still beyond the level. The worst measured
+release, 143.4 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
+stays 12.8 mV under it.
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The
