@@ -225,18 +225,16 @@ P, and bleeding that out would drag u away from the new loop's operating
 point, by well over 100 LSB with the error pinned at full scale.
 Stage 2 forms I - B and I - O from the state, beside the rounding, so
 stage 3 still has one add for I - B + dI, and stage 6 forms the new offset
-of a preload. A bleed of an eighth per update was not enough at 0.6 V, and
-a half also passed the repeated-step runs (in scratch runs of
-top/repetitive_steps_0v6 and _1v2 with the scoreboard comparison off, the
-error stayed within -66.3 to +18.0 mV at 0.6 V and -35.0 to +34.9 mV at
-1.2 V with a quarter).
+of a preload. With a quarter per update, repetitive 40 A steps at 1 MHz
+keep the error within -62.1 to +39.6 mV at 0.6 V and -34.1 to +18.2 mV
+at 1.2 V (top/repetitive_steps_0v6 and top/repetitive_steps_1v2).
 
 The first normal update under a new gain shift takes the whole offset out
 instead (B = O, so O becomes 0). The offset cancels the P of the exit
-under the old g, and it no longer matches the P of the new one. Without
-the take-out, two phases that left a RELEASE at x = -80 and rose to eight
-within the bleed stepped u up by 70 LSB while the output was still above
-the reference (design review row BF). The entry clock stores whether g
+under the old g, and it does not match the P of the new one. Without
+the take-out, two phases that leave a RELEASE at x = -80 and rise to eight
+within the bleed would step u up by about 70 LSB while the output is still
+above the reference (design review row BF). The entry clock stores whether g
 differs from ``prev_shift_q`` in ``shift_changed_q``, and in stage 2 that
 register selects O or O >>> 2 as B. Because the select comes from a
 register, it adds one mux ahead of the subtract and no stage. The drop
@@ -314,12 +312,10 @@ updates, and the latch samples whatever noise u carries. Most of that noise
 comes from the derivative. With the ADC noise of plus or minus 2 LSB, Kd x 8
 turns x into a u that varies by about 120 duty LSB (standard deviation)
 from one update to the next, and the single latch folds all of it into the
-band where the loop has gain. The per-cycle mean of the output then spread
-over 26 ADC LSB at one phase and 18 at two (top/rated_step_1ph and _2ph),
-against 4.5 at eight phases, where the eight latches average the noise. A
-behavioural copy of the loop with the ADC noise only and no ripple gave
-23.5 and 16.0 LSB, and the RTL gave 3.3 LSB with the ADC noise switched
-off, so the noise gain and not a limit cycle was the cause.
+band where the loop has gain. With the plain difference, the per-cycle
+mean of the output spreads far more at one and two phases than at eight,
+where the eight latches average the noise. The cause is the noise gain of
+the derivative, not a limit cycle.
 
 We therefore take dx over a span of m = 4 updates at g = 2 and 3 and give
 Kd only the rest of the shift (2^g / m), so the derivative keeps its gain
@@ -327,13 +323,16 @@ below the update rate and gets zeros at 1.5 and 3 MHz. At two phases that
 is a full average over the latch interval. At one phase a span of 8 would
 cost 14 degrees of phase margin (40.7 degrees), and 4 costs 5.6. The span
 needs a four-deep sample history and a three-way mux in front of the dx
-subtract in the entry clock, with the latency unchanged. In
-top/rated_step_1ph the spread falls to 8.69 LSB at 3.75 A and 7.89 LSB at
-15 A, and in _2ph to 2.71 and 2.17 LSB. At g = 1 (three and four phases) a
-span of 2 also cut the four-phase spread from 12.2 to 2.6 LSB, but it
-changed the recovery from fast mode enough that one phase reached 37.7 A
-after a 60 A step in top/step_grid_4ph_1v2 and latched the per-phase
-overcurrent, so g = 1 keeps the plain difference with Kd x 2.
+subtract in the entry clock, with the latency unchanged. With the span the
+per-cycle means spread over 8.69 LSB at 3.75 A and 7.89 LSB at 15 A at one
+phase (top/rated_step_1ph), and over 2.37 and 2.41 LSB at two
+(top/rated_step_2ph), against 3.73 and 3.81 LSB at eight
+(top/rated_step_8ph). At g = 1 (three and four phases) we keep the plain
+difference with Kd x 2, because a span there changes the recovery from
+fast mode and drives one phase toward the per-phase level after a 60 A
+step at four phases. The spread at three phases is the largest of all
+counts, 11.78 and 9.33 LSB (top/rated_step_3ph), inside the 16 LSB that
+the test allows.
 
 ``gain_shift_q`` loads from the active count at every cycle start, like
 the active bank, in every clock with ``hold_i`` high, and in every clock
@@ -347,10 +346,10 @@ the error steady at x = 8 (2 ADC LSB) and D decayed, P goes from 10 to 20
 duty LSB and u rises by about 10 LSB, from 410 to 420, while I stays where it
 was apart from the integration step of the update.
 
-We used to hand a change of g over with a swap preload, which keeps u
-within 1 LSB but folds P and D into I for good. At an add during a load
-ramp D is far from zero, and an add from two to three phases at 27 A lost
-385 LSB of integrator that way (design review row AT). A count change on
+A swap preload at a change of g would keep u within 1 LSB, but it folds P
+and D into I for good. At an add during a load ramp D is far from zero, so
+an add from two to three phases at 27 A would lose about 385 LSB of
+integrator that way (design review row AT). A count change on
 the update of a bank swap still gives one swap preload, under the new g,
 and a change of g that reaches an exit or start update is absorbed by that
 preload. Both record their g in ``prev_shift_q``, so the update after
@@ -748,7 +747,7 @@ Fast mode stays enabled. The detector's d from the sine is about 1.4 at
 100 kHz, against a step level of 16, and the test fails on any step or
 release event, fast-mode entry or STEP at the pins during the sweep, on
 a fault, a drop of pgood or a change of the active count, and on an error
-code at full scale. Each run takes about 75 CPU seconds.
+code at full scale. Each run takes about 130 CPU seconds.
 
 ``dv/scripts/check_loop_gain.py`` interpolates the crossover and the phase
 there, linear in log f between the two points around a loop gain of 1, and
@@ -811,11 +810,9 @@ follows:
   and of the pair average, and the balance trims are in neither model. With u swinging by 20 to
   30 duty LSB they are small.
 
-The results below come from the top/loop_gain_* tests. The four-phase
-row is from a run of top/loop_gain_4ph_1v2 with the pair average in the
-RTL and in both models. The average does not act at the other counts, and
-their rows are from an earlier ``make test``. The test name gives the
-count, the voltage and the load (no load where none is named). Each cell
+The results below come from the logs of the top/loop_gain_* tests in
+``make test``. The test name gives the count, the voltage and the load
+(no load where none is named). Each cell
 gives the crossover and the phase margin.
 
 .. list-table::
@@ -838,9 +835,9 @@ gives the crossover and the phase margin.
      - 64.94 kHz, 55.42 deg
      - 0.61 %, 0.37 deg
    * - top/loop_gain_4ph_1v2
-     - 84.28 kHz, 55.61 deg
-     - 84.33 kHz, 55.69 deg
-     - 84.49 kHz, 55.70 deg
+     - 86.39 kHz, 55.84 deg
+     - 86.42 kHz, 55.92 deg
+     - 86.44 kHz, 55.87 deg
      - 0.11 %, 0.06 deg
    * - top/loop_gain_7ph_1v2
      - 80.96 kHz, 58.94 deg
@@ -853,18 +850,19 @@ gives the crossover and the phase margin.
      - 81.01 kHz, 60.86 deg
      - 0.14 %, 0.11 deg
    * - top/loop_gain_8ph_1v2
-     - 89.06 kHz, 59.94 deg
-     - 89.10 kHz, 59.95 deg
-     - 89.33 kHz, 59.94 deg
+     - 91.10 kHz, 60.11 deg
+     - 91.12 kHz, 60.11 deg
+     - 91.33 kHz, 59.98 deg
      - 0.13 %, 0.08 deg
 
-Every run stays within 0.7 % and 0.2 degree of the slot model. At three
+Every run stays within 0.4 % and 0.15 degree of the slot model. At three
 phases the slots put the crossover 1.7 to 3.0 % below the design figure,
 while the phase margin moves by less than 0.8 degree, so the design
 figures hold within the tolerance. At four phases the two models agree,
-and the run lands 0.25 % and 0.09 degree from the design figure. Without
-the average the same run measured 87.17 kHz and 58.03 degrees, so the
-average costs 2.3 degrees there, close to the 2.6 degrees of its delay. The
+and the run lands 0.06 % and 0.03 degree from the design figure. The
+design model without the pair average gives 84.37 kHz and 58.16 degrees
+there, so the average costs 2.3 degrees, close to the 2.6 degrees of its
+delay. The
 canceller raises the seven-phase crossover by 2.2 % in the design model,
 and both seven-phase runs land within 0.2 % of the figure with the
 canceller engaged. The lowest measured phase margin is 53.6 degrees, at
@@ -984,5 +982,5 @@ over 100 updates so the first derivative step stays small too. After 200
 updates we fit u and x by least squares over whole periods (about 2048
 updates, 6000 at 1 kHz) and compare 4U/X with the design C(z). The test
 fails if u reaches 0 or 8191, if D saturates, or if any point misses. The
-worst errors in ``make test`` are 0.0026 dB and 0.014 degrees, against limits of 0.1 dB and
-1 degree.
+worst errors are 0.0026 dB and 0.014 degrees (compensator/freq_response),
+against limits of 0.1 dB and 1 degree.
