@@ -84,71 +84,10 @@ Cells per unit
 kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 (``syn/unit_cells.py`` reads the statistics). The flat synthesis of
 ``make synth`` optimizes across the unit boundaries, so its total is
-smaller than the sum here (46,700 cells against 54,236 for the design before the ripple canceller, which brought ``make synth`` to 48,655 cells, and the pair average, the VID rise and the gain-shift rule after it to 48,688). The first column
-is the design before the balance and telemetry datapaths were shared and
-the compensator's five multipliers were cut to two, the second is the
-present design. The phase manager and the sequencer grew with the
-multi-phase add and the follow-on STEP. Units that were not changed move by a few cells between runs
-because the synthesis of the whole design is not fully repeatable.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Unit
-     - Cells before
-     - Cells now
-   * - ``u_compensator``
-     - 14,441
-     - 10,134
-   * - ``u_dpwm``
-     - 9,103
-     - 9,103
-   * - ``u_current_balance``
-     - 18,045
-     - 8,007
-   * - ``u_fast_seq``
-     - 4,815
-     - 5,267
-   * - ``u_step_detector``
-     - 4,291
-     - 4,313
-   * - ``u_telemetry``
-     - 6,187
-     - 3,685
-   * - ``u_regfile``
-     - 3,617
-     - 3,562
-   * - ``u_load_line``
-     - 2,933
-     - 2,810
-   * - ``u_phase_mgr``
-     - 1,617
-     - 2,499
-   * - ``u_protection``
-     - 1,575
-     - 1,676
-   * - ``u_ref_gen``
-     - 1,408
-     - 1,400
-   * - ``u_coef_bank``
-     - 596
-     - 596
-   * - ``u_i2c_target``
-     - 588
-     - 588
-   * - ``u_front_end``
-     - 390
-     - 390
-   * - ``u_power_seq``
-     - 164
-     - 164
-   * - ``bvr_top`` and the synchronizers
-     - 42
-     - 42
-   * - Total
-     - 69,812
-     - 54,236
+smaller than the sum of the units. Note that the synthesis of the whole
+design is not fully repeatable, so a unit that did not change can move by
+a few cells between runs. Both targets run outside CI and have not been
+run on the present RTL, so no cell counts are given here.
 
 Units
 -----
