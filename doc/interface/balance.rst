@@ -301,12 +301,12 @@ three and four phases the factor is 2 and the deviation about 2.4 A
 before the cut, so B = 10 A sits more than four standard deviations out
 with equal resistances. With resistances spread by plus or minus 20 % the
 walk is larger, because it grows as one over the square root of R and
-the one-LSB toggling of the trims adds to it. At four phases and 30 A it
-measured up to 3.8 A (standard deviation) with every phase taking a
-single update of u, and one phase left the band for some 30 cycles. So
-at four phases each phase takes the mean of two updates (the pair average
-of the DPWM), and the worst distance from the mean measured 8.5 A there
-(design review rows AS and AZ).
+the one-LSB toggling of the trims adds to it. With every phase taking a
+single update of u, a phase at four phases and 30 A can leave the band
+(design review rows AS and AZ). So at four phases each phase takes the
+mean of two updates (the pair average of the DPWM). With it, the largest
+distance of a phase from the mean at four phases and 30 A, with the
+resistances spread, is 3.42 A (top/balance_share_30a).
 
 The band is a property of steady operation. It applies in ON while the
 phases switch, in LINEAR, and not

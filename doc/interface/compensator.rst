@@ -289,9 +289,9 @@ after the leaving phase has ended its last pulse, and an add reaches it at
 once, because the added phases start at their own first cycle starts
 under the new offsets, within one carrier cycle. Waiting for the master
 cycle start there would run up to 511 clocks of the added phases under
-the gain of the old count (a VID rise from one phase of eight, with g = 3
-for eight phases, overshot the reference by 105 mV that way). The first update after a change of g is a normal update under the
-new g, with I, O, D_prev and X[1] to X[4] as they are. I is the duty the
+the gain of the old count (at a VID rise from one phase of eight, all
+eight phases under g = 3). The first update after a change of g is a
+normal update under the new g, with I, O, D_prev and X[1] to X[4] as they are. I is the duty the
 loop holds in steady state, which does not depend on the count, while P
 and D are the correction of the moment, and a duty deviation drives a
 current slope that grows with the number of phases that take it. So
@@ -303,12 +303,12 @@ eight phases
 each 46 LSB above the steady duty drive the same total current slope as
 one phase 370 LSB above it). A preload there would keep u within 1 LSB
 instead and hand P and D over to I for good. At an add during a load ramp
-D is far from zero, and an add from two to three phases lost 385 LSB of
-integrator that way (design review row AT). D_prev keeps the scale of the
+D is far from zero, and an add from two to three phases would lose about
+385 LSB of integrator that way (design review row AT). D_prev keeps the scale of the
 old g, so the filtered derivative finds the new scale within a few
 updates. That update also takes the whole hand-back offset out (B = O,
 and O becomes 0), so I returns to the loop's own integrator I - O at once. The
-offset cancels the P of the exit under the old g and no longer matches
+offset cancels the P of the exit under the old g and does not match
 the new one, and for example two phases that leave a RELEASE at x = -80
 and rise to eight would otherwise step u up by 70 LSB while the output
 is still above the reference. A count change and a bank swap that reach the same update give
