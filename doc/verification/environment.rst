@@ -612,10 +612,10 @@ and the VID afterwards.
 Results
 -------
 
-The figures below were read from the logs of ``make test``, in which all
-31 top-level tests passed. The four top-level builds take most of the wall
-time, and every test runs in under 8 s. The load line is not built yet, so
-the setpoint of target 2 is the DAC voltage.
+The figures below were read from the logs of ``make test``. Of the 130
+top-level tests, every one passed except the four that the test list marks
+as known issues. The steady-state tests run without a load line, so the
+setpoint of target 2 is the DAC voltage there.
 
 .. list-table::
    :header-rows: 1
@@ -627,11 +627,11 @@ the setpoint of target 2 is the DAC voltage.
      - Target
    * - Average error at 5 A
      - ``steady_state_5a``
-     - -0.0118 mV (-0.019 LSB)
+     - -0.0057 mV (-0.009 LSB)
      - within 1 LSB
    * - Average error at 120 A
      - ``steady_state_120a``
-     - -0.0078 mV (-0.012 LSB)
+     - -0.0075 mV (-0.012 LSB)
      - within 1 LSB
    * - Plant energy residual
      - ``plant_open_loop``
@@ -670,7 +670,7 @@ The random runs gave:
      - 1
      - 9
      - 9
-     - 1, ``oc_total`` (168 A)
+     - 1, ``oc_total`` (overload to 203 A)
    * - ``random_seed3``
      - 26
      - 2
@@ -684,7 +684,7 @@ The random runs gave:
      - 4
      - 24
      - 24
-     - 1, ``oc_total`` (156 A)
+     - 1, ``oc_total`` (overload to 191 A)
    * - ``random_no_telemetry_avg``
      - 19
      - 5
@@ -698,7 +698,7 @@ The random runs gave:
      - 4
      - 9
      - 9
-     - 1, ``oc_total`` (164 A)
+     - 1, ``oc_total`` (overload to 199 A)
 
 The resets fell in ON, SOFT_START, SOFT_STOP and OFF. In every run the
 only fault was the planned one, and no step, ramp, reset or short stall
