@@ -904,9 +904,8 @@ mode.
        populated phase and at most 110 A, 1 to 400 A/us, 10 to 80 us
        apart), VID moves over 960 to 1920, detector, fast-response, slew,
        balance, load-line and telemetry settings, phase-management
-       settings, ``dpwm.populated`` from 2 to 8 (one phase oscillates
-       with the default compensator), inactive-bank coefficient
-       changes with swaps, short ADC stalls and strobes that break the
+       settings, ``dpwm.populated`` from 2 to 8, inactive-bank
+       coefficient changes with swaps, short ADC stalls and strobes that break the
        spacing, all settings through I2C. Every run also gets, in a
        random order, an overload beyond the overcurrent levels cleared
        over I2C once the phases are off, an ADC stall whose I2C clear is
