@@ -86,8 +86,51 @@ kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 ``make synth`` optimizes across the unit boundaries, so its total is
 smaller than the sum of the units. Note that the synthesis of the whole
 design is not fully repeatable, so a unit that did not change can move by
-a few cells between runs. Both targets run outside CI and have not been
-run on the present RTL, so no cell counts are given here.
+a few cells between runs. The last ``make synth-units`` on the present RTL
+gave the counts below, 68,681 in all against 59,045 cells for the flat
+netlist of ``make synth``. The DPWM is the largest unit, because each of
+its eight channels holds its own on-time credit and pulse counters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Unit
+     - Cells
+   * - ``u_dpwm``
+     - 19,908
+   * - ``u_compensator``
+     - 10,394
+   * - ``u_current_balance``
+     - 9,625
+   * - ``u_fast_seq``
+     - 5,267
+   * - ``u_phase_mgr``
+     - 4,240
+   * - ``u_step_detector``
+     - 4,144
+   * - ``u_telemetry``
+     - 3,830
+   * - ``u_regfile``
+     - 3,562
+   * - ``u_load_line``
+     - 2,810
+   * - ``u_protection``
+     - 1,676
+   * - ``u_ref_gen``
+     - 1,445
+   * - ``u_coef_bank``
+     - 596
+   * - ``u_i2c_target``
+     - 588
+   * - ``u_front_end``
+     - 390
+   * - ``u_power_seq``
+     - 164
+   * - ``bvr_top`` and the synchronizers
+     - 42
+   * - Total
+     - 68,681
 
 Units
 -----
