@@ -56,9 +56,8 @@ sub-targets, none of them a missing feature, a data corruption or a hang.
   over four updates and keeps only the rest of the shift, so ADC noise does
   not fold into the duty where a phase latches u once in eight or four
   updates. The default compensator is designed from the reference plant
-  and keeps a phase margin of 49.1 degrees and a gain margin of 12.9 dB or
-  more at every active and populated count, 0.6 and 1.2 V, no load and
-  rated load (`make test`, compensator/default_design).
+  and keeps the loop margins of the results table at every active and
+  populated count, at 0.6 and 1.2 V, with no load and at rated load.
 - Load-step detector on every raw sample: the predicted error response to
   reference motion is removed, and a moving-average difference d = S_M[n] -
   S_M[n-D] with exact integer sums feeds separate step and release
@@ -138,9 +137,8 @@ pnr`, `make gate` and `make false-triggers` are kept out of CI.
 
 The mutant table `dv/mutants/mutants.tsv` holds 53 deliberate test
 bugs, drawn by `dv/mutants/draw.py` and committed before they ran. They
-are never part of the product. Every unit's rows run in CI (`make
-mutants`). In the last run 52 were caught by the tests and 1 was proved
-equivalent to the original design by eqy.
+are never part of the product. Every row runs in CI through `make
+test-mutants` (`make mutants` runs them alone).
 
 The last full `.ci/run` from a clean clone with an empty home folder used
 8,467 CPU seconds (8,221 user and 246 system) and took 19 minutes 25
@@ -209,11 +207,11 @@ without a marked test come from reviews or probes and say so.
 - The add path leaves little margin in a load ramp from one active phase
   of eight. At 20 A/us to 120 A a short STEP makes every phase active and
   phase 0 reaches a sample of 248 against the level of 250 (35.1 A of
-  inductor current), and a review with an idealized voltage loop found
-  start positions of a 15 A/us ramp where phase 0 samples 250 or more
-  (design review row BP), which the top-level sweep over 16 positions did
-  not reproduce (234 at most). Tests: top/ramp_from_shed_1ph_120a and
-  top/ramp_from_shed_1ph_sweep pass, at these figures.
+  inductor current). An idealized voltage-loop model (design review row
+  BP) has start positions of a 15 A/us ramp where phase 0 samples 250 or
+  more, and the top-level sweep over 16 start positions peaks at 234.
+  Tests: top/ramp_from_shed_1ph_120a and top/ramp_from_shed_1ph_sweep
+  pass, at these figures.
 - The on-time credit cannot balance a fast-mode pattern locked to the
   carrier itself, such as load steps at exactly 750 kHz where the same
   phase's window and sampling point fall inside a RELEASE in every cycle.
@@ -239,8 +237,6 @@ without a marked test come from reviews or probes and say so.
   8,000, so CI on a two-core machine is computed at about 71 minutes
   (not measured), inside the 120-minute limit but outside the budget. The
   top-level tests take 4,031 of the 5,727 CPU seconds of test runs.
-- The block is 59,022 cells after synthesis (`make synth`) against the aim
-  of 40,000.
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion and its formal proof only.
