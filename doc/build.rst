@@ -127,8 +127,8 @@ Targets
        ``syn/unit_cells.py``
      - a flow error or no module statistics
    * - ``pnr``
-     - the OpenROAD flow to a routed layout for each unit, then
-       ``syn/pnr_report.py`` (below)
+     - the OpenROAD flow to a routed layout of the whole block, flat,
+       then ``syn/pnr_report.py`` (below)
      - a failed flow, a missing result file or figure, a negative setup
        or hold slack at either corner, a router DRC violation or an
        unrouted net
@@ -300,11 +300,8 @@ A mutant copy compiles only the one to three files that its mutant
 changes, and takes the rest from the cache. For that, each copy's build
 waits until the unchanged build of the same area and parameters (in the
 working tree, or in the baseline copy of ``make mutants``) has compiled its
-objects. Without the wait the copies of an area compiled at the same time
-as the unchanged build and found nothing in the cache. In the last run
-before this rule only 29 % of the compiles were cache hits, and the builds
-of the 51 mutant copies took 1,842 CPU seconds. After it, in a run of nine
-mutants and their baselines, each copy took 3 to 12 CPU seconds to build.
+objects. Without the wait, the copies of an area would compile at the
+same time as its unchanged build and find nothing in the cache.
 
 Every Verilator run, compile, link and test is one job, and at most ``-j``
 jobs run at once. The next job is always the one with the longest estimated
@@ -686,9 +683,9 @@ flow fails, the target prints the last 40 lines of ``flow.log`` and fails
 without a report. The flow runs with ``PNR_CORES`` threads (4 by
 default) under ``nice`` and an empty ``MAKEFLAGS``, because the flow's own
 ``Makefile`` stops after the floorplan on result files that no rule makes
-when it runs under ``-j`` or ``-k``. A layout of this block takes a few
-hours and up to about 15 GB of memory, so we start it on a copy of the
-tree and keep other builds small while it runs.
+when it runs under ``-j`` or ``-k``. A layout of this block takes more
+than an hour and up to about 18 GB of memory (below), so we start it on a
+copy of the tree and keep other builds small while it runs.
 
 .. list-table::
    :header-rows: 1
@@ -820,11 +817,9 @@ model, so a skipped cell can never drop out of the simulation silently.
 
 Verilator builds the testbench, ``bvr_pkg`` (for the testbench's
 constants), the models and the netlist into one model with ``--timing``,
-and compiles it at ``-O0``. We compared the two levels once by hand on the
-same netlist, before the I2C reads were added to the test. At Verilator's
-default ``-Os`` the C++ took 361 CPU seconds to compile and the test ran
-in 7.4, while at ``-O0`` the compile took 57 and the test 14, so ``-O0``
-saves about five CPU minutes.
+and compiles it at ``-O0``. The test runs for less than a minute, so the
+compile time decides, and ``-O0`` compiles several times faster than
+Verilator's default ``-Os``.
 
 Testbenches
 ~~~~~~~~~~~
@@ -923,13 +918,6 @@ high at the pins 179.7 ns after the step began, the undershoot was
 shortest pulse was 8 clocks and the shortest gap 36. The same build also
 passed with ``GATE_SEED`` 2 and 3.
 
-Both tests were seen to fail once on a faulty stimulus, in copies of the
-testbenches that were not kept. ``reset_x`` with ``rst_ni`` held high
-failed at the third clock with every output X. The testbench of
-``soft_start_step``, built on the RTL instead of the netlist and with
-``fast.enable`` written to 0 over I2C, failed with fast mode never seen at
-the pins.
-
 Formal proofs
 -------------
 
@@ -947,10 +935,10 @@ listed in the verification plan.
 Every proof uses ``smtbmc`` with Yices. An unbounded proof is by
 k-induction (``mode prove``), where the depth is the induction length k,
 and the base case is checked to the same depth. The detector sum is
-bounded (``mode bmc``) and holds only to its depth. We tried k-induction
-with a lemma that equates the moving sum to the sum of its window, but
-that compares two adder trees of different order, and neither Yices,
-Bitwuzla nor ABC PDR decided it in five minutes. At 40 steps and samples
+bounded (``mode bmc``) and holds only to its depth. k-induction with a
+lemma that equates the moving sum to the sum of its window compares two
+adder trees of different order, which neither Yices, Bitwuzla nor ABC PDR
+decides within five minutes, so the sum is checked bounded. At 40 steps and samples
 6 clocks apart the check covers about six samples through the sum stage,
 so a full window of eight is left to the unit tests.
 
@@ -1024,12 +1012,6 @@ every value the product can take, so a proof with it also holds for the
 real product. This is done for the five stage-1 products of the
 compensator, the two sizing products of the fast-response sequencer and
 the stage-3 sample of the detector.
-
-To check that the proofs can fail, four one-line faults were planted once
-in a copy of the RTL: the STEP maximum compared with ``>``, the SCL release
-after 470 clocks, the integrator clamp one above its maximum and a minimum
-on time one clock short. ``p_step_max``, ``p_release_after_answer``,
-``p_integral_in_range`` and ``p_min_on_time`` failed on them in turn.
 
 Lint waivers
 ------------
