@@ -197,7 +197,16 @@ module tb_phase_mgr;
     return value;
   endfunction
 
-  task automatic step();
+  // Inputs of the next clock
+  // They are worked out in a process of their own, which step() wakes just
+  // before it waits. Verilator inlines a task at every call, and with the
+  // helpers inlined too step() has over a thousand calls. The process runs
+  // after inputs that the test has just written have reached the count
+  // output, so step() hands it the count that the test saw.
+  event next_inputs;
+  phase_count_t count_at_step;
+
+  always @(next_inputs) begin
     int code;
     cycle_start = 1'b0;
     total_valid = 1'b0;
@@ -211,7 +220,7 @@ module tb_phase_mgr;
       end
       if (samples_on)
         for (int k = 0; k < NumPhases; k++)
-        if (k < int'(active_count) && cycle_phase == (3 * k + 7) % cycle_clocks) begin
+        if (k < int'(count_at_step) && cycle_phase == (3 * k + 7) % cycle_clocks) begin
           code = phase_code[k];
           if (phase_jitter > 0) code += int'(random_below(2 * phase_jitter + 1)) - phase_jitter;
           isense_valid[k] = 1'b1;
@@ -231,6 +240,11 @@ module tb_phase_mgr;
     request_cycle_start = 1'b0;
     request_total = 1'b0;
     request_sample = '0;
+  end
+
+  task automatic step();
+    count_at_step = active_count;
+    -> next_inputs;
     @(negedge clk);
   endtask
 

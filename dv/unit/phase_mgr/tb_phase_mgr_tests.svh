@@ -889,9 +889,8 @@ endtask
 
 // Test dispatch
 // Every group runs in a process of its own and so becomes a C++ function
-// of its own. Verilator inlines every helper call, and one process for all
-// tests made one function, and one file, of about 20 MB. The groups are
-// kept under about 3.5 MB each.
+// of its own, which keeps the generated files small. Verilator inlines
+// every helper call into the test that makes it.
 task automatic run_level_test(input string name, output bit found);
   found = 1'b1;
   case (name)
