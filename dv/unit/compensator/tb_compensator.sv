@@ -106,10 +106,12 @@ module tb_compensator;
 
   // Random numbers on a fixed seed
   function automatic int unsigned rand_below(int unsigned bound);
+    /*verilator no_inline_task*/
     return $urandom % bound;
   endfunction
 
   function automatic int rand_range(int lo, int hi);
+    /*verilator no_inline_task*/
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
@@ -117,6 +119,7 @@ module tb_compensator;
 
   // Gain shift for N active phases, as the specification tabulates it
   function automatic int expected_shift(int count);
+    /*verilator no_inline_task*/
     if (count <= 1) return 3;
     if (count == 2) return 2;
     if (count <= 4) return 1;
@@ -311,6 +314,7 @@ module tb_compensator;
   endtask
 
   function automatic pid_coef_t random_coef();
+    /*verilator no_inline_task*/
     pid_coef_t coef;
     coef_t values[4];
     for (int k = 0; k < 4; k++) begin
@@ -987,6 +991,7 @@ module tb_compensator;
 
   // Hand-computed u of a normal update at x after a preload at x = 0 that left I = u_start and O = 0
   function automatic longint normal_after_preload(int x, int shift, longint u_start);
+    /*verilator no_inline_task*/
     longint kp = PidCoefDefault.kp << shift;
     longint ki = PidCoefDefault.ki << shift;
     longint kd = PidCoefDefault.kd << shift;
@@ -1198,10 +1203,12 @@ module tb_compensator;
   int hand_shift_prev;
 
   function automatic longint hand_scaled(coef_t value, int shift);
+    /*verilator no_inline_task*/
     return sat(longint'(value) <<< shift, 0, 65535);
   endfunction
 
   function automatic longint hand_p(pid_coef_t coef, int shift, int x);
+    /*verilator no_inline_task*/
     return (hand_scaled(coef.kp, shift) * x) <<< 2;
   endfunction
 
@@ -1628,6 +1635,7 @@ module tb_compensator;
 
   // Target 1: frequency response by sine injection
   function automatic void design_response(real omega, output real re, output real im);
+    /*verilator no_inline_task*/
     real c = $cos(omega);
     real s = $sin(omega);
     real re_i, im_i, re_d, im_d, den_re, den_im, num_re, num_im, mag;
@@ -1651,14 +1659,17 @@ module tb_compensator;
 
   // Sine switched on over a ramp, so the derivative never sees a full-size first step
   function automatic real envelope(int n, int ramp);
+    /*verilator no_inline_task*/
     return n < ramp ? real'(n) / ramp : 1.0;
   endfunction
 
   function automatic real magnitude(real value);
+    /*verilator no_inline_task*/
     return value < 0.0 ? -value : value;
   endfunction
 
   function automatic real deriv_gain(real omega);
+    /*verilator no_inline_task*/
     real c = $cos(omega);
     real s = $sin(omega);
     return DesignKd * $sqrt(

@@ -355,6 +355,7 @@ module tb_current_balance;
 
   // Share term of a pass in the window after a rise
   function automatic int share_term(input int count, input int sum, input int code);
+    /*verilator no_inline_task*/
     longint product;
     product = longint'(sum - count * code) * longint'((32768 + count / 2) / count);
     product = (product + 8192) >>> 14;

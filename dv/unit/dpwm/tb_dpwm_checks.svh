@@ -2,17 +2,20 @@
 
 // Spec arithmetic
 function automatic int spec_offset(int count, int phase);
+  /*verilator no_inline_task*/
   if (count < 1 || count > NumPhases || phase >= count) return 0;
   return (2 * phase * Period + count) / (2 * count);
 endfunction
 
 function automatic int bit_reverse4(int value);
+  /*verilator no_inline_task*/
   int result = 0;
   for (int b = 0; b < 4; b++) if (value & (1 << b)) result |= 1 << (3 - b);
   return result;
 endfunction
 
 function automatic int saturate_level(int u, int t);
+  /*verilator no_inline_task*/
   int level = u + t;
   if (level < 0) return 0;
   if (level > 8191) return 8191;
@@ -21,6 +24,7 @@ endfunction
 
 function automatic int spec_width(int level, int dither_index, bit dither_on, int ton, int toff,
                                   int length = Period);
+  /*verilator no_inline_task*/
   int count = level / 16;
   if (dither_on && (level % 16) > bit_reverse4(dither_index % 16)) count += 1;
   if (count == 0) return 0;
@@ -196,19 +200,22 @@ endtask
 // Clock of the first cycle start of phase k at carrier position offset that is at least the
 // lead time after clock from
 function automatic int first_start_after(int from, int offset);
+  /*verilator no_inline_task*/
   int start = (from / Period) * Period + offset;
   while (start - Lead < from) start += Period;
   return start;
 endfunction
 
-function automatic bit has_value(int queue[$], int value);
-  foreach (queue[i]) if (queue[i] == value) return 1;
+function automatic bit has_value(const ref int entries[$], input int value);
+  /*verilator no_inline_task*/
+  foreach (entries[i]) if (entries[i] == value) return 1;
   return 0;
 endfunction
 
-function automatic int count_between(int queue[$], int from, int to);
+function automatic int count_between(const ref int entries[$], input int from, input int to);
+  /*verilator no_inline_task*/
   int count = 0;
-  foreach (queue[i]) if (queue[i] >= from && queue[i] < to) count++;
+  foreach (entries[i]) if (entries[i] >= from && entries[i] < to) count++;
   return count;
 endfunction
 

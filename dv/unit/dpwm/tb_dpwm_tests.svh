@@ -34,6 +34,7 @@ endtask
 
 // Clock of the first cycle that phase k drives after switching started at clock 0
 function automatic int first_served(int phase, int count);
+  /*verilator no_inline_task*/
   return first_start_after(0, spec_offset(count, phase));
 endfunction
 
@@ -848,6 +849,7 @@ task automatic check_flat(int count, int expected, string what);
 endtask
 
 function automatic int flat_pattern(int value, output int pattern[8]);
+  /*verilator no_inline_task*/
   foreach (pattern[slot]) pattern[slot] = value;
   return value;
 endfunction

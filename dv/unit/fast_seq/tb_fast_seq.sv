@@ -68,6 +68,7 @@ module tb_fast_seq;
   bit reset_at_edge = 1'b1;
 
   function automatic detect_flags_t flags_of(detect_sample_t value);
+    /*verilator no_inline_task*/
     detect_flags_t flags;
 
     flags.step_event = value.step_event;
@@ -147,6 +148,7 @@ module tb_fast_seq;
                                                  bit relock = 0, bit step_return = 0,
                                                  bit release_return = 0, int sum = 0,
                                                  int past = 0, int slope = 0);
+    /*verilator no_inline_task*/
     detect_sample_t value;
 
     value.step_event = step;
@@ -180,6 +182,7 @@ module tb_fast_seq;
   endtask
 
   function automatic fast_cfg_t plain_cfg();
+    /*verilator no_inline_task*/
     fast_cfg_t value;
 
     value = CfgDefault.fast;

@@ -176,6 +176,7 @@ module tb_regfile;
 
   // Specification of the map, typed from the register tables
   function automatic reg_kind_e spec_kind(reg_addr_t addr);
+    /*verilator no_inline_task*/
     case (addr) inside
       8'h01, 8'h02, 8'h10, 8'h11, 8'h12, 8'h13, 8'h14, 8'h20, 8'h21, 8'h22, 8'h23, 8'h24, 8'h30,
       8'h31, 8'h32, 8'h40, [8'h48 : 8'h4E], 8'h50, [8'h51 : 8'h55], [8'h60 : 8'h63], 8'h70, 8'h71,
@@ -191,6 +192,7 @@ module tb_regfile;
   endfunction
 
   function automatic reg_data_t spec_writable(reg_addr_t addr);
+    /*verilator no_inline_task*/
     case (addr)
       8'h01: return 16'h0001;
       8'h02: return 16'h0007;
@@ -218,11 +220,13 @@ module tb_regfile;
   endfunction
 
   function automatic bit in_span(int value, int low, int high);
+    /*verilator no_inline_task*/
     return value >= low && value <= high;
   endfunction
 
   // Legal value of an RW register, by its documented ranges
   function automatic bit spec_legal(reg_addr_t addr, reg_data_t value);
+    /*verilator no_inline_task*/
     if ((value & ~spec_writable(addr)) != 0) return 0;
     case (addr)
       8'h20: return in_span(value, 960, 1920);
@@ -241,6 +245,7 @@ module tb_regfile;
 
   // Register image of a setting
   function automatic reg_data_t spec_image(bvr_cfg_t c, reg_addr_t addr);
+    /*verilator no_inline_task*/
     case (addr)
       8'h01: return 16'(c.seq.operation);
       8'h02: return 16'(c.seq.fresh_skip);
@@ -295,6 +300,7 @@ module tb_regfile;
 
   // Reset column of the register tables
   function automatic reg_data_t spec_reset(reg_addr_t addr);
+    /*verilator no_inline_task*/
     case (addr)
       8'h01: return 16'h0001;
       8'h02: return 16'h0003;
@@ -347,6 +353,7 @@ module tb_regfile;
 
   // Expected settings after a legal write
   function automatic bvr_cfg_t spec_apply(bvr_cfg_t c, reg_addr_t addr, reg_data_t v);
+    /*verilator no_inline_task*/
     case (addr)
       8'h01: c.seq.operation = v[0];
       8'h02: c.seq.fresh_skip = v[2:0];
@@ -560,6 +567,7 @@ module tb_regfile;
   int duty_samples[$];
 
   function automatic int block_mean(int samples[$], int shift);
+    /*verilator no_inline_task*/
     longint sum;
     int count;
     count = 1 << shift;
@@ -613,6 +621,7 @@ module tb_regfile;
   endtask
 
   function automatic int expected_telemetry(int samples[$], int shift, int last_value);
+    /*verilator no_inline_task*/
     int mean;
     if (!TELEMETRY_AVG) return samples.size() == 0 ? 0 : samples[samples.size()-1];
     mean = block_mean(samples, shift);

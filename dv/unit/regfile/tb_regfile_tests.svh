@@ -456,6 +456,7 @@ task automatic feed_channel(int channel, int value);
 endtask
 
 function automatic int channel_expected(int channel, int shift);
+  /*verilator no_inline_task*/
   case (channel)
     0: return expected_telemetry(vout_samples, shift, 0);
     1: return expected_telemetry(current_samples[NumPhases], shift, 0);
