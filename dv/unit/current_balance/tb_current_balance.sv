@@ -1,6 +1,8 @@
 // Unit testbench of the current balance and the load line
 `timescale 1ps / 1ps
 
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_current_balance;
   import bvr_pkg::*;
 
@@ -518,3 +520,4 @@ module tb_current_balance;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,6 +1,8 @@
 // Unit testbench of bvr_dpwm
 `timescale 1ns / 1ps
 
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_dpwm;
 
   import bvr_pkg::*;
@@ -137,3 +139,4 @@ module tb_dpwm;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,6 +1,8 @@
 // Unit testbench of the fast-response sequencer
 `timescale 1ps / 1ps
 
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_fast_seq;
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
@@ -895,3 +897,4 @@ module tb_fast_seq;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,6 +1,8 @@
 // Unit testbench of the error front end and the synchronizer wrappers
 `timescale 1ps / 1ps
 
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_front_end;
   import bvr_pkg::*;
 
@@ -439,3 +441,4 @@ module tb_front_end;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,4 +1,6 @@
 // Unit testbench of bvr_i2c_target, with a register stand-in behind its request port
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_i2c_target;
 
   import bvr_pkg::*;
@@ -1401,3 +1403,4 @@ module tb_i2c_target;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,4 +1,6 @@
 // Unit testbench of bvr_phase_mgr
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_phase_mgr;
 
   import bvr_pkg::*;
@@ -453,3 +455,4 @@ module tb_phase_mgr;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,4 +1,6 @@
 // Unit testbench of bvr_power_seq
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_power_seq;
 
   import bvr_pkg::*;
@@ -685,3 +687,4 @@ module tb_power_seq;
   end
 
 endmodule
+// verilator coverage_on

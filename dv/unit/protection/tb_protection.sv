@@ -1,4 +1,6 @@
 // Unit testbench of bvr_protection
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_protection;
 
   import bvr_pkg::*;
@@ -706,3 +708,4 @@ module tb_protection;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,6 +1,8 @@
 // Unit testbench of the reference generator
 `timescale 1ps / 1ps
 
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_ref_gen;
   import bvr_pkg::*;
 
@@ -809,3 +811,4 @@ module tb_ref_gen;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,4 +1,6 @@
 // Unit testbench of bvr_regfile and bvr_telemetry
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_regfile;
 
   import bvr_pkg::*;
@@ -696,3 +698,4 @@ module tb_regfile;
   end
 
 endmodule
+// verilator coverage_on

@@ -1,6 +1,8 @@
 // Unit testbench of the load-step detector
 `timescale 1ps / 1ps
 
+// Left out of line coverage, which is reported for the RTL only
+// verilator coverage_off
 module tb_step_detector;
   import bvr_pkg::*;
   import bvr_ref_model_pkg::*;
@@ -819,3 +821,4 @@ module tb_step_detector;
   end
 
 endmodule
+// verilator coverage_on
