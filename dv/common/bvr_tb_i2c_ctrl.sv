@@ -9,6 +9,10 @@ module bvr_tb_i2c_ctrl
     output logic sda_o
 );
 
+  // Tasks are compiled out of line, and Verilator reports those that use
+  // module variables as IMPURE
+  // verilator lint_off IMPURE
+
   localparam realtime Nanosecond = 1ns;
 
   // Bus timing in ns, set by set_rate
@@ -63,11 +67,13 @@ module bvr_tb_i2c_ctrl
 
   // A pulled line falls at once, a released one rises after the pull-up rise time
   task automatic rise_scl(input int unsigned generation);
+    /*verilator no_inline_task*/
     #(rise_ns * Nanosecond);
     if (generation == scl_generation) scl_line = 1'b1;
   endtask
 
   task automatic rise_sda(input int unsigned generation);
+    /*verilator no_inline_task*/
     #(rise_ns * Nanosecond);
     if (generation == sda_generation) sda_line = 1'b1;
   endtask
@@ -165,6 +171,7 @@ module bvr_tb_i2c_ctrl
 
   // Timing sets, standard values with the high time padded to the rate
   task automatic set_rate(input int unsigned khz);
+    /*verilator no_inline_task*/
     real period_ns;
     rate_khz = khz;
     period_ns = 1.0e6 / real'(khz);
@@ -212,6 +219,7 @@ module bvr_tb_i2c_ctrl
   initial set_rate(1000);
 
   task automatic wait_ns(input real ns);
+    /*verilator no_inline_task*/
     #(ns * Nanosecond);
   endtask
 
@@ -220,11 +228,13 @@ module bvr_tb_i2c_ctrl
   int unsigned stretch_generation = 0;
 
   task automatic stretch_timer(input int unsigned generation);
+    /*verilator no_inline_task*/
     #(stretch_limit_ns * Nanosecond);
     if (generation == stretch_generation) stretch_expired = 1'b1;
   endtask
 
   task automatic release_scl(output bit stretched);
+    /*verilator no_inline_task*/
     realtime released;
     real waited;
     released = $realtime;
@@ -247,12 +257,14 @@ module bvr_tb_i2c_ctrl
 
   // Spike of one line to the opposite level, for the target's filter
   task automatic spike_scl(input real width_ns);
+    /*verilator no_inline_task*/
     scl_spike = 1'b1;
     wait_ns(width_ns);
     scl_spike = 1'b0;
   endtask
 
   task automatic spike_sda(input real width_ns);
+    /*verilator no_inline_task*/
     sda_spike = 1'b1;
     wait_ns(width_ns);
     sda_spike = 1'b0;
@@ -263,6 +275,7 @@ module bvr_tb_i2c_ctrl
   realtime stop_time = 0;
 
   task automatic bus_write_bit(input bit value);
+    /*verilator no_inline_task*/
     bit stretched;
     wait_ns(hold_ns);
     controller_sda_low = !value;
@@ -275,6 +288,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic bus_read_bit(output bit value);
+    /*verilator no_inline_task*/
     bit stretched;
     realtime fall;
     wait_ns(hold_ns);
@@ -293,6 +307,7 @@ module bvr_tb_i2c_ctrl
 
   // START, repeated START and STOP
   task automatic bus_start();
+    /*verilator no_inline_task*/
     bit stretched;
     if (!bus_owned) begin
       if (since_ns(stop_time) < bus_free_ns) wait_ns(bus_free_ns - since_ns(stop_time));
@@ -314,6 +329,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic bus_stop();
+    /*verilator no_inline_task*/
     bit stretched;
     wait_ns(hold_ns);
     controller_sda_low = 1'b1;
@@ -331,6 +347,7 @@ module bvr_tb_i2c_ctrl
 
   // Bytes, most significant bit first
   task automatic bus_write_byte(input logic [7:0] data, output bit ack);
+    /*verilator no_inline_task*/
     bit level;
     for (int i = 7; i >= 0; i--) bus_write_bit(data[i]);
     bus_read_bit(level);
@@ -338,6 +355,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic bus_read_byte(output logic [7:0] data, input bit ack);
+    /*verilator no_inline_task*/
     bit level;
     for (int i = 7; i >= 0; i--) begin
       bus_read_bit(level);
@@ -351,6 +369,7 @@ module bvr_tb_i2c_ctrl
   // refused byte (0 address, 1 pointer, then data bytes).
   task automatic bus_write_registers(input reg_addr_t pointer, input reg_data_t values[],
                                      output bit ack);
+    /*verilator no_inline_task*/
     logic [7:0] bytes[$];
     bytes.push_back({target_address, 1'b0});
     bytes.push_back(pointer);
@@ -374,6 +393,7 @@ module bvr_tb_i2c_ctrl
 
   // Reads after an acknowledged read address, the last byte not acknowledged
   task automatic bus_read_data(input int count, output reg_data_t values[]);
+    /*verilator no_inline_task*/
     logic [7:0] high_byte;
     logic [7:0] low_byte;
     values = new[count];
@@ -386,6 +406,7 @@ module bvr_tb_i2c_ctrl
 
   task automatic bus_read_registers(input reg_addr_t pointer, input int count,
                                     output reg_data_t values[], output bit ack);
+    /*verilator no_inline_task*/
     values = new[count];
     transfers++;
     nack_byte = -1;
@@ -407,6 +428,7 @@ module bvr_tb_i2c_ctrl
 
   // Read from wherever the target's pointer stands
   task automatic bus_read_current(input int count, output reg_data_t values[], output bit ack);
+    /*verilator no_inline_task*/
     values = new[count];
     transfers++;
     nack_byte = -1;
@@ -418,9 +440,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   // Operation server
-  // The tasks below only post an operation to this one process and wait for
-  // it. Verilator inlines every task at every call site, so a testbench that
-  // called the bus sequences directly grew by their whole tree per call.
+  // The tasks below only post an operation to this one process and wait for it
   typedef enum {
     OP_START,
     OP_STOP,
@@ -469,6 +489,7 @@ module bvr_tb_i2c_ctrl
 
   // Callers queue on operation_busy, so two processes never share the bus
   task automatic run_operation(input operation_e kind);
+    /*verilator no_inline_task*/
     operation = kind;
     operation_done = 1'b0;
     operation_posted = 1'b1;
@@ -476,24 +497,28 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic claim_bus();
+    /*verilator no_inline_task*/
     wait (!operation_busy);
     operation_busy = 1'b1;
   endtask
 
   // Public bus tasks
   task automatic start_condition();
+    /*verilator no_inline_task*/
     claim_bus();
     run_operation(OP_START);
     operation_busy = 1'b0;
   endtask
 
   task automatic stop_condition();
+    /*verilator no_inline_task*/
     claim_bus();
     run_operation(OP_STOP);
     operation_busy = 1'b0;
   endtask
 
   task automatic write_bit(input bit value);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_flag = value;
     run_operation(OP_WRITE_BIT);
@@ -501,6 +526,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic read_bit(output bit value);
+    /*verilator no_inline_task*/
     claim_bus();
     run_operation(OP_READ_BIT);
     value = operation_flag;
@@ -508,6 +534,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic write_byte(input logic [7:0] data, output bit ack);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_byte = data;
     run_operation(OP_WRITE_BYTE);
@@ -516,6 +543,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic read_byte(output logic [7:0] data, input bit ack);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_flag = ack;
     run_operation(OP_READ_BYTE);
@@ -524,6 +552,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic read_data(input int count, output reg_data_t values[]);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_count = count;
     run_operation(OP_READ_DATA);
@@ -533,6 +562,7 @@ module bvr_tb_i2c_ctrl
 
   task automatic write_registers(input reg_addr_t pointer, input reg_data_t values[],
                                  output bit ack);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_pointer = pointer;
     operation_values = values;
@@ -543,6 +573,7 @@ module bvr_tb_i2c_ctrl
 
   task automatic read_registers(input reg_addr_t pointer, input int count,
                                 output reg_data_t values[], output bit ack);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_pointer = pointer;
     operation_count = count;
@@ -553,6 +584,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic read_current(input int count, output reg_data_t values[], output bit ack);
+    /*verilator no_inline_task*/
     claim_bus();
     operation_count = count;
     run_operation(OP_READ_CURRENT);
@@ -562,6 +594,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic write_register(input reg_addr_t pointer, input reg_data_t value, output bit ack);
+    /*verilator no_inline_task*/
     reg_data_t values[];
     values = new[1];
     values[0] = value;
@@ -569,6 +602,7 @@ module bvr_tb_i2c_ctrl
   endtask
 
   task automatic read_register(input reg_addr_t pointer, output reg_data_t value, output bit ack);
+    /*verilator no_inline_task*/
     reg_data_t values[];
     read_registers(pointer, 1, values, ack);
     value = values[0];

@@ -220,6 +220,10 @@ module tb_top
   assign duty_valid = u_dut.u_compensator.duty_valid_o;
   assign duty = u_dut.u_compensator.duty_o;
 
+  // Every task of the files below is compiled once, out of line, rather than at
+  // every call. Verilator reports such a task as IMPURE when it uses module
+  // variables, so the warning is waived for them.
+  // verilator lint_off IMPURE
   `include "tb_top_checks.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_regs.svh"

@@ -83,6 +83,7 @@ real mean_worst = 0.0;
 int trim_largest = 0;
 
 task automatic predict_error(input string what);
+  /*verilator no_inline_task*/
   predict_errors++;
   if (predict_errors <= 10) fail(what);
 endtask
@@ -206,6 +207,7 @@ always @(negedge clk) begin
 end
 
 task automatic report_prediction(input string what);
+  /*verilator no_inline_task*/
   note($sformatf(
        "%s: models compared over %0d clocks, %0d passes, %0d trim means checked (worst %.3f), largest |trim| %0d",
        what,
@@ -267,6 +269,7 @@ initial begin
 end
 
 task automatic cadence_error(input string what);
+  /*verilator no_inline_task*/
   cadence_errors++;
   if (cadence_reports < 8) begin
     cadence_reports++;
@@ -283,6 +286,7 @@ function automatic int spacing_of(input int count);
 endfunction
 
 task automatic cadence_reset();
+  /*verilator no_inline_task*/
   cadence_errors = 0;
   cadence_reports = 0;
   cadence_rises = 0;
@@ -435,6 +439,7 @@ function automatic int sequencer_release_events();
 endfunction
 
 task automatic report_cadence(input string what);
+  /*verilator no_inline_task*/
   note($sformatf(
        "%s: %0d step and %0d release events counted by the sequencer",
        what,
@@ -474,6 +479,7 @@ real share_long_worst;
 real share_short_worst;
 
 task automatic measure_sharing(input int phases, input int cycles);
+  /*verilator no_inline_task*/
   real sum[NumPhases];
   real window[NumPhases];
   real mean;
@@ -518,6 +524,7 @@ endtask
 
 // Plus and minus a fraction of the nominal DCR on alternate phases
 task automatic set_dcr_mismatch(input real fraction);
+  /*verilator no_inline_task*/
   for (int k = 0; k < NumPhases; k++)
     u_plant.dcr[k] = NominalDcr * (1.0 + ((k % 2 == 0) ? fraction : -fraction));
 endtask
@@ -545,6 +552,7 @@ endfunction
 
 // Waits until the count reaches a value, one drop per dwell plus steering
 task automatic wait_count(input int n, input longint unsigned limit_clocks, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   while (observed_active() != n && clock_count - start < limit_clocks) @(negedge clk);
@@ -590,6 +598,7 @@ end
 // shadow that the models use follows it. Tests write them before the rail is
 // enabled, where no model state depends on when they land.
 task automatic write_setting(input string name, input int value);
+  /*verilator no_inline_task*/
   logic [7:0] addr;
   int lsb;
   int width;
@@ -655,6 +664,7 @@ endtask
 
 // Rail up from OFF at a load, reaching it at 2 A/us once in ON
 task automatic rail_up(input real load);
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned ramp_clocks;
   u_plant.set_load(load > 5.0 ? 5.0 : load);
@@ -673,6 +683,7 @@ endtask
 // runs until the count has settled and then SettleCycles more, and the
 // phase currents are judged over ShareCycles.
 task automatic balance_run(input real load, input int phases, input string what);
+  /*verilator no_inline_task*/
   bit ok;
   real mismatch;
   longint unsigned settled_clock;
@@ -741,6 +752,7 @@ function automatic int count_changes_since(input longint unsigned clock);
 endfunction
 
 task automatic test_balance_share();
+  /*verilator no_inline_task*/
   real load;
   if (!$value$plusargs("LOAD=%f", load)) load = 30.0;
   begin_test(12_000_000);
@@ -750,6 +762,7 @@ endtask
 // Long runs at 3, 5, 6 and 7 phases, reached through the phase manager's
 // own drops from eight
 task automatic test_balance_long_run();
+  /*verilator no_inline_task*/
   int phases;
   real load;
   if (!$value$plusargs("PHASES=%d", phases)) phases = 3;
@@ -771,6 +784,7 @@ localparam int LineSettleConstants = 8;
 localparam real LoadLineOhms = 1e-3;
 
 task automatic test_load_line();
+  /*verilator no_inline_task*/
   real load;
   int vid;
   int phases;
@@ -888,6 +902,7 @@ task automatic test_load_line();
 endtask
 
 task automatic write_result(input string name, input real error_lsb, input real dac_lsb);
+  /*verilator no_inline_task*/
   int file;
   file = $fopen({out_dir, "/", name, ".txt"}, "w");
   if (file != 0) begin
@@ -901,6 +916,7 @@ endtask
 localparam int SenseNoiseLsb = 4;
 
 task automatic test_avp_noise();
+  /*verilator no_inline_task*/
   real load;
   int start_vref;
   real total_sum;
@@ -951,6 +967,7 @@ endtask
 // After each load change the test waits for the count the levels give and
 // then holds the load a while longer, with the cadence checks on throughout.
 task automatic load_sweep(input bit expect_fixed);
+  /*verilator no_inline_task*/
   real loads[] = '{2.0, 10.0, 20.0, 35.0, 50.0, 65.0, 80.0, 100.0, 120.0,
                    100.0, 80.0, 65.0, 50.0, 35.0, 20.0, 10.0, 2.0};
   int populated;
@@ -1023,6 +1040,7 @@ endtask
 localparam real ReleaseAmps = 40.0;
 
 task automatic test_release_at_drop();
+  /*verilator no_inline_task*/
   int count_before_drop;
   int leaving;
   real load;
@@ -1093,6 +1111,7 @@ task automatic test_release_at_drop();
 endtask
 
 task automatic run_balance_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   predict_on = 1'b1;
   case (name)

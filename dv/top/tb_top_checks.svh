@@ -27,25 +27,30 @@ endfunction
 
 // Check results
 task automatic fail(input string reason);
+  /*verilator no_inline_task*/
   fail_count++;
   if (fail_reason == "") fail_reason = reason;
   $display("%t ERROR: %s", $time, reason);
 endtask
 
 task automatic check(input bit condition, input string reason);
+  /*verilator no_inline_task*/
   if (!condition) fail(reason);
 endtask
 
 task automatic note(input string text);
+  /*verilator no_inline_task*/
   $display("%t %s: %s", $time, test_name, text);
 endtask
 
 // Time
 task automatic wait_clocks(input longint unsigned count);
+  /*verilator no_inline_task*/
   repeat (count) @(posedge clk);
 endtask
 
 task automatic wait_us(input real us);
+  /*verilator no_inline_task*/
   wait_clocks(longint'(us * ClocksPerUs));
 endtask
 
@@ -61,6 +66,7 @@ end
 
 // Reset and enable
 task automatic assert_reset();
+  /*verilator no_inline_task*/
   #1;
   rst_n = 1'b0;
 endtask
@@ -70,12 +76,14 @@ endtask
 longint unsigned logic_start_clock = 0;
 
 task automatic release_reset();
+  /*verilator no_inline_task*/
   @(negedge clk);
   rst_n = 1'b1;
   logic_start_clock = clock_count + 2;
 endtask
 
 task automatic pulse_reset(input int clocks = 8);
+  /*verilator no_inline_task*/
   assert_reset();
   wait_clocks(clocks);
   release_reset();
@@ -83,12 +91,14 @@ task automatic pulse_reset(input int clocks = 8);
 endtask
 
 task automatic set_enable(input bit value);
+  /*verilator no_inline_task*/
   @(negedge clk);
   en = value;
 endtask
 
 // Waits that fail the test on time-out
 task automatic wait_pgood(input longint unsigned limit, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   ok = 1'b0;
@@ -103,6 +113,7 @@ task automatic wait_pgood(input longint unsigned limit, output bit ok);
 endtask
 
 task automatic wait_state(input seq_state_e state, input longint unsigned limit, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   ok = 1'b0;
@@ -117,6 +128,7 @@ task automatic wait_state(input seq_state_e state, input longint unsigned limit,
 endtask
 
 task automatic wait_fault(input longint unsigned limit, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   ok = 1'b0;
@@ -132,6 +144,7 @@ endtask
 // Fault rise sampled mid-clock, to get its exact clock
 task automatic wait_fault_exact(input longint unsigned limit, output bit ok,
                                 output longint unsigned rise_clock);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   ok = 1'b0;
@@ -148,6 +161,7 @@ endtask
 
 // Clock of the n-th error strobe with a given code at the pins
 task automatic wait_err_code(input int code, input int count, output longint unsigned strobe_clock);
+  /*verilator no_inline_task*/
   int seen;
   seen = 0;
   strobe_clock = 0;
@@ -161,6 +175,7 @@ task automatic wait_err_code(input int code, input int count, output longint uns
 endtask
 
 task automatic wait_all_tristate(input longint unsigned limit, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   ok = 1'b0;
@@ -178,6 +193,7 @@ localparam longint unsigned SoftStartClocks =
     (longint'(BootVid) << 16) / CfgDefault.ref_gen.soft_start_rate;
 
 task automatic start_rail(output bit ok);
+  /*verilator no_inline_task*/
   set_enable(1'b1);
   wait_pgood(SoftStartClocks + 20_000, ok);
 endtask
@@ -365,6 +381,7 @@ int unsigned faults_judged = 0;
 int unsigned faults_by_cause[5] = '{0, 0, 0, 0, 0};
 
 task automatic judge_fault();
+  /*verilator no_inline_task*/
   fault_cause_t cause;
   real max_error;
   real min_error;
@@ -447,6 +464,7 @@ int unsigned shadow_phase_run[NumPhases];
 int unsigned shadow_phase_max_run[NumPhases];
 
 task automatic clear_shadow_runs();
+  /*verilator no_inline_task*/
   shadow_total_max_run = 0;
   foreach (shadow_phase_max_run[k]) shadow_phase_max_run[k] = 0;
 endtask
@@ -489,6 +507,7 @@ end
 
 // End of test
 task automatic finish_test();
+  /*verilator no_inline_task*/
   bit scoreboard_ok;
   bit band_ok;
 

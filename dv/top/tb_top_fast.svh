@@ -28,23 +28,28 @@ assign detect_release_event = u_dut.u_step_detector.sample_o.release_event;
 
 // Settings through the I2C BFM
 task automatic set_fast_enable(input bit on);
+  /*verilator no_inline_task*/
   reg_write(AddrFastEnable, 16'(on));
 endtask
 
 task automatic set_populated(input int phases);
+  /*verilator no_inline_task*/
   reg_write(AddrDpwmPopulated, 16'(phases));
   u_monitor.populated = phases;
 endtask
 
 task automatic set_phase_management(input bit on);
+  /*verilator no_inline_task*/
   reg_write(AddrPhEnable, 16'(on));
 endtask
 
 task automatic set_phase_dwell(input int cycles);
+  /*verilator no_inline_task*/
   reg_write(AddrPhDwell, 16'(cycles));
 endtask
 
 task automatic wait_active_count(input int count, input real limit_us, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned limit;
   limit = clock_count + longint'(limit_us * ClocksPerUs);
   while (int'(u_dut.u_dpwm.active_count_i) != count && clock_count < limit) @(negedge clk);
@@ -53,12 +58,14 @@ endtask
 
 // Fewest active phases the phase manager may leave
 task automatic set_min_active(input int phases);
+  /*verilator no_inline_task*/
   reg_write(AddrPhMinActive, 16'(phases));
 endtask
 
 // Short dwell and drop time-out, so the rail sheds to its floor within a few
 // hundred microseconds at light load
 task automatic shed_phases(input string what, input int phases = CfgDefault.phase.min_active);
+  /*verilator no_inline_task*/
   bit ok;
   logic [NumPhases-1:0] mask;
   mask = (NumPhases'(1) << phases) - 1;
@@ -73,6 +80,7 @@ task automatic shed_phases(input string what, input int phases = CfgDefault.phas
 endtask
 
 task automatic enable_load_line();
+  /*verilator no_inline_task*/
   logic [15:0] value;
   reg_read(AddrLlConfig, value);
   reg_write(AddrLlConfig, value | 16'h0001);
@@ -85,6 +93,7 @@ endtask
 localparam int VrefStillClocks = 128;
 
 task automatic move_vid(input int code, input bit wait_arrival = 1'b1);
+  /*verilator no_inline_task*/
   longint unsigned limit;
   longint unsigned still;
   int last;
@@ -191,12 +200,14 @@ always @(negedge clk) begin
 end
 
 task automatic arm_limit_write(input logic [7:0] addr, input int value);
+  /*verilator no_inline_task*/
   limit_write_addr = addr;
   limit_write_value = value;
   limit_write_armed = 1'b1;
 endtask
 
 task automatic write_limit(input logic [7:0] addr, input int value);
+  /*verilator no_inline_task*/
   arm_limit_write(addr, value);
   reg_write(addr, 16'(value));
   while (limit_write_armed || limit_write_due) @(negedge clk);
@@ -258,6 +269,7 @@ end
 // setpoint, then return that mean. A latched fault ends the wait, and the
 // caller sees it on fault_o.
 task automatic settle_output(input real limit_us, input string what, output real mean);
+  /*verilator no_inline_task*/
   longint unsigned limit;
   real sum;
   limit = clock_count + longint'(limit_us * ClocksPerUs);
@@ -278,6 +290,7 @@ endtask
 
 // Place the next clock at a given distance after an ADC conversion
 task automatic align_to_sample(input int position);
+  /*verilator no_inline_task*/
   do @(negedge clk);
   while ((u_adc.clock_count + SampleSpacing - u_adc.strobe_phase) % SampleSpacing != position);
 endtask
@@ -329,6 +342,7 @@ always @(negedge clk) begin
 end
 
 task automatic end_sample_watch(inout step_result_t result);
+  /*verilator no_inline_task*/
   sample_watch_on = 1'b0;
   result.sample_peak = sample_watch_peak;
   result.sample_phase = sample_watch_phase;
@@ -338,6 +352,7 @@ endtask
 int oc_phase_level_read = CfgDefault.prot.oc_phase_level;
 
 task automatic read_oc_phase_level();
+  /*verilator no_inline_task*/
   logic [15:0] value;
   reg_read(AddrOcPhase, value);
   oc_phase_level_read = int'(value[7:0]);
@@ -346,6 +361,7 @@ endtask
 // With fast mode on no sample of a rated step and its recovery may reach the
 // per-phase level, so a recovery never spends any of the debounce
 task automatic check_sample_peak(input step_result_t result, input string what);
+  /*verilator no_inline_task*/
   check(result.sample_peak < oc_phase_level_read, $sformatf(
         "%s: phase %0d current sample %0d (%.3f A) reaches the per-phase OC level %0d", what,
         result.sample_phase, result.sample_peak, result.sample_peak * 0.125,
@@ -355,6 +371,7 @@ endtask
 // Largest sample of a list of cases, to the log and to step_worst.txt
 task automatic note_sample_peak(input step_result_t results[$], input string pass,
                                 input int file);
+  /*verilator no_inline_task*/
   int worst;
   if (results.size() == 0) return;
   worst = 0;
@@ -369,6 +386,7 @@ endtask
 
 task automatic run_step_case(input real base, input real amps, input int position,
                              output step_result_t result, input real release_slew = ReleaseSlew);
+  /*verilator no_inline_task*/
   real baseline;
   real v_min;
   real ignored;
@@ -446,6 +464,7 @@ endtask
 // judge_baseline_fault.
 task automatic print_step_table(input string title, input step_result_t with_fast[$],
                                 input step_result_t without_fast[$], input string file_name);
+  /*verilator no_inline_task*/
   int file;
   string line;
   string mark;
@@ -513,6 +532,7 @@ localparam longint unsigned SoftStartMaxClocks =
 localparam real ClearLoad = 2.0;
 
 task automatic restart_after_fault(input string what);
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned limit;
   real load;
@@ -537,6 +557,7 @@ endtask
 localparam int MaxRecoveries = 3;
 
 task automatic recover_from_fault(input step_result_t result, inout int recoveries);
+  /*verilator no_inline_task*/
   fail($sformatf("%.0f A step at position %0d: fault %b (adc_lost uv ov oc_total oc_phase)",
                  result.amps, result.position, result.first_cause));
   recoveries++;
@@ -550,6 +571,7 @@ endtask
 // the UV level, the least the output must have reached. The rail restarts
 // for the next case.
 task automatic judge_baseline_fault(inout step_result_t result);
+  /*verilator no_inline_task*/
   real uv_mv;
   uv_mv = UvLevel * AdcLsb * 1e3;
   if (!result.faulted) return;
@@ -580,6 +602,7 @@ endfunction
 // +PHASES, +VID, +AMPS (list), +POSITIONS (1 to 16), and +FAST_ONLY=1 for
 // the run without the I2C setting
 task automatic test_step_grid();
+  /*verilator no_inline_task*/
   bit ok;
   bit fast_only;
   int phases;
@@ -741,6 +764,7 @@ endtask
 // step, so no phase that STEP drove may be tri-stated in the 20 us that
 // follow. The same cases then run again with fast.enable at 0.
 task automatic test_step_from_shed();
+  /*verilator no_inline_task*/
   bit ok;
   int active;
   real amps;
@@ -817,6 +841,7 @@ localparam int SteadyCycles = 1000;
 localparam real SpreadLimitLsb = 16.0;
 
 task automatic measure_steady(input string what, output real error_lsb, output real spread_lsb);
+  /*verilator no_inline_task*/
   real sum;
   real cycle_sum;
   real cycle_mean;
@@ -847,6 +872,7 @@ task automatic measure_steady(input string what, output real error_lsb, output r
 endtask
 
 task automatic test_rated_step();
+  /*verilator no_inline_task*/
   bit ok;
   int phases;
   int vid;
@@ -917,6 +943,7 @@ endtask
 // Pins and mode must stay linear while nothing steps the load
 task automatic check_no_fast(input longint unsigned events, input longint unsigned entries,
                              input longint unsigned rises, input string what);
+  /*verilator no_inline_task*/
   check(step_events + release_events == events, $sformatf(
         "%s: %0d confirmed step or release events", what, step_events + release_events - events));
   check(step_entries + release_entries == entries, $sformatf(
@@ -937,6 +964,7 @@ function automatic real slew_load(input int phases);
 endfunction
 
 task automatic test_slew_no_trigger();
+  /*verilator no_inline_task*/
   bit ok;
   int phases;
   real loads[2];
@@ -976,6 +1004,7 @@ task automatic test_slew_no_trigger();
 endtask
 
 task automatic wait_vref(input int code, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned limit;
   limit = clock_count + 200 * ClocksPerUs;
   while (int'(vref) != code && clock_count < limit) @(negedge clk);
@@ -986,6 +1015,7 @@ endtask
 // With +SHED=1 the rail keeps eight populated phases and sheds to its fewest
 // active phases before each case, as in test_step_from_shed.
 task automatic test_step_during_slew();
+  /*verilator no_inline_task*/
   bit ok;
   bit shed;
   int phases;
@@ -1053,6 +1083,7 @@ endtask
 // The step starts a given time after RELEASE is entered, so it meets RELEASE
 // itself or the STEP lockout after it, and must start STEP by relock.
 task automatic test_release_then_step();
+  /*verilator no_inline_task*/
   bit ok;
   real mean;
   real detect;
@@ -1134,6 +1165,7 @@ always @(negedge clk) begin
 end
 
 task automatic test_repetitive_steps();
+  /*verilator no_inline_task*/
   bit ok;
   bit fast_on;
   int vid;
@@ -1288,6 +1320,7 @@ endtask
 // sequencer may enter its mode once and must leave it by its maximum time,
 // and the fault that follows must disarm it.
 task automatic test_adc_pinned_fast(input int code);
+  /*verilator no_inline_task*/
   bit ok;
   bit is_ov;
   longint unsigned pin_clock;
@@ -1345,6 +1378,7 @@ localparam int FalseTriggerDwell = 64;
 localparam real FalseTriggerRamp = 0.5;
 
 task automatic ramp_load_and_wait(input real amps);
+  /*verilator no_inline_task*/
   real from;
   from = u_plant.load_goal;
   u_plant.set_load(amps, FalseTriggerRamp);
@@ -1352,6 +1386,7 @@ task automatic ramp_load_and_wait(input real amps);
 endtask
 
 task automatic test_false_trigger();
+  /*verilator no_inline_task*/
   bit ok;
   int phases;
   longint unsigned target;
@@ -1488,6 +1523,7 @@ end
 
 // Mean u over a number of updates, the duty the load needs at this setpoint
 task automatic measure_need(output real need);
+  /*verilator no_inline_task*/
   need_sum = 0.0;
   need_count = 0;
   while (need_count < NeedUpdates) @(negedge clk);
@@ -1500,6 +1536,7 @@ endtask
 // The first write only measures that time.
 task automatic limit_write_in_mode(input fast_mode_e want, input logic [7:0] addr,
                                    input int value, input real load_after, output bit landed);
+  /*verilator no_inline_task*/
   longint unsigned anchor;
   longint unsigned fire;
   longint unsigned entry;
@@ -1534,6 +1571,7 @@ task automatic limit_write_in_mode(input fast_mode_e want, input logic [7:0] add
 endtask
 
 task automatic limit_case(input fast_mode_e want);
+  /*verilator no_inline_task*/
   bit landed;
   bit high;
   logic [7:0] addr;
@@ -1608,6 +1646,7 @@ endtask
 // The OV and UV levels go to their largest setting, because u held at a
 // limit moves the output by about 75 mV on top of the release overshoot.
 task automatic test_limit_in_fast_mode();
+  /*verilator no_inline_task*/
   bit ok;
   begin_test(SoftStartClocks + 20 * LimitLandTries * 200 * ClocksPerUs);
   u_plant.set_load(LimitBase);
@@ -1653,6 +1692,7 @@ typedef struct {
 } ramp_result_t;
 
 task automatic shed_for_ramp(input int active, input string what, output bit ok);
+  /*verilator no_inline_task*/
   logic [NumPhases-1:0] mask;
   logic [15:0] status;
   longint unsigned limit;
@@ -1676,6 +1716,7 @@ task automatic shed_for_ramp(input int active, input string what, output bit ok)
 endtask
 
 task automatic restart_for_ramp(input string what);
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned limit;
   fault_expected = 1'b1;
@@ -1695,6 +1736,7 @@ task automatic restart_for_ramp(input string what);
 endtask
 
 task automatic wait_phase0_rise(input string what);
+  /*verilator no_inline_task*/
   longint unsigned limit;
   limit = clock_count + 4 * ClocksPerCycle;
   @(negedge clk);
@@ -1705,6 +1747,7 @@ task automatic wait_phase0_rise(input string what);
 endtask
 
 task automatic run_ramp_case(input real amps, input real slope, output ramp_result_t result);
+  /*verilator no_inline_task*/
   longint unsigned ramp_clocks;
 
   result.slope = slope;
@@ -1733,6 +1776,7 @@ task automatic run_ramp_case(input real amps, input real slope, output ramp_resu
 endtask
 
 task automatic test_ramp_from_shed();
+  /*verilator no_inline_task*/
   bit ok;
   int active;
   real amps;
@@ -1840,6 +1884,7 @@ function automatic int guard_carrier(input longint unsigned clock);
 endfunction
 
 task automatic wait_guard_strobe(input int carrier, output longint unsigned strobe_clock);
+  /*verilator no_inline_task*/
   longint unsigned limit;
   limit = clock_count + 2 * ClocksPerCycle;
   strobe_clock = 0;
@@ -1854,6 +1899,7 @@ task automatic wait_guard_strobe(input int carrier, output longint unsigned stro
 endtask
 
 task automatic test_step_guard_crossed();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned limit;
   longint unsigned strobe_clock;
@@ -1953,6 +1999,7 @@ task automatic test_step_guard_crossed();
 endtask
 
 task automatic run_fast_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "step_grid": test_step_grid();

@@ -56,6 +56,7 @@ longint loop_pair_strobes = 0;
 longint loop_pair_averaged = 0;
 
 task automatic loop_wait_start();
+  /*verilator no_inline_task*/
   loop_slot_origin = 0;
   loop_wait_sum = 0;
   loop_wait_count = 0;
@@ -147,6 +148,7 @@ endfunction
 // perturbation stays continuous from one point to the next.
 task automatic loop_measure(input int j, input int blocks, input longint unsigned origin,
                             output loop_point_t point, output longint unsigned next_origin);
+  /*verilator no_inline_task*/
   longint unsigned block_clocks;
   longint unsigned start;
   longint unsigned stop;
@@ -247,6 +249,7 @@ task automatic loop_measure(input int j, input int blocks, input longint unsigne
 endtask
 
 task automatic test_loop_gain();
+  /*verilator no_inline_task*/
   bit ok;
   int phases;
   int vid;
@@ -357,6 +360,7 @@ task automatic test_loop_gain();
 endtask
 
 task automatic run_loop_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "loop_gain": test_loop_gain();

@@ -4,11 +4,13 @@ initial u_i2c.target_address = I2cAddress;
 
 // Bus rate in kHz (100, 400 or 1000, the default)
 task automatic set_i2c_rate(input int unsigned khz);
+  /*verilator no_inline_task*/
   u_i2c.set_rate(khz);
 endtask
 
 // Timing faults the controller saw during one transfer
 task automatic check_i2c_transfer(input int unsigned errors_before, input string what);
+  /*verilator no_inline_task*/
   if (u_i2c.error_count != errors_before) fail($sformatf("%s: %s", what, u_i2c.last_error));
 endtask
 
@@ -53,6 +55,7 @@ end
 
 task automatic run_transfer(input transfer_kind_e kind, input logic [7:0] addr, input int count,
                             inout logic [15:0] values[], output bit ack, input string what);
+  /*verilator no_inline_task*/
   int unsigned errors;
   wait (!transfer_busy);
   transfer_busy = 1'b1;
@@ -71,6 +74,7 @@ task automatic run_transfer(input transfer_kind_e kind, input logic [7:0] addr, 
 endtask
 
 task automatic reg_write_ack(input logic [7:0] addr, input logic [15:0] value, output bit ack);
+  /*verilator no_inline_task*/
   logic [15:0] values[];
   values = new[1];
   values[0] = value;
@@ -79,6 +83,7 @@ task automatic reg_write_ack(input logic [7:0] addr, input logic [15:0] value, o
 endtask
 
 task automatic reg_write(input logic [7:0] addr, input logic [15:0] value);
+  /*verilator no_inline_task*/
   bit ack;
   reg_write_ack(addr, value, ack);
   if (!ack)
@@ -87,12 +92,14 @@ task automatic reg_write(input logic [7:0] addr, input logic [15:0] value);
 endtask
 
 task automatic reg_read_ack(input logic [7:0] addr, output logic [15:0] value, output bit ack);
+  /*verilator no_inline_task*/
   logic [15:0] values[];
   run_transfer(TRANSFER_READ, addr, 1, values, ack, $sformatf("I2C read of 0x%02h", addr));
   value = values[0];
 endtask
 
 task automatic reg_read(input logic [7:0] addr, output logic [15:0] value);
+  /*verilator no_inline_task*/
   bit ack;
   reg_read_ack(addr, value, ack);
   if (!ack) fail($sformatf("I2C read of 0x%02h refused at byte %0d", addr, u_i2c.nack_byte));
@@ -100,6 +107,7 @@ endtask
 
 // Bursts from one pointer, with auto-increment
 task automatic reg_write_burst(input logic [7:0] addr, input logic [15:0] values[], output bit ack);
+  /*verilator no_inline_task*/
   logic [15:0] copy[];
   copy = values;
   run_transfer(TRANSFER_WRITE_BURST, addr, values.size(), copy, ack,
@@ -108,6 +116,7 @@ endtask
 
 task automatic reg_read_burst(input logic [7:0] addr, input int count, output logic [15:0] values[],
                               output bit ack);
+  /*verilator no_inline_task*/
   logic [15:0] copy[];
   run_transfer(TRANSFER_READ_BURST, addr, count, copy, ack,
                $sformatf("I2C burst read from 0x%02h", addr));
@@ -344,6 +353,7 @@ endfunction
 // Start with en low and the ADC stopped, so every status register keeps its
 // reset value. The ADC-lost timer only starts at the first strobe.
 task automatic begin_register_test(input longint unsigned limit);
+  /*verilator no_inline_task*/
   wait (register_map_defined);
   reset_shadow();
   u_adc.strobes_stopped = 1'b1;
@@ -352,6 +362,7 @@ endtask
 
 // Let the ADC run for a while, so the scoreboard has samples to compare
 task automatic end_register_test();
+  /*verilator no_inline_task*/
   u_adc.strobes_stopped = 1'b0;
   wait_us(20);
 endtask
@@ -365,6 +376,7 @@ endfunction
 
 // A write that the target must refuse, leaving the register as it was
 task automatic expect_refused(input int addr, input int value, input string why);
+  /*verilator no_inline_task*/
   bit ack;
   logic [15:0] after_value;
   reg_write_ack(addr[7:0], value[15:0], ack);
@@ -379,6 +391,7 @@ task automatic expect_refused(input int addr, input int value, input string why)
 endtask
 
 task automatic expect_written(input int addr, input int value);
+  /*verilator no_inline_task*/
   logic [15:0] read_back;
   reg_write(addr[7:0], value[15:0]);
   reg_read(addr[7:0], read_back);
@@ -389,6 +402,7 @@ endtask
 
 // Header for software, when it exists, against the specification
 task automatic check_register_header();
+  /*verilator no_inline_task*/
   string path;
   string line;
   string name;
@@ -447,6 +461,7 @@ endtask
 // Every register read through the pins after reset, as one burst from 0x00
 // to 0xFF, so unmapped addresses read 0 and the pointer wraps
 task automatic test_regs_reset();
+  /*verilator no_inline_task*/
   logic [15:0] values[];
   logic [15:0] value;
   bit ack;
@@ -473,6 +488,7 @@ endtask
 // Every writable register at both ends of each field's range and just
 // outside it, reserved bits, the coefficient bank rule and the commands
 task automatic test_regs_write_read();
+  /*verilator no_inline_task*/
   int low;
   int high;
   int reserved;
@@ -540,6 +556,7 @@ task automatic test_regs_write_read();
 endtask
 
 task automatic check_read(input int addr, input int expected, input string what);
+  /*verilator no_inline_task*/
   logic [15:0] value;
   reg_read(addr[7:0], value);
   check(value == expected[15:0], $sformatf("%s: %s reads 0x%04h, expected 0x%04h", what,
@@ -548,6 +565,7 @@ endtask
 
 // Read-only and unmapped addresses refuse every write, and unmapped ones read 0
 task automatic test_regs_refused();
+  /*verilator no_inline_task*/
   begin_register_test(20_000_000);
   for (int a = 0; a < RegCount; a++) begin
     if (spec_kind[a] == REG_RO) expect_refused(a, 'hFFFF, "read-only register");
@@ -558,6 +576,7 @@ endtask
 
 // Every access at 100 kHz, 400 kHz and the fastest rate
 task automatic test_regs_rates();
+  /*verilator no_inline_task*/
   int unsigned rates[3] = '{100, 400, 1000};
   logic [15:0] values[];
   logic [15:0] read_back[];
@@ -588,6 +607,7 @@ endtask
 // up code r0 + k first shows after ceil(k * 2^16 / rate) clocks and going
 // down code r0 - k after floor((k - 1) * 2^16 / rate) + 1 clocks.
 task automatic slew_to(input int code);
+  /*verilator no_inline_task*/
   int start_code;
   int rate;
   int last;
@@ -634,6 +654,7 @@ endtask
 
 // Target 2 at the present VID
 task automatic measure_regulation(input string what);
+  /*verilator no_inline_task*/
   real sum;
   real error_lsb;
   longint unsigned count;
@@ -657,6 +678,7 @@ task automatic measure_regulation(input string what);
 endtask
 
 task automatic test_regs_vid_slew();
+  /*verilator no_inline_task*/
   bit ok;
   real load;
   wait (register_map_defined);
@@ -682,6 +704,7 @@ endtask
 
 // Fault cleared over I2C, and refused while its cause persists
 task automatic test_regs_fault_clear();
+  /*verilator no_inline_task*/
   bit ok;
   bit ack;
   logic [15:0] status;
@@ -779,6 +802,7 @@ always @(negedge clk) begin
 end
 
 task automatic swap_banks(input int bank);
+  /*verilator no_inline_task*/
   logic [15:0] status;
   int polls;
   reg_write(8'h33, 16'h0001);
@@ -792,6 +816,7 @@ task automatic swap_banks(input int bank);
 endtask
 
 task automatic test_regs_bank_swap();
+  /*verilator no_inline_task*/
   bit ok;
   int preloads;
   wait (register_map_defined);
@@ -1105,6 +1130,7 @@ endfunction
 // leaves the target in the clock in which it starts to stretch SCL
 task automatic check_telemetry_read(input int channel, input int value, input longint unsigned request,
                                     input string what);
+  /*verilator no_inline_task*/
   int expected;
   telem_reads++;
   expected = telemetry_expected(channel, request + 1, 1'b0);
@@ -1122,6 +1148,7 @@ task automatic check_telemetry_read(input int channel, input int value, input lo
 endtask
 
 task automatic set_telemetry_shift(input int shift);
+  /*verilator no_inline_task*/
   telem_shift_t change;
   stretch_clocks.delete();
   reg_write(8'hA0, 16'(shift));
@@ -1133,6 +1160,7 @@ task automatic set_telemetry_shift(input int shift);
 endtask
 
 task automatic read_telemetry_channel(input int channel, input string what, output int value);
+  /*verilator no_inline_task*/
   logic [15:0] word;
   stretch_clocks.delete();
   reg_read(8'(8'hA1 + channel), word);
@@ -1144,6 +1172,7 @@ endtask
 
 // One read of every telemetry register, the phases in one burst
 task automatic read_telemetry_round(input string what, input bit against_rail);
+  /*verilator no_inline_task*/
   logic [15:0] phases[];
   bit ack;
   int value;
@@ -1187,6 +1216,7 @@ task automatic read_telemetry_round(input string what, input bit against_rail);
 endtask
 
 task automatic test_regs_telemetry();
+  /*verilator no_inline_task*/
   bit ok;
   real load;
   int value;
@@ -1232,6 +1262,7 @@ endtask
 // Pin reset in the middle of an I2C transfer, and transfers in the first
 // clocks after reset
 task automatic test_regs_reset_mid_transfer();
+  /*verilator no_inline_task*/
   logic [15:0] values[];
   logic [15:0] read_back[];
   bit ack;
@@ -1301,6 +1332,7 @@ task automatic test_regs_reset_mid_transfer();
 endtask
 
 task automatic run_regs_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "regs_reset": test_regs_reset();

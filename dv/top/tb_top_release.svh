@@ -46,6 +46,7 @@ end
 // an OV trip is part of what the output does, but the case skips the settling.
 task automatic run_release_case(input real rated, input int position,
                                 output release_result_t result);
+  /*verilator no_inline_task*/
   real mean;
   real ramp_us;
   longint unsigned releases;
@@ -102,6 +103,7 @@ endfunction
 
 task automatic print_release_table(input string title, input release_result_t with_fast[$],
                                    input release_result_t without_fast[$]);
+  /*verilator no_inline_task*/
   int file;
   string line;
   real cut;
@@ -144,6 +146,7 @@ endtask
 // a lower bound of what the linear loop alone would give, since the OV hold
 // pulls the output down at least as hard.
 task automatic test_release_rated();
+  /*verilator no_inline_task*/
   bit ok;
   int phases;
   int vid;
@@ -263,6 +266,7 @@ task automatic test_release_rated();
 endtask
 
 task automatic run_release_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = name == "release_rated";
   if (found) test_release_rated();
 endtask

@@ -14,12 +14,14 @@ localparam int LostToFault = 2;
 // The pin starts high, so the first reset of a run falls 1 ps in. A fall in
 // the same time step as the initial value is no edge in Verilator.
 task automatic start_reset();
+  /*verilator no_inline_task*/
   if ($time == 0) assert_reset();
   else rst_n = 1'b0;
 endtask
 
 // Common start: reset with en low and an idle plant
 task automatic begin_test(input longint unsigned limit);
+  /*verilator no_inline_task*/
   cycle_limit = limit;
   en = 1'b0;
 
@@ -31,6 +33,7 @@ endtask
 
 // Vout window check over a number of clocks, against the DAC voltage
 task automatic track_output(input longint unsigned clocks, input real window, input string what);
+  /*verilator no_inline_task*/
   real worst;
   real diff;
   worst = 0.0;
@@ -46,6 +49,7 @@ task automatic track_output(input longint unsigned clocks, input real window, in
 endtask
 
 task automatic check_fault_state(input bit hold_low, input string what);
+  /*verilator no_inline_task*/
   // A pulse may run out its minimum on time before the fault state shows
   wait_clocks(TonMin + 3);
   if (hold_low)
@@ -56,6 +60,7 @@ endtask
 
 // Clear by toggling en, then restart to ON
 task automatic clear_and_restart(input longint unsigned clear_limit, input string what);
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned start;
   set_enable(1'b0);
@@ -73,6 +78,7 @@ endtask
 
 // Plant self-test, driven by the testbench with the DUT held off
 task automatic test_plant_open_loop();
+  /*verilator no_inline_task*/
   localparam int OnClocks = 35;
   localparam real Load = 60.0;
   real duty_ratio;
@@ -198,6 +204,7 @@ localparam real TrackLinear = 15e-3;
 localparam real TrackLow = 50e-3;
 
 task automatic test_soft_start();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned first_code_clock;
   longint unsigned target_clock;
@@ -337,6 +344,7 @@ endtask
 
 // Target 2: average output over 1,000 switching cycles
 task automatic test_steady_state();
+  /*verilator no_inline_task*/
   bit ok;
   int phases;
   real load;
@@ -394,6 +402,7 @@ endtask
 
 // Start into a pre-biased output below the target
 task automatic test_prebias_start();
+  /*verilator no_inline_task*/
   bit ok;
   real prebias;
   real v_min;
@@ -432,6 +441,7 @@ localparam int StaleQueue = 12;
 localparam longint unsigned StaleWaitLimit = 4000;
 
 task automatic send_stale_codes();
+  /*verilator no_inline_task*/
   int unsigned entries;
   entries = soft_start_entries;
   for (int n = 0; n < StaleQueue; n++) u_adc.override_next(n % 2);
@@ -453,6 +463,7 @@ endtask
 // one was real, and the phases started only once the reference reached the output
 task automatic check_stale_restart(input int unsigned entries, input int unsigned ons,
                                    input real v_start, input string what);
+  /*verilator no_inline_task*/
   string codes;
   bit stale_ok;
 
@@ -482,6 +493,7 @@ endtask
 
 // Restart after a partial soft stop
 task automatic test_restart_partial_stop();
+  /*verilator no_inline_task*/
   bit ok;
   real v_restart;
   real v_min;
@@ -525,6 +537,7 @@ endtask
 
 // Enable held high through a reset in ON
 task automatic test_enable_through_reset();
+  /*verilator no_inline_task*/
   bit ok;
   real v_reset;
   real v_min;
@@ -563,6 +576,7 @@ endtask
 
 // First ADC strobe 5 us after reset
 task automatic test_late_adc_start();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned release_clock;
   longint unsigned first_strobe;
@@ -590,6 +604,7 @@ endtask
 // A light load lets the output decay while the phases are off, so the
 // sequence can go on even when the phases are not held low.
 task automatic test_ov_start_beyond();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned target_clock;
   longint unsigned fault_clock;
@@ -648,6 +663,7 @@ endtask
 
 // Start into an output held above target but inside the OV level
 task automatic test_ov_start_inside();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned target_clock;
   longint unsigned oe_clock;
@@ -670,6 +686,7 @@ endtask
 
 // Error ADC pinned at full scale while ON
 task automatic test_adc_pinned(input int code);
+  /*verilator no_inline_task*/
   bit ok;
   bit is_ov;
   longint unsigned pin_clock;
@@ -728,6 +745,7 @@ endtask
 
 // Per-phase overcurrent, one below and at the debounce count
 task automatic test_prot_oc_phase();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned fault_clock;
   localparam int Phase = 3;
@@ -769,12 +787,14 @@ endtask
 
 // Total overcurrent: a wave of offsets that keeps the sum above the level for a known count
 task automatic total_oc_wave(input int phases, input int offset);
+  /*verilator no_inline_task*/
   while (!(isense_valid[NumPhases-1] === 1'b1)) @(posedge clk);
   @(posedge clk);
   for (int k = 0; k < phases; k++) u_isense.add_offset(k, offset, 1);
 endtask
 
 task automatic test_prot_oc_total();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned fault_clock;
   int debounce;
@@ -818,6 +838,7 @@ endtask
 
 // Overvoltage through injected codes
 task automatic test_prot_ov();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned strobe_clock;
   longint unsigned fault_clock;
@@ -869,6 +890,7 @@ endtask
 
 // Undervoltage through injected codes
 task automatic test_prot_uv();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned strobe_clock;
   longint unsigned fault_clock;
@@ -910,6 +932,7 @@ endtask
 
 // ADC lost: a 63-clock gap passes, a stop latches on the 64th clock
 task automatic test_prot_adc_lost();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned last_strobe;
   longint unsigned fault_clock;
@@ -961,6 +984,7 @@ endtask
 
 // Reset in mid-pulse while ON, or in the middle of a soft start
 task automatic test_reset_mid_pulse();
+  /*verilator no_inline_task*/
   bit ok;
   begin_test(500_000);
   u_plant.set_load(20.0);
@@ -984,6 +1008,7 @@ task automatic test_reset_mid_pulse();
 endtask
 
 task automatic test_reset_mid_soft_start();
+  /*verilator no_inline_task*/
   bit ok;
   begin_test(400_000);
   u_plant.set_load(2.0);
@@ -1003,6 +1028,7 @@ endtask
 
 // Samples in the first clock after reset ends
 task automatic test_reset_first_clock();
+  /*verilator no_inline_task*/
   bit ok;
   int unsigned rises;
   begin_test(200_000);
@@ -1072,6 +1098,7 @@ int unsigned random_injected = 0;
 int unsigned random_stalls = 0;
 
 task automatic wait_rail_or_fault(input longint unsigned limit, output bit ok);
+  /*verilator no_inline_task*/
   longint unsigned start;
   start = clock_count;
   ok = 1'b0;
@@ -1084,6 +1111,7 @@ endtask
 // Next accepted error strobe at the pins
 // The clock comes from the pin model, which may be seen one clock late here.
 task automatic wait_accepted_strobe(output longint unsigned strobe_clock);
+  /*verilator no_inline_task*/
   longint unsigned previous;
   previous = strobe_accept_clock;
   @(negedge clk);
@@ -1093,6 +1121,7 @@ endtask
 
 // Strobes stop for a number of slots, so the gap is one slot more
 task automatic stall_adc(input int slots, output longint unsigned last_strobe);
+  /*verilator no_inline_task*/
   wait_accepted_strobe(last_strobe);
   u_adc.strobes_stopped = 1'b1;
   repeat (slots * SampleSpacing + SampleSpacing / 2) @(negedge clk);
@@ -1100,6 +1129,7 @@ task automatic stall_adc(input int slots, output longint unsigned last_strobe);
 endtask
 
 task automatic random_stall();
+  /*verilator no_inline_task*/
   longint unsigned last_strobe;
   longint unsigned gap;
   int slots;
@@ -1115,6 +1145,7 @@ endtask
 
 // Extra strobes 1 to 15 clocks after an accepted one, all to be dropped
 task automatic random_spacing_errors();
+  /*verilator no_inline_task*/
   longint unsigned strobe_clock;
   int first;
   int second;
@@ -1141,6 +1172,7 @@ endtask
 // Reset pin at a random point of the switching cycle. With en still high the
 // rail must come back by itself.
 task automatic random_reset();
+  /*verilator no_inline_task*/
   bit ok;
   wait_clocks(random_range(ClocksPerCycle - 1));
   random_resets++;
@@ -1159,6 +1191,7 @@ task automatic random_reset();
 endtask
 
 task automatic random_enable_toggle();
+  /*verilator no_inline_task*/
   longint unsigned low_clocks;
   longint unsigned reset_at;
 
@@ -1181,6 +1214,7 @@ endtask
 
 // The planned fault of the run
 task automatic random_fault(input bit overload, inout real load);
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned last_strobe;
   longint unsigned fault_clock;
@@ -1222,6 +1256,7 @@ endtask
 
 // Clear by en low, bring an overload back in range, restart
 task automatic random_recover(inout real load);
+  /*verilator no_inline_task*/
   longint unsigned start;
   set_enable(1'b0);
   start = clock_count;
@@ -1237,6 +1272,7 @@ task automatic random_recover(inout real load);
 endtask
 
 task automatic test_random();
+  /*verilator no_inline_task*/
   real load;
   real target;
   real slew;
@@ -1349,6 +1385,7 @@ endtask
 
 // Test groups of this file, each dispatched from its own branch
 task automatic run_start_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "plant_open_loop": test_plant_open_loop();
@@ -1369,6 +1406,7 @@ task automatic run_start_test(input string name, output bit found);
 endtask
 
 task automatic run_prot_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "ov_start_beyond": test_ov_start_beyond();
@@ -1385,6 +1423,7 @@ task automatic run_prot_test(input string name, output bit found);
 endtask
 
 task automatic run_reset_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "reset_mid_pulse": test_reset_mid_pulse();
@@ -1395,16 +1434,16 @@ task automatic run_reset_test(input string name, output bit found);
 endtask
 
 task automatic run_random_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = name == "random";
   if (found) test_random();
 endtask
 
-// Every task is inlined into the process that calls it. Each group runs in
-// its own fork branch, so each lands in its own coroutine and C++ file and
-// the files compile in parallel. Only the branch that knows the
+// Each group runs in its own fork branch. Only the branch that knows the
 // name takes time, the others return at once. The balance branch goes first
 // because it sets predict_on before its case and clears it again.
 task automatic run_test(input string name);
+  /*verilator no_inline_task*/
   bit in_balance;
   bit in_start;
   bit in_prot;

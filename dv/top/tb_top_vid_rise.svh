@@ -116,6 +116,7 @@ end
 
 // Short dwell and drop time-out, kept for the whole test
 task automatic shed_to_one(input string what);
+  /*verilator no_inline_task*/
   bit ok;
   reg_write(AddrPhDropTimeout, 16'(VidRiseTimeout));
   set_phase_dwell(VidRiseDwell);
@@ -132,6 +133,7 @@ endtask
 // stretch of the write, and the setting holds from two clocks later. The
 // transfer itself finishes in the background.
 task automatic start_vid_write(input int code, output longint unsigned applied);
+  /*verilator no_inline_task*/
   fork
     reg_write(AddrVid, 16'(code));
   join_none
@@ -144,6 +146,7 @@ endtask
 task automatic check_slew_clocks(input longint unsigned applied, input int codes,
                                  input longint unsigned first_move, input longint unsigned arrival,
                                  input string what);
+  /*verilator no_inline_task*/
   longint unsigned expected_first;
   longint unsigned expected_arrival;
   expected_first = applied + 4 + ref_steps(1);
@@ -169,6 +172,7 @@ endtask
 // and remove a phase one cycle start later at the earliest, so N stays 8
 // through that cycle start, and the first drop lands by the time-out after it.
 task automatic test_vid_rise_shed();
+  /*verilator no_inline_task*/
   bit ok;
   real mean;
   real above;
@@ -306,6 +310,7 @@ endtask
 // the slew can lift the total, so there an add must be one the add rule asks
 // for.
 task automatic test_vid_fall_shed();
+  /*verilator no_inline_task*/
   bit ok;
   real mean;
   real high;
@@ -386,6 +391,7 @@ endtask
 // write. The latest total stays under add_level, so the add rule asks for
 // no phase at any time and N must stay 1.
 task automatic avp_move(input real load, input string what);
+  /*verilator no_inline_task*/
   int oe_errors;
   int count_errors;
   int vref_low;
@@ -429,6 +435,7 @@ task automatic avp_move(input real load, input string what);
 endtask
 
 task automatic test_avp_move_shed();
+  /*verilator no_inline_task*/
   bit ok;
   real mean;
   int vref_before;
@@ -460,6 +467,7 @@ task automatic test_avp_move_shed();
 endtask
 
 task automatic run_vid_rise_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "vid_rise_shed": test_vid_rise_shed();

@@ -80,6 +80,7 @@ endfunction
 task automatic timed_write(input logic [7:0] addr, input logic [15:0] value,
                            input real load_after, input fire_plan_e plan, input int scan_offset,
                            output timed_write_t result);
+  /*verilator no_inline_task*/
   longint unsigned request;
   longint signed delay;
   bit ack;
@@ -126,6 +127,7 @@ endtask
 
 // Bring the load to where the next event starts and let the rail settle
 task automatic prepare_event(input fast_mode_e want);
+  /*verilator no_inline_task*/
   real mean;
   u_plant.set_load(want == MODE_STEP ? StepBase : StepTop, 2.0);
   wait_us(25);
@@ -137,6 +139,7 @@ endtask
 task automatic write_in_mode(input fast_mode_e want, input logic [7:0] addr,
                              input logic [15:0] value, output timed_write_t result,
                              output bit landed);
+  /*verilator no_inline_task*/
   landed = 1'b0;
   for (int attempt = 0; attempt < LandTries && !landed; attempt++) begin
     prepare_event(want);
@@ -152,6 +155,7 @@ endtask
 
 // A swap is taken at the first cycle start after its request
 task automatic check_swap_taken(input timed_write_t result);
+  /*verilator no_inline_task*/
   int unsigned changes;
   longint unsigned request_clock;
   changes = bank_changes;
@@ -172,6 +176,7 @@ endtask
 int unsigned kp_offset = 0;
 
 task automatic bank_writes_in_mode(input fast_mode_e want);
+  /*verilator no_inline_task*/
   timed_write_t result;
   bit landed;
   bit bank;
@@ -212,6 +217,7 @@ task automatic bank_writes_in_mode(input fast_mode_e want);
 endtask
 
 task automatic test_bank_write_in_fast_mode();
+  /*verilator no_inline_task*/
   bit ok;
   timed_write_t result;
 
@@ -265,6 +271,7 @@ end
 localparam int UpdateClocks = 4 * SampleSpacing;
 
 task automatic update_phase(output int phase);
+  /*verilator no_inline_task*/
   longint unsigned seen;
   seen = update_entry_clock;
   while (update_entry_clock == seen) @(negedge clk);
@@ -277,6 +284,7 @@ endtask
 // The phase moves without a reset, because a reset would move the carrier
 // against the ADC by the length of the reset.
 task automatic align_updates_to_swaps();
+  /*verilator no_inline_task*/
   int phase;
   int shift;
   longint unsigned last_strobe;
@@ -307,6 +315,7 @@ localparam int ScanLast = 160;
 localparam int ScanStep = 32;
 
 task automatic test_swap_at_exit();
+  /*verilator no_inline_task*/
   bit ok;
   timed_write_t result;
   int offset;
@@ -408,12 +417,14 @@ endfunction
 
 // A reset returns every register, so the testbench forgets what it wrote
 task automatic forget_settings();
+  /*verilator no_inline_task*/
   reset_shadow();
   whole_populated = NumPhases;
   u_monitor.populated = NumPhases;
 endtask
 
 task automatic random_setting();
+  /*verilator no_inline_task*/
   logic [7:0] addr;
   int value;
   int window;
@@ -492,6 +503,7 @@ endtask
 // Phase-management settings, with the drop level kept below the add level
 // after every single write
 task automatic random_phase_setting();
+  /*verilator no_inline_task*/
   int add_level;
   int drop_level;
   case (random_range(3))
@@ -518,6 +530,7 @@ endtask
 // New populated count. One populated phase is left out, because the default
 // compensator oscillates with a single phase.
 task automatic random_populated();
+  /*verilator no_inline_task*/
   int phases;
   real limit;
   phases = random_between(2, NumPhases);
@@ -535,6 +548,7 @@ endtask
 // New coefficients in the inactive bank, then a swap. Kf moves in one
 // change of two.
 task automatic random_bank_change();
+  /*verilator no_inline_task*/
   bit bank;
   int kp;
   int ki;
@@ -558,6 +572,7 @@ endtask
 
 // FAULT_CLEAR over I2C, acknowledged exactly when the clear is granted
 task automatic clear_over_i2c(input bit expect_grant, input string what);
+  /*verilator no_inline_task*/
   bit ack;
   logic [15:0] status;
   reg_write_ack(AddrFaultClear, 16'h0001, ack);
@@ -577,11 +592,13 @@ endtask
 // start, which hold the output near 0.19 V while the reference is still
 // below 0.09 V and latch OV. Every restart therefore goes back to u_min 0.
 task automatic lower_u_min();
+  /*verilator no_inline_task*/
   if (reg_shadow[AddrCompUMin] != 0) expect_written(int'(AddrCompUMin), 0);
 endtask
 
 // Overload beyond the overcurrent levels, then a clear once the phases are off
 task automatic whole_overload();
+  /*verilator no_inline_task*/
   bit ok;
   int unsigned rises;
   real target;
@@ -618,6 +635,7 @@ endtask
 // ADC silent beyond the lost time: a clear is refused while it stays silent
 // and granted after its next strobe
 task automatic whole_adc_stall();
+  /*verilator no_inline_task*/
   bit ok;
   int unsigned rises;
   longint unsigned last_strobe;
@@ -641,6 +659,7 @@ endtask
 
 // Reset pin at a random point of the switching cycle, with en still high
 task automatic whole_reset_pin();
+  /*verilator no_inline_task*/
   bit ok;
   wait_clocks(random_range(ClocksPerCycle - 1));
   random_resets++;
@@ -656,6 +675,7 @@ task automatic whole_reset_pin();
 endtask
 
 task automatic whole_enable_toggle();
+  /*verilator no_inline_task*/
   bit ok;
   longint unsigned low_clocks;
   low_clocks = 5 * ClocksPerUs + random_range(100 * ClocksPerUs);
@@ -673,6 +693,7 @@ endtask
 // plant, so we lighten the load and clear it over I2C, with the enable pin as
 // the last resort.
 task automatic whole_recover();
+  /*verilator no_inline_task*/
   bit ack;
   bit ok;
   longint unsigned start;
@@ -705,6 +726,7 @@ task automatic whole_recover();
 endtask
 
 task automatic test_random_whole();
+  /*verilator no_inline_task*/
   bit ok;
   int kind;
   int plan_next;
@@ -847,6 +869,7 @@ task automatic test_random_whole();
 endtask
 
 task automatic run_whole_test(input string name, output bit found);
+  /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "bank_write_in_fast_mode": test_bank_write_in_fast_mode();
