@@ -94,6 +94,10 @@ module bvr_tb_scoreboard
   longint           writes_refused;
   bit               scl_oe_last;
   bit               settings_differ;
+  bit               settings_changed;
+  detect_cfg_t      detect_settings;
+  fast_cfg_t        fast_settings;
+  phase_count_t     populated_setting;
 
   expect_t          raw_queue          [$];
   expect_t          dec_queue          [$];
@@ -152,6 +156,7 @@ module bvr_tb_scoreboard
     writes_refused = 0;
     scl_oe_last = 1'b0;
     settings_differ = 1'b0;
+    settings_changed = 1'b1;
     d_compared = 0;
     flags_compared = 0;
     mode_compared = 0;
@@ -486,6 +491,7 @@ module bvr_tb_scoreboard
       end
       if (writes[k].accept && writes[k].kind inside {WRITE_SETTING, WRITE_COEF}) begin
         regs.apply(writes[k].addr, writes[k].data);
+        settings_changed = 1'b1;
       end
       writes[k].judged = 1'b1;
     end
@@ -533,23 +539,31 @@ module bvr_tb_scoreboard
   endfunction
 
   // Settings the models use, from the register shadow, checked against what
-  // the units read
+  // the units read. The models take the shadow only in a clock after a write
+  // or a reset has changed it, because every read through a class handle
+  // costs two atomic reference-count updates.
   function automatic void use_settings();
     bit differ;
 
-    comp.cfg = regs.cfg.comp;
-    comp.bank_coef = regs.bank_coef;
-    front_end.cfg = regs.cfg.front_end;
-    detector.cfg = regs.cfg.detect;
-    fast_seq.cfg = regs.cfg.fast;
-    fast_seq.populated = int'(regs.cfg.dpwm.populated);
+    if (settings_changed) begin
+      comp.cfg = regs.cfg.comp;
+      comp.bank_coef = regs.bank_coef;
+      front_end.cfg = regs.cfg.front_end;
+      detector.cfg = regs.cfg.detect;
+      fast_seq.cfg = regs.cfg.fast;
+      fast_seq.populated = int'(regs.cfg.dpwm.populated);
+      detect_settings = regs.cfg.detect;
+      fast_settings = regs.cfg.fast;
+      populated_setting = regs.cfg.dpwm.populated;
+      settings_changed = 1'b0;
+    end
 
-    differ = detect_cfg_i !== regs.cfg.detect || fast_cfg_i !== regs.cfg.fast ||
-        populated_i !== regs.cfg.dpwm.populated;
+    differ = detect_cfg_i !== detect_settings || fast_cfg_i !== fast_settings ||
+        populated_i !== populated_setting;
     if (differ && !settings_differ) begin
       mismatch($sformatf(
                "settings at the detector and sequencer differ from the register writes (populated %0d, expected %0d)",
-               populated_i, regs.cfg.dpwm.populated));
+               populated_i, populated_setting));
     end
     settings_differ = differ;
   endfunction
@@ -565,6 +579,7 @@ module bvr_tb_scoreboard
     detector.reset();
     fast_seq.reset();
     regs.reset();
+    settings_changed = 1'b1;
     bus.reset();
     bus.address = i2c_addr_i;
     writes.delete();
