@@ -304,6 +304,15 @@ package bvr_balance_model_pkg;
       pass_boosted = 0;
     endfunction
 
+    // Outputs of the next clock in one call, for a checker that reads them every clock
+    function void outputs(output int latest_out[NumPhases], output int trims_out[NumPhases],
+                          output bit total_valid_out, output int total_out);
+      latest_out = latest;
+      trims_out = trims;
+      total_valid_out = total_valid;
+      total_out = total;
+    endfunction
+
     // Accumulator rounded to nearest with halves upward, plus the share term
     function int trim(int phase);
       longint rounded;

@@ -509,6 +509,15 @@ package bvr_ref_model_pkg;
     detect_result_t result;
   } detect_pending_t;
 
+  // Detector ports of one clock
+  typedef struct {
+    bit             d_valid;
+    int             d;
+    bit             filled;
+    bit             sample_valid;
+    detect_result_t sample;
+  } detect_ports_t;
+
   function automatic int clamp_window(int value);
     if (value < 1) return 1;
     if (value > WindowMax) return WindowMax;
@@ -702,6 +711,17 @@ package bvr_ref_model_pkg;
       release_run = 0;
     endfunction
 
+    function detect_ports_t ports();
+      detect_ports_t result;
+
+      result.d_valid = d_valid;
+      result.d = d;
+      result.filled = filled;
+      result.sample_valid = sample_valid;
+      result.sample = sample;
+      return result;
+    endfunction
+
     // One clock out of reset with the inputs of that clock. A sample in clock
     // T_n shows d in T_n + 5 and its flags in T_n + 6.
     function void tick(bit raw_valid, int code, int vref, bit armed);
@@ -758,6 +778,15 @@ package bvr_ref_model_pkg;
     bit     qualifies;
     int     sum;
   } probe_t;
+
+  // Sequencer ports of one clock
+  typedef struct {
+    fast_mode_e mode;
+    bit         hold;
+    bit         lockout;
+    int         step_count;
+    int         release_count;
+  } fast_ports_t;
 
   // One clock per tick(); afterwards the members show the outputs of the next clock
   class fast_seq_model;
@@ -846,6 +875,17 @@ package bvr_ref_model_pkg;
 
     function bit freeze();
       return mode != MODE_LINEAR || lockout_left > 0;
+    endfunction
+
+    function fast_ports_t ports();
+      fast_ports_t result;
+
+      result.mode = mode;
+      result.hold = hold();
+      result.lockout = lockout();
+      result.step_count = step_count;
+      result.release_count = release_count;
+      return result;
     endfunction
 
     // Gains are set for eight phases and scaled by 8/N of the populated count

@@ -350,37 +350,39 @@ module bvr_tb_scoreboard
 
   // Detector outputs in the clock they show, then the sample of this clock
   function automatic void check_detector();
+    detect_ports_t expected;
     detect_flags_t flags;
 
-    if (d_valid_i !== detector.d_valid) begin
-      mismatch($sformatf("d_valid: expected %0d, seen %0d", detector.d_valid, d_valid_i));
+    expected = detector.ports();
+    if (d_valid_i !== expected.d_valid) begin
+      mismatch($sformatf("d_valid: expected %0d, seen %0d", expected.d_valid, d_valid_i));
     end
-    if (d_valid_i && detector.d_valid) d_compared++;
-    if (int'(d_i) != detector.d || int'(status_d_i) != detector.d ||
-        status_filled_i !== detector.filled) begin
+    if (d_valid_i && expected.d_valid) d_compared++;
+    if (int'(d_i) != expected.d || int'(status_d_i) != expected.d ||
+        status_filled_i !== expected.filled) begin
       mismatch($sformatf(
                "detector d: expected d %0d filled %0d, seen d %0d status %0d filled %0d",
-               detector.d,
-               detector.filled,
+               expected.d,
+               expected.filled,
                d_i,
                status_d_i,
                status_filled_i
                ));
     end
 
-    flags = detector.sample.flags;
-    if (sample_valid_i !== detector.sample_valid) begin
-      mismatch($sformatf("sample_valid: expected %0d, seen %0d", detector.sample_valid,
+    flags = expected.sample.flags;
+    if (sample_valid_i !== expected.sample_valid) begin
+      mismatch($sformatf("sample_valid: expected %0d, seen %0d", expected.sample_valid,
                          sample_valid_i));
     end
-    if (sample_valid_i && detector.sample_valid) flags_compared++;
+    if (sample_valid_i && expected.sample_valid) flags_compared++;
     if (sample_step_i !== flags.step_event || sample_release_i !== flags.release_event ||
         sample_relock_i !== flags.relock || sample_step_return_i !== flags.step_return ||
         sample_release_return_i !== flags.release_return || int'(sample_sum_i) != flags.sum ||
         int'(sample_past_i) != flags.past || int'(sample_slope_i) != flags.slope) begin
       mismatch($sformatf(
                "detector flags of sample %0d (d %0d): expected %b%b%b%b%b sum %0d past %0d slope %0d, seen %b%b%b%b%b sum %0d past %0d slope %0d",
-               detector.sample.index, detector.sample.d, flags.step_event, flags.release_event,
+               expected.sample.index, expected.sample.d, flags.step_event, flags.release_event,
                flags.relock, flags.step_return, flags.release_return, flags.sum, flags.past,
                flags.slope, sample_step_i, sample_release_i, sample_relock_i, sample_step_return_i,
                sample_release_return_i, sample_sum_i, sample_past_i, sample_slope_i));
@@ -389,16 +391,18 @@ module bvr_tb_scoreboard
 
   // The sequencer is judged on the samples it is given
   function automatic void check_fast_seq();
+    fast_ports_t   expected;
     detect_flags_t flags;
 
     mode_compared++;
-    if (mode_i !== fast_seq.mode || fast_hold_i !== fast_seq.hold() ||
-        lockout_i !== fast_seq.lockout() || int'(step_count_i) != fast_seq.step_count ||
-        int'(release_count_i) != fast_seq.release_count) begin
+    expected = fast_seq.ports();
+    if (mode_i !== expected.mode || fast_hold_i !== expected.hold ||
+        lockout_i !== expected.lockout || int'(step_count_i) != expected.step_count ||
+        int'(release_count_i) != expected.release_count) begin
       mismatch($sformatf(
                "fast mode: expected %s hold %0d lockout %0d counts %0d %0d, seen %s hold %0d lockout %0d counts %0d %0d",
-               fast_seq.mode.name(), fast_seq.hold(), fast_seq.lockout(), fast_seq.step_count,
-               fast_seq.release_count, mode_i.name(), fast_hold_i, lockout_i, step_count_i,
+               expected.mode.name(), expected.hold, expected.lockout, expected.step_count,
+               expected.release_count, mode_i.name(), fast_hold_i, lockout_i, step_count_i,
                release_count_i));
     end
 
@@ -411,8 +415,10 @@ module bvr_tb_scoreboard
     flags.past = int'(sample_past_i);
     flags.slope = int'(sample_slope_i);
     fast_seq.tick(armed_i, sample_valid_i, flags);
-    if (fast_seq.entered && fast_seq.mode == MODE_STEP) step_entries++;
-    if (fast_seq.entered && fast_seq.mode == MODE_RELEASE) release_entries++;
+    if (fast_seq.entered) begin
+      if (fast_seq.mode == MODE_STEP) step_entries++;
+      if (fast_seq.mode == MODE_RELEASE) release_entries++;
+    end
   endfunction
 
   // Detector dump for check_detector.py, written when d shows

@@ -96,6 +96,10 @@ always @(negedge clk) begin
   real mean;
   int passes_before;
   trim_array_t trims_now;
+  int model_latest[NumPhases];
+  int model_trims[NumPhases];
+  bit model_total_valid;
+  int model_total;
 
   if (predict_on && (!rst_n || clock_count < logic_start_clock)) begin
     balance_ref.reset();
@@ -106,28 +110,31 @@ always @(negedge clk) begin
     cycle_start_now = ((clock_count - logic_start_clock) % ClocksPerCycle) == 0;
     trims_now = trims_seen;
 
+    // Model outputs in one call, because every read through a handle costs a reference count
+    balance_ref.outputs(model_latest, model_trims, model_total_valid, model_total);
+
     // Compare this clock
     predict_clocks++;
     for (int k = 0; k < NumPhases; k++) begin
-      if (int'(latest_seen[k]) != balance_ref.latest[k]) begin
+      if (int'(latest_seen[k]) != model_latest[k]) begin
         total_errors++;
         predict_error($sformatf(
                       "latest code of phase %0d is %0d, model %0d", k, latest_seen[k],
-                      balance_ref.latest[k]));
+                      model_latest[k]));
       end
-      if (int'(trims_now[k]) != balance_ref.trims[k]) begin
+      if (int'(trims_now[k]) != model_trims[k]) begin
         trim_errors++;
         predict_error($sformatf(
                       "trim of phase %0d is %0d, model %0d (N %0d)", k, trims_now[k],
-                      balance_ref.trims[k], active_seen));
+                      model_trims[k], active_seen));
       end
     end
-    if (total_valid_seen !== balance_ref.total_valid ||
-        (balance_ref.total_valid && int'(total_seen) != balance_ref.total)) begin
+    if (total_valid_seen !== model_total_valid ||
+        (model_total_valid && int'(total_seen) != model_total)) begin
       total_errors++;
       predict_error($sformatf(
                     "total strobe %b with %0d, model %b with %0d", total_valid_seen, total_seen,
-                    balance_ref.total_valid, balance_ref.total));
+                    model_total_valid, model_total));
     end
     if (int'(avp_seen) != line_ref.avp) begin
       avp_errors++;
@@ -186,14 +193,14 @@ always @(negedge clk) begin
     pin.populated = int'(cfg_shadow.dpwm.populated);
     pin.state = seq_status.state;
     pin.cycle_start = cycle_start_now;
-    pin.total_valid = balance_ref.total_valid;
-    pin.total = balance_ref.total;
+    pin.total_valid = model_total_valid;
+    pin.total = model_total;
     pin.isense_valid = isense_valid;
     for (int k = 0; k < NumPhases; k++) pin.isense[k] = int'(isense_data[k]);
     pin.set_all = observed_mode() == MODE_STEP;
     pin.freeze = observed_frozen();
 
-    line_ref.tick(balance_ref.total_valid, balance_ref.total, cfg_shadow.load_line);
+    line_ref.tick(model_total_valid, model_total, cfg_shadow.load_line);
     if (PHASE_MGMT) phase_ref.tick(pin);
     passes_before = balance_ref.passes_done;
     balance_ref.tick(bin);
