@@ -309,6 +309,10 @@ package bvr_reg_model_pkg;
       address_answer = 1'b0;
     endfunction
 
+    function bit any_event();
+      return write_request || write_answer || address_answer;
+    endfunction
+
     function void condition(bit rising);
       bit_count = 0;
       if (rising) begin

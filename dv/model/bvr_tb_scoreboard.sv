@@ -511,6 +511,8 @@ module bvr_tb_scoreboard
     scl_oe_last = scl_oe_i === 1'b1;
 
     bus.tick(scl_i !== 1'b0, sda_i !== 1'b0);
+    if (!bus.any_event()) return;
+
     if (bus.address_answer && bus.address_acked != bus.address_matched) begin
       mismatch($sformatf("address byte 0x%02h: expected %s, seen %s", bus.shift,
                          bus.address_matched ? "ACK" : "NACK", bus.address_acked ? "ACK" : "NACK"));
