@@ -1052,7 +1052,12 @@ always @(negedge clk) begin
     end else if (adder_current.size() > 0 &&
                  telem_samples[adder_current[0].channel][adder_current[0].index].clock < clock_count)
     begin
-      telem_samples[adder_current[0].channel][adder_current[0].index].served = clock_count;
+      // Written through constant channel indices, because a write through a
+      // variable one builds a spare queue in every clock
+      for (int channel = 0; channel < TelemChannels; channel++) begin
+        if (channel == adder_current[0].channel)
+          telem_samples[channel][adder_current[0].index].served = clock_count;
+      end
       void'(adder_current.pop_front());
     end
 
