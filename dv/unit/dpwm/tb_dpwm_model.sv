@@ -99,6 +99,13 @@ module tb_dpwm_model
     return (2 * phase * Period + count) / (2 * count);
   endfunction
 
+  // Offsets of every phase at every count, worked out once
+  int offset_of[1 << PhaseCountW][NumPhases];
+
+  initial begin
+    foreach (offset_of[count, phase]) offset_of[count][phase] = spec_offset(count, phase);
+  end
+
   function automatic int bitrev4(int value);
     return ((value & 1) << 3) | ((value & 2) << 1) | ((value & 4) >> 1) | ((value & 8) >> 3);
   endfunction
@@ -269,7 +276,7 @@ module tb_dpwm_model
         int   change;
         int   credit_before;
 
-        target = spec_offset(int'(active_count), k);
+        target = offset_of[active_count][k];
         active = k < int'(active_count);
         populated = k < int'(cfg.populated);
         // A phase that STEP drove out of tracking follows the active count until STEP ends
