@@ -206,7 +206,7 @@ def select(args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--table", type=Path, default=MUTANTS / "mutants.tsv")
     parser.add_argument("--units", type=Path, default=MUTANTS / "ci_units.txt")
     parser.add_argument("--only", help="run only these mutant ids, comma separated")
