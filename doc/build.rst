@@ -148,30 +148,28 @@ CI run time
 
 CI must finish on a machine with as few as two cores within its limit of
 120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
-system time of every process). The last measured run of ``.ci/run`` (which
-runs ``make ci``) was from a fresh clone with an empty home folder and an
-empty ccache, on an 8-core machine with no other build running. It used
-8,467 CPU seconds (8,221 user and 246 system) and took 19 minutes 25
-seconds of wall-clock time for everything: lint, elaboration, the 10
-formal proofs, 406 tests (18 of them in coverage builds of the top
-level), 53 mutants in their own copies and the coverage report. The
-runner counted 2,638 CPU seconds of Verilator runs, compiles and links and
-5,727 of tests and mutant runs, of which the top-level tests took 4,031.
-That is over the budget of 8,000 CPU seconds. Spread over two fully used
-cores it is about 71 minutes, which has not been measured. The same work
-beside a synthesis, a gate-level run and the full false-trigger count
-used 8,466 CPU seconds. The run before the on-time credit, the canceller
-at every count from two phases, the predicted add and their tests used
-6,691 CPU seconds for 382 tests.
+system time of every process). The last ``make ci``, run through
+``.ci/run`` from a fresh clone with an empty home folder and an empty
+ccache, used 6,458 CPU seconds (6,250 user and 208 system, timed around
+``.ci/run``). It ran on four cores of an 8-core machine
+(``taskset -c 4-7``, so the runners took four jobs) beside a layout flow
+in detailed routing, and took 27 minutes 45 seconds of wall-clock time for
+lint, elaboration, the 10 formal proofs, 406 tests (18 of them in coverage
+builds of the top level), 53 mutants in their own copies and the coverage
+report. The runner counted 1,458 CPU seconds of Verilator runs, compiles
+and links and 4,903 of tests and mutant runs. The 130 top-level tests
+took 2,790 of those by the CPU times in their logs. Spread over two fully
+used cores the run would take about 54 minutes, which has not been
+measured.
 
-The run before these changes used about 9,200 CPU seconds for fewer
-tests. The savings come from the compile options (unit and model
-testbenches at ``-O0``, the top level and the I2C target at ``-O1``, the
-small files of a build compiled as one), from mutant copies that are built
-with the same options as the working tree and start only once the
-unchanged build of their area is in the cache, so that each copy compiles
-only the files its mutant changes, and from calling off the remaining
-tests of a mutant once one has killed it.
+The savings come from the compile options (unit and model testbenches at
+``-O0``, the top level and the I2C target at ``-O1``, the small files of a
+build compiled as one), from testbench tasks compiled once instead of at
+every call (below), from mutant copies that are built with the same
+options as the working tree and start only once the unchanged build of
+their area is in the cache, so that each copy compiles only the files its
+mutant changes, and from calling off the remaining tests of a mutant once
+one has killed it.
 
 False-trigger count
 -------------------
@@ -230,62 +228,42 @@ link as separate jobs, through the makefile Verilator wrote. Files under
 most of their compile time starting the compiler and loading the header, so
 the small files of each kind (fast and slow) are compiled as one file that
 includes them (``V<top>__Grouped_fast.cpp`` and ``V<top>__Grouped_slow.cpp``
-in the build folder). In the default top-level build the 34 small files
-took 17.3 CPU seconds one by one and 3.3 in two groups.
+in the build folder).
 
 The generated code of ``dv/top`` and ``dv/unit/i2c_target`` is compiled at
 ``-O1``, and that of every other area at ``-O0`` (``OPT_FAST``, one level
 for every fast file of a build, so that the precompiled header matches).
 Verilator's own default is ``-Os``. The files that run once (``OPT_SLOW``)
-stay at ``-O0`` and Verilator's run-time library at ``-Os``. The figures
-below were measured one file at a time, or one area at a time with ``-j 2``,
-on the shared machine.
+stay at ``-O0`` and Verilator's run-time library at ``-Os``. At the top
+level ``-O1`` is quicker than ``-Os`` both to compile and to run, and
+``-O2`` gains less at run time than it costs to compile. The unit and
+model tests take seconds, so there the compile time decides, and ``-O0``
+also makes the files that a mutant changes cheaper to rebuild. The I2C
+target is the exception among the units, because its bus tasks run all
+the time. Neither Verilator nor its makefile notices a change of these
+options, so the runner keeps them in ``compile_options.txt`` in the build
+folder and deletes the objects when they differ.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Build and tests
-     - ``-Os``
-     - ``-O1``
-     - ``-O0`` or ``-O2``
-   * - default top-level build, compile of every file
-     - 195 s
-     - 150 s
-     - 293 s at ``-O2``
-   * - ``regs_write_read``, ``balance_share_30a`` and
-       ``random_whole_seed12`` on that build
-     - 159 s
-     - 146 s
-     - 133 s at ``-O2``
-   * - 11 unit and model areas without ``phase_mgr`` and ``i2c_target``,
-       compile of the fast files
-     -
-     - 335 s
-     - 141 s at ``-O0``
-   * - their tests
-     -
-     - 109 s
-     - 179 s at ``-O0``
-   * - ``phase_mgr`` build and tests
-     - 306 s and 2 s
-     -
-     - 85 s and 4 s at ``-O0``
-   * - ``i2c_target`` tests
-     - 460 s
-     - 417 s
-     - 1,124 s at ``-O0``
-
-At the top level ``-O1`` is quicker both to compile and to run than
-``-Os``, and ``-O2`` gains less at run time than it costs to compile. The
-unit and model tests take seconds, so there the compile time decides, and
-``-O0`` also makes the files that a mutant changes cheaper to rebuild. The
-``phase_mgr`` testbench starts one process per test group, and Verilator
-writes each group to a file of up to 9 MB that runs once per test. The I2C
-target is the exception among the units, because its bus tasks run all the
-time. Neither Verilator nor its makefile notices a change of these options,
-so the runner keeps them in ``compile_options.txt`` in the build folder and
-deletes the objects when they differ.
+Verilator inlines every task and function at every call, and a task that
+waits becomes coroutine code at each of them. The top-level tests and
+the I2C controller model call their tasks thousands of times, so every
+task there carries ``/*verilator no_inline_task*/`` and is compiled once.
+Verilator reports such a task as ``IMPURE`` when it uses module
+variables, and warns that the simulation may then differ from other
+simulators, so ``tb_top.sv`` and ``bvr_tb_i2c_ctrl.sv`` waive the warning
+for their tasks. We accept the waiver because the last ``make ci`` gave
+the same test logs as a run with the tasks inlined, line for line apart
+from times, command lines and source line numbers, in 405 of the 406
+tests. In the other, ``top/detector_scipy``, the simulation lines agree
+and the post-processing script's fitted taps differ by round-off of
+1e-15. In the unit testbenches only the functions that read nothing but
+their arguments are kept out of line, and the phase manager's testbench
+works out the inputs of each clock in one ``always`` block that its
+``step()`` task wakes. The unit testbench modules also switch line
+coverage off for themselves (``// verilator coverage_off``), because the
+coverage report reads only ``rtl/`` and the cover points. The compensator
+testbench keeps it on, because without it two random tests draw other
+values and check 223 instead of 229 preloads.
 
 Every compile goes through ccache (``OBJCACHE=ccache`` in Verilator's
 makefile) when the command is found, and ``.ci/run`` installs it where it
@@ -465,13 +443,11 @@ cover point and to give every shipped build its own data: the soft start
 and one ``random`` test of each shipped build, two register tests
 (``regs_fault_clear``, ``regs_bank_swap``), the five ``prot_*`` tests, ``step_positions_boot``,
 ``release_then_step`` and ``random_whole_seed11``. The long register
-tests ``regs_write_read`` and ``regs_refused`` run without coverage, because
-with it they took 14 and 9 minutes, and the register and I2C cover points
-are bound into the units and hit in ``regfile`` and ``i2c_target`` unit
-tests as well. The untagged tests of the three other shipped builds keep
-their plain builds. With coverage those six tests took 460 CPU seconds
-against 114 without, more than the three plain builds (about 110 CPU
-seconds each) that they would save. Each test of a coverage
+tests ``regs_write_read`` and ``regs_refused`` run without coverage,
+because with it they would be the longest jobs of the run, and the
+register and I2C cover points are bound into the units and hit in the
+``regfile`` and ``i2c_target`` unit tests as well. The untagged tests of
+the three other shipped builds keep their plain builds. Each test of a coverage
 build writes its counts to ``build/tests/out/<area>/<test>/coverage.dat``.
 Verilator writes that file only at ``$finish``, so a test that stops on a
 failed check leaves none.
@@ -529,11 +505,11 @@ runs.
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` step of the last full
-``.ci/run``. It merged 293 data files: every unit and model test that
-passed, and the 18 tagged top-level tests in the coverage builds of the
-four shipped builds. The known issue ``fast_seq/ramp_82a`` failed and its
-data was left out. The 10 rows of ``exclusions.txt`` removed 20 points.
+The figures below come from the ``make coverage`` step of the last
+``make ci`` (above). It merged 293 data files: every unit and model test
+that passed, and the 18 tagged top-level tests in the coverage builds of
+the four shipped builds. The known issue ``fast_seq/ramp_82a`` failed and
+its data was left out. The one row of ``exclusions.txt`` removed 2 points.
 
 .. list-table::
    :header-rows: 1
@@ -542,9 +518,6 @@ data was left out. The 10 rows of ``exclusions.txt`` removed 20 points.
    * - RTL file
      - Lines
      - Branches
-   * - ``bvr_dpwm.sv``
-     - 56 of 65 (86.2 %)
-     - 65 of 74 (87.8 %)
    * - ``bvr_compensator.sv``
      - 107 of 108 (99.1 %)
      - 121 of 123 (98.4 %)
@@ -564,73 +537,31 @@ data was left out. The 10 rows of ``exclusions.txt`` removed 20 points.
      - every line
      - every branch
    * - total
-     - 2,476 of 2,487 (99.6 %)
-     - 2,863 of 2,884 (99.3 %)
+     - 2,472 of 2,474 (99.9 %)
+     - 2,859 of 2,871 (99.6 %)
 
-All 323 cover points were hit. In ``bvr_dpwm.sv`` the nine missed lines
-and branches are the rows of the reciprocal table that the on-time credit
-uses for its mean. The other misses
-sit in small saturating functions: the clamp of a coefficient scaled by
-the gain shift (no test writes a coefficient large enough), a credit
-saturation bound in the DPWM channel, the clamps of the detector's window
-and delay settings and the saturation of its run counts, and the
-saturation of the protection's debounce counts. They were read from the
-report and not analysed further.
+All 323 cover points were hit. The misses sit in small saturating
+functions: the clamp of a coefficient scaled by the gain shift (no test
+writes a coefficient large enough), a credit saturation bound in the DPWM
+channel, the clamps of the detector's window and delay settings and the
+saturation of its run counts, and the saturation of the protection's
+debounce counts. They were read from the report and not analysed further.
 
 Run time
 ~~~~~~~~
 
 Coverage slows the simulation, and the DPWM most, because its eight
-channels run their line counters and cover properties on every clock. On
-the same seeds, the 14 ``dpwm`` tests took 107 CPU seconds with coverage
-against 23 without (4.6 times), and four ``i2c_target`` tests took 97
-against 74 (1.3 times). At the top level ``soft_start`` took 19.0 CPU
-seconds against 4.0 (4.8 times).
+channels run their line counters and cover properties on every clock. At
+the top level ``soft_start`` took 15.4 CPU seconds in its coverage build
+in the last ``make ci``, and 2.9 in a plain build of the same tree with
+the same seed (``python3 dv/run_tests.py 'top/soft_start$'
+--no-coverage``).
 
-The four top-level coverage builds took 530 to 610 CPU seconds each
-(2,270 in all), and their largest file about 130 CPU seconds. The tagged
-tests took these times in the last run, two jobs at a time beside other
-work (a failed test stopped early, so its time is a lower bound):
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 25 25
-
-   * - Tagged test
-     - CPU time
-     - Wall-clock time
-   * - ``regs_write_read`` (failed)
-     - 730 s
-     - 837 s
-   * - ``regs_refused`` (failed)
-     - 472 s
-     - 547 s
-   * - ``random_whole_seed11`` (failed)
-     - 224 s
-     - 246 s
-   * - ``random_seed1`` (failed), ``random_no_phase_mgmt``,
-       ``random_no_telemetry_avg``, ``random_stripped``
-     - 79 to 90 s each
-     - 80 to 106 s each
-   * - ``regs_fault_clear`` (failed), ``regs_bank_swap`` (failed),
-       ``step_positions_boot`` (failed)
-     - 26 to 33 s each
-     - 32 to 38 s each
-   * - the five ``prot_*`` tests and the four soft starts (one failed)
-     - 14 to 23 s each
-     - 16 to 23 s each
-   * - ``release_then_step`` (failed)
-     - 10 s
-     - 13 s
-   * - total
-     - 2,030 s
-     -
-
-Coverage thus adds about 4,300 CPU seconds (72 CPU minutes) to a CI run,
-about 9 minutes on eight cores if it packs well. The longest chain is one
-coverage build (about 5 minutes) followed by ``regs_write_read`` (14
-minutes), about 19 minutes, which fits in the half hour only if the rest
-of the suite runs beside it.
+In the last ``make ci`` the four top-level coverage builds took 99 to 118
+CPU seconds each (418 in all), against 72 to 77 for the four plain builds,
+and the 18 tagged tests took 694 CPU seconds. The longest was
+``random_whole_seed11`` at 168 s, and the five other ``random`` tests took
+67 to 76 s each.
 
 Synthesis
 ---------
@@ -772,9 +703,9 @@ changed, so both tests always run on the RTL of the tree. The reset check
 runs in Icarus Verilog with the vendor models, because it needs the X
 values of four-state simulation. The Yosys models below would not do for
 it even in Icarus, because their flip-flops test set and reset with an
-``if``, which takes an X as false. The closed-loop test runs in Verilator, which simulates about
-10,000 clocks of this netlist per CPU second, against about 20 in Icarus.
-Neither simulation has delays. The cell models are read or written at run
+``if``, which takes an X as false. The closed-loop test runs in
+Verilator, which simulated about 6,400 clocks of this netlist per CPU
+second in the last ``make gate``, against about 20 in Icarus. Neither simulation has delays. The cell models are read or written at run
 time and never committed.
 
 .. list-table::
@@ -801,7 +732,7 @@ Cell models for Verilator
 library) and reads each one with Yosys ``read_liberty``. That turns the
 ``function`` of every output into logic and every ``ff`` or ``latch`` group
 into a register, and ``write_verilog`` writes one module per cell. The
-flip-flop of the netlist is ``DFFASRHQNx1`` (all 5,697 flops), with
+flip-flop of the netlist is ``DFFASRHQNx1`` (all 6,992 flops), with
 asynchronous set and reset, and both pins convert. The tie cells convert to
 constants. The ASAP7 flip-flops have no enable pin, so synthesis builds the
 enables from logic in front of them.
@@ -872,14 +803,11 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 48,688-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +1066.7 ps at
-the slow corner), from an empty ``build/gate/``, on an 8-core machine
-shared with a layout flow and other builds. Both tests passed. The table
-gives the times of an earlier run, on the 46,700-cell netlist of the RTL
-without the ripple canceller. On the present netlist ``reset_x`` took
-71 CPU seconds, the Verilator build 131 and ``soft_start_step`` 35, with
-the same figures of the test as below.
+The last ``make gate`` ran on the 59,045-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +993.1 ps at the
+slow corner), from an empty ``build/gate/``, on an 8-core machine beside a
+layout flow. Both tests passed. The times are those that the target
+printed.
 
 .. list-table::
    :header-rows: 1
@@ -891,32 +819,31 @@ the same figures of the test as below.
      - Wall-clock time
    * - Icarus compile
      -
-     - 4 s
-     - 5 s
+     - 6 s
+     - 6 s
    * - ``reset_x``
-     - 1,552
-     - 75 s
-     - 92 s
+     - 1,550
+     - 79 s
+     - 79 s
    * - cell models (Yosys)
      -
-     - 6 s
-     - 10 s
+     - 8 s
+     - 8 s
    * - Verilator build
      -
-     - 135 s
-     - 181 s
+     - 176 s
+     - 136 s
    * - ``soft_start_step``
      - 212,170
-     - 22 s
-     - 35 s
+     - 33 s
+     - 34 s
 
 In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
-1280, the output stayed within 35.3 mV of it while switching and within
-10.2 mV above code 480, and it was within 2.1 mV at 60 A. Every phase was
+1280, the output stayed within 32.1 mV of it while switching and within
+10.0 mV above code 480, and it was within 1.5 mV at 60 A. Every phase was
 high at the pins 179.7 ns after the step began, the undershoot was
-15.5 mV, and the output was within 1.0 mV of the reference after it. The
-shortest pulse was 8 clocks and the shortest gap 36. The same build also
-passed with ``GATE_SEED`` 2 and 3.
+15.6 mV, and the output was within 1.3 mV of the reference after it. The
+shortest pulse was 8 clocks and the shortest gap 36.
 
 Formal proofs
 -------------
