@@ -869,9 +869,9 @@ decides within five minutes, so the sum is checked bounded. At 40 steps and samp
 6 clocks apart the check covers about six samples through the sum stage,
 so a full window of eight is left to the unit tests.
 
-The table gives the last ``make formal FORMAL_JOBS=2`` run, on a machine
-shared with other builds. It took 76 s of wall-clock time and 36 CPU
-seconds.
+The table gives the ``make formal`` step of the last ``make ci`` (two
+proofs at a time, beside the simulations), with the elapsed time that
+SymbiYosys reports for each proof.
 
 .. list-table::
    :header-rows: 1
@@ -886,22 +886,22 @@ seconds.
      - ``bvr_i2c_filter``
      - k-induction
      - 26
-     - 5 s
+     - 1 s
    * - ``i2c_target``
      - ``bvr_i2c_target``
      - k-induction
      - 30
-     - 9 s
+     - 2 s
    * - ``regfile``
      - ``bvr_regfile``
      - k-induction
      - 8
-     - 9 s
+     - 2 s
    * - ``dpwm_channel.pulse``
      - ``bvr_dpwm_channel``
      - k-induction
      - 4
-     - 7 s
+     - 1 s
    * - ``dpwm_channel.cycle``
      - ``bvr_dpwm_channel``
      - k-induction
@@ -911,27 +911,27 @@ seconds.
      - ``bvr_fast_seq``
      - k-induction
      - 4
-     - 6 s
+     - 4 s
    * - ``phase_mgr``
      - ``bvr_phase_mgr``
      - k-induction
      - 3
-     - 4 s
+     - 6 s
    * - ``compensator``
      - ``bvr_compensator``
      - k-induction
      - 12
-     - 16 s
+     - 7 s
    * - ``step_detector.sum``
      - ``bvr_step_detector``
      - bounded
      - 40
-     - 35 s
+     - 15 s
    * - ``step_detector.range``
      - ``bvr_step_detector``
      - k-induction
      - 8
-     - 6 s
+     - 4 s
 
 Some wide products are replaced by free values (Yosys ``cutpoint``) to
 keep multipliers out of the solver. A free value of the full width covers
