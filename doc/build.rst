@@ -615,8 +615,8 @@ without a report. The flow runs with ``PNR_CORES`` threads (4 by
 default) under ``nice`` and an empty ``MAKEFLAGS``, because the flow's own
 ``Makefile`` stops after the floorplan on result files that no rule makes
 when it runs under ``-j`` or ``-k``. A layout of this block takes more
-than an hour and up to about 18 GB of memory (below), so we start it on a
-copy of the tree and keep other builds small while it runs.
+than two hours and up to about 19 GB of memory (below), so we start it on
+a copy of the tree and keep other builds small while it runs.
 
 .. list-table::
    :header-rows: 1
@@ -654,13 +654,12 @@ at either corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the present RTL (48,688 cells after
-synthesis, the tree differing from this one only in a comment of the
-reference generator) on an 8-core machine shared with other builds, with
-four threads. The flow took 80 minutes of wall-clock time, 56 of them in
-detailed routing, which peaked at 16.2 GB of memory and needed four
-optimization iterations after the first pass to clear its 12,309
-violations. The target passed.
+The last ``make pnr`` ran on the present RTL (59,045 cells after
+synthesis) on an 8-core machine beside other builds, with four threads.
+The flow took 2 hours 36 minutes of wall-clock time, 1 hour 39 minutes
+of them in detailed routing, which peaked at 19.1 GB of memory and took
+four optimization passes after the first to clear its 14,717 violations.
+The target passed.
 
 .. list-table::
    :header-rows: 1
@@ -669,21 +668,21 @@ violations. The target passed.
    * - Figure
      - Value
    * - Cells without fill and tap cells
-     - 54,275
+     - 65,604
    * - Standard-cell area
-     - 7,084.6 um2
+     - 8,572.4 um2
    * - Core area
-     - 16,628.6 um2
+     - 20,200.4 um2
    * - Utilization
-     - 42.6 %
+     - 42.4 %
    * - Worst setup slack, WC
-     - +514.6 ps
+     - +463.6 ps
    * - Worst hold slack, WC
-     - +56.6 ps
+     - +50.1 ps
    * - Worst setup slack, BC
-     - +1629.2 ps
+     - +1618.7 ps
    * - Worst hold slack, BC
-     - +21.3 ps
+     - +18.0 ps
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -691,7 +690,7 @@ violations. The target passed.
 
 The worst setup path at WC is the accumulator add of the current balance
 (from ``step_q`` to ``acc_q``), and the reset's worst recovery check at
-WC keeps 1545.8 ps.
+WC keeps 1511.6 ps.
 
 Gate-level simulation
 ---------------------

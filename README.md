@@ -27,16 +27,15 @@ rst_ni      ->|                                                              |
 ## Release 1.0
 
 This is release 1.0 of the block. Every feature of the requirements is in
-the RTL, every CI check passes (the known-issue tests below run in it
-and are reported), the present RTL meets timing at 384 MHz after
-synthesis (`make synth`), and its netlist passes the gate-level checks
-(`make gate`). The present RTL has not been laid out. The layout row of
-the results was measured with `make pnr` on an earlier revision, which
-had neither the on-time credit of the DPWM, the ripple canceller at two,
-four and eight phases, nor the predicted add and the share term of the
-phase manager and the balance. Every other result below was measured on
-the present RTL. The known issues at the end are corner cases and missed
-sub-targets, none of them a missing feature, a data corruption or a hang.
+the RTL, and every result below was measured on the present RTL. Every
+CI check passes (the known-issue tests below run in it and are
+reported), the RTL meets timing at 384 MHz after synthesis (`make
+synth`), its netlist passes the gate-level checks (`make gate`), and the
+whole block, 59,045 cells after synthesis, is laid out flat from one
+config and SDC to a routed layout with no DRC violation and no negative
+slack at either corner (`make pnr`). The known issues at the end are
+corner cases and missed sub-targets, none of them a missing feature, a
+data corruption or a hang.
 
 ## Features
 
@@ -140,15 +139,15 @@ bugs, drawn by `dv/mutants/draw.py` and committed before they ran. They
 are never part of the product. Every row runs in CI through `make
 test-mutants` (`make mutants` runs them alone).
 
-The last full `.ci/run` from a clean clone with an empty home folder used
-8,467 CPU seconds (8,221 user and 246 system) and took 19 minutes 25
-seconds of wall-clock time on an 8-core machine with no other build
-running, which is over the budget of 8,000 CPU seconds (a known issue).
-It gave 401 tests passed and 0 failed, and the 5 known-issue tests below
-ran and failed as listed. Lint and elaboration were clean in every build,
-all 10 formal proofs passed, 52 mutants were killed and 1 was proved
-equivalent, and coverage gave the figures below. `doc/build.rst` gives
-the breakdown.
+The last `make ci`, run through `.ci/run` from a clean clone with an
+empty home folder on four cores of an 8-core machine beside a layout
+flow, used 6,458 CPU seconds (6,250 user and 208 system), within the
+budget of 8,000, and took 27 minutes 45 seconds of wall-clock time. It
+gave 401 tests passed and 0 failed, and the 5 known-issue tests below ran
+and failed as listed. Lint and elaboration were clean in every build, all
+10 formal proofs passed, 52 mutants were killed and 1 was proved
+equivalent to the original design by eqy, and coverage gave the figures
+below. `doc/build.rst` gives the breakdown.
 
 ## Measured results
 
@@ -170,11 +169,11 @@ the breakdown.
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.5 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.13 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
-| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,476 of 2,487 (99.6 %), branches 2,863 of 2,884 (99.3 %), 323 of 323 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,472 of 2,474 (99.9 %), branches 2,859 of 2,871 (99.6 %), 323 of 323 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
-| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +982.3 ps, 59,022 cells | `make synth` |
-| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the earlier revision named above, not run on the present RTL: 54,275 cells, 7,085 um2 of cells in a 16,629 um2 core (42.6 % utilization), worst setup slack +514.6 ps at WC and +1629.2 ps at BC, worst hold slack +56.6 ps at WC and +21.3 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 59,022-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
+| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +993.1 ps, 59,045 cells | `make synth` |
+| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met: 65,604 cells, 8,572 um2 of cells in a 20,200 um2 core (42.4 % utilization), worst setup slack +463.6 ps at WC and +1618.7 ps at BC, worst hold slack +50.1 ps at WC and +18.0 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 59,045-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
 
 ## Known issues
 
@@ -182,9 +181,6 @@ Each item names the tests that show it. Those tests stay in `make test`
 marked `known_issue`, so they run and report but do not fail CI. Items
 without a marked test come from reviews or probes and say so.
 
-- The present RTL has not been laid out (`make pnr`). The layout row of
-  the results belongs to an earlier revision with 48,688 cells after
-  synthesis, and the present RTL has 59,022.
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
   slew rate, 5 A) lags the reference by 46.0 mV against the test's
   limit of 40 mV. This figure holds for the testbench's ADC, which
@@ -233,10 +229,12 @@ without a marked test come from reviews or probes and say so.
   3.0 to 9.7 %. At eight phases and 0.6 V the sinking current after a
   release also pulls the output down fast enough for three to seven STEP
   entries in the recovery. No release faults. Tests: top/release_rated_*.
-- `.ci/run` used 8,467 CPU seconds in its last run against the budget of
-  8,000, so CI on a two-core machine is computed at about 71 minutes
-  (not measured), inside the 120-minute limit but outside the budget. The
-  top-level tests take 4,031 of the 5,727 CPU seconds of test runs.
+- The false-trigger count (`make false-triggers` and the
+  `top/false_trigger_*` tests) takes its confirmed detector events and its
+  armed samples from nets inside the block, not from the pins. The step
+  and release counters that the register file reports over I2C would
+  give the events from the pins, and the count has not been checked
+  against them (found by review, no test).
 - The integrator clamp (plus or minus 16384 duty LSB) cannot be reached with
   13-bit output limits and conditional integration, so it is covered by its
   assertion and its formal proof only.
