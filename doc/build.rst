@@ -844,6 +844,13 @@ high at the pins 179.7 ns after the step began, the undershoot was
 15.6 mV, and the output was within 1.3 mV of the reference after it. The
 shortest pulse was 8 clocks and the shortest gap 36.
 
+Both tests also passed on the netlist of the last ``make pnr``, with its
+clock tree and repair buffers (``make gate
+GATE_NETLIST=build/pnr/results/asap7/bvr_top/base/6_final.v
+GATE_BUILD=build/gate_layout``), with the same figures as above.
+Without delays the buffered clock nets slow Verilator down, so
+``soft_start_step`` took 1,243 CPU seconds there and ``reset_x`` 105.
+
 Formal proofs
 -------------
 
