@@ -848,8 +848,9 @@ Both tests also passed on the netlist of the last ``make pnr``, with its
 clock tree and repair buffers (``make gate
 GATE_NETLIST=build/pnr/results/asap7/bvr_top/base/6_final.v
 GATE_BUILD=build/gate_layout``), with the same figures as above.
-Without delays the buffered clock nets slow Verilator down, so
-``soft_start_step`` took 1,243 CPU seconds there and ``reset_x`` 105.
+There ``soft_start_step`` took 1,243 CPU seconds against 33 on the
+synthesis netlist, and ``reset_x`` 105. We have not analysed the
+slowdown.
 
 Formal proofs
 -------------
