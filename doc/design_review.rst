@@ -990,9 +990,10 @@ column is read from the log of the test named with it.
      - None in this release. A preload of I from a slow average of the
        latched duties would cut the lag, and it needs its own rule and
        review.
-     - top/vid_rise_shed (known issue). The output lags ``vref_o`` by up
-       to 46.0 mV against the test's limit of 40 mV. No test runs the rise
-       at eight fixed phases
+     - top/vid_rise_shed (known issue). The output lags ``vref_o`` by
+       46.0 mV against the test's limit of 40 mV, and by 35 to 53 mV over
+       noise seeds 1 to 16 and strobe positions 0 to 15. No test runs the
+       rise at eight fixed phases
    * - BK
      - A controller at exactly the limits of the I2C timing table at 1 MHz
        (SCL low 203 ns, repeated START set-up 10.4 ns, START hold 140 ns)

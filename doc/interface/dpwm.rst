@@ -10,8 +10,11 @@ carrier is 0. With N active phases, phases 0 to N-1 are active and phase k
 runs its own counter p_k = (carrier - o_k) mod 512 with the offset
 o_k = round(k * 512 / N) from the table below. Phase k's own cycle starts
 in the clock in which p_k is 0. A phase that is not switching follows the
-offset of the present active count (0 for a phase outside it), so its
-counter is always defined.
+offset of the present active count (0 for a phase outside it), except
+that one whose sampling point has committed it to drive the next cycle
+keeps that sampling point's offset until the cycle starts (STEP excepted,
+see Driving, fault and fast modes). Every phase counter is thus defined
+in every clock.
 
 .. list-table::
    :header-rows: 1

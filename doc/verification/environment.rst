@@ -138,7 +138,8 @@ voltage minus v_out at mid-clock, rounds it to 0.625 mV, adds uniform
 integer noise of -2 to +2 LSB and clamps the result to -256..255. The code
 comes out on ``err_valid_i``/``err_data_i`` 16 clocks later. The noise
 comes from its own xorshift generator, seeded from ``+SEED``
-(``seed_noise``), and ``noise_on`` switches it off.
+(``seed_noise``), and ``noise_on`` switches it off. ``strobe_phase`` is 0
+unless a test sets it or ``+ADC_PHASE`` gives it.
 
 .. list-table::
    :header-rows: 1

@@ -258,6 +258,7 @@ module tb_top
   initial begin
     string name;
     int unsigned seed;
+    int unsigned adc_phase;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "soft_start";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
@@ -266,6 +267,7 @@ module tb_top
     rng_state = 32'h2545_f491 ^ (seed * 32'h9e37_79b9);
     void'(random_range(1));
     u_adc.seed_noise(seed);
+    if ($value$plusargs("ADC_PHASE=%d", adc_phase)) u_adc.strobe_phase = adc_phase % SampleSpacing;
     $display("tb_top: test %s, seed %0d, PHASE_MGMT %0d, TELEMETRY_AVG %0d", test_name, seed,
              PHASE_MGMT, TELEMETRY_AVG);
 

@@ -182,18 +182,21 @@ marked `known_issue`, so they run and report but do not fail CI. Items
 without a marked test come from reviews or probes and say so.
 
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
-  slew rate, 5 A) lags the reference by 46.0 mV against the test's
-  limit of 40 mV. This figure holds for the testbench's ADC, which
-  converts in every 16th clock (strobe position 0) and sends each code
-  16 clocks after its conversion, with noise seed 1. At one phase the lag
-  depends on where the ADC samples the output ripple, so other conversion
-  delays and strobe positions give other figures.
+  slew rate, 5 A) lags the reference by 35 to 53 mV against the test's
+  limit of 40 mV, with the testbench's ADC converting in every 16th clock
+  and sending each code 16 clocks after its conversion. The range covers
+  noise seeds 1 to 16 at strobe position 0 (39.5 to 53.0 mV) and strobe
+  positions 0 to 15 at seed 1 (34.6 to 46.0 mV), and the test itself runs
+  seed 1 at position 0 (46.0 mV). At one phase the lag depends on where
+  the ADC samples the output ripple, so other conversion delays give
+  other figures.
   Every populated phase is active from four clocks into the rise, and no
   fault or fast mode occurs. At one phase, phase 0 latches u where the
   aliased output ripple holds D near its peak, so the integrator settles
   below the duty that eight phases need. The integrator is kept at the
   count change, so P makes up the difference through the rise. Test:
-  top/vid_rise_shed.
+  top/vid_rise_shed (`make test`), the range from its simulation run
+  again with `+SEED=1` to `16` and `+ADC_PHASE=0` to `15`.
 - Under rated load steps at 1 MHz with fast mode on, one period in 100
   has a second STEP with no RELEASE between, at 0.6 V for both load pairs
   and at 1.2 V for 20 to 60 A. The lockout rules allow it, since the
