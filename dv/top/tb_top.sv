@@ -229,6 +229,7 @@ module tb_top
   `include "tb_top_regs.svh"
   `include "tb_top_balance.svh"
   `include "tb_top_fast.svh"
+  `include "tb_top_repetitive.svh"
   `include "tb_top_whole.svh"
   `include "tb_top_release.svh"
   `include "tb_top_loop.svh"

@@ -2008,6 +2008,8 @@ task automatic run_fast_test(input string name, output bit found);
     "step_during_slew": test_step_during_slew();
     "release_then_step": test_release_then_step();
     "repetitive_steps": test_repetitive_steps();
+    "repetitive_load": test_repetitive_load();
+    "repetitive_sweep": test_repetitive_sweep();
     "adc_pinned_fast_high": test_adc_pinned_fast(255);
     "adc_pinned_fast_low": test_adc_pinned_fast(-256);
     "false_trigger": test_false_trigger();
