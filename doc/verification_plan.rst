@@ -569,6 +569,22 @@ any fault fails the test.
        top/repetitive_steps_rated_1v0_20a60a,
        top/repetitive_steps_rated_1v2_20a60a (known issue),
        top/repetitive_steps_no_fast_0v6, top/repetitive_steps_no_fast_1v2
+   * - Repetitive 40 A load swings at eight phases with the reset settings:
+       300 periods at 1 MHz from 20 A at 0.6, 1.0 and 1.2 V, from 60 A at
+       0.6 and 1.2 V, and from 11 and 57 A at 1.0 V, 400 periods from 60 A
+       at 1.0 V, 750 kHz at four start positions against the carrier,
+       periods of 511 and 519 clocks, and the swings of 232 clocks high and
+       101 low and of 461, 491, 501 and 554 clocks split in the same ratio.
+       No cause latches, no current sample reaches the per-phase level, and
+       every driven phase stays within 10 A of the mean of the driven phases
+       when averaged over the last 50 periods. Rows with ``+CHECK_FAST=1``
+       also need a fast-mode start at the pins within 250 ns of every rise.
+       Fast mode off at 1 MHz, at 750 kHz and for the 232/101 swing
+     - top/repetitive_load_* (see Repetitive load results)
+   * - Period sweep of the 20 to 60 A swing from 0.5 to 2.7 us in steps of
+       0.1 us, 60 periods each, at 0.6 and 1.2 V: no cause latches and no
+       current sample reaches the per-phase level
+     - top/repetitive_sweep_0v6, top/repetitive_sweep_1v2 (known issues)
    * - Fewer than one false trigger per million samples (target 4), at
        1, 4 and 8 populated phases with shedding on, 0.6 and 1.2 V, a tenth
        of rated and rated load, with VID slews, AVP moves and phase-count
@@ -721,6 +737,319 @@ release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
 
+Repetitive load results
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The repetitive load tests step the plant load by 40 A at 400 A/us in both
+directions and watch the run through the pins and the plant. A rise counts
+as answered when every populated phase is high at the pins within 250 ns of
+its first clock. Every rise is a 40 A step at 400 A/us, so target 3 applies
+to each one, and every row with fast mode on sets ``+CHECK_FAST=1``. The phase current band of the balance section does not
+apply within 384 cycles of a load change, so under a repetitive load it
+never applies. We use its 10 A instead as a bound on each phase's inductor
+current averaged over the last 50 load periods. A whole number of periods
+removes the load pattern itself, so what is left is a lasting difference
+between phases. A 750 kHz load is locked to the carrier, and
+``+START_OFFSET`` places its first rise that many clocks after a rise of
+phase 0 at the pins, which is one clock after the master cycle start. A
+latched cause ends the run at the end of its period. The sweep instead
+drops the load, toggles ``en_i`` and starts the rail again, so that every
+period is still run.
+
+The table gives the figures of the present RTL. The error is the setpoint
+minus the output over the whole run, the deviation is the largest distance
+of a phase average from the mean (left empty where a fault ended the run
+first), and late rises are those without a fast-mode start within 250 ns.
+Fast mode is on unless stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 14 12 10 24
+
+   * - Test
+     - Periods run
+     - Error (mV)
+     - Deviation (A)
+     - Largest sample
+     - Outcome
+   * - ``1mhz_0v6_20a60a``
+     - 300
+     - -85.4 to 97.9
+     - 8.17
+     - 151
+     - Passes, 2 periods with a second STEP
+   * - ``1mhz_1v0_20a60a``
+     - 181 of 300
+     - -43.2 to 64.2
+     -
+     - 255
+     - Per-phase OC on phase 4
+   * - ``1mhz_1v2_20a60a``
+     - 300
+     - -37.4 to 47.7
+     - 19.71
+     - 236
+     - Band, even phases high
+   * - ``1mhz_1v0_57a97a``
+     - 238 of 300
+     - -33.6 to 53.9
+     -
+     - 255
+     - Per-phase OC on phase 1
+   * - ``1mhz_0v6_60a100a``
+     - 300
+     - -72.5 to 93.9
+     - 15.77
+     - 232
+     - Band, even phases high
+   * - ``1mhz_1v2_60a100a``
+     - 300
+     - -35.4 to 35.6
+     - 16.27
+     - 255
+     - Band and sample level
+   * - ``1mhz_1v0_11a51a``
+     - 300
+     - -41.8 to 50.2
+     - 18.77
+     - 224
+     - Band, odd phases high
+   * - ``1mhz_1v0_60a100a_400``
+     - 164 of 400
+     - -45.4 to 52.7
+     -
+     - 255
+     - Per-phase OC on phase 6
+   * - ``750k_1v0_20a60a_at0``
+     - 54 of 300
+     - -29.0 to 95.4
+     -
+     - 255
+     - Per-phase OC on phase 7
+   * - ``750k_1v0_20a60a_at64``
+     - 45 of 300
+     - -9.7 to 130.1
+     -
+     - 229
+     - UV
+   * - ``750k_1v0_20a60a_at128``
+     - 49 of 300
+     - -24.9 to 111.0
+     -
+     - 255
+     - Per-phase OC on phase 1
+   * - ``750k_1v0_20a60a_at192``
+     - 78 of 300
+     - -39.8 to 96.7
+     -
+     - 255
+     - Per-phase OC on phase 2
+   * - ``750k_1v0_60a100a``
+     - 64 of 300
+     - -22.5 to 107.8
+     -
+     - 255
+     - Per-phase OC on phase 7
+   * - ``511clk_1v0_20a60a``
+     - 43 of 300
+     - -16.8 to 89.8
+     -
+     - 255
+     - Per-phase OC on phase 7
+   * - ``519clk_1v0_20a60a``
+     - 65 of 300
+     - -12.1 to 88.8
+     -
+     - 255
+     - Per-phase OC on phase 2
+   * - ``swing_333clk``
+     - 77 of 100
+     - -158.2 to 63.0
+     -
+     - 136
+     - OV, 1 late rise
+   * - ``swing_461clk``
+     - 100
+     - -98.0 to 74.6
+     - 9.07
+     - 131
+     - Passes
+   * - ``swing_491clk``
+     - 100
+     - -85.2 to 95.5
+     - 5.63
+     - 174
+     - Passes, 5 periods with a second STEP
+   * - ``swing_501clk``
+     - 9 of 100
+     - -5.4 to 132.9
+     -
+     - 155
+     - UV
+   * - ``swing_554clk``
+     - 100
+     - -87.2 to 96.8
+     - 6.07
+     - 206
+     - 2 late rises, 13 periods with a second STEP
+   * - ``swing_333clk_no_fast``
+     - 100
+     - -20.5 to 30.7
+     - 1.23
+     - 87
+     - Passes
+   * - ``1mhz_1v0_20a60a_no_fast``
+     - 300
+     - -16.7 to 27.0
+     - 2.45
+     - 99
+     - Passes
+   * - ``750k_1v0_20a60a_no_fast``
+     - 26 of 300
+     - -39.5 to 28.7
+     -
+     - 255
+     - Per-phase OC on phase 3
+
+Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
+with fast mode on, the even and the odd phases drift apart, by up to
+35 A in their averages, while 20 to 60 A at 1.0 V with fast mode off
+stays within 2.5 A of the mean. At 750 kHz the phases drift apart until
+one reaches the per-phase level, with fast mode on or off, and so do they
+at periods of 511 and 519 clocks with fast mode on.
+
+The sweep gives the worst phase deviation and the largest current sample
+of each period (the deviation is left empty where a fault ended the
+period). At 0.6 V a current sample reached the level at 0.9 and 1.0 us,
+and OV latched at 1.1 us. At 0.5 us the output rose 151.7 mV above the
+setpoint, 4.5 mV short of the OV level. At 1.2 V samples reached the
+level at 0.9, 1.3, 1.6 and 1.7 us, with no cause latched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Period (us)
+     - 0.6 V (A)
+     - 0.6 V sample
+     - 1.2 V (A)
+     - 1.2 V sample
+   * - 0.5
+     - 2.33
+     - 105
+     - 1.82
+     - 98
+   * - 0.6
+     - 2.43
+     - 82
+     - 2.55
+     - 102
+   * - 0.7
+     - 4.60
+     - 88
+     - 5.13
+     - 119
+   * - 0.8
+     - 14.67
+     - 225
+     - 15.67
+     - 219
+   * - 0.9
+     - 24.02
+     - 255
+     - 22.80
+     - 255
+   * - 1.0
+     - 16.75
+     - 255
+     - 20.25
+     - 240
+   * - 1.1
+     -
+     - 184
+     - 12.21
+     - 224
+   * - 1.2
+     - 4.51
+     - 118
+     - 8.07
+     - 153
+   * - 1.3
+     - 8.23
+     - 160
+     - 8.90
+     - 255
+   * - 1.4
+     - 12.46
+     - 202
+     - 7.27
+     - 215
+   * - 1.5
+     - 13.20
+     - 211
+     - 14.01
+     - 215
+   * - 1.6
+     - 7.96
+     - 142
+     - 15.09
+     - 255
+   * - 1.7
+     - 7.58
+     - 143
+     - 19.52
+     - 255
+   * - 1.8
+     - 5.33
+     - 133
+     - 9.68
+     - 219
+   * - 1.9
+     - 5.07
+     - 142
+     - 5.43
+     - 148
+   * - 2.0
+     - 19.00
+     - 245
+     - 10.49
+     - 180
+   * - 2.1
+     - 17.71
+     - 210
+     - 7.31
+     - 187
+   * - 2.2
+     - 9.20
+     - 167
+     - 6.09
+     - 153
+   * - 2.3
+     - 7.66
+     - 136
+     - 5.63
+     - 134
+   * - 2.4
+     - 9.49
+     - 177
+     - 4.70
+     - 131
+   * - 2.5
+     - 14.76
+     - 183
+     - 7.09
+     - 155
+   * - 2.6
+     - 9.11
+     - 139
+     - 6.23
+     - 147
+   * - 2.7
+     - 7.33
+     - 168
+     - 4.21
+     - 171
+
 Whole block at the top level
 ----------------------------
 
@@ -780,11 +1109,11 @@ The table gives, from the logs of ``make test``, the largest deviation of a
 phase from the mean of the active phases in one carrier cycle, with the
 count and the number of cycles judged, under the band (10 A, 14 A at two
 phases) and under the 20 A bound of the windows and soft start. Every one
-of the 130 top-level tests, which between them cover the four builds,
+of the 155 top-level tests, which between them cover the four builds,
 reports its band verdicts.
-None has a cycle past its limit or an overcurrent latch that it did not
-set out to cause, and the pulse check found no cycle off its predicted
-width in any of them.
+Outside the repetitive load tests that are known issues, none has a cycle
+past its limit or an overcurrent latch that it did not set out to cause,
+and the pulse check found no cycle off its predicted width in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -1013,7 +1342,9 @@ Invariants and corner cases
    * - Release coinciding with a phase drop
      - top/release_at_drop
    * - Repetitive steps at 1 MHz
-     - top/repetitive_steps_0v6, top/repetitive_steps_1v2
+     - top/repetitive_steps_0v6, top/repetitive_steps_1v2,
+       top/repetitive_steps_rated_*, top/repetitive_load_1mhz_*,
+       top/repetitive_sweep_0v6, top/repetitive_sweep_1v2
    * - Error ADC pinned at full scale
      - top/adc_pinned_high, top/adc_pinned_low, top/adc_pinned_fast_high,
        top/adc_pinned_fast_low

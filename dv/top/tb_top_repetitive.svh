@@ -77,7 +77,7 @@ endtask
 // its first clock. The phase averages are the inductor currents over the
 // last 50 periods (all of them in a shorter run), taken over the phases
 // whose drive stayed enabled in every clock of that window. A latched fault
-// ends the run at the end of its period.
+// ends the run at the end of its period and leaves no phase average.
 task automatic run_load_periods(input real low_amps, input real high_amps, input int high_clocks,
                                 input int low_clocks, input int periods);
   /*verilator no_inline_task*/
@@ -174,7 +174,9 @@ task automatic run_load_periods(input real low_amps, input real high_amps, input
   end
   repeat_releases = release_entries - repeat_releases;
 
-  // Deviation of every driven phase from the mean of the driven phases
+  // Deviation of every driven phase from the mean of the driven phases,
+  // none after a fault
+  if (repeat_faulted) average_clocks = 0;
   repeat_active = 0;
   repeat_mean = 0.0;
   for (int k = 0; k < NumPhases; k++) begin
