@@ -234,6 +234,7 @@ task automatic test_repetitive_load();
   real high_amps;
   real mean;
   logic [15:0] status;
+  string fast_word;
   string what;
   int file;
 
@@ -247,9 +248,10 @@ task automatic test_repetitive_load();
   if (!$value$plusargs("START_OFFSET=%d", start_offset)) start_offset = -1;
   if (!$value$plusargs("FAST=%d", fast_on)) fast_on = 1'b1;
   if (!$value$plusargs("CHECK_FAST=%d", check_fast)) check_fast = 1'b0;
+  fast_word = "off";
+  if (fast_on) fast_word = "on";
   what = $sformatf("%0d periods of %0d+%0d clocks, %.0f and %.0f A at VID %0d, fast mode %s",
-                   periods, high_clocks, low_clocks, low_amps, high_amps, vid,
-                   fast_on ? "on" : "off");
+                   periods, high_clocks, low_clocks, low_amps, high_amps, vid, fast_word);
 
   begin_test(SoftStartClocks + 600 * ClocksPerUs + lead_cycles * ClocksPerCycle +
              longint'(periods) * (high_clocks + low_clocks));
