@@ -161,10 +161,11 @@ below. `doc/build.rst` gives the breakdown.
 | Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.4 % or more at 0.6 V, 59.5 % or more at 1.2 V. 120 A: 68.2 % and 67.1 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 56.6 % and 56.7 % or more. 60 A: 59.2 % and 61.2 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.5 % or more. From one: 48.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in the 130 top-level tests | `make test` (every top/ test) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in the top-level tests outside the repetitive load known issues | `make test` (every top/ test) |
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 164 (20.5 A) at 120 A, 8 phases, 1.2 V. 155 (19.4 A) or less at 4 phases, 78 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
 | Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 248 (31.0 A) in the ramp at 20 A/us from one phase to 120 A, 234 or less in every other ramp, also over 16 start positions of the ramp at 15 A/us from one phase to 60 A. No fault in any | `make test` (top/ramp_from_shed_*) |
 | Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on (largest sample 180) and both runs with fast mode off (largest sample 94). Three of the runs with fast mode on fail the test's own check of one STEP per period (a known issue) | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
+| Repetitive 40 A swings at 400 A/us, 8 phases, 300 periods at 1 MHz and at 750 kHz, periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by 5 of 25 runs. The others latch a per-phase overcurrent, OV or UV, reach code 255, leave the 10 A bound or miss a fast-mode start (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
 | Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 143.4 mV at 120 A, 8 phases, 0.6 V, and 91.4 mV at 1.2 V. 80.8 and 52.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 16.6 % or more at 1.2 V and 8 phases, by only 1.0 % at 0.6 V and 8 phases, and at 4 phases by 3.0 % or more at 0.6 V and 9.9 % or more at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.5 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
@@ -215,8 +216,31 @@ without a marked test come from reviews or probes and say so.
   carrier itself, such as load steps at exactly 750 kHz where the same
   phase's window and sampling point fall inside a RELEASE in every cycle.
   That phase never repays, its credit saturates and its duty stays lower
-  (design review row BQ, found by a review with an integer model, no
-  test).
+  (design review row BQ, found by a review with an integer model).
+- Under 40 A load swings at 1 MHz with fast mode on, the even and the odd
+  phases drift apart by up to 35 A in their averages over 50 periods. At
+  1.0 V a per-phase overcurrent latches after 181 periods from 20 A, 238
+  from 57 A and 164 from 60 A. At 0.6 V from 60 A, at 1.2 V and at 1.0 V
+  from 11 A the runs end but a phase average is 15.8 to 19.7 A from the
+  mean, and at 1.2 V from 60 A a sample reaches 255. With fast mode off the
+  same swing at 1.0 V stays within 2.5 A. Tests:
+  top/repetitive_load_1mhz_* except _0v6_20a60a and _1v0_20a60a_no_fast.
+- Under 40 A swings locked to the carrier at 750 kHz at 1.0 V, a
+  per-phase overcurrent latches within 26 to 78 periods, with fast mode on
+  or off, except from the start offset of 64 clocks, where UV latches
+  after 45 periods. Periods of 511 and 519 clocks latch a per-phase
+  overcurrent after 43 and 65 periods. Tests: top/repetitive_load_750k_*,
+  top/repetitive_load_511clk_1v0_20a60a and _519clk_1v0_20a60a.
+- Swings of 232 clocks at 60 A and 101 at 20 A at 1.0 V latch OV after 77
+  periods (158.2 mV above the setpoint), and 349/152 clocks latch UV after
+  9 (132.9 mV below). With 386/168 clocks two rises find no fast-mode start
+  within 250 ns and 13 periods have a second STEP. With fast mode off the
+  232/101 swing stays within 30.7 mV. Tests:
+  top/repetitive_load_swing_333clk, _501clk and _554clk.
+- In the sweep of periods from 0.5 to 2.7 us, a sample reaches the
+  per-phase level at 0.9 and 1.0 us and OV latches at 1.1 us at 0.6 V, and
+  samples reach it at 0.9, 1.3, 1.6 and 1.7 us at 1.2 V. Tests:
+  top/repetitive_sweep_0v6 and top/repetitive_sweep_1v2.
 - A pulse that STEP began and that is inside its window when STEP ends
   falls at p = n without the on-time guard, so after a relock STEP of 8
   clocks it can be shorter than ``ton_min`` with its last clocks in
