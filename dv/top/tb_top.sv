@@ -234,6 +234,7 @@ module tb_top
   `include "tb_top_release.svh"
   `include "tb_top_loop.svh"
   `include "tb_top_vid_rise.svh"
+  `include "tb_top_rise.svh"
 
   // Phase current band, from the plant and the observation points
   tb_top_band u_band (

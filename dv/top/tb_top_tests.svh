@@ -1455,6 +1455,7 @@ task automatic run_test(input string name);
   bit in_release;
   bit in_loop;
   bit in_vid_rise;
+  bit in_rise;
   int unsigned claims;
 
   fork
@@ -1469,10 +1470,11 @@ task automatic run_test(input string name);
     run_release_test(name, in_release);
     run_loop_test(name, in_loop);
     run_vid_rise_test(name, in_vid_rise);
+    run_rise_test(name, in_rise);
   join
 
   claims = in_balance + in_start + in_prot + in_reset + in_random + in_regs + in_fast + in_whole +
-           in_release + in_loop + in_vid_rise;
+           in_release + in_loop + in_vid_rise + in_rise;
   if (claims == 0) fail($sformatf("unknown test %s", name));
   if (claims > 1) fail($sformatf("test %s is known to %0d groups", name, claims));
 endtask
