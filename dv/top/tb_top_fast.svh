@@ -1670,15 +1670,27 @@ endtask
 // cause may latch and no sensed sample may reach the per-phase level during
 // the ramp and the 200 switching cycles after it. With +POSITIONS above 1
 // each slope is run that many times, the ramp starting +SPACING clocks
-// further after a rise of phase 0 each time. Everything judged here comes
-// from the pins.
+// further after a rise of phase 0 each time. +START instead places every
+// ramp at a carrier, counted from 1 in the clock in which phase 0 rises at
+// the pins, plus the position times +SPACING. +VID moves the reference
+// after the start. +RANDOM=n runs n ramps at a random load, slope, VID and
+// carrier from the ranges below, on the +SEED stream.
+// +SHED chooses how the rail sheds: full (above), quick (a drop time-out of
+// 2 cycles and the dwell and time-out written as one burst), or dwell (the
+// short dwell alone, then the dwell and the soft-start rate written back).
+// Everything judged here comes from the pins.
 localparam real RampBase = 3.0;
 localparam int RampShedDwell = 5;
 localparam int RampShedTimeout = 16;
+localparam int RampQuickTimeout = 2;
 localparam int RampStartRate = 5000;
 localparam int RampLeadCycles = 50;
 localparam int RampTailCycles = 200;
 localparam real RampShedLimitUs = 3000.0;
+localparam real RampRandomLoadLow = 90.0;
+localparam real RampRandomLoadHigh = 120.0;
+localparam real RampRandomSlopeLow = 14.0;
+localparam real RampRandomSlopeHigh = 24.0;
 
 typedef struct {
   real slope;
@@ -1689,6 +1701,10 @@ typedef struct {
   int peak_phase_index;
   bit faulted;
   logic [15:0] fault_status;
+  real amps;
+  int vid;
+  int carrier;
+  real sample_phase_peak;
 } ramp_result_t;
 
 task automatic shed_for_ramp(input int active, input string what, output bit ok);
@@ -1713,6 +1729,73 @@ task automatic shed_for_ramp(input int active, input string what, output bit ok)
   ok = pwm_oe === mask && int'(status[3:0]) == active && status[4] == 1'b0;
   check(ok, $sformatf("%s: not shed to %0d phases (drive enables %b, PH_STATUS 0x%04h)", what,
                       active, pwm_oe, status));
+endtask
+
+// Quick shed: the leaving phases carry almost nothing at 3 A, so a short
+// time-out only saves time
+task automatic shed_quick_for_ramp(input int active, input string what, output bit ok);
+  /*verilator no_inline_task*/
+  logic [NumPhases-1:0] mask;
+  logic [15:0] values[];
+  longint unsigned limit;
+  bit ack;
+
+  mask = (NumPhases'(1) << active) - 1;
+  values = new[2];
+  if (active > CfgDefault.phase.min_active) set_min_active(active);
+  values[0] = 16'(RampShedDwell);
+  values[1] = 16'(RampQuickTimeout);
+  reg_write_burst(AddrPhDwell, values, ack);
+  check(ack, $sformatf("%s: shed settings refused", what));
+  limit = clock_count + longint'(RampShedLimitUs * ClocksPerUs);
+  while (pwm_oe !== mask && clock_count < limit && fault !== 1'b1) @(negedge clk);
+
+  values[0] = 16'(CfgDefault.phase.dwell_cycles);
+  values[1] = 16'(CfgDefault.phase.drop_timeout_cycles);
+  reg_write_burst(AddrPhDwell, values, ack);
+  check(ack, $sformatf("%s: reset values of the shed settings refused", what));
+  if (active > CfgDefault.phase.min_active) set_min_active(CfgDefault.phase.min_active);
+  ok = pwm_oe === mask;
+  check(ok, $sformatf("%s: not shed to %0d phases (drive enables %b)", what, active, pwm_oe));
+endtask
+
+// Short dwell alone, the drop time-out stays at its reset value
+task automatic shed_dwell_for_ramp(input int active, input string what, output bit ok);
+  /*verilator no_inline_task*/
+  logic [NumPhases-1:0] mask;
+  logic [15:0] status;
+  longint unsigned limit;
+
+  mask = (NumPhases'(1) << active) - 1;
+  if (active > CfgDefault.phase.min_active) set_min_active(active);
+  set_phase_dwell(RampShedDwell);
+  limit = clock_count + longint'(RampShedLimitUs * ClocksPerUs);
+  while (pwm_oe !== mask && clock_count < limit && fault !== 1'b1) @(negedge clk);
+
+  set_phase_dwell(CfgDefault.phase.dwell_cycles);
+  if (active > CfgDefault.phase.min_active) set_min_active(CfgDefault.phase.min_active);
+  reg_write(AddrSoftStartRate, 16'(CfgDefault.ref_gen.soft_start_rate));
+  reg_read(AddrPhStatus, status);
+  ok = pwm_oe === mask && int'(status[3:0]) == active && status[4] == 1'b0;
+  check(ok, $sformatf("%s: not shed to %0d phases (drive enables %b, PH_STATUS 0x%04h)", what,
+                      active, pwm_oe, status));
+endtask
+
+task automatic shed_by_recipe(input string recipe, input int active, input string what,
+                              output bit ok);
+  /*verilator no_inline_task*/
+  case (recipe)
+    "quick": shed_quick_for_ramp(active, what, ok);
+    "dwell": shed_dwell_for_ramp(active, what, ok);
+    default: shed_for_ramp(active, what, ok);
+  endcase
+endtask
+
+// Wait for a carrier, phase 0 rising at the pins in carrier 1
+task automatic wait_ramp_carrier(input int carrier, input string what);
+  /*verilator no_inline_task*/
+  wait_phase0_rise(what);
+  repeat ((carrier + ClocksPerCycle - 1) % ClocksPerCycle) @(negedge clk);
 endtask
 
 task automatic restart_for_ramp(input string what);
@@ -1749,12 +1832,17 @@ endtask
 task automatic run_ramp_case(input real amps, input real slope, output ramp_result_t result);
   /*verilator no_inline_task*/
   longint unsigned ramp_clocks;
+  real phase_peak[NumPhases];
 
   result.slope = slope;
   result.position = 0;
   result.peak_phase = 0.0;
   result.peak_phase_index = 0;
   result.faulted = 1'b0;
+  result.amps = amps;
+  result.vid = int'(vref);
+  result.carrier = -1;
+  foreach (phase_peak[k]) phase_peak[k] = u_plant.il[k];
   sample_watch_peak = 0;
   sample_watch_phase = 0;
   sample_watch_on = 1'b1;
@@ -1763,15 +1851,18 @@ task automatic run_ramp_case(input real amps, input real slope, output ramp_resu
   repeat (ramp_clocks) begin
     @(negedge clk);
     if (fault === 1'b1) result.faulted = 1'b1;
-    for (int k = 0; k < NumPhases; k++)
+    for (int k = 0; k < NumPhases; k++) begin
       if (u_plant.il[k] > result.peak_phase) begin
         result.peak_phase = u_plant.il[k];
         result.peak_phase_index = k;
       end
+      if (u_plant.il[k] > phase_peak[k]) phase_peak[k] = u_plant.il[k];
+    end
   end
   sample_watch_on = 1'b0;
   result.sample_peak = sample_watch_peak;
   result.sample_phase = sample_watch_phase;
+  result.sample_phase_peak = phase_peak[sample_watch_phase];
   reg_read(AddrFaultStatus, result.fault_status);
 endtask
 
@@ -1789,41 +1880,97 @@ task automatic test_ramp_from_shed();
   int file;
   int positions;
   int spacing;
+  int start;
+  int vid;
+  int random_count;
+  string recipe;
+  int cases;
+  int worst;
+  real case_amps[$];
+  real case_slopes[$];
+  int case_vids[$];
+  int case_carriers[$];
+  int case_positions[$];
+  int current_vid;
 
   if (!$value$plusargs("ACTIVE=%d", active)) active = 1;
   if (!$value$plusargs("POSITIONS=%d", positions)) positions = 1;
   if (!$value$plusargs("SPACING=%d", spacing)) spacing = 64;
   if (!$value$plusargs("LOAD=%f", amps)) amps = 60.0;
   if (!$value$plusargs("SLOPES=%s", slopes_text)) slopes_text = "5,10,15,20,40";
+  if (!$value$plusargs("START=%d", start)) start = -1;
+  if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
+  if (!$value$plusargs("RANDOM=%d", random_count)) random_count = 0;
+  if (!$value$plusargs("SHED=%s", recipe)) recipe = "full";
   parse_amps(slopes_text, slopes);
   check(slopes.size() > 0, $sformatf("bad slope list: +SLOPES=%s", slopes_text));
+  check(recipe == "full" || recipe == "quick" || recipe == "dwell", $sformatf(
+        "bad shed recipe: +SHED=%s", recipe));
 
-  begin_test(longint'(slopes.size()) * positions * 5000 * ClocksPerUs);
+  // Cases, in the order they run
+  if (random_count > 0) begin
+    for (int i = 0; i < random_count; i++) begin
+      case_vids.push_back(MinSlewVid + int'(random_range(MaxSlewVid - MinSlewVid)));
+      case_amps.push_back(RampRandomLoadLow +
+                          real'(random_range(int'((RampRandomLoadHigh - RampRandomLoadLow) * 10))) / 10.0);
+      case_slopes.push_back(RampRandomSlopeLow +
+                            real'(random_range(int'((RampRandomSlopeHigh - RampRandomSlopeLow) * 10))) / 10.0);
+      case_carriers.push_back(int'(random_range(ClocksPerCycle - 1)));
+      case_positions.push_back(0);
+    end
+  end else begin
+    foreach (slopes[i])
+    for (int position = 0; position < positions; position++) begin
+      case_vids.push_back(vid);
+      case_amps.push_back(amps);
+      case_slopes.push_back(slopes[i]);
+      case_carriers.push_back(start < 0 ? -1 : (start + position * spacing) % ClocksPerCycle);
+      case_positions.push_back(position);
+    end
+  end
+  cases = case_amps.size();
+
+  begin_test(longint'(cases) * 5000 * ClocksPerUs + (recipe == "dwell" ? 5000 * ClocksPerUs : 0));
   u_plant.set_load(RampBase);
   reg_write(AddrSoftStartRate, 16'(RampStartRate));
   start_rail(ok);
   check(ok, "rail did not reach ON");
   if (!ok) return;
   read_oc_phase_level();
+  if (recipe == "quick") reg_write(AddrSoftStartRate, 16'(CfgDefault.ref_gen.soft_start_rate));
+  current_vid = BootVid;
 
-  foreach (slopes[i])
-  for (int position = 0; position < positions; position++) begin
-    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d active", amps, slopes[i], active);
-    if (positions > 1)
-      what = $sformatf("%s, %0d clocks after a rise of phase 0", what, position * spacing);
+  for (int i = 0; i < cases; i++) begin
+    what = $sformatf("ramp to %.0f A at %.0f A/us from %0d active", case_amps[i], case_slopes[i],
+                     active);
+    if (random_count > 0 || start >= 0 || vid != BootVid)
+      what = $sformatf("ramp to %.1f A at %.1f A/us from %0d active at VID %0d", case_amps[i],
+                       case_slopes[i], active, case_vids[i]);
+    if (case_carriers[i] >= 0) what = $sformatf("%s, carrier %0d", what, case_carriers[i]);
+    else if (positions > 1)
+      what = $sformatf("%s, %0d clocks after a rise of phase 0", what, case_positions[i] * spacing);
     settle_output(200, {what, ", at 3 A"}, mean);
-    shed_for_ramp(active, what, ok);
-    wait_clocks(RampLeadCycles * ClocksPerCycle);
-    if (positions > 1) begin
-      wait_phase0_rise(what);
-      wait_clocks(position * spacing);
+    if (case_vids[i] != current_vid) begin
+      move_vid(case_vids[i]);
+      current_vid = case_vids[i];
+      settle_output(200, {what, ", at 3 A after the VID move"}, mean);
     end
-    run_ramp_case(amps, slopes[i], result);
-    result.position = position * spacing;
+    shed_by_recipe(recipe, active, what, ok);
+    wait_clocks(RampLeadCycles * ClocksPerCycle);
+    if (case_carriers[i] >= 0) begin
+      wait_ramp_carrier(case_carriers[i], what);
+    end else if (positions > 1) begin
+      wait_phase0_rise(what);
+      wait_clocks(case_positions[i] * spacing);
+    end
+    run_ramp_case(case_amps[i], case_slopes[i], result);
+    result.position = case_positions[i] * spacing;
+    result.carrier = case_carriers[i];
     results.push_back(result);
-    note($sformatf("%s: largest sample %0d on phase %0d, peak inductor current %.1f A on phase %0d, FAULT_STATUS 0x%04h, currents at the end%s",
-                   what, result.sample_peak, result.sample_phase, result.peak_phase,
-                   result.peak_phase_index, result.fault_status, phase_currents()));
+    note($sformatf("%s: largest sample %0d on phase %0d (its inductor peak %.1f A), peak inductor current %.1f A on phase %0d, FAULT_STATUS 0x%04h, currents at the end%s",
+                   what, result.sample_peak, result.sample_phase, result.sample_phase_peak,
+                   result.peak_phase, result.peak_phase_index, result.fault_status,
+                   phase_currents()));
     check(!result.faulted, $sformatf("%s: fault_o high", what));
     check(result.fault_status == 16'h0000, $sformatf("%s: FAULT_STATUS 0x%04h", what,
                                                      result.fault_status));
@@ -1832,21 +1979,34 @@ task automatic test_ramp_from_shed();
           result.sample_phase, result.sample_peak, oc_phase_level_read));
 
     // Back to 3 A for the next shed
-    if (result.faulted) restart_for_ramp(what);
+    if (result.faulted) begin
+      restart_for_ramp(what);
+      if (recipe == "quick") reg_write(AddrSoftStartRate, 16'(CfgDefault.ref_gen.soft_start_rate));
+    end
     u_plant.set_load(RampBase, ReleaseSlew);
-    wait_us((amps - RampBase) / ReleaseSlew + 20.0);
+    wait_us((case_amps[i] - RampBase) / ReleaseSlew + 20.0);
   end
+
+  worst = 0;
+  foreach (results[i]) if (results[i].sample_peak > results[worst].sample_peak) worst = i;
+  if (results.size() > 0)
+    note($sformatf("largest sample of %0d ramps: %0d (%.3f A) on phase %0d, inductor peak %.1f A, ramp to %.1f A at %.1f A/us, VID %0d, start %0d clocks after a rise of phase 0, carrier %0d",
+                   results.size(), results[worst].sample_peak, results[worst].sample_peak * 0.125,
+                   results[worst].sample_phase, results[worst].sample_phase_peak,
+                   results[worst].amps, results[worst].slope, results[worst].vid,
+                   results[worst].position, results[worst].carrier));
 
   file = $fopen({out_dir, "/ramp_from_shed.txt"}, "w");
   if (file != 0) begin
-    $fdisplay(file, "# ramps from %0d active phases to %.0f A, per-phase level %0d", active, amps,
+    $fdisplay(file, "# ramps from %0d active phases, per-phase level %0d", active,
               oc_phase_level_read);
-    $fdisplay(file, "# slope_a_per_us start_clocks sample_peak sample_phase peak_phase_a peak_phase fault_status");
+    $fdisplay(file, "# slope_a_per_us start_clocks sample_peak sample_phase peak_phase_a peak_phase fault_status load_a vid carrier sample_phase_peak_a");
     foreach (results[i])
-      $fdisplay(file, "%.0f %0d %0d %0d %.1f %0d 0x%04h", results[i].slope, results[i].position,
-                results[i].sample_peak,
-                results[i].sample_phase, results[i].peak_phase, results[i].peak_phase_index,
-                results[i].fault_status);
+      $fdisplay(file, "%.1f %0d %0d %0d %.1f %0d 0x%04h %.1f %0d %0d %.1f", results[i].slope,
+                results[i].position, results[i].sample_peak, results[i].sample_phase,
+                results[i].peak_phase, results[i].peak_phase_index, results[i].fault_status,
+                results[i].amps, results[i].vid, results[i].carrier,
+                results[i].sample_phase_peak);
     $fclose(file);
   end
 endtask
