@@ -505,6 +505,25 @@ any fault fails the test.
      - top/ramp_from_shed_1ph_60a, top/ramp_from_shed_1ph_120a,
        top/ramp_from_shed_2ph_60a, top/ramp_from_shed_2ph_120a,
        top/ramp_from_shed_1ph_sweep
+   * - The same ramps, each slope from one and from two active phases to
+       60 and to 120 A started at 16 positions 32 clocks apart after a
+       rise of phase 0, with the same checks. These rows shed with a drop
+       time-out of 2 cycles and one burst write, which reaches the same
+       state at the ramp (one or two phases at 3 A, every setting at its
+       reset value for 50 cycles) in about two thirds of the time
+     - top/ramp_from_shed_1ph_60a_5aus to top/ramp_from_shed_2ph_120a_40aus
+       (20 tests, named by phases, load and slope), with
+       top/ramp_from_shed_1ph_60a_15aus, top/ramp_from_shed_1ph_120a_15aus
+       and top/ramp_from_shed_1ph_120a_20aus known issues
+   * - One active phase of eight at 3 A, shed with the short dwell alone
+       and then ``PH_DWELL`` and ``SOFT_START_RATE`` written back, VID
+       970, a ramp at 15.6 A/us to 118 A that starts in carrier 173
+       (phase 0 rises at the pins in carrier 1)
+     - top/ramp_from_shed_1ph_118a_vid970
+   * - 40 ramps from one active phase, each to a load of 90 to 120 A at
+       14 to 24 A/us, at a VID of 960 to 1920 and a start carrier of 0 to
+       511, all drawn from seed 21
+     - top/ramp_from_shed_1ph_random (known issue)
    * - With fast mode on, no current sample of any phase at the pins
        reaches the per-phase overcurrent level in force (read from
        ``OC_PHASE``, 250 at reset) from the start of a rated step to the
@@ -553,6 +572,25 @@ any fault fails the test.
        top/step_during_slew_8ph
    * - Relock: a step during RELEASE, during its lockout and after it
      - top/release_then_step
+   * - Target 3 for rises that meet a recovery. The load alternates
+       between 33 and 73 A at 400 A/us, 199 clocks from the start of each
+       rise to the fall and 296 clocks from the fall to the next rise, at
+       0.6, 1.0 and 1.2 V with the reset settings. Every rise must have
+       every populated phase high at the pins within 96 clocks (250 ns)
+       of its start. The period of 495 clocks is one short of a multiple
+       of 16, so successive rises meet every sample position. A late rise
+       prints d and the flags of the detector samples in its window
+     - top/rise_in_recovery_1v0, top/rise_in_recovery_0v6,
+       top/rise_in_recovery_1v2 (40 periods),
+       top/rise_in_recovery_1v2_offset11 (40 periods, 11 clocks later,
+       seed 2) and top/rise_in_recovery_long_1v0 (400 periods, seed 3),
+       the last two known issues
+   * - The same limit for single rises from 33 to 73 A that start 100,
+       200, 300, 400, 500 and 700 clocks after the start of a release
+       from 73 to 33 A, at 1.0 and 0.6 V, and every 4 clocks from 240 to
+       420 at 1.0 V. The output settles at 73 A before each release
+     - top/rise_after_release_1v0, top/rise_after_release_0v6,
+       top/rise_after_release_sweep_1v0
    * - Repetitive 40 A steps at 1 MHz for 50 periods: a STEP on every
        step, no chatter, no fault, output inside the OV and UV levels, no
        growth of the surplus current
@@ -657,6 +695,29 @@ here.
      - top/ramp_from_shed_1ph_120a, top/ramp_from_shed_1ph_60a,
        top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_120a,
        top/ramp_from_shed_2ph_60a
+   * - Largest current sample in the ramps at 16 start positions, the
+       118 A ramp from carrier 173 and the random ramps
+     - below 250
+     - 255 (31.875 A, the sense's full scale) from one phase at 15 A/us
+       to 60 and 120 A and at 20 A/us to 120 A, and in the random ramp to
+       114.7 A at 20.1 A/us and VID 1074 (250 at 99.8 A, 15.4 A/us and
+       VID 1494). 203 in the ramp from carrier 173. The table below
+       gives every row
+     - top/ramp_from_shed_*_*aus, top/ramp_from_shed_1ph_118a_vid970,
+       top/ramp_from_shed_1ph_random
+   * - Fast mode at the pins after a rise of 40 A under the repetitive
+       33 and 73 A load, worst of 40 rises
+     - 96 clocks (250 ns)
+     - 81 clocks (210.9 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
+       (213.5 ns) at 1.2 V. Rise 38 at 1.2 V (pattern 11 clocks later,
+       seed 2) and rise 391 of 400 at 1.0 V (seed 3) get no STEP
+     - top/rise_in_recovery_*
+   * - Fast mode at the pins after a 40 A rise that follows a 40 A release
+     - 96 clocks (250 ns)
+     - 77 clocks (200.5 ns) at 1.0 and 0.6 V, 85 clocks (221.3 ns) in the
+       sweep from 240 to 420 clocks
+     - top/rise_after_release_1v0, top/rise_after_release_0v6,
+       top/rise_after_release_sweep_1v0
    * - Average output minus setpoint over 1,000 cycles at a quarter of
        rated and at rated load, and the spread of the per-cycle means
      - 1 LSB average, 16 LSB spread (the testbench's)
@@ -736,6 +797,66 @@ phases and 0.6 V, 3 to 7 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
+
+The ramps at 16 start positions give these largest samples, each the
+largest of its 16 ramps, against the per-phase level of 250:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12
+
+   * - Active phases, load
+     - 5 A/us
+     - 10 A/us
+     - 15 A/us
+     - 20 A/us
+     - 40 A/us
+   * - 1, 60 A
+     - 147
+     - 197
+     - 255
+     - 241
+     - 224
+   * - 1, 120 A
+     - 145
+     - 197
+     - 255
+     - 255
+     - 231
+   * - 2, 60 A
+     - 126
+     - 148
+     - 210
+     - 194
+     - 139
+   * - 2, 120 A
+     - 139
+     - 159
+     - 198
+     - 197
+     - 222
+
+Every 255 is on phase 0, with its inductor current at 36.9 to 38.4 A, and
+no cause latched in any ramp because the samples past the level never
+came six in a row. The largest sample moves by up to 100 codes between
+neighbouring start positions and with the way the rail was shed. The
+same 15 A/us ramp to 60 A peaks at 234 over the 16 positions of
+top/ramp_from_shed_1ph_sweep and at 255 over those of
+top/ramp_from_shed_1ph_60a_15aus, so 16 positions sample the spread and
+do not bound it.
+
+A rise that meets the end of a STEP lockout can get no STEP at all. In
+rise 38 of top/rise_in_recovery_1v2_offset11 the lockout after the
+previous RELEASE has 35 clocks left when the load starts to rise. The
+step run is confirmed by the last sample inside the lockout, with d at 17,
+below the relock level of 24, so the confirmation is ignored. The next
+samples have d from 29 to 57 and are relock samples, but the lockout has
+ended by then, and a relock sample in LINEAR without a lockout starts
+nothing. The run goes on, so no second confirmation comes, and the pins
+show no STEP in the 199 clocks of the rise. Rise 391 of
+top/rise_in_recovery_long_1v0 is the same case with d at 21 at the
+confirmation. The reference model agrees with the design in both runs,
+so the sequencer rules of the specification give this outcome.
 
 Repetitive load results
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -39,6 +39,8 @@ Files
      - Rated-release test
    * - ``tb_top_loop.svh``
      - Loop-gain tests
+   * - ``tb_top_rise.svh``
+     - Load rises that meet a release, its lockout or its recovery
    * - ``tb_top_band.sv``
      - Phase current band and unplanned overcurrent latches
    * - ``../common/bvr_tb_i2c_ctrl.sv``

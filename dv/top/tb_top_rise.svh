@@ -267,9 +267,9 @@ task automatic test_rise_after_release();
     result.released = release_entries != releases;
     watch_rise(high_amps, RiseWatchClocks, result);
     rises.push_back(result);
-    note($sformatf("%s: RELEASE %s, mode %s and lockout %0d at the rise, fast mode at the pins after %0d clocks",
-                   what, result.released ? "entered" : "not entered", result.mode.name(),
-                   result.lockout, result.clocks));
+    note($sformatf("%s: %0d RELEASE entries, mode %s and lockout %0d at the rise, fast mode at the pins after %0d clocks",
+                   what, release_entries - releases, result.mode.name(), result.lockout,
+                   result.clocks));
   end
   settle_output(200, "after the last rise", mean);
 
