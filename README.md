@@ -204,14 +204,25 @@ without a marked test come from reviews or probes and say so.
   derivative has returned, but the test counts it as chatter. No fault
   latches and the largest sample is 147. Tests:
   top/repetitive_steps_rated_0v6_5a45a, _0v6_20a60a and _1v2_20a60a.
-- The add path leaves little margin in a load ramp from one active phase
-  of eight. At 20 A/us to 120 A a short STEP makes every phase active and
-  phase 0 reaches a sample of 248 against the level of 250 (35.1 A of
-  inductor current). An idealized voltage-loop model (design review row
-  BP) has start positions of a 15 A/us ramp where phase 0 samples 250 or
-  more, and the top-level sweep over 16 start positions peaks at 234.
-  Tests: top/ramp_from_shed_1ph_120a and top/ramp_from_shed_1ph_sweep
-  pass, at these figures.
+- A load ramp from one active phase of eight can drive phase 0 to a
+  sensed sample of 255 (31.875 A, 36.9 to 38.4 A of inductor current),
+  past the per-phase level of 250. Over 16 start positions this happens
+  at 15 A/us to 60 and 120 A and at 20 A/us to 120 A, and in 2 of 40
+  random ramps to 90 to 120 A at 14 to 24 A/us. No cause latches, since
+  the samples past the level never come six in a row. The figure moves
+  by up to 100 codes between neighbouring start positions, and the sweep
+  of top/ramp_from_shed_1ph_sweep (234) and the single ramps of
+  top/ramp_from_shed_1ph_120a (248) pass. Tests:
+  top/ramp_from_shed_1ph_60a_15aus, top/ramp_from_shed_1ph_120a_15aus,
+  top/ramp_from_shed_1ph_120a_20aus and top/ramp_from_shed_1ph_random.
+- A 40 A rise whose step run is confirmed by the last sample of a STEP
+  lockout, with d below the relock level, gets no STEP. The confirmation
+  is ignored inside the lockout, and the relock samples that follow come
+  after it and start nothing in LINEAR. In probe runs of 400 periods of
+  a 33 to 73 A load (199 and 296 clocks) at 0.6, 1.0 and 1.2 V, with
+  three start offsets and three noise seeds, 3 of 10,800 rises got no
+  STEP, on the testbench's ADC (16 clocks from conversion to code). Tests:
+  top/rise_in_recovery_1v2_offset11 and top/rise_in_recovery_long_1v0.
 - The on-time credit cannot balance a fast-mode pattern locked to the
   carrier itself, such as load steps at exactly 750 kHz where the same
   phase's window and sampling point fall inside a RELEASE in every cycle.
