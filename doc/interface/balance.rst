@@ -465,6 +465,35 @@ when a phase added now has started and taken its first sample. Sense noise of
 plus or minus 4 codes moves each r_k by at most 8 codes, so at a steady
 load E stays at or below 0 and A is L.
 
+The unit also watches the duty command u of the compensator, which moves
+within a few updates of a load change where a phase current sample may be
+a whole switching cycle away. It keeps a short filter of u with a shift of
+2 and 8 fraction bits (21 bits unsigned, reset 0). A duty strobe in clock
+t (``duty_valid_i`` high, u = ``duty_i``) sets
+y = y + ((u * 256 - y) >>> 2) from clock t + 1, and the filter runs in
+every state. From the values of every clock t the unit forms the demand
+flag
+
+.. code-block:: text
+
+   F = (vref * kff) >> 16                       vref_i and comp.kff
+   G = (y >> 8) - F                             (signed)
+   D = G > 256
+
+and D shows in clock t + 2, where rules 5 and 6 use it. F is the
+feedforward duty of the soft start (see Compensator), the duty that holds
+the output at the reference while the phase currents stay put, so G is the
+duty that the loop asks of every active phase on top of that to raise its
+current. On the reference plant one duty LSB ramps a phase at
+12 V / 8192 / 150 nH = 9.8 mA/us, so D says that the loop wants more than
+2.5 A/us from each active phase. A load ramp of 15 A/us at one active
+phase raises D within about 0.9 us of its start. At steady load G stays
+near 0 (the resistive drop of a phase at 15 A is about 5 duty LSB), and
+the filter keeps the noise of u at one and two active phases, about
+plus or minus 140 duty LSB at the default compensator with plus or minus
+2 LSB of ADC noise, well under the level. F and D assume that ``comp.kff``
+matches the input voltage, as the soft start does.
+
 The unit holds the active count N (a register, reset 8, the reset value
 of ``dpwm.populated``), a ``dropping`` flag, a dwell count and a drop
 time-out count. With P = ``dpwm.populated`` and the floor
@@ -492,13 +521,13 @@ shows in the next clock.
      - ``freeze_i`` high
      - N held, dropping cleared, dwell restarts
    * - 5
-     - dropping, and either A > N x ``add_level``, or cycle start and
+     - dropping, and either A > N x ``add_level``, D, or cycle start and
        N <= L
      - The drop is cancelled and N held, dwell restarts
    * - 6
-     - not dropping, N < P, and either A > N x ``add_level``, or cycle
+     - not dropping, N < P, and either A > N x ``add_level``, D, or cycle
        start and N < L
-     - N = min(P, max(N + 1, M)), dwell restarts
+     - N = P with D, otherwise N = min(P, max(N + 1, M)), dwell restarts
    * - 7
      - cycle start, dropping, and the leaving phase is ready
      - N = N - 1, dropping cleared, dwell restarts
@@ -524,7 +553,16 @@ c_k = r_k = 0 until their first samples, so A does not rise with N and
 the same sample cannot add twice. Under the floor alone (A not above
 N x ``add_level``) M is at most N and the count rises by one. Drops use
 the filtered I_p. The products use N and the settings
-of the same clock. The levels are per
+of the same clock.
+
+The demand adds every populated phase at once. A demand above the level
+means that the load rises faster than the samples of the active phases can
+follow, and every added phase starts from 0 A while the phases that were
+active keep what they carry, so the added phases need every cycle of
+head start that they can get. For example, at VID 970 (0.606 V) F is
+(970 x 27962) >> 16 = 413, and D rises once y >> 8 reaches 670. A ramp slow
+enough that the loop asks less than 2.5 A/us of each active phase leaves
+D low and is added by A alone. The levels are per
 phase: a phase is added when the active phases carry more than
 ``add_level`` each, and one is dropped when the phases that stay would
 carry less than ``drop_level`` each. The gap between the two is the
@@ -634,9 +672,12 @@ gives these total currents (filtered):
 
 So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
 one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
-From one phase, the first sample whose predicted total is above 12 A
-adds as many phases as that total needs at 12 A each, and each further
-add follows in the same way as the next samples arrive. The added phases
+From one or two phases, a load ramp of more than about 2.5 A/us per
+active phase raises the demand and adds every populated phase, long
+before the next sample of the active phases. A slower ramp is added by the
+samples. The first sample whose predicted total is above 12 A per active
+phase adds as many phases as that total needs at 12 A each, and each
+further add follows in the same way as the next samples arrive. The added phases
 start from 0 A, and the share term of the balance (see Share after a
 rise) moves the surplus of the phases that were already active to them
 within a few cycles. A single phase must be stable with the
@@ -704,8 +745,8 @@ Settings
 Settings take effect in the clock named in each rule, and no setting
 write resets any state except through those rules (``enable`` low clears
 the trims and returns N to ``dpwm.populated``). A reset clears every
-accumulator, trim, share term, latest code, rise, filter, total and
-count, sets w to 8, N to 8 and dropping to 0. For the rules that compare
+accumulator, trim, share term, latest code, rise, filter, demand, total
+and count, sets w to 8, N to 8 and dropping to 0. For the rules that compare
 N with N of the previous clock, N before the first clock after reset is
 8. The active count follows ``dpwm.populated`` from the
 first clock after reset because the state is then OFF.
@@ -763,6 +804,18 @@ Phase manager ports
      - in
      - logic
      - VID slew up in progress, from the reference generator
+   * - ``duty_valid_i``, ``duty_i``
+     - in
+     - logic, ``duty_t``
+     - Duty command strobe and u, from the compensator
+   * - ``vref_i``
+     - in
+     - ``vref_t``
+     - Reference code, from the reference generator
+   * - ``kff_i``
+     - in
+     - ``coef_t``
+     - ``comp.kff``
    * - ``active_count_o``
      - out
      - ``phase_count_t``
