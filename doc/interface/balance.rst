@@ -471,14 +471,18 @@ a whole switching cycle away. It keeps a short filter of u with a shift of
 2 and 8 fraction bits (21 bits unsigned, reset 0). A duty strobe in clock
 t (``duty_valid_i`` high, u = ``duty_i``) sets
 y = y + ((u * 256 - y) >>> 2) from clock t + 1, and the filter runs in
-every state. From the values of every clock t the unit forms the demand
-flag
+every state. It also keeps a fall count h (12 bits, reset 0), which is
+set to 4095 in every clock in which ``vref_i`` is below ``vref_i`` of the
+previous clock and otherwise counts down by one to 0. Before the first
+clock after reset ``vref_i`` counts as 0. From the values of every clock t
+the unit forms the demand flag
 
 .. code-block:: text
 
    F = (vref * kff) >> 16                       vref_i and comp.kff
    G = (y >> 8) - F                             (signed)
-   D = G > 256
+   D = G > 256, fast.enable is 1, vref_i is not below vref_i of
+       clock t - 1, and h = 0
 
 and D shows in clock t + 2, where rules 5 and 6 use it. F is the
 feedforward duty of the soft start (see Compensator), the duty that holds
@@ -493,6 +497,25 @@ the filter keeps the noise of u at one and two active phases, about
 plus or minus 140 duty LSB at the default compensator with plus or minus
 2 LSB of ADC noise, well under the level. F and D assume that ``comp.kff``
 matches the input voltage, as the soft start does.
+
+The demand is part of the transient response, so ``fast.enable`` switches
+it along with the fast modes. With fast mode disabled the rated-step rule
+of the protection does not apply (see Rated range and default levels),
+and the phase manager adds from its samples alone.
+
+A fall of the reference holds the demand off for 4096 clocks (10.7 us)
+after the last clock in which the reference fell. During a VID slew down
+the loop drives the inductors negative to discharge the output
+capacitors (30 A at 20 mV/us), and at the end of the slew it asks for a
+steep rise back to the load, well past the demand level, although the
+phases never carry more than the load. The sense shows those phases at
+0 A, so the samples cannot tell this apart from a load ramp. For example,
+a slew from VID 1600 to 1280 at the reset rate with one active phase at
+5 A leaves phase 0 at -35 A when the reference arrives, and G passes the
+level within 0.5 us. An AVP move down holds the demand in the same way.
+It comes through the load-line filter (512 switching cycles at reset), so
+it lags a load ramp by several cycles and the demand of a fast ramp has
+acted before it.
 
 The unit holds the active count N (a register, reset 8, the reset value
 of ``dpwm.populated``), a ``dropping`` flag, a dwell count and a drop
@@ -672,13 +695,13 @@ gives these total currents (filtered):
 
 So at 120 A all eight phases stay on, and at 5 A the rail sheds down to
 one phase, one phase per dwell (750 cycles, 1 ms) plus its steering time.
-From one or two phases, a load ramp of more than about 2.5 A/us per
-active phase raises the demand and adds every populated phase, long
-before the next sample of the active phases. A slower ramp is added by the
-samples. The first sample whose predicted total is above 12 A per active
-phase adds as many phases as that total needs at 12 A each, and each
-further add follows in the same way as the next samples arrive. The added phases
-start from 0 A, and the share term of the balance (see Share after a
+With fast mode enabled, a load ramp from one or two phases of more than
+about 2.5 A/us per active phase raises the demand and adds every
+populated phase, long before the next sample of the active phases. A
+slower ramp is added by the samples. The first sample whose predicted
+total is above 12 A per active phase adds as many phases as that total
+needs at 12 A each, and each further add follows in the same way as the
+next samples arrive. The added phases start from 0 A, and the share term of the balance (see Share after a
 rise) moves the surplus of the phases that were already active to them
 within a few cycles. A single phase must be stable with the
 compensator in force (see Compensator). Software that runs a compensator
@@ -816,6 +839,10 @@ Phase manager ports
      - in
      - ``coef_t``
      - ``comp.kff``
+   * - ``fast_enable_i``
+     - in
+     - logic
+     - ``fast.enable``
    * - ``active_count_o``
      - out
      - ``phase_count_t``
