@@ -1692,7 +1692,8 @@ the local parameters ``LengthW`` and ``DitherW``. The sequencer's follow-on
 STEP is only visible inside it, so its bind module reads ``follow_q`` and
 ``enter_follow``. The compensator's gain shift is not a port either, and its
 bind module reads ``gain_shift_q``, ``prev_shift_q``, ``prev_bank_q`` and
-``count_rise``. The ripple canceller and the pair average of the DPWM keep
+``count_rise``. The phase manager's demand flag is internal, and its
+bind module reads ``demand_q``. The ripple canceller and the pair average of the DPWM keep
 their decisions inside, so their bind module reads ``engaged``,
 ``count_steady``, ``seeded_q``, ``seeded_now``, ``in_slot``, ``reseed``,
 ``rounded``, ``clamped`` and ``difference`` of the canceller and

@@ -1,9 +1,10 @@
 // Phase manager. It filters the total current and, in ON, adds phases as
 // soon as the total predicted from the latest samples and their rise passes
 // the add level of the active phases (as many at once as that total needs),
-// or at a cycle start when the count is below its floor, and starts a drop
-// after the dwell when the phases that stay would carry less than the drop
-// level each. A drop keeps the leaving phase active while
+// every populated phase when the duty command stands well above the
+// feedforward duty, or at a cycle start when the count is below its floor.
+// It starts a drop after the dwell when the phases that stay would carry
+// less than the drop level each. A drop keeps the leaving phase active while
 // the balance steers its current away, and removes it once a sample shows it
 // near zero or the time-out runs out. STEP and a VID rise set every
 // populated phase at once, and a fast mode or lockout holds the count and
@@ -26,6 +27,11 @@ module bvr_phase_mgr
     input  logic          set_all_i,
     input  logic          freeze_i,
     input  logic          vid_rise_i,
+    input  logic          duty_valid_i,
+    input  duty_t         duty_i,
+    input  vref_t         vref_i,
+    input  coef_t         kff_i,
+    input  logic          fast_enable_i,
     output phase_count_t  active_count_o,
     output logic          dropping_o,
     output phase_status_t status_o
@@ -46,12 +52,27 @@ module bvr_phase_mgr
   localparam int unsigned PredictW = IsenseSumW + 2;
   localparam int unsigned RiseNoise = 8;
 
+  // Demand, short filter of u against the feedforward duty
+  localparam int unsigned DutyFilterFracW = 8;
+  localparam int unsigned DutyShift = 2;
+  localparam int unsigned DutyFilterW = DutyW + DutyFilterFracW;
+  localparam int unsigned DutyFilterDiffW = DutyFilterW + 1;
+  localparam int unsigned FeedforwardW = VrefW + CoefW;
+  localparam int unsigned DemandW = DutyW + 1;
+  localparam int unsigned DemandLevel = 256;
+  localparam int unsigned FallHoldW = 12;
+
   typedef logic [FilterW-1:0] filter_t;
   typedef logic signed [FilterDiffW-1:0] filter_diff_t;
   typedef logic [LevelW-1:0] level_t;
   typedef logic signed [RiseW-1:0] rise_t;
   typedef logic signed [RiseSumW-1:0] rise_sum_t;
   typedef logic [PredictW-1:0] predict_t;
+  typedef logic [DutyFilterW-1:0] duty_filter_t;
+  typedef logic signed [DutyFilterDiffW-1:0] duty_filter_diff_t;
+  typedef logic [FeedforwardW-1:0] feedforward_t;
+  typedef logic signed [DemandW-1:0] demand_t;
+  typedef logic [FallHoldW-1:0] fall_hold_t;
 
   filter_t filter_q, filter_d;
   isense_array_t latest_q, latest_d;
@@ -59,6 +80,14 @@ module bvr_phase_mgr
   isense_sum_t latest_sum_q, latest_sum_d;
   rise_sum_t rise_sum_q, rise_sum_d;
   predict_t predict_q, predict_d;
+  duty_filter_t duty_filter_q, duty_filter_d;
+  duty_t duty_mean_q;
+  duty_t feedforward_q, feedforward_d;
+  vref_t vref_q;
+  fall_hold_t fall_hold_q, fall_hold_d;
+  logic reference_fell;
+  logic demand_allowed_q, demand_allowed_d;
+  logic demand_q, demand_d;
   phase_count_t count_q, count_d;
   logic dropping_q, dropping_d;
   dwell_t dwell_q, dwell_d;
@@ -69,6 +98,9 @@ module bvr_phase_mgr
   level_t current;
   level_t add_level;
   level_t drop_level;
+  duty_filter_diff_t duty_filter_diff;
+  feedforward_t feedforward_product;
+  demand_t demand;
   logic add_wanted;
   logic drop_wanted;
   logic dwell_passed;
@@ -90,6 +122,25 @@ module bvr_phase_mgr
       filter_diff_t'({1'b0, filter_q});
   assign filter_d = total_valid_i ?
       filter_t'(filter_diff_t'({1'b0, filter_q}) + (filter_diff >>> FilterShift)) : filter_q;
+
+  // Duty command filter
+  assign duty_filter_diff = duty_filter_diff_t'({duty_i, {DutyFilterFracW{1'b0}}}) -
+      duty_filter_diff_t'({1'b0, duty_filter_q});
+  assign duty_filter_d = duty_valid_i ?
+      duty_filter_t'(duty_filter_diff_t'({1'b0, duty_filter_q}) + (duty_filter_diff >>> DutyShift)) :
+      duty_filter_q;
+
+  // Feedforward duty, then the demand a clock later
+  assign feedforward_product = feedforward_t'(vref_i) * feedforward_t'(kff_i);
+  assign feedforward_d = duty_t'(feedforward_product >> CoefW);
+  assign demand = demand_t'({1'b0, duty_mean_q}) - demand_t'({1'b0, feedforward_q});
+  assign demand_d = demand_allowed_q && (demand > demand_t'(DemandLevel));
+
+  // A fall of the reference drives the inductors negative, and the loop's recovery from it
+  // asks for a steep rise that no load needs, so the demand waits until that is over.
+  assign reference_fell = vref_i < vref_q;
+  assign fall_hold_d = reference_fell ? '1 : (fall_hold_q != '0) ? fall_hold_q - 1'b1 : fall_hold_q;
+  assign demand_allowed_d = fast_enable_i && !reference_fell && (fall_hold_q == '0);
 
   // Latest code and rise per active phase
   always_comb begin
@@ -178,12 +229,12 @@ module bvr_phase_mgr
     end else if (freeze_i) begin
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
-    end else if (dropping_q && (add_wanted || (cycle_start_i && at_floor))) begin
+    end else if (dropping_q && (add_wanted || demand_q || (cycle_start_i && at_floor))) begin
       dropping_d = 1'b0;
       dwell_restart = 1'b1;
-    end else if (!dropping_q && (add_wanted || (cycle_start_i && below_floor)) &&
+    end else if (!dropping_q && (add_wanted || demand_q || (cycle_start_i && below_floor)) &&
                  count_q < populated_i) begin
-      count_d = add_count;
+      count_d = demand_q ? populated_i : add_count;
       dwell_restart = 1'b1;
     end else if (cycle_start_i && dropping_q && ready) begin
       count_d = count_q - 1'b1;
@@ -209,6 +260,13 @@ module bvr_phase_mgr
       latest_sum_q <= '0;
       rise_sum_q <= '0;
       predict_q <= '0;
+      duty_filter_q <= '0;
+      duty_mean_q <= '0;
+      feedforward_q <= '0;
+      vref_q <= '0;
+      fall_hold_q <= '0;
+      demand_allowed_q <= 1'b0;
+      demand_q <= 1'b0;
       count_q <= CfgDefault.dpwm.populated;
       dropping_q <= 1'b0;
       dwell_q <= '0;
@@ -221,6 +279,13 @@ module bvr_phase_mgr
       latest_sum_q <= latest_sum_d;
       rise_sum_q <= rise_sum_d;
       predict_q <= predict_d;
+      duty_filter_q <= duty_filter_d;
+      duty_mean_q <= duty_t'(duty_filter_q >> DutyFilterFracW);
+      feedforward_q <= feedforward_d;
+      vref_q <= vref_i;
+      fall_hold_q <= fall_hold_d;
+      demand_allowed_q <= demand_allowed_d;
+      demand_q <= demand_d;
       count_q <= count_d;
       dropping_q <= dropping_d;
       dwell_q <= dwell_d;
@@ -247,12 +312,16 @@ module bvr_phase_mgr
       (count_d < count_q) |-> cycle_start_i || set_all_i || vid_rise_i || !running || (count_q > populated_i))
   // Filter and counters saturate, never wrap
   `BVR_ASSERT(a_filter_in_range, filter_q <= filter_t'({{IsenseSumW{1'b1}}, {FilterFracW{1'b0}}}))
+  `BVR_ASSERT(a_duty_filter_in_range,
+              duty_filter_q <= duty_filter_t'({{DutyW{1'b1}}, {DutyFilterFracW{1'b0}}}))
   `BVR_ASSERT(a_dwell_saturates, !dwell_restart |-> dwell_d >= dwell_q)
   `BVR_ASSERT(a_timeout_saturates, dropping_q && dropping_d |-> timeout_d >= timeout_q)
+  `BVR_ASSERT(a_demand_adds_all, (count_d > count_q) && demand_q |-> count_d == populated_i)
+  `BVR_ASSERT(a_demand_held_after_fall, reference_fell |=> !demand_allowed_q && fall_hold_q == '1)
   `BVR_ASSERT(a_set_all, set_all_i |=> count_q == $past(populated_i))
   `BVR_ASSERT(a_vid_rise, vid_rise_i |=> count_q == $past(populated_i) && !dropping_q)
   `BVR_ASSERT_KNOWN(a_count_known, {active_count_o, dropping_o})
-  `BVR_ASSERT_KNOWN(a_controls_known, {
-                    set_all_i, vid_rise_i, freeze_i, cycle_start_i, total_valid_i})
+  `BVR_ASSERT_KNOWN(a_controls_known, {set_all_i, vid_rise_i, freeze_i, cycle_start_i,
+                                       total_valid_i, duty_valid_i})
 
 endmodule

@@ -355,6 +355,11 @@ module bvr_top
         .set_all_i     (fast_set_all),
         .freeze_i      (fast_freeze),
         .vid_rise_i    (vid_rise),
+        .duty_valid_i  (duty_valid),
+        .duty_i        (duty),
+        .vref_i        (vref),
+        .kff_i         (cfg.comp.kff),
+        .fast_enable_i (cfg.fast.enable),
         .active_count_o(active_count),
         .dropping_o    (dropping),
         .status_o      (phase_status)

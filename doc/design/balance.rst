@@ -276,25 +276,13 @@ latest code of every active phase and its rise since the previous sample,
 and sums both over the active phases in one clock (two 8-input adder
 trees of 11 and 13 bits). The prediction L + 2 max(E, 0) is formed in the
 next clock and registered, and the levels compare it in the clock after
-that, so an add follows a strobe by four clocks. The rise term is what
-makes the add early enough. At one phase a sample comes once per
-switching cycle, and a ramp of 15 A/us moves 20 A between two samples,
-so a decision from the level alone is a cycle late whatever the level.
-Twice the rise looks two samples ahead, which is when an added phase has
-started at its own cycle start and been sampled once. With twice the
-rise, the 15 A/us ramp from one phase to 120 A peaks at 27.2 A in phase 0,
-and the worst ramp of that test (20 A/us) reaches a sample of 248, two
-codes under the per-phase level (top/ramp_from_shed_1ph_120a). Swept over
-16 start positions 32 clocks apart, the 15 A/us ramp from one phase to
-60 A peaks at code 234 on phase 0 (top/ramp_from_shed_1ph_sweep), because
-phase 0 reads its trim at carrier 508, just before the master cycle
-start, and takes the share term of the first pass after an add up to
-2.6 us after it. A larger factor would lower these peaks, but it also
-lets slow load changes at one phase add phases that must stay off. At six
-times the rise, a change of 2 A/us at one phase and 2 A (21 codes a
-cycle) already predicts more than the add level. The 8 codes that
-each phase's rise loses keep sense noise of plus or minus 4 codes out of
-the prediction entirely, so a steady load adds exactly as it did on the
+that, so an add follows a strobe by four clocks. Twice the rise looks two
+samples ahead, which is when an added phase has started at its own cycle
+start and been sampled once. A larger factor would add phases on slow
+load moves at one phase that must stay off. At six times the rise, a
+change of 2 A/us at one phase and 2 A (21 codes a cycle) already predicts
+more than the add level. The 8 codes that each phase's rise loses keep
+sense noise of plus or minus 4 codes out of the prediction entirely, so a steady load adds exactly as it did on the
 latest total. The adds come in any clock, because the DPWM already takes
 a count change at any clock for the set-all and starts each added phase
 at its own next cycle start, and the compensator's gain shift follows a
@@ -311,6 +299,37 @@ the leaving phase from 1 to ``zero_level`` - 1 (under 1 A) or at the
 time-out. At the
 default levels the leaving phase carries at most 8 A when the drop starts,
 so even a time-out dumps little current into the output.
+
+The samples alone are too late at one and two phases. At one phase a
+sample comes once per switching cycle, a ramp of 15 A/us moves 20 A
+between two samples, and the first sample after the ramp starts may see
+only a sliver of it. Then the add waits for the second sample, when phase
+0 already carries about 31 A, and the added phases start from 0 A while
+the load keeps rising. Swept over 16 start positions at VID 970, ramps of
+15.6 and 20 A/us to 118 A drove phase 0 to samples of 255 and 252. The
+duty command shows a ramp much sooner, because the compensator, with the
+gain shift of one phase, raises u within a few updates. So we filter u
+with a shift of 2 (about four updates) and compare it with the
+feedforward duty (vref kff) >> 16, the product that the compensator
+forms for the soft-start preload. The 11 x 16 product has a stage of its
+own, registered next to the filtered u, and the 14-bit compare follows in
+the next stage, so the demand reaches the rules two clocks after the
+values it comes from. The level of 256 duty LSB is 1.6 to 1.9 times the
+largest excursion of the filtered u that we measured at steady load with
+one and two active phases (138 and 164 duty LSB at 1.2 V). A demand takes
+the count straight to the populated count, as a STEP does. Phases that
+start from 0 A under a rising load need every cycle of head start, and
+adding in smaller steps would cost a sample each time.
+
+Two cases raise u without a load that needs more phases. At the end of a
+VID slew down the loop brings the phase currents back from the negative
+current that discharged the capacitors, and a demand there added every
+phase at 5 A (top/vid_fall_shed). So a 12-bit down counter, reloaded
+whenever vref is below its value of the previous clock, holds the demand
+for 4096 clocks after every fall of the reference. The other case is a
+step with fast mode disabled at run time. The demand would act as a
+second fast response there, and target 3 compares fast mode with the
+loop that has none, so ``fast.enable`` gates the demand too.
 
 With the defaults a rail at 5 A sheds one phase per dwell from eight down
 to one, and at 120 A all eight stay on. The floor is
@@ -414,7 +433,16 @@ freeze and above the populated count), ``phase_mgr/vid_rise_floor`` (rises
 from the floor and back down to it, a rise in the cycle-start clock of an
 add to a raised floor, a floor above the populated count and a floor of
 one) and ``phase_mgr/random_rise`` (random rises of any length at any
-clock, with random floors). The testbench model takes a VID rise as it
+clock, with random floors). The demand is exercised by
+``phase_mgr/demand_add`` (a filter settled exactly at the level, one strobe
+past it and the add four clocks later, and an add bounded by four
+populated phases), ``phase_mgr/demand_hold`` (a freeze, a higher
+reference, kff and fast mode disabled), ``phase_mgr/demand_drop`` (a drop
+cancelled by the demand and the add in the next clock) and
+``phase_mgr/demand_fall`` (the 4096-clock hold after a fall of the
+reference, and a fall in the clock that raises the demand). These check
+the ports against a demand flag that the testbench forms from the
+specification. The testbench model takes a VID rise as it
 takes a set-all. At the top level, top/vid_rise_shed, top/vid_fall_shed
 and top/avp_move_shed run a rise, a slew down and AVP moves from one
 active phase. The testbench dispatches its tests in groups,

@@ -12,6 +12,7 @@ module bvr_cov_phase_mgr
     input logic          set_all_i,
     input logic          freeze_i,
     input logic          vid_rise_i,
+    input logic          demand_q,
     input phase_count_t  active_count_o,
     input logic          dropping_o
 );
@@ -29,6 +30,7 @@ module bvr_cov_phase_mgr
   logic set_all_q;
   logic vid_rise_q;
   logic after_rise_q;
+  logic demand_seen_q;
   phase_count_t floor_count;
   logic added;
   logic drop_ended;
@@ -47,6 +49,7 @@ module bvr_cov_phase_mgr
       set_all_q <= 1'b0;
       vid_rise_q <= 1'b0;
       after_rise_q <= 1'b0;
+      demand_seen_q <= 1'b0;
     end else begin
       zero_seen_q <= dropping_o && (zero_seen_q || leaving_zero);
       seen_before_q <= zero_seen_q;
@@ -56,6 +59,7 @@ module bvr_cov_phase_mgr
       set_all_q <= set_all_i;
       vid_rise_q <= vid_rise_i;
       after_rise_q <= vid_rise_i || (after_rise_q && !set_all_i && !dropping_o);
+      demand_seen_q <= demand_q;
     end
   end
 
@@ -93,6 +97,12 @@ module bvr_cov_phase_mgr
     added && active_count_o > count_q + 1'b1);
   c_add_below_floor : cover property (@(posedge clk_i) disable iff (!rst_ni)
     added && count_q < floor_count);
+
+  // Adds by the demand, from one phase and from a drop it cancelled
+  c_add_by_demand_from_one : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    added && demand_seen_q && count_q == phase_count_t'(1));
+  c_drop_cancelled_by_demand : cover property (@(posedge clk_i) disable iff (!rst_ni)
+    $past(dropping_o && demand_q && !set_all_i && !vid_rise_i && !freeze_i) && !dropping_o);
 
   // Every count, and every add and drop by one phase, one line per point so that each keeps
   // its own count
@@ -146,6 +156,7 @@ bind bvr_phase_mgr bvr_cov_phase_mgr u_cov_phase_mgr (
     .set_all_i     (set_all_i),
     .freeze_i      (freeze_i),
     .vid_rise_i    (vid_rise_i),
+    .demand_q      (demand_q),
     .active_count_o(active_count_o),
     .dropping_o    (dropping_o)
 );

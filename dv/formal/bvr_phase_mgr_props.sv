@@ -15,7 +15,8 @@ module bvr_phase_mgr_props
     // Internal state for the induction lemmas
     input phase_count_t                  count_q,
     input timeout_t                      timeout_q,
-    input logic         [IsenseSumW+1:0] predict_q
+    input logic         [IsenseSumW+1:0] predict_q,
+    input logic                          demand_q
 );
 
   `include "bvr_assert.svh"
@@ -41,6 +42,7 @@ module bvr_phase_mgr_props
   phase_count_t add_target_q;
   logic add_wanted;
   logic add_wanted_q;
+  logic demand_seen_q;
 
   assign running = seq_state_i == SEQ_ON && cfg_i.enable;
   assign drop_expiring = dropping_o && cycle_start_i &&
@@ -74,6 +76,7 @@ module bvr_phase_mgr_props
       drop_cycles_q <= '0;
       add_target_q <= '0;
       add_wanted_q <= 1'b0;
+      demand_seen_q <= 1'b0;
     end else begin
       running_q <= running;
       set_all_q <= set_all_i;
@@ -85,6 +88,7 @@ module bvr_phase_mgr_props
       drop_expired_q <= drop_expiring;
       add_target_q <= add_target;
       add_wanted_q <= add_wanted;
+      demand_seen_q <= demand_q;
       if (!dropping_o) begin
         drop_cycles_q <= '0;
       end else if (cycle_start_i && drop_cycles_q != CyclesMax) begin
@@ -133,9 +137,11 @@ module bvr_phase_mgr_props
       p_within_populated : assert ((active_count_o <= populated_i || populated_i != populated_q) &&
                                    active_count_o >= phase_count_t'(1));
       p_drop_count_at_cycle_start : assert (!count_dropped || cycle_start_q);
-      p_add_wanted : assert (!count_added || add_wanted_q || cycle_start_q);
+      p_add_wanted : assert (!count_added || add_wanted_q || demand_seen_q ||
+                             cycle_start_q);
       p_drop_one : assert (!count_dropped || (dropping_q && active_count_o == active_q - 1'b1));
-      p_add_target : assert (!count_added || active_count_o == add_target_q);
+      p_add_target : assert (!count_added ||
+                             active_count_o == (demand_seen_q ? populated_q : add_target_q));
       p_set_all : assert (!(set_all_q && active_count_o != populated_i && populated_i == populated_q));
       p_vid_rise : assert (!(vid_rise_q && (dropping_o ||
                              (active_count_o != populated_i && populated_i == populated_q))));
@@ -147,9 +153,10 @@ module bvr_phase_mgr_props
   `BVR_ASSERT(p_within_populated, ##1 (active_count_o <= populated_i || $changed(populated_i)) &&
               active_count_o >= phase_count_t'(1))
   `BVR_ASSERT(p_drop_count_at_cycle_start, count_dropped |-> cycle_start_q)
-  `BVR_ASSERT(p_add_wanted, count_added |-> add_wanted_q || cycle_start_q)
+  `BVR_ASSERT(p_add_wanted, count_added |-> add_wanted_q || demand_seen_q || cycle_start_q)
   `BVR_ASSERT(p_drop_one, count_dropped |-> dropping_q && active_count_o == active_q - 1'b1)
-  `BVR_ASSERT(p_add_target, count_added |-> active_count_o == add_target_q)
+  `BVR_ASSERT(p_add_target, count_added |->
+              active_count_o == (demand_seen_q ? populated_q : add_target_q))
   `BVR_ASSERT(p_set_all, set_all_i ##1 $stable(populated_i) |-> active_count_o == populated_i)
   `BVR_ASSERT(p_vid_rise, vid_rise_i |=> !dropping_o && ($changed(populated_i) ||
               active_count_o == populated_i))

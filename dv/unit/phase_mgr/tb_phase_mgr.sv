@@ -9,6 +9,10 @@ module tb_phase_mgr;
   localparam bit StopAtFirstFailure = 1'b0;
   localparam int DefaultWatchdog = 2_000_000;
   localparam int TotalDelay = 4;
+  localparam int DemandLatency = 2;
+  localparam int DemandLevel = 256;
+  localparam int DemandVid = 970;
+  localparam int FallHoldClocks = 4095;
 
   logic clk;
   logic rst_n = 1'b1;
@@ -23,6 +27,11 @@ module tb_phase_mgr;
   logic set_all;
   logic freeze;
   logic vid_rise;
+  logic duty_valid;
+  duty_t duty;
+  vref_t vref;
+  coef_t kff;
+  logic fast_enable;
   phase_count_t active_count;
   logic dropping;
   phase_status_t status;
@@ -41,6 +50,11 @@ module tb_phase_mgr;
       .set_all_i     (set_all),
       .freeze_i      (freeze),
       .vid_rise_i    (vid_rise),
+      .duty_valid_i  (duty_valid),
+      .duty_i        (duty),
+      .vref_i        (vref),
+      .kff_i         (kff),
+      .fast_enable_i (fast_enable),
       .active_count_o(active_count),
       .dropping_o    (dropping),
       .status_o      (status)
@@ -57,6 +71,7 @@ module tb_phase_mgr;
   // also depends on that clock's inputs), so they are compared there and
   // then the model takes the same inputs the design takes.
   phase_mgr_model model = new();
+  bit model_on = 1'b1;
   longint unsigned tick_count = 0;
   longint unsigned compared = 0;
   int mismatches = 0;
@@ -104,9 +119,9 @@ module tb_phase_mgr;
     where = rst_n ? "" : "in reset, ";
     if (!rst_n) model.reset();
     expected = model.active(in);
-    compared++;
-    if (int'(active_count) != expected || dropping !== model.dropping ||
-        int'(status.active) != expected || status.dropping !== model.dropping) begin
+    if (model_on) compared++;
+    if (model_on && (int'(active_count) != expected || dropping !== model.dropping ||
+                     int'(status.active) != expected || status.dropping !== model.dropping)) begin
       mismatches++;
       fail($sformatf(
            "%scount %0d dropping %0b (status %0d %0b), model %0d %0b after rule %0d",
@@ -150,6 +165,37 @@ module tb_phase_mgr;
     tick_count++;
   end
 
+  // Demand flag of the specification, apart from the model
+  // demand_pipe[0] is the flag that the rules use in this clock.
+  longint demand_filter = 0;
+  bit demand_pipe[DemandLatency];
+  longint demand_value = 0;
+
+  int fall_hold = 0;
+  int vref_before = 0;
+
+  always @(posedge clk) begin
+    longint feedforward;
+    bit fell;
+    if (!rst_n) begin
+      demand_filter = 0;
+      fall_hold = 0;
+      vref_before = 0;
+      foreach (demand_pipe[i]) demand_pipe[i] = 1'b0;
+    end else begin
+      feedforward = (longint'(vref) * longint'(kff)) >>> 16;
+      demand_value = (demand_filter >>> 8) - feedforward;
+      fell = int'(vref) < vref_before;
+      for (int i = 0; i < DemandLatency - 1; i++) demand_pipe[i] = demand_pipe[i+1];
+      demand_pipe[DemandLatency-1] = fast_enable && !fell && fall_hold == 0 &&
+          demand_value > DemandLevel;
+      if (duty_valid) demand_filter += ((longint'(duty) <<< 8) - demand_filter) >>> 2;
+      if (fell) fall_hold = FallHoldClocks;
+      else if (fall_hold > 0) fall_hold--;
+      vref_before = int'(vref);
+    end
+  end
+
   // Stimulus
   // Tests advance time only through step(), which sets the inputs of the
   // next rising edge. With cycles_on, a cycle start comes every
@@ -191,6 +237,11 @@ module tb_phase_mgr;
     set_all = 1'b0;
     freeze = 1'b0;
     vid_rise = 1'b0;
+    duty_valid = 1'b0;
+    duty = '0;
+    vref = vref_t'(DemandVid);
+    kff = KffDefault;
+    fast_enable = 1'b1;
   endtask
 
   function automatic int clip_code(int value);

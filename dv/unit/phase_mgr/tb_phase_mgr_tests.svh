@@ -887,6 +887,196 @@ task automatic test_add_example();
   expect_add_after_strobe(3, 4, "first samples of the added phases");
 endtask
 
+// Demand from the duty command
+// The model has no demand flag, so these tests check the ports themselves
+// once the demand can act. DemandFeedforward is (970 x KffDefault) >> 16.
+localparam int DemandFeedforward = 413;
+
+task automatic duty_strobe(int u);
+  duty_valid = 1'b1;
+  duty = duty_t'(u);
+  step();
+  duty_valid = 1'b0;
+endtask
+
+task automatic expect_ports(int n, bit drop_flag, string what);
+  check(int'(active_count) == n && dropping === drop_flag, $sformatf(
+        "%s: %0d phases, dropping %0b, expected %0d and %0b", what, active_count, dropping, n,
+        drop_flag));
+endtask
+
+// One strobe per eight clocks, the count checked in every clock
+task automatic duty_strobes(int u, int strobes, int n, string what);
+  repeat (strobes) begin
+    duty_strobe(u);
+    repeat (7) begin
+      expect_ports(n, 1'b0, what);
+      step();
+    end
+  end
+endtask
+
+// Strobes until the rules see the demand, the count held meanwhile
+task automatic strobe_until_demand(int u, int n);
+  int guard;
+  guard = 0;
+  while (!demand_pipe[0] && guard < 400) begin
+    expect_ports(n, 1'b0, "before the demand");
+    if (guard % 8 == 0) duty_strobe(u);
+    else step();
+    guard++;
+  end
+  check(demand_pipe[0], "no demand");
+  expect_ports(n, 1'b0, "demand clock");
+endtask
+
+task automatic test_demand_add();
+  cfg.dwell_cycles = 16'd750;
+  restart();
+  reach_count(1);
+  model_on = 1'b0;
+  check((longint'(vref) * longint'(kff)) >>> 16 == DemandFeedforward, "feedforward duty");
+
+  // A filter that settles at the level itself adds nothing
+  duty_strobes(DemandFeedforward + DemandLevel, 40, 1, "duty at the demand level");
+  check(demand_value == DemandLevel - 1, $sformatf("settled demand %0d", demand_value));
+
+  // One strobe past it, and every populated phase four clocks later
+  duty_strobe(700);
+  repeat (3) begin
+    expect_ports(1, 1'b0, "strobe past the demand level");
+    step();
+  end
+  expect_ports(8, 1'b0, "demand adds every populated phase");
+  duty_strobes(2047, 8, 8, "demand at the populated count");
+
+  // With four populated the demand stops there
+  restart();
+  model_on = 1'b1;
+  populated = 4'd4;
+  step();
+  reach_count(2);
+  model_on = 1'b0;
+  strobe_until_demand(900, 2);
+  step();
+  expect_ports(4, 1'b0, "demand with four populated");
+endtask
+
+task automatic test_demand_hold();
+  cfg.dwell_cycles = 16'd750;
+  restart();
+  reach_count(2);
+  model_on = 1'b0;
+
+  // Held through a freeze, taken in the clock after it
+  freeze = 1'b1;
+  duty_strobes(1500, 6, 2, "demand during freeze");
+  freeze = 1'b0;
+  expect_ports(2, 1'b0, "first clock after the freeze");
+  step();
+  expect_ports(8, 1'b0, "demand after the freeze");
+
+  // A higher reference raises the feedforward duty to (1100 x KffDefault) >> 16 = 469
+  vref = vref_t'(1100);
+  restart();
+  model_on = 1'b1;
+  reach_count(2);
+  model_on = 1'b0;
+  duty_strobes(700, 20, 2, "feedforward duty 469");
+  strobe_until_demand(469 + DemandLevel + 20, 2);
+  step();
+  expect_ports(8, 1'b0, "demand over the feedforward duty of 1100");
+  vref = vref_t'(DemandVid);
+
+  // And kff alike
+  restart();
+  model_on = 1'b1;
+  reach_count(1);
+  model_on = 1'b0;
+  kff = coef_t'(2 * KffDefault);
+  duty_strobes(1000, 20, 1, "kff doubled");
+  kff = KffDefault;
+  repeat (2) begin
+    step();
+    expect_ports(1, 1'b0, "kff back to reset");
+  end
+  step();
+  expect_ports(8, 1'b0, "demand after kff");
+
+  // Nothing with fast mode disabled
+  restart();
+  model_on = 1'b1;
+  reach_count(1);
+  model_on = 1'b0;
+  fast_enable = 1'b0;
+  duty_strobes(1500, 20, 1, "fast mode disabled");
+  fast_enable = 1'b1;
+  repeat (2) begin
+    step();
+    expect_ports(1, 1'b0, "fast mode enabled again");
+  end
+  step();
+  expect_ports(8, 1'b0, "demand once fast mode is enabled");
+endtask
+
+// A fall of the reference holds the demand for 4096 clocks
+task automatic test_demand_fall();
+  cfg.dwell_cycles = 16'd750;
+  restart();
+  reach_count(1);
+  model_on = 1'b0;
+  vref = vref_t'(DemandVid + 1);
+  step();
+
+  // Fall in clock t, demand from the values of t + 4096, shown in t + 4099
+  vref = vref_t'(DemandVid);
+  for (int clocks = 1; clocks <= FallHoldClocks + 3; clocks++) begin
+    if (clocks % 8 == 1) duty_strobe(1000);
+    else step();
+    expect_ports(1, 1'b0, $sformatf("t + %0d after a fall of the reference", clocks));
+  end
+  step();
+  expect_ports(8, 1'b0, "demand after the hold");
+
+  // A fall during the demand itself
+  restart();
+  model_on = 1'b1;
+  reach_count(1);
+  model_on = 1'b0;
+  duty_strobes(DemandFeedforward + DemandLevel, 40, 1, "duty at the demand level");
+  vref = vref_t'(DemandVid - 1);
+  duty_strobe(DemandFeedforward + DemandLevel + 20);
+  repeat (100) begin
+    expect_ports(1, 1'b0, "demand held by a fall in the clock that raised it");
+    step();
+  end
+endtask
+
+task automatic test_demand_drop();
+  cfg.dwell_cycles = 16'd1;
+  cfg.drop_timeout_cycles = 8'd200;
+  restart();
+  reach_count(3);
+  settle_filter(2 * int'(cfg.drop_level) - 1);
+  single_cycle_start();
+  expect_state(3, 1, "drop started");
+  model_on = 1'b0;
+
+  // The first demand clock cancels the drop, the next one adds
+  duty_valid = 1'b1;
+  duty = duty_t'(1500);
+  while (!demand_pipe[0]) begin
+    expect_ports(3, 1'b1, "dropping before the demand");
+    step();
+  end
+  duty_valid = 1'b0;
+  expect_ports(3, 1'b1, "demand clock");
+  step();
+  expect_ports(3, 1'b0, "drop cancelled by the demand");
+  step();
+  expect_ports(8, 1'b0, "demand adds after the cancel");
+endtask
+
 // Test dispatch
 // Every group runs in a process of its own and so becomes a C++ function
 // of its own, which keeps the generated files small. Verilator inlines
@@ -897,6 +1087,10 @@ task automatic run_level_test(input string name, output bit found);
     "add_drop_levels": test_add_drop_levels();
     "add_jump": test_add_jump();
     "add_example": test_add_example();
+    "demand_add": test_demand_add();
+    "demand_hold": test_demand_hold();
+    "demand_drop": test_demand_drop();
+    "demand_fall": test_demand_fall();
     default: found = 1'b0;
   endcase
 endtask
