@@ -1083,13 +1083,16 @@ column is read from the log of the test named with it.
        phase 0 a sample of 250 or more, and a closed-loop model of the
        reference plant 2 of 8.
      - high
-     - Open. A larger weight on the rise in the predicted total would add
-       phases on the slow load moves of top/avp_move_shed and
-       top/step_during_slew_shed. A share pass in the clock of the rise
-       shares the one pass schedule with the cycle-start pass and needs
-       its own rule. The README lists the thin margin as a known issue.
+     - The phase manager also adds every populated phase when the duty
+       command, filtered over about four updates, stands more than 256
+       duty LSB above the feedforward duty, which a ramp of 15 A/us at
+       one phase reaches within about 0.9 us. The demand needs fast mode
+       enabled and waits 4096 clocks after a fall of the reference, whose
+       recovery asks for the same rise without a load behind it.
      - top/ramp_from_shed_1ph_sweep (16 start positions 32 clocks apart,
-       largest sample 234), top/ramp_from_shed_1ph_60a
+       largest sample 101), top/ramp_from_shed_1ph_120a (180),
+       top/vid_fall_shed, phase_mgr/demand_add, phase_mgr/demand_hold,
+       phase_mgr/demand_drop, phase_mgr/demand_fall
    * - BQ
      - A load that steps up and down once per carrier cycle, locked to the
        carrier (750 kHz), with eight phases, n = 50, a STEP at carrier 202

@@ -689,9 +689,10 @@ here.
    * - Largest current sample in a ramp from shed phases and the 200
        cycles after it
      - below 250
-     - 248 from one phase to 120 A (at 20 A/us), 212 from one phase to
-       60 A (at 15 A/us), 234 in the sweep of 16 start positions, 168
-       from two phases to 120 A and 150 from two phases to 60 A
+     - 180 from one phase to 120 A (at 40 A/us), 138 from one phase to
+       60 A (at 40 A/us), 101 in the sweep of 16 start positions, 186
+       from two phases to 120 A (at 40 A/us) and 96 from two phases to
+       60 A
      - top/ramp_from_shed_1ph_120a, top/ramp_from_shed_1ph_60a,
        top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_120a,
        top/ramp_from_shed_2ph_60a

@@ -132,8 +132,8 @@ phase must be past 31.25 A at mid on-time for six switching cycles in a
 row (8 us) before ``oc_phase`` latches. A real overload keeps a phase high
 for far longer than that and still trips, and anything faster is the
 power stage's own cycle-by-cycle limit. In the recovery of the step grids
-no sample passes 164, but a 20 A/us ramp from one active phase to 120 A
-reaches 248 (top/ramp_from_shed_1ph_120a), two codes under the level.
+no sample passes 164, and the ramps from one and two active phases reach
+186 (top/ramp_from_shed_2ph_120a).
 
 A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,

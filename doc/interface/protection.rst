@@ -261,9 +261,9 @@ A step from phases that the phase manager has shed is judged the same way.
 With fast mode on, the largest sample is 78 (9.75 A) from two active phases
 (``top/step_from_shed``) and 76 (9.5 A) from one
 (``top/step_from_shed_1ph``). The ramps of 5 to 40 A/us from one and two
-active phases (``top/ramp_from_shed_*``) are judged the same way and come
-much closer to the level. Their largest sample is 248 (31.0 A), in the
-20 A/us ramp to 120 A from one phase (``top/ramp_from_shed_1ph_120a``).
+active phases (``top/ramp_from_shed_*``) are judged the same way. Their
+largest sample is 186 (23.25 A), in the 40 A/us ramp to 120 A from two
+phases (``top/ramp_from_shed_2ph_120a``).
 
 Release overshoot
 ~~~~~~~~~~~~~~~~~

@@ -77,7 +77,8 @@ data corruption or a hang.
 - Phase management that sheds phases at light load down to a settable
   floor (`PH_MIN_ACTIVE`, default one phase), adds every phase that the
   load needs as soon as the latest samples and their rise predict more
-  than the add level, and steers a leaving phase's current to zero
+  than the add level, adds every populated phase when the duty command
+  shows a fast load ramp, and steers a leaving phase's current to zero
   through its balance share before it is tri-stated. STEP sets every
   populated phase active at once, and so does a VID rise for as long as
   it lasts, so the charging current of the output capacitors is shared
@@ -163,7 +164,7 @@ below. `doc/build.rst` gives the breakdown.
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.5 % or more. From one: 48.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
 | Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in the top-level tests outside the repetitive load known issues | `make test` (every top/ test) |
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 164 (20.5 A) at 120 A, 8 phases, 1.2 V. 155 (19.4 A) or less at 4 phases, 78 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
-| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 248 (31.0 A) in the ramp at 20 A/us from one phase to 120 A, 234 or less in every other ramp, also over 16 start positions of the ramp at 15 A/us from one phase to 60 A. No fault in any | `make test` (top/ramp_from_shed_*) |
+| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 186 (23.3 A) in the ramp at 40 A/us from two phases to 120 A, 180 from one phase, 154 or less at 5 to 20 A/us, and 101 or less over 16 start positions of the ramp at 15 A/us from one phase to 60 A. No fault in any | `make test` (top/ramp_from_shed_*) |
 | Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on (largest sample 180) and both runs with fast mode off (largest sample 94). Three of the runs with fast mode on fail the test's own check of one STEP per period (a known issue) | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
 | Repetitive 40 A swings at 400 A/us, 8 phases, 300 periods at 1 MHz and at 750 kHz, periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by 5 of 25 runs. The others latch a per-phase overcurrent, OV or UV, reach code 255, leave the 10 A bound or miss a fast-mode start (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
 | Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 143.4 mV at 120 A, 8 phases, 0.6 V, and 91.4 mV at 1.2 V. 80.8 and 52.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 16.6 % or more at 1.2 V and 8 phases, by only 1.0 % at 0.6 V and 8 phases, and at 4 phases by 3.0 % or more at 0.6 V and 9.9 % or more at 1.2 V | `make test` (top/release_rated_*) |
