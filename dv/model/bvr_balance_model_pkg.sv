@@ -15,6 +15,9 @@ package bvr_balance_model_pkg;
   localparam int RiseAllowance = 8;
   localparam int RiseFactor = 2;
   localparam int PredictLatency = 2;
+  localparam int DemandShift = 2;
+  localparam int DemandFracW = 8;
+  localparam int DemandLevel = 256;
   localparam int ShareWindow = 32;
   localparam int ShareMax = 511;
   localparam int TrimMax = 511;
@@ -43,6 +46,10 @@ package bvr_balance_model_pkg;
     int          isense[NumPhases];
     bit          set_all;
     bit          freeze;
+    bit          duty_valid;
+    int          duty;
+    int          vref;
+    int          kff;
   } phase_in_t;
 
   // Phase manager, one call of tick() per clock out of reset
@@ -61,6 +68,11 @@ package bvr_balance_model_pkg;
     int rise[NumPhases];
     int predicted_pipe[PredictLatency];
     int predicted;
+
+    // Filtered duty command and the demand flag on its way to the rules
+    longint duty_filter;
+    bit demand_pipe[PredictLatency];
+    bit demand;
 
     // What the last clock decided, for the tests
     int rule;
@@ -84,6 +96,9 @@ package bvr_balance_model_pkg;
       foreach (rise[k]) rise[k] = 0;
       foreach (predicted_pipe[i]) predicted_pipe[i] = 0;
       predicted = 0;
+      duty_filter = 0;
+      foreach (demand_pipe[i]) demand_pipe[i] = 0;
+      demand = 0;
       rule = 0;
       drop_started = 0;
       drop_timed_out = 0;
@@ -112,6 +127,13 @@ package bvr_balance_model_pkg;
       return level + RiseFactor * ((excess > 0) ? excess : 0);
     endfunction
 
+    // Duty asked of every active phase beyond the feedforward duty, above the level
+    function bit demand_of(phase_in_t in);
+      longint feedforward;
+      feedforward = (longint'(in.vref) * longint'(in.kff)) >> 16;
+      return (duty_filter >> DemandFracW) - feedforward > DemandLevel;
+    endfunction
+
     // Count after an add: the smallest that carries the predicted total at the
     // add level, at least one more and at most the populated count
     function int add_target(phase_in_t in);
@@ -137,6 +159,7 @@ package bvr_balance_model_pkg;
 
       ip = filtered();
       predicted = predicted_pipe[PredictLatency-1];
+      demand = demand_pipe[PredictLatency-1];
       floor = int'(in.cfg.min_active) < in.populated ? int'(in.cfg.min_active) : in.populated;
       next_n = n;
       next_dropping = dropping;
@@ -166,16 +189,16 @@ package bvr_balance_model_pkg;
         rule = 4;
         next_dropping = 0;
         restart = 1;
-      end else if (dropping && (predicted > n * int'(in.cfg.add_level) ||
+      end else if (dropping && (predicted > n * int'(in.cfg.add_level) || demand ||
                                 (in.cycle_start && n <= floor))) begin
         rule = 5;
         next_dropping = 0;
         drop_cancelled = 1;
         restart = 1;
       end else if (!dropping && n < in.populated && (predicted > n * int'(in.cfg.add_level) ||
-                                                     (in.cycle_start && n < floor))) begin
+                                                     demand || (in.cycle_start && n < floor))) begin
         rule = 6;
-        next_n = add_target(in);
+        next_n = demand ? in.populated : add_target(in);
         restart = 1;
       end else if (in.cycle_start && dropping && ready) begin
         rule = 7;
@@ -214,6 +237,12 @@ package bvr_balance_model_pkg;
       // Predicted total of this clock, then the codes and rises of the next
       for (int i = PredictLatency - 1; i > 0; i--) predicted_pipe[i] = predicted_pipe[i-1];
       predicted_pipe[0] = predict(active(in));
+      for (int i = PredictLatency - 1; i > 0; i--) demand_pipe[i] = demand_pipe[i-1];
+      demand_pipe[0] = demand_of(in);
+      if (in.duty_valid) begin
+        duty_filter = duty_filter +
+            shift_floor((longint'(in.duty) <<< DemandFracW) - duty_filter, DemandShift);
+      end
       for (int k = 0; k < NumPhases; k++) begin
         if (in.state != SEQ_ON || !in.cfg.enable || k >= active(in)) begin
           code[k] = 0;

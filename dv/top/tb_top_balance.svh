@@ -199,6 +199,10 @@ always @(negedge clk) begin
     for (int k = 0; k < NumPhases; k++) pin.isense[k] = int'(isense_data[k]);
     pin.set_all = observed_mode() == MODE_STEP;
     pin.freeze = observed_frozen();
+    pin.duty_valid = duty_valid === 1'b1;
+    pin.duty = int'(duty);
+    pin.vref = int'(u_dut.u_compensator.vref_i);
+    pin.kff = int'(cfg_shadow.comp.kff);
 
     line_ref.tick(model_total_valid, model_total, cfg_shadow.load_line);
     if (PHASE_MGMT) phase_ref.tick(pin);

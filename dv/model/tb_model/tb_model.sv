@@ -1894,6 +1894,87 @@ module tb_model;
     expect_equal("N kept", model.n, 2);
   endtask
 
+  // Demand add: at VID 970 with kff 27962 F = 413, so D needs y >> 8 above 669.
+  // From y = 669 x 256 a strobe of 673 in clock 0 gives y = 670 x 256 from
+  // clock 1, D shows in clock 3 and every populated phase is active from
+  // clock 4.
+  task automatic test_phase_demand();
+    bvr_balance_model_pkg::phase_mgr_model model;
+    bvr_balance_model_pkg::phase_in_t in;
+
+    // Filter steps, floored
+    model = new();
+    in = phase_idle();
+    in.duty_valid = 1'b1;
+    in.duty = 100;
+    model.tick(in);
+    expect_equal("filter after a strobe of 100", model.duty_filter, 6400);
+    in.duty = 0;
+    model.tick(in);
+    expect_equal("filter after a strobe of 0", model.duty_filter, 4800);
+    in.duty = 1;
+    model.tick(in);
+    expect_equal("filter after a strobe of 1", model.duty_filter, 3664);
+    in.duty_valid = 1'b0;
+    in.state = SEQ_OFF;
+    model.tick(in);
+    expect_equal("filter held between strobes", model.duty_filter, 3664);
+
+    model = new();
+    in = phase_idle();
+    in.vref = 970;
+    in.kff = 27962;
+    model.n = 1;
+    model.duty_filter = 669 * 256;
+    repeat (4) model.tick(in);
+    expect_equal("no demand at G = 256", model.demand, 0);
+    expect_equal("one phase at G = 256", model.n, 1);
+
+    in.duty_valid = 1'b1;
+    in.duty = 673;
+    model.tick(in);
+    in.duty_valid = 1'b0;
+    expect_equal("filter at 670", model.duty_filter, 670 * 256);
+    model.tick(in);
+    model.tick(in);
+    expect_equal("demand not yet at the rules", model.demand, 0);
+    expect_equal("one phase before the demand shows", model.n, 1);
+    model.tick(in);
+    expect_equal("demand at G = 257", model.demand, 1);
+    expect_equal("demand adds", model.rule, 6);
+    expect_equal("every populated phase", model.n, NumPhases);
+
+    // The demand follows the reference through F: at VID 980 F is 418
+    model = new();
+    in = phase_idle();
+    in.vref = 980;
+    in.kff = 27962;
+    in.populated = 6;
+    model.n = 2;
+    model.duty_filter = 674 * 256;
+    repeat (3) model.tick(in);
+    expect_equal("no demand at G = 256 with VID 980", model.n, 2);
+    in.vref = 979;
+    repeat (3) model.tick(in);
+    expect_equal("demand at VID 979 adds to P", model.n, 6);
+
+    // A drop in progress is cancelled by the demand
+    model = new();
+    in = phase_idle();
+    in.vref = 970;
+    in.kff = 27962;
+    model.n = 3;
+    model.dropping = 1'b1;
+    model.duty_filter = 670 * 256;
+    model.tick(in);
+    model.tick(in);
+    expect_equal("drop still on", model.dropping, 1);
+    model.tick(in);
+    expect_equal("drop cancelled by the demand", model.rule, 5);
+    expect_equal("N kept", model.n, 3);
+    expect_equal("dropping cleared", model.dropping, 0);
+  endtask
+
   // Current balance
   function automatic bvr_balance_model_pkg::balance_in_t balance_idle(int n);
     bvr_balance_model_pkg::balance_in_t in;
@@ -3020,6 +3101,7 @@ module tb_model;
       "fast_seq_follow": test_fast_seq_follow();
       "phase_floor":  test_phase_floor();
       "phase_predict": test_phase_predict();
+      "phase_demand": test_phase_demand();
       "balance_share": test_balance_share();
       "balance_pass_clear": test_balance_pass_clear();
       "balance_count_change": test_balance_count_change();
