@@ -18,6 +18,7 @@ package bvr_balance_model_pkg;
   localparam int DemandShift = 2;
   localparam int DemandFracW = 8;
   localparam int DemandLevel = 256;
+  localparam int FallHoldMax = 4095;
   localparam int ShareWindow = 32;
   localparam int ShareMax = 511;
   localparam int TrimMax = 511;
@@ -50,6 +51,7 @@ package bvr_balance_model_pkg;
     int          duty;
     int          vref;
     int          kff;
+    bit          fast_enable;
   } phase_in_t;
 
   // Phase manager, one call of tick() per clock out of reset
@@ -71,6 +73,8 @@ package bvr_balance_model_pkg;
 
     // Filtered duty command and the demand flag on its way to the rules
     longint duty_filter;
+    int fall_hold;
+    int previous_vref;
     bit demand_pipe[PredictLatency];
     bit demand;
 
@@ -97,6 +101,8 @@ package bvr_balance_model_pkg;
       foreach (predicted_pipe[i]) predicted_pipe[i] = 0;
       predicted = 0;
       duty_filter = 0;
+      fall_hold = 0;
+      previous_vref = 0;
       foreach (demand_pipe[i]) demand_pipe[i] = 0;
       demand = 0;
       rule = 0;
@@ -127,11 +133,13 @@ package bvr_balance_model_pkg;
       return level + RiseFactor * ((excess > 0) ? excess : 0);
     endfunction
 
-    // Duty asked of every active phase beyond the feedforward duty, above the level
+    // Duty asked of every active phase beyond the feedforward duty, above the
+    // level, with fast mode on and no fall of the reference in the last 4096 clocks
     function bit demand_of(phase_in_t in);
       longint feedforward;
       feedforward = (longint'(in.vref) * longint'(in.kff)) >> 16;
-      return (duty_filter >> DemandFracW) - feedforward > DemandLevel;
+      return (duty_filter >> DemandFracW) - feedforward > DemandLevel && in.fast_enable &&
+          in.vref >= previous_vref && fall_hold == 0;
     endfunction
 
     // Count after an add: the smallest that carries the predicted total at the
@@ -239,6 +247,9 @@ package bvr_balance_model_pkg;
       predicted_pipe[0] = predict(active(in));
       for (int i = PredictLatency - 1; i > 0; i--) demand_pipe[i] = demand_pipe[i-1];
       demand_pipe[0] = demand_of(in);
+      if (in.vref < previous_vref) fall_hold = FallHoldMax;
+      else if (fall_hold > 0) fall_hold--;
+      previous_vref = in.vref;
       if (in.duty_valid) begin
         duty_filter = duty_filter +
             shift_floor((longint'(in.duty) <<< DemandFracW) - duty_filter, DemandShift);

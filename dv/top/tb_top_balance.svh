@@ -203,6 +203,7 @@ always @(negedge clk) begin
     pin.duty = int'(duty);
     pin.vref = int'(u_dut.u_compensator.vref_i);
     pin.kff = int'(cfg_shadow.comp.kff);
+    pin.fast_enable = cfg_shadow.fast.enable;
 
     line_ref.tick(model_total_valid, model_total, cfg_shadow.load_line);
     if (PHASE_MGMT) phase_ref.tick(pin);

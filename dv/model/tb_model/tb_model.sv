@@ -1755,6 +1755,7 @@ module tb_model;
     foreach (in.isense[k]) in.isense[k] = 0;
     in.set_all = 1'b0;
     in.freeze = 1'b0;
+    in.fast_enable = 1'b1;
     return in;
   endfunction
 
@@ -1944,7 +1945,9 @@ module tb_model;
     expect_equal("demand adds", model.rule, 6);
     expect_equal("every populated phase", model.n, NumPhases);
 
-    // The demand follows the reference through F: at VID 980 F is 418
+    // The demand follows the reference through F: at VID 980 F is 418 and at
+    // 979 it is 417. The fall to 979 in clock 3 holds the demand off until
+    // the fall count is back at 0 in clock 4099, so N rises from clock 4102.
     model = new();
     in = phase_idle();
     in.vref = 980;
@@ -1955,8 +1958,29 @@ module tb_model;
     repeat (3) model.tick(in);
     expect_equal("no demand at G = 256 with VID 980", model.n, 2);
     in.vref = 979;
-    repeat (3) model.tick(in);
-    expect_equal("demand at VID 979 adds to P", model.n, 6);
+    model.tick(in);
+    expect_equal("fall count set", model.fall_hold, 4095);
+    repeat (4097) model.tick(in);
+    expect_equal("fall count run out", model.fall_hold, 0);
+    expect_equal("no demand while the fall holds it", model.n, 2);
+    model.tick(in);
+    expect_equal("demand after the fall adds to P", model.n, 6);
+
+    // Fast mode off holds the demand off
+    model = new();
+    in = phase_idle();
+    in.vref = 970;
+    in.kff = 27962;
+    in.fast_enable = 1'b0;
+    model.n = 1;
+    model.duty_filter = 670 * 256;
+    repeat (10) model.tick(in);
+    expect_equal("no demand with fast mode off", model.n, 1);
+    in.fast_enable = 1'b1;
+    repeat (2) model.tick(in);
+    expect_equal("fast mode on, demand not yet at the rules", model.n, 1);
+    model.tick(in);
+    expect_equal("demand with fast mode on", model.n, NumPhases);
 
     // A drop in progress is cancelled by the demand
     model = new();
