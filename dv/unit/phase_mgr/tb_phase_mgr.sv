@@ -71,7 +71,6 @@ module tb_phase_mgr;
   // also depends on that clock's inputs), so they are compared there and
   // then the model takes the same inputs the design takes.
   phase_mgr_model model = new();
-  bit model_on = 1'b1;
   longint unsigned tick_count = 0;
   longint unsigned compared = 0;
   int mismatches = 0;
@@ -106,6 +105,11 @@ module tb_phase_mgr;
     // Rule 1 takes a VID rise as it takes a set-all
     in.set_all = set_all || vid_rise;
     in.freeze = freeze;
+    in.duty_valid = duty_valid;
+    in.duty = int'(duty);
+    in.vref = int'(vref);
+    in.kff = int'(kff);
+    in.fast_enable = fast_enable;
     return in;
   endfunction
 
@@ -119,9 +123,9 @@ module tb_phase_mgr;
     where = rst_n ? "" : "in reset, ";
     if (!rst_n) model.reset();
     expected = model.active(in);
-    if (model_on) compared++;
-    if (model_on && (int'(active_count) != expected || dropping !== model.dropping ||
-                     int'(status.active) != expected || status.dropping !== model.dropping)) begin
+    compared++;
+    if (int'(active_count) != expected || dropping !== model.dropping ||
+        int'(status.active) != expected || status.dropping !== model.dropping) begin
       mismatches++;
       fail($sformatf(
            "%scount %0d dropping %0b (status %0d %0b), model %0d %0b after rule %0d",
@@ -165,7 +169,7 @@ module tb_phase_mgr;
     tick_count++;
   end
 
-  // Demand flag of the specification, apart from the model
+  // Demand flag of the specification, apart from the model, for the directed tests
   // demand_pipe[0] is the flag that the rules use in this clock.
   longint demand_filter = 0;
   bit demand_pipe[DemandLatency];

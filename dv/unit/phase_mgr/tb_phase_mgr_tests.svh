@@ -888,8 +888,9 @@ task automatic test_add_example();
 endtask
 
 // Demand from the duty command
-// The model has no demand flag, so these tests check the ports themselves
-// once the demand can act. DemandFeedforward is (970 x KffDefault) >> 16.
+// These tests check the ports at the clocks worked out from the
+// specification, on top of the comparison with the model in every clock.
+// DemandFeedforward is (970 x KffDefault) >> 16.
 localparam int DemandFeedforward = 413;
 
 task automatic duty_strobe(int u);
@@ -934,7 +935,6 @@ task automatic test_demand_add();
   cfg.dwell_cycles = 16'd750;
   restart();
   reach_count(1);
-  model_on = 1'b0;
   check((longint'(vref) * longint'(kff)) >>> 16 == DemandFeedforward, "feedforward duty");
 
   // A filter that settles at the level itself adds nothing
@@ -952,11 +952,9 @@ task automatic test_demand_add();
 
   // With four populated the demand stops there
   restart();
-  model_on = 1'b1;
   populated = 4'd4;
   step();
   reach_count(2);
-  model_on = 1'b0;
   strobe_until_demand(900, 2);
   step();
   expect_ports(4, 1'b0, "demand with four populated");
@@ -966,7 +964,6 @@ task automatic test_demand_hold();
   cfg.dwell_cycles = 16'd750;
   restart();
   reach_count(2);
-  model_on = 1'b0;
 
   // Held through a freeze, taken in the clock after it
   freeze = 1'b1;
@@ -979,9 +976,7 @@ task automatic test_demand_hold();
   // A higher reference raises the feedforward duty to (1100 x KffDefault) >> 16 = 469
   vref = vref_t'(1100);
   restart();
-  model_on = 1'b1;
   reach_count(2);
-  model_on = 1'b0;
   duty_strobes(700, 20, 2, "feedforward duty 469");
   strobe_until_demand(469 + DemandLevel + 20, 2);
   step();
@@ -990,9 +985,7 @@ task automatic test_demand_hold();
 
   // And kff alike
   restart();
-  model_on = 1'b1;
   reach_count(1);
-  model_on = 1'b0;
   kff = coef_t'(2 * KffDefault);
   duty_strobes(1000, 20, 1, "kff doubled");
   kff = KffDefault;
@@ -1005,9 +998,7 @@ task automatic test_demand_hold();
 
   // Nothing with fast mode disabled
   restart();
-  model_on = 1'b1;
   reach_count(1);
-  model_on = 1'b0;
   fast_enable = 1'b0;
   duty_strobes(1500, 20, 1, "fast mode disabled");
   fast_enable = 1'b1;
@@ -1024,7 +1015,6 @@ task automatic test_demand_fall();
   cfg.dwell_cycles = 16'd750;
   restart();
   reach_count(1);
-  model_on = 1'b0;
   vref = vref_t'(DemandVid + 1);
   step();
 
@@ -1040,9 +1030,7 @@ task automatic test_demand_fall();
 
   // A fall during the demand itself
   restart();
-  model_on = 1'b1;
   reach_count(1);
-  model_on = 1'b0;
   duty_strobes(DemandFeedforward + DemandLevel, 40, 1, "duty at the demand level");
   vref = vref_t'(DemandVid - 1);
   duty_strobe(DemandFeedforward + DemandLevel + 20);
@@ -1060,7 +1048,6 @@ task automatic test_demand_drop();
   settle_filter(2 * int'(cfg.drop_level) - 1);
   single_cycle_start();
   expect_state(3, 1, "drop started");
-  model_on = 1'b0;
 
   // The first demand clock cancels the drop, the next one adds
   duty_valid = 1'b1;
