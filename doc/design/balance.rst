@@ -440,9 +440,10 @@ populated phases), ``phase_mgr/demand_hold`` (a freeze, a higher
 reference, kff and fast mode disabled), ``phase_mgr/demand_drop`` (a drop
 cancelled by the demand and the add in the next clock) and
 ``phase_mgr/demand_fall`` (the 4096-clock hold after a fall of the
-reference, and a fall in the clock that raises the demand). These check
-the ports against a demand flag that the testbench forms from the
-specification. The testbench model takes a VID rise as it
+reference, and a fall in the clock that raises the demand). Besides the
+comparison with the model in every clock, they check the count at the
+clocks that a demand flag of the testbench, formed from the
+specification, predicts. The testbench model takes a VID rise as it
 takes a set-all. At the top level, top/vid_rise_shed, top/vid_fall_shed
 and top/avp_move_shed run a rise, a slew down and AVP moves from one
 active phase. The testbench dispatches its tests in groups,
