@@ -276,9 +276,9 @@ strobe at the pins.
 
 The sequencer is *active* in clock c when ``armed_i`` and ``fast.enable``
 are both high in c. While it is not active, the mode is LINEAR from the
-next clock, any lockout and the re-entry block are cleared, and the
-samples are ignored. With ``fast.enable`` 0 the detector and the event
-counts still run as long as ``armed_i`` is high.
+next clock, any lockout, the re-entry block and the deferred step are
+cleared, and the samples are ignored. With ``fast.enable`` 0 the detector
+and the event counts still run as long as ``armed_i`` is high.
 
 While active, the decision in clock c is the first rule that holds:
 
@@ -296,7 +296,11 @@ While active, the decision in clock c is the first rule that holds:
      - ``step_event``, no re-entry block, no STEP lockout
      - STEP (entry)
    * - LINEAR
-     - ``relock``, no re-entry block, STEP lockout active
+     - deferred step set, no ``step_return``, no re-entry block, no STEP
+       lockout
+     - STEP (entry)
+   * - LINEAR
+     - ``relock``, no re-entry block, a lockout of either kind active
      - STEP (entry)
    * - LINEAR
      - ``release_event``, no RELEASE lockout
@@ -332,7 +336,8 @@ one clock. The settings ``step_max_clocks``, ``release_max_clocks`` and
 
 A confirmed step during STEP or RELEASE, and a confirmed release during
 STEP or RELEASE, are ignored. So is a relock sample in LINEAR without a
-STEP lockout (it can only start a STEP by confirmation or as a probe).
+lockout (it can only start a STEP by confirmation, as a deferred step or as
+a probe).
 
 Lockouts and re-entry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -342,12 +347,45 @@ lockout, both of ``lockout_clocks`` clocks: with the exit decided in clock
 c, the lockout is active in clocks c + 1 to c + ``lockout_clocks`` (none
 at 0). A lockout exists only in LINEAR, and any entry ends it. During a
 STEP lockout a confirmed step is ignored, but a relock sample starts STEP.
-During a RELEASE lockout a confirmed release is ignored.
+During a RELEASE lockout a confirmed release is ignored, while a confirmed
+step and a relock sample both start STEP. A single relock sample
+therefore starts STEP in RELEASE and in either lockout, and in LINEAR
+without a lockout a STEP needs a confirmed step.
 
 The re-entry block is set at every STEP entry and cleared in any clock in
 which a sample has ``step_return`` and no STEP entry is decided. While it
 is set no STEP starts, by confirmation or by relock. So after a STEP, d
 must fall below ``step_exit_level`` at least once before the next STEP.
+
+A confirmed step ignored because of the STEP lockout is not lost. The
+*deferred step* is set in a clock in which a sample with ``step_event``
+acts in LINEAR while the sequencer is active, a STEP lockout is active and
+the re-entry block is clear, and no entry is decided. It is cleared by any
+entry, by any sample with ``step_return`` (also one that has
+``step_event``, so a sample never sets and clears it at once) and in any
+clock in which the sequencer is not active. Once the lockout has ended,
+the first sample without ``step_return`` starts STEP while the deferred
+step is set, so d has not fallen below ``step_exit_level`` between the
+confirmation and that entry. A deferred step and the re-entry block are
+never set together.
+
+For example, with the defaults, a step run confirmed at d = 21 in the last
+clock of a STEP lockout sets the deferred step, and the next sample (d =
+36, 16 clocks later) starts STEP. Without it, the samples after the
+lockout belong to a run that has already raised its event, and the rise
+would get no STEP at all.
+
+A rise that comes while the output is still rising after a release starts
+from a negative d (down to about -25 at the defaults), so it must climb
+further before it is detected. Inside either lockout the relock row
+starts STEP at the first sample at ``relock_step_level``. Outside a
+lockout the rise needs a confirmed step, and this is where target 3 can be
+missed. In a sweep of 7,600 rises of 33 to 73 A at 400 A/us at eight
+phases, 0.6, 1.0 and 1.2 V, each placed 150 to 550 clocks after a 40 A
+fall, every populated phase was high within 96 clocks of the start of the
+rise except once, at 99 clocks (258 ns). That rise began at d = -18, just
+after the end of a RELEASE lockout that had kept out the release of the
+fall.
 
 Follow-on STEP
 ~~~~~~~~~~~~~~
@@ -358,10 +396,11 @@ sample after the entering one, or from the entry of a follow-on (an L
 clamped to ``step_max_clocks`` is still an L). A sized exit arms a
 *follow-on*, with Q the length of the STEP that ended (t + 1 in its exit
 clock). An exit whose L came from the entering sample of a STEP entered
-by ``step_event`` or ``relock``, an exit on the return and an exit at the
-maximum arm nothing. The follow-on is disarmed by any entry, by a sample
-with ``step_return`` and in any clock in which the sequencer is not
-active, so it only exists while the re-entry block is set.
+by a sample (by ``step_event``, a deferred step or ``relock``), an exit on
+the return and an exit at the maximum arm nothing. The follow-on is
+disarmed by any entry, by a sample with ``step_return`` and in any clock
+in which the sequencer is not active, so it only exists while the re-entry
+block is set.
 
 While the follow-on is armed, a sample whose decision clock c is in LINEAR,
 with ``relock`` and without ``step_return``, and in which no entry is
@@ -388,12 +427,12 @@ no effect, and the follow-on stays armed for the next probe.
 A follow-on entry is a STEP entry for every other rule: t starts at 0, any
 lockout ends and the re-entry block stays set. It keeps S_ref and g_ref,
 so every STEP of a chain of follow-ons is sized against the reference
-captured by the STEP that started the chain (by ``step_event`` or
-``relock``). Its size at entry is computed as for a later sample, with
-jump = ``sum`` of the latest probe - S_ref, and with ``populated_i`` and
-the settings of clock c + 3. That L takes part in the exit test from
-clock c + 7 on, and it ends the follow-on as soon as t + 1 >= L, like the
-L of any later sample, which replaces it. A follow-on STEP that ends by
+captured by the STEP that started the chain (by ``step_event``, a
+deferred step or ``relock``). Its size at entry is computed as for a later
+sample, with jump = ``sum`` of the latest probe - S_ref, and with
+``populated_i`` and the settings of clock c + 3. That L takes part in the
+exit test from clock c + 7 on, and it ends the follow-on as soon as
+t + 1 >= L, like the L of any later sample, which replaces it. A follow-on STEP that ends by
 its size (from its entry or a later sample) arms the next follow-on with
 its own Q. A follow-on entry is not counted in ``step_count``.
 
@@ -472,7 +511,8 @@ two 16-bit counts saturating at 65535: ``step_count`` goes up by one for
 every sample with ``step_event`` and ``release_count`` for every sample
 with ``release_event``, in the clock after the sample's decision clock,
 whether or not the mode changes and also with ``fast.enable`` 0. A relock
-entry is not counted.
+entry and the entry of a deferred step add nothing unless their sample has
+``step_event``.
 
 Reset and settings
 ~~~~~~~~~~~~~~~~~~
@@ -480,9 +520,10 @@ Reset and settings
 Reset is a restart of the detector (history, fill, runs and g cleared),
 also clears lag and the delay line of r, sets ``d_o`` and the status to
 0, puts the sequencer in LINEAR with no lockout, no re-entry block, no
-armed follow-on, no probe in flight and no sized length, and clears both
-counts. A settings write changes nothing by itself. The detector reads its settings with each strobe, and the
-sequencer reads its own in every clock as stated above.
+deferred step, no armed follow-on, no probe in flight and no sized length,
+and clears both counts. A settings write changes nothing by itself. The
+detector reads its settings with each strobe, and the sequencer reads its
+own in every clock as stated above.
 
 .. list-table::
    :header-rows: 1
