@@ -1,11 +1,10 @@
 // Fast-response sequencer. Confirmed steps and releases from the detector
-// move the mode from LINEAR to STEP or RELEASE, and each mode ends on the
-// derivative's return or its time limit, followed by a lockout of the
-// opposite mode. A STEP is sized from the deficit estimate in a short
-// multiply pipeline beside the mode logic and is re-sized on every sample.
-// When a STEP ends by its size while later samples still show a growing
-// deficit, a follow-on STEP starts at once and is sized against the same
-// reference, so a long ramp is served whole.
+// move the mode from LINEAR to STEP or RELEASE, each mode ends on the
+// derivative's return or its time limit, and a lockout of the opposite mode
+// follows. A STEP is sized from the deficit estimate in a short multiply
+// pipeline beside the mode logic and re-sized on every sample. When a STEP
+// ends by its size while later samples still show a growing deficit, a
+// follow-on STEP starts at once, sized against the same reference.
 module bvr_fast_seq
   import bvr_pkg::*;
 (
@@ -65,6 +64,8 @@ module bvr_fast_seq
   lock_kind_e lock_kind_q, lock_kind_d;
   long_clocks_t lock_count_q, lock_count_d;
   logic block_q, block_d;
+  logic deferred_q, deferred_d;
+  logic step_wanted;
   logic active;
   logic lock_active;
   logic step_locked;
@@ -137,6 +138,7 @@ module bvr_fast_seq
     elapsed_next = elapsed_next_t'(elapsed_q) + elapsed_next_t'(1);
     size_known = length_valid_q && elapsed_next >= elapsed_next_t'(length_q);
     follow_ready = follow_q && s3_valid_q && s3_probe_q && s3_size_q > size_t'({1'b0, s3_floor_q});
+    step_wanted = sample_i.step_event || (deferred_q && !sample_i.step_return);
 
     enter_step = 1'b0;
     enter_follow = 1'b0;
@@ -150,7 +152,7 @@ module bvr_fast_seq
           enter_step   = 1'b1;
           enter_follow = 1'b1;
         end else if (sample_valid_i && !block_q &&
-            ((sample_i.step_event && !step_locked) || (sample_i.relock && step_locked))) begin
+            ((step_wanted && !step_locked) || (sample_i.relock && lock_active))) begin
           enter_step = 1'b1;
         end else if (sample_valid_i && sample_i.release_event && !release_locked) begin
           enter_release = 1'b1;
@@ -179,6 +181,7 @@ module bvr_fast_seq
     lock_kind_d = lock_kind_q;
     lock_count_d = lock_count_q;
     block_d = block_q;
+    deferred_d = deferred_q;
     ref_sum_d = ref_sum_q;
     ref_slope_d = ref_slope_q;
     follow_d = follow_q;
@@ -215,6 +218,15 @@ module bvr_fast_seq
       end
     end else if (active && sample_valid_i && sample_i.step_return) begin
       block_d = 1'b0;
+    end
+
+    // A step confirmed in the STEP lockout waits for its end, because its run raises no second
+    // event
+    if (!active || enter_step || enter_release || (sample_valid_i && sample_i.step_return)) begin
+      deferred_d = 1'b0;
+    end else if (mode_q == MODE_LINEAR && sample_valid_i && sample_i.step_event && step_locked
+        && !block_q) begin
+      deferred_d = 1'b1;
     end
 
     // Follow-on after a sized exit
@@ -352,6 +364,7 @@ module bvr_fast_seq
       lock_kind_q     <= LOCK_STEP;
       lock_count_q    <= '0;
       block_q         <= 1'b0;
+      deferred_q      <= 1'b0;
       ref_sum_q       <= '0;
       ref_slope_q     <= '0;
       length_q        <= '0;
@@ -368,6 +381,7 @@ module bvr_fast_seq
       lock_kind_q     <= lock_kind_d;
       lock_count_q    <= lock_count_d;
       block_q         <= block_d;
+      deferred_q      <= deferred_d;
       ref_sum_q       <= ref_sum_d;
       ref_slope_q     <= ref_slope_d;
       length_q        <= length_d;
@@ -412,6 +426,7 @@ module bvr_fast_seq
               step_count_d >= step_count_q && release_count_d >= release_count_q)
   `BVR_ASSERT(a_size_sum_exact, s2_valid_q |-> longint'(size_sum) == size_sum_exact)
   `BVR_ASSERT(a_follow_with_block, follow_q |-> block_q && mode_q == MODE_LINEAR)
+  `BVR_ASSERT(a_deferred_unblocked, deferred_q |-> !block_q && mode_q == MODE_LINEAR)
   `BVR_ASSERT(a_follow_from_linear, enter_follow |-> mode_q == MODE_LINEAR)
   `BVR_ASSERT(a_probe_from_linear, s1_valid_q && s1_probe_q |-> $past(mode_q) == MODE_LINEAR)
   `BVR_ASSERT(a_probe_leaves_length, s3_valid_q && s3_probe_q |=> length_q == $past(length_q))

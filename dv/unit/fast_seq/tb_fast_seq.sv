@@ -10,6 +10,7 @@ module tb_fast_seq;
   localparam bit StopAtFirstFailure = 1'b0;
   localparam int unsigned HalfPeriod = 1302;
   localparam int Spacing = 16;
+  localparam int DetectLimitClocks = 96;
 
   // Plant of the slow-ramp case
   localparam real ClockSeconds = 2.604e-9;
@@ -527,6 +528,218 @@ module tb_fast_seq;
     check(mode == MODE_RELEASE, "relock blocked during RELEASE");
   endtask
 
+  // A STEP lockout of 32 clocks from a RELEASE that ends on its return in
+  // clock c. The next samples act in c + 16, c + 32 (the last clock of the
+  // lockout) and c + 48.
+  task automatic release_then_lockout();
+    cfg.lockout_clocks = 10'd32;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    check(status.lockout, "STEP lockout after RELEASE");
+  endtask
+
+  // End a STEP and wait out its RELEASE lockout
+  task automatic end_step();
+    send(make_sample(.step_return(1)));
+    send_quiet(12);
+  endtask
+
+  // A step confirmed in the STEP lockout whose run outlasts it
+  task automatic test_deferred_step();
+    int events;
+
+    cfg = plain_cfg();
+
+    // Confirmed in the last clock of the lockout, started by the next sample
+    release_then_lockout();
+    send(make_sample(.sum(16), .past(0)));
+    send(make_sample(.step(1), .sum(21), .past(0)), 1);
+    check(mode == MODE_LINEAR, "step in the last lockout clock");
+    tick(Spacing - 1);
+    check(!status.lockout && last_lockout() == 32, $sformatf("lockout lasted %0d", last_lockout()));
+    send(make_sample(.relock(1), .sum(36), .past(0)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 1, "deferred step did not start STEP");
+    check(model.step_count == 1, "deferred entry counted as a step");
+    tick(Spacing - 1);
+    end_step();
+
+    // Any sample at or above step_exit_level starts it, not only a relock sample
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(18), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    check(mode == MODE_LINEAR, "deferred step started inside the lockout");
+    send(make_sample(.sum(9), .past(0)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2, "deferred step at d = 9");
+    tick(Spacing - 1);
+    end_step();
+
+    // A return after the lockout clears it, and a relock sample then does nothing
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(18), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    send(make_sample(.step_return(1), .sum(3), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    send(make_sample(.relock(1), .sum(30), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 2, "deferred step survived a return");
+
+    // A return inside the lockout clears it too
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(18), .past(0)), 8);
+    send(make_sample(.step_return(1)), 8);
+    send(make_sample(.sum(18), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 2,
+          "deferred step survived a return in the lockout");
+
+    // An event with a return sets nothing
+    release_then_lockout();
+    send(make_sample(.step(1), .step_return(1), .sum(18), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 2, "event with a return deferred a step");
+
+    // A RELEASE entry clears it
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(18), .past(0)));
+    send(make_sample(.release_event(1), .sum(-30), .past(0)));
+    check(mode == MODE_RELEASE, "release in the STEP lockout");
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.release_return(1), .sum(10), .past(0)));
+    send(make_sample(.sum(18), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 2, "deferred step survived a RELEASE");
+
+    // Disarming clears it with the lockout
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(18), .past(0)), 4);
+    armed = 1'b0;
+    tick();
+    armed = 1'b1;
+    tick(Spacing - 5);
+    send(make_sample(.sum(18), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 2, "deferred step survived a disarm");
+
+    // So does a disable, and a later event is an ordinary entry
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(18), .past(0)), 4);
+    cfg.enable = 1'b0;
+    tick();
+    cfg.enable = 1'b1;
+    tick(Spacing - 5);
+    send(make_sample(.sum(18), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 2, "deferred step survived a disable");
+    events = model.step_count;
+    send(make_sample(.step(1), .sum(18), .past(0)));
+    check(mode == MODE_STEP && model.step_count == events + 1, "step after a cleared deferral");
+    end_step();
+
+    // The entry that it starts captures the reference of its own sample and is sized like any
+    // other, so 30 at entry and 60 - 10 = 50 from the next sample
+    release_then_lockout();
+    send(make_sample(.step(1), .sum(20), .past(0)));
+    send(make_sample(.sum(23), .past(0)));
+    send(make_sample(.sum(40), .past(10)), 1);
+    check(mode == MODE_STEP && model.last_size == 30, $sformatf(
+          "deferred entry sized %0d, expected 30", model.last_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(60), .past(-99)));
+    send_quiet(3, 60);
+    check(last_step() == 50, $sformatf("deferred STEP lasted %0d, expected 50", last_step()));
+    check(entries[MODE_STEP] == 4, $sformatf("%0d STEP entries, expected 4", entries[MODE_STEP]));
+  endtask
+
+  // Relock samples in both lockouts and after them
+  task automatic test_relock_in_lockouts();
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd100;
+
+    // RELEASE lockout after a minimum STEP, with the re-entry block cleared by a return
+    send(make_sample(.step(1), .sum(5), .past(0)));
+    check(mode == MODE_LINEAR && status.lockout, "RELEASE lockout after STEP");
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_LINEAR, "relock with the re-entry block set");
+    send(make_sample(.step_return(1)));
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2 && !status.lockout,
+          "relock in the RELEASE lockout");
+    check(model.step_count == 1, "relock entry counted");
+    send(make_sample(.step_return(1)));
+    send_quiet(8);
+
+    // After the lockout a relock sample alone does nothing
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_LINEAR && !status.lockout && entries[MODE_STEP] == 2,
+          "relock with no lockout");
+
+    // In the STEP lockout as before, from its first clock
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)), 1);
+    send(make_sample(.relock(1), .sum(40), .past(0)));
+    check(mode == MODE_STEP && entries[MODE_STEP] == 3,
+          "relock in the first clock of the STEP lockout");
+  endtask
+
+  // A 40 A rise in the recovery of a release, with the samples that the
+  // detector gives at the defaults. The rise starts in clock t0, with
+  // lockout_left clocks of the STEP lockout left, its first sample acts in
+  // t0 + first_offset, and the pins go high one clock after mode_o.
+  task automatic recovery_rise(input int lockout_left, input int first_offset, input int d_values[],
+                               input string what);
+    int started;
+    int offset;
+
+    cfg = CfgDefault.fast;
+    cfg.lockout_clocks = 10'(Spacing + lockout_left - 1 - first_offset);
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    started = -1;
+    offset = first_offset;
+    foreach (d_values[i]) begin
+      int d;
+      bit run_event;
+
+      d = d_values[i];
+      run_event = i > 0 && d >= 16 && d_values[i-1] >= 16 && (i < 2 || d_values[i-2] < 16);
+      sample_valid = 1'b1;
+      sample = make_sample(.step(run_event), .relock(d >= 24), .step_return(d < 6), .sum(d),
+                           .past(0), .slope(-60));
+      for (int k = 0; k < Spacing; k++) begin
+        tick();
+        if (started < 0 && mode == MODE_STEP) started = offset + k + 1;
+      end
+      offset += Spacing;
+    end
+    $display("%s: all phases high %0d clocks after the start of the rise", what, started + 1);
+    check(started >= 0 && started + 1 <= DetectLimitClocks, $sformatf(
+          "%s: all phases high after %0d clocks", what, started + 1));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+  endtask
+
+  task automatic test_release_recovery();
+    int recovery_d[6] = '{-22, -25, -9, 11, 37, 45};
+
+    // The reported case, with d = 16 at t0 + 10, 21 (confirmed) in the last
+    // clock of the lockout at t0 + 26, then relock samples after it
+    recovery_rise(27, 10, '{16, 21, 36, 52, 55, 53, 40, 20}, "confirmed in the last lockout clock");
+    check(entries[MODE_STEP] == 1, "one STEP for the rise");
+
+    // A rise from d = -22 in the RELEASE lockout of a STEP, with the re-entry
+    // block cleared, relocks at d = 37 before its run can confirm
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd192;
+    send(make_sample(.step(1), .sum(5), .past(0)));
+    send(make_sample(.step_return(1), .sum(4), .past(0)));
+    foreach (recovery_d[i]) begin
+      int d;
+
+      d = recovery_d[i];
+      send(make_sample(.relock(d >= 24), .step_return(d < 6), .step(i == 5), .sum(d), .past(0)), 1);
+      if (i < 4) check(mode == MODE_LINEAR && status.lockout, "rise before its relock sample");
+      if (i == 4) check(mode == MODE_STEP, "relock in the RELEASE lockout did not start STEP");
+      tick(Spacing - 1);
+    end
+  endtask
+
   // Run-time disable: counts go on, mode stays LINEAR
   task automatic test_disable();
     cfg = plain_cfg();
@@ -877,6 +1090,9 @@ module tb_fast_seq;
       "release":      test_release();
       "lockout":      test_lockout();
       "relock":       test_relock();
+      "deferred_step": test_deferred_step();
+      "relock_in_lockouts": test_relock_in_lockouts();
+      "release_recovery": test_release_recovery();
       "disable":      test_disable();
       "disarm":       test_disarm();
       "reset":        test_reset();
