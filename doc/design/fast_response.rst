@@ -117,8 +117,45 @@ re-entry block are updated every clock. A sample acts in the clock in which
 The elapsed count is 0 in the first clock of a mode, and an exit is
 decided when elapsed + 1 reaches the limit, so a limit of L gives exactly L
 clocks on ``mode_o``. The lockout count is loaded at an exit and counts
-down in LINEAR. Any entry clears it, which is how a relock during the STEP
+down in LINEAR. Any entry clears it, which is how a relock during a
 lockout ends that lockout.
+
+The lockouts keep the two modes from chattering, and the relock level is
+what lets a real step through them. It needs no confirmation, so a single
+sample at ``relock_step_level`` starts STEP in RELEASE and in either
+lockout. We let it act in the RELEASE lockout too, because a rise that
+comes after a STEP and its overshoot starts from a negative d. In one of
+our sweeps of rises placed after a fall, such a rise reached the pins 104
+clocks after its start by confirmation, and 88 clocks by the relock sample
+one sample earlier.
+
+A step whose run is confirmed just before a STEP lockout ends would
+otherwise be lost. The detector raises ``step_event`` once per run, so if
+that sample falls in the lockout and d stays between ``step_level`` and
+``relock_step_level``, no later sample of the run can start a STEP. The
+ignored event therefore sets ``deferred_q``, and the first sample after
+the lockout without ``step_return`` starts the STEP. A return, any entry
+or disarming clears it. The flag can only be set with the re-entry block
+clear and it is cleared by any entry, so it never meets the block or an
+armed follow-on. The deferral is rare, because it needs the event in the
+last few clocks of a lockout with d still below the relock level. In our
+sweeps it was set twice in 9,600 rises and started no STEP, since once a
+relock sample in the same lockout came first and once d returned below
+``step_exit_level``. Without it such a rise gets no STEP at all
+(fast_seq/deferred_step and fast_seq/release_recovery build the case from
+detector samples).
+
+A rise that comes after a lockout has ended, while the output is still
+rising from a release, still needs a confirmed step from a negative d.
+This is the one place where we measured a miss of target 3 (98 clocks,
+255 ns), and the interface specification gives it as a limit. Starting
+STEP from any relock sample in LINEAR would close it, but it would also
+move the entry of many ordinary steps one sample earlier, ahead of the
+sample that the sizing was tuned on. Letting relock act outside a lockout
+only when the slope estimate shows a surplus (g at or below -64) closed it
+too, but with rises only 150 to 190 clocks after each fall the rail then
+reached the UV level in 12 of our 24 sweeps instead of 5, so we kept the
+confirmation.
 
 STEP sizing
 ^^^^^^^^^^^
@@ -328,5 +365,6 @@ arming or the enable drops, that a lockout only exists in LINEAR, that
 STEP never goes straight to RELEASE, and that the hold follows the mode.
 It also checks that the elapsed count, the lockout count and both event
 counts never wrap, that the sizing sum is exact, that a follow-on is only
-armed with the re-entry block set and in LINEAR, and that a probe result
+armed with the re-entry block set and in LINEAR, that a deferred step is
+only held with the block clear and in LINEAR, and that a probe result
 only starts a STEP from LINEAR.

@@ -382,8 +382,8 @@ starts STEP at the first sample at ``relock_step_level``. Outside a
 lockout the rise needs a confirmed step, and this is where target 3 can be
 missed. In a sweep of 7,600 rises of 33 to 73 A at 400 A/us at eight
 phases, 0.6, 1.0 and 1.2 V, each placed 150 to 550 clocks after a 40 A
-fall, every populated phase was high within 96 clocks of the start of the
-rise except once, at 99 clocks (258 ns). That rise began at d = -18, just
+fall, every populated phase was high within 243 ns of the start of the
+rise except once, at 255 ns (98 clocks). That rise began at d = -18, just
 after the end of a RELEASE lockout that had kept out the release of the
 fall.
 
