@@ -798,6 +798,7 @@ package bvr_ref_model_pkg;
     int           lockout_left;
     bit           lockout_step;
     bit           reentry_block;
+    bit           deferred_step;
     bit           length_ends;
     int           length;
     bit           size_pending;
@@ -819,6 +820,7 @@ package bvr_ref_model_pkg;
     // What the last tick() decided, for tests and cover counts
     bit           entered;
     bit           relock_entry;
+    bit           deferred_entry;
     bit           follow_entry;
     bit           probe_taken;
     exit_reason_e exit_reason;
@@ -836,6 +838,7 @@ package bvr_ref_model_pkg;
       lockout_left = 0;
       lockout_step = 1'b0;
       reentry_block = 1'b0;
+      deferred_step = 1'b0;
       length_ends = 1'b0;
       length = 0;
       size_pending = 1'b0;
@@ -855,6 +858,7 @@ package bvr_ref_model_pkg;
       clock = 0;
       entered = 1'b0;
       relock_entry = 1'b0;
+      deferred_entry = 1'b0;
       follow_entry = 1'b0;
       probe_taken = 1'b0;
       exit_reason = EXIT_NONE;
@@ -949,6 +953,7 @@ package bvr_ref_model_pkg;
       keep_step = 1'b0;
       entered = 1'b0;
       relock_entry = 1'b0;
+      deferred_entry = 1'b0;
       follow_entry = 1'b0;
       probe_taken = 1'b0;
       exit_reason = EXIT_NONE;
@@ -968,7 +973,12 @@ package bvr_ref_model_pkg;
               follow_entry = 1'b1;
             end else if (valid && flags.step_event && !reentry_block && !step_lockout) begin
               enter_step = 1'b1;
-            end else if (valid && flags.relock && !reentry_block && step_lockout) begin
+            end else if (valid && deferred_step && !flags.step_return && !reentry_block &&
+                         !step_lockout) begin
+              enter_step = 1'b1;
+              deferred_entry = 1'b1;
+            end else if (valid && flags.relock && !reentry_block &&
+                         (step_lockout || release_lockout)) begin
               enter_step = 1'b1;
               relock_entry = 1'b1;
             end else if (valid && flags.release_event && !release_lockout) begin
@@ -1040,6 +1050,14 @@ package bvr_ref_model_pkg;
         lockout_step = mode == MODE_RELEASE;
       end else if (lockout_left > 0) begin
         lockout_left--;
+      end
+
+      // A step confirmed in the STEP lockout waits for the first sample after it
+      if (!active || enter_step || enter_release || (valid && flags.step_return)) begin
+        deferred_step = 1'b0;
+      end else if (mode == MODE_LINEAR && valid && flags.step_event && step_lockout &&
+                   !reentry_block) begin
+        deferred_step = 1'b1;
       end
 
       if (!active) reentry_block = 1'b0;

@@ -1442,12 +1442,14 @@ module tb_model;
     seq_sample_at(model, 282, flags_of(.step(1)));
     expect_mode(model, "step in STEP lockout", MODE_LINEAR);
     expect_equal("ignored step counted", model.step_count, 2);
+    expect_equal("ignored step deferred", model.deferred_step, 1);
     seq_sample_at(model, 298, flags_of(.relock(1), .sum(100), .past(20), .slope(8)));
     expect_mode(model, "relock entry", MODE_STEP);
     expect_equal("relock entry flag", model.relock_entry, 1);
     expect_equal("relock not counted", model.step_count, 2);
     expect_equal("relock size", model.last_size, 80);
     expect_equal("lockout ended by entry", model.lockout(), 0);
+    expect_equal("deferred step cleared by the entry", model.deferred_step, 0);
 
     // Derivative return
     seq_sample_at(model, 314, flags_of(.step_return(1)));
@@ -1651,14 +1653,16 @@ module tb_model;
     seq_sample_at(model, 40, flags_of(.step_return(1)));
     expect_mode(model, "entry beside a return", MODE_STEP);
 
-    // A return disarms, so a later relock sample is not a probe
+    // A return disarms, so a later relock sample is not a probe. In the
+    // RELEASE lockout it starts STEP as a relock entry instead.
     model = follow_model();
     seq_sample_at(model, 37, flags_of(.step_return(1)));
     expect_equal("disarmed by a return", model.follow_armed, 0);
     seq_sample_at(model, 53, flags_of(.relock(1), .sum(90), .past(40)));
     expect_equal("no probe when disarmed", model.probe_taken, 0);
+    expect_equal("relock entry after a return", model.relock_entry, 1);
     seq_idle_until(model, 60);
-    expect_mode(model, "no follow-on after a return", MODE_LINEAR);
+    expect_equal("no follow-on after a return", model.follow_entry, 0);
 
     // Disarming the sequencer disarms the follow-on
     model = follow_model();
@@ -1682,6 +1686,112 @@ module tb_model;
     seq_sample_at(model, 53, flags_of(.relock(1), .sum(37), .past(40)));
     seq_idle_until(model, 57);
     expect_mode(model, "probe at N = 4 over the margin", MODE_STEP);
+  endtask
+
+  // A RELEASE from clock 10 ends on its return in clock 26, so the STEP
+  // lockout covers clocks 27 to 218
+  function automatic fast_seq_model step_lockout_model();
+    fast_seq_model model;
+
+    model = new();
+    model.cfg = plain_fast_cfg();
+    seq_sample_at(model, 10, flags_of(.release_event(1), .step_return(1)));
+    expect_mode(model, "release entry", MODE_RELEASE);
+    seq_sample_at(model, 26, flags_of(.release_return(1), .step_return(1)));
+    expect_mode(model, "release return", MODE_LINEAR);
+    expect_equal("step lockout", model.lockout_step, 1);
+    return model;
+  endfunction
+
+  task automatic test_fast_seq_deferred();
+    fast_seq_model model;
+
+    // A step confirmed late in the STEP lockout starts STEP at the first
+    // sample after it, here at clock 226 with (64 x 30 + 32) >>> 6 = 30
+    model = step_lockout_model();
+    seq_sample_at(model, 210, flags_of(.step(1), .sum(25), .past(5)));
+    expect_mode(model, "step in the lockout", MODE_LINEAR);
+    expect_equal("step counted", model.step_count, 1);
+    expect_equal("step deferred", model.deferred_step, 1);
+    seq_sample_at(model, 218, flags_of(.sum(30), .past(5)));
+    expect_mode(model, "sample in the last lockout clock", MODE_LINEAR);
+    expect_equal("still deferred", model.deferred_step, 1);
+    seq_idle_until(model, 219);
+    expect_equal("lockout over", model.lockout(), 0);
+    seq_idle_until(model, 224);
+    expect_mode(model, "no entry without a sample", MODE_LINEAR);
+    seq_sample_at(model, 226, flags_of(.sum(40), .past(10), .slope(5)));
+    expect_mode(model, "deferred entry", MODE_STEP);
+    expect_equal("deferred entry flag", model.deferred_entry, 1);
+    expect_equal("deferred entry not counted", model.step_count, 1);
+    expect_equal("deferred entry reference", model.sum_ref, 10);
+    expect_equal("deferred entry slope reference", model.slope_ref, 5);
+    expect_equal("deferred entry size", model.last_size, 30);
+    expect_equal("deferred step cleared by its entry", model.deferred_step, 0);
+    expect_equal("block set by the entry", model.reentry_block, 1);
+
+    // A return clears it, in the lockout or after it
+    model = step_lockout_model();
+    seq_sample_at(model, 210, flags_of(.step(1)));
+    seq_sample_at(model, 226, flags_of(.step_return(1)));
+    expect_mode(model, "return after the lockout", MODE_LINEAR);
+    expect_equal("deferred step cleared by a return", model.deferred_step, 0);
+    seq_sample_at(model, 242, flags_of(.sum(40), .past(10)));
+    expect_mode(model, "no entry after the return", MODE_LINEAR);
+
+    // A step sample that also returns never sets it
+    model = step_lockout_model();
+    seq_sample_at(model, 210, flags_of(.step(1), .step_return(1)));
+    expect_equal("no deferred step with a return", model.deferred_step, 0);
+
+    // Disarming clears it
+    model = step_lockout_model();
+    seq_sample_at(model, 210, flags_of(.step(1)));
+    seq_idle_until(model, 215);
+    model.tick(1'b0, 1'b0, no_flags());
+    expect_equal("deferred step cleared while not active", model.deferred_step, 0);
+    seq_sample_at(model, 226, flags_of(.sum(40), .past(10)));
+    expect_mode(model, "no entry after disarming", MODE_LINEAR);
+
+    // A relock sample in the lockout starts STEP at once and clears it
+    model = step_lockout_model();
+    seq_sample_at(model, 194, flags_of(.step(1)));
+    seq_sample_at(model, 210, flags_of(.relock(1), .sum(60), .past(20)));
+    expect_mode(model, "relock after a deferred step", MODE_STEP);
+    expect_equal("relock entry flag", model.relock_entry, 1);
+    expect_equal("deferred step cleared by the relock entry", model.deferred_step, 0);
+
+    // A release after the lockout does not win over the deferred step
+    model = step_lockout_model();
+    seq_sample_at(model, 210, flags_of(.step(1)));
+    seq_sample_at(model, 226, flags_of(.release_event(1), .sum(40), .past(10)));
+    expect_mode(model, "deferred step before a release", MODE_STEP);
+
+    // A release in the STEP lockout ends it
+    model = step_lockout_model();
+    seq_sample_at(model, 194, flags_of(.step(1)));
+    seq_sample_at(model, 210, flags_of(.release_event(1)));
+    expect_mode(model, "release in the STEP lockout", MODE_RELEASE);
+    expect_equal("deferred step cleared by the release entry", model.deferred_step, 0);
+
+    // In a RELEASE lockout a relock sample starts STEP. The STEP of
+    // follow_model() ends by its size in clock 33, and a return at 37
+    // clears the block.
+    model = follow_model();
+    seq_sample_at(model, 37, flags_of(.step_return(1)));
+    expect_equal("release lockout", model.lockout() && !model.lockout_step, 1);
+    seq_sample_at(model, 53, flags_of(.relock(1), .sum(60), .past(20)));
+    expect_mode(model, "relock in the RELEASE lockout", MODE_STEP);
+    expect_equal("relock entry in the RELEASE lockout", model.relock_entry, 1);
+    expect_equal("relock entry not counted", model.step_count, 1);
+
+    // Outside a lockout a relock sample alone is ignored
+    model = follow_model();
+    seq_sample_at(model, 37, flags_of(.step_return(1)));
+    seq_idle_until(model, 230);
+    expect_equal("lockout over", model.lockout(), 0);
+    seq_sample_at(model, 230, flags_of(.relock(1), .sum(60), .past(20)));
+    expect_mode(model, "relock outside a lockout", MODE_LINEAR);
   endtask
 
   task automatic test_fast_seq_populated();
@@ -3123,6 +3233,7 @@ module tb_model;
       "fast_seq_limits": test_fast_seq_limits();
       "fast_seq_populated": test_fast_seq_populated();
       "fast_seq_follow": test_fast_seq_follow();
+      "fast_seq_deferred": test_fast_seq_deferred();
       "phase_floor":  test_phase_floor();
       "phase_predict": test_phase_predict();
       "phase_demand": test_phase_demand();
