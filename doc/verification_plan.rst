@@ -346,6 +346,14 @@ Built units
    * - Relock during RELEASE and during the STEP lockout, blocked by the
        re-entry block
      - fast_seq/relock_in_release
+   * - Relock in both lockouts and not after them, a step confirmed in
+       the STEP lockout deferred to its end, and the deferral cleared by a
+       return, an entry, a disarm or a disable
+     - fast_seq/relock_in_lockouts, fast_seq/deferred_step
+   * - A rise confirmed in the last clock of a STEP lockout with all
+       phases high 44 clocks after its start, and a rise from d = -22 in a
+       RELEASE lockout started by its first relock sample
+     - fast_seq/release_recovery
    * - Run-time disable (counts go on, mode stays LINEAR), disarm in
        mid-STEP and mid-RELEASE
      - fast_seq/disable, fast_seq/disarm
