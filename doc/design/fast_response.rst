@@ -139,7 +139,7 @@ or disarming clears it. The flag can only be set with the re-entry block
 clear and it is cleared by any entry, so it never meets the block or an
 armed follow-on. The deferral is rare, because it needs the event in the
 last few clocks of a lockout with d still below the relock level. In our
-sweeps it was set twice in 9,600 rises and started no STEP, since once a
+sweeps it was set twice in 7,600 rises and started no STEP, since once a
 relock sample in the same lockout came first and once d returned below
 ``step_exit_level``. Without it such a rise gets no STEP at all
 (fast_seq/deferred_step and fast_seq/release_recovery build the case from
