@@ -139,23 +139,32 @@ or disarming clears it. The flag can only be set with the re-entry block
 clear and it is cleared by any entry, so it never meets the block or an
 armed follow-on. The deferral is rare, because it needs the event in the
 last few clocks of a lockout with d still below the relock level. In our
-sweeps it was set twice in 7,600 rises and started no STEP, since once a
+sweeps it was set twice in 11,347 rises and started no STEP, since once a
 relock sample in the same lockout came first and once d returned below
 ``step_exit_level``. Without it such a rise gets no STEP at all
 (fast_seq/deferred_step and fast_seq/release_recovery build the case from
 detector samples).
 
 A rise that comes after a lockout has ended, while the output is still
-rising from a release, still needs a confirmed step from a negative d.
-This is the one place where we measured a miss of target 3 (98 clocks,
-255 ns), and the interface specification gives it as a limit. Starting
-STEP from any relock sample in LINEAR would close it, but it would also
-move the entry of many ordinary steps one sample earlier, ahead of the
-sample that the sizing was tuned on. Letting relock act outside a lockout
-only when the slope estimate shows a surplus (g at or below -64) closed it
-too, but with rises only 150 to 190 clocks after each fall the rail then
-reached the UV level in 12 of our 24 sweeps instead of 5, so we kept the
-confirmation.
+rising from a release, still needs a confirmed step from a negative d, and
+this is where we measured misses of target 3 (the interface specification
+gives the figures as a limit). Every one followed a fall whose release was
+confirmed in the RELEASE lockout of the STEP before it. That release got
+no RELEASE, the surplus current stayed in the inductors, and d was still
+near -20 when the load rose again. We tried three changes, and none is in
+the design:
+
+- Starting STEP from any relock sample in LINEAR would have caught six of
+  the seven, whose relock sample came one sample before the confirmation.
+  But it moves the entry of many ordinary steps one sample earlier, ahead
+  of the sample that the sizing was tuned on, and it cannot catch a rise
+  whose d never reaches ``relock_step_level``.
+- Letting relock act outside a lockout only when the slope estimate shows
+  a surplus (g at or below -64) closed the one miss of the 33 to 73 A
+  sweeps, but with rises 150 to 190 clocks after each fall the rail then
+  reached the UV level in 12 of those 24 sweeps instead of 5.
+- A deferred release, the mirror of the deferred step, removes the surplus
+  at its source, but it latched OV or UV in every one of the 24 sweeps.
 
 STEP sizing
 ^^^^^^^^^^^

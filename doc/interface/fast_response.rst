@@ -380,12 +380,14 @@ from a negative d (down to about -25 at the defaults), so it must climb
 further before it is detected. Inside either lockout the relock row
 starts STEP at the first sample at ``relock_step_level``. Outside a
 lockout the rise needs a confirmed step, and this is where target 3 can be
-missed. In a sweep of 7,600 rises of 33 to 73 A at 400 A/us at eight
-phases, 0.6, 1.0 and 1.2 V, each placed 150 to 550 clocks after a 40 A
-fall, every populated phase was high within 243 ns of the start of the
-rise except once, at 255 ns (98 clocks). That rise began at d = -18, just
-after the end of a RELEASE lockout that had kept out the release of the
-fall.
+missed. We measured it on rises of 40 A at 400 A/us at eight phases, from
+5, 20 and 33 A, at 0.6, 1.0 and 1.2 V, each placed 150 to 550 clocks after
+a 40 A fall. Of 11,347 rises, 11,340 had every populated phase high within
+250 ns of the start of the rise. Six came later, the latest at 271 ns
+(104 clocks), and one got no STEP because d reached ``step_level`` once
+and fell back. All seven began from d between -18 and -25 with no lockout
+active, after a fall whose release was confirmed in the RELEASE lockout of
+the STEP before it and so got no RELEASE.
 
 Follow-on STEP
 ~~~~~~~~~~~~~~
