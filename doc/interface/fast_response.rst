@@ -296,11 +296,12 @@ While active, the decision in clock c is the first rule that holds:
      - ``step_event``, no re-entry block, no STEP lockout
      - STEP (entry)
    * - LINEAR
-     - deferred step set, no ``step_return``, no re-entry block, no STEP
-       lockout
+     - a sample without ``step_return``, deferred step set, no re-entry
+       block, no STEP lockout
      - STEP (entry)
    * - LINEAR
-     - ``relock``, no re-entry block, a lockout of either kind active
+     - ``relock`` without ``step_return``, no re-entry block, a lockout of
+       either kind active
      - STEP (entry)
    * - LINEAR
      - ``release_event``, no RELEASE lockout
@@ -315,7 +316,7 @@ While active, the decision in clock c is the first rule that holds:
      - t + 1 >= ``step_max_clocks``
      - LINEAR, RELEASE lockout
    * - RELEASE
-     - ``relock``, no re-entry block
+     - ``relock`` without ``step_return``, no re-entry block
      - STEP (entry)
    * - RELEASE
      - ``release_return``
@@ -334,10 +335,10 @@ clock of STEP or RELEASE, saturating at 1023). So a STEP of length L is on
 one clock. The settings ``step_max_clocks``, ``release_max_clocks`` and
 ``lockout_clocks`` are read in the clock of the decision.
 
-A confirmed step during STEP or RELEASE, and a confirmed release during
-STEP or RELEASE, are ignored. So is a relock sample in LINEAR without a
-lockout (it can only start a STEP by confirmation, as a deferred step or as
-a probe).
+A confirmed step during STEP or RELEASE (unless it sets the deferred step
+below), and a confirmed release during STEP or RELEASE, are ignored. So is
+a relock sample in LINEAR without a lockout (it can only start a STEP by
+confirmation, as a deferred step or as a probe).
 
 Lockouts and re-entry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -352,42 +353,58 @@ step and a relock sample both start STEP. A single relock sample
 therefore starts STEP in RELEASE and in either lockout, and in LINEAR
 without a lockout a STEP needs a confirmed step.
 
+A relock sample with ``step_return`` starts nothing. It can only occur
+when ``relock_step_level`` is below ``step_exit_level``, and without the
+rule, noise between the two levels would start a STEP in the RELEASE
+lockout of every STEP, so the STEPs would never stop. Note that in either
+lockout a single sample at ``relock_step_level`` starts STEP, so that level
+must sit above the noise on d.
+
 The re-entry block is set at every STEP entry and cleared in any clock in
 which a sample has ``step_return`` and no STEP entry is decided. While it
 is set no STEP starts, by confirmation or by relock. So after a STEP, d
 must fall below ``step_exit_level`` at least once before the next STEP.
 
-A confirmed step ignored because of the STEP lockout is not lost. The
-*deferred step* is set in a clock in which a sample with ``step_event``
-acts in LINEAR while the sequencer is active, a STEP lockout is active and
-the re-entry block is clear, and no entry is decided. It is cleared by any
-entry, by any sample with ``step_return`` (also one that has
-``step_event``, so a sample never sets and clears it at once) and in any
-clock in which the sequencer is not active. Once the lockout has ended,
-the first sample without ``step_return`` starts STEP while the deferred
-step is set, so d has not fallen below ``step_exit_level`` between the
-confirmation and that entry. A deferred step and the re-entry block are
-never set together.
+A confirmed step that is ignored because of a STEP lockout, or because
+its sample ends a RELEASE, is not lost. The *deferred step* is set in a
+clock in which the sequencer is active, the re-entry block is clear, no
+entry is decided, and a sample with ``step_event`` and without
+``step_return`` acts in one of two ways:
+
+- in LINEAR with a STEP lockout active, or
+- in RELEASE with the exit to LINEAR decided (on ``release_return`` or at
+  the maximum).
+
+It is cleared by any entry, by any sample with ``step_return`` and in any
+clock in which the sequencer is not active. While it is set and no STEP
+lockout is active, the next sample without ``step_return`` starts STEP, so
+d has not fallen below ``step_exit_level`` between the confirmation and
+that entry. A clock without a sample starts nothing. The sample that
+starts the STEP is its entering sample for every other rule, so S_ref,
+g_ref and the L at entry come from its ``past``, ``slope`` and ``sum``,
+not from the sample that confirmed the step. A deferred step and the
+re-entry block are never set together.
 
 For example, with the defaults, a step run confirmed at d = 21 in the last
 clock of a STEP lockout sets the deferred step, and the next sample (d =
-36, 16 clocks later) starts STEP. Without it, the samples after the
-lockout belong to a run that has already raised its event, and the rise
-would get no STEP at all.
+36, 16 clocks later) starts STEP, sized from its own sums. Without it, the
+samples after the lockout belong to a run that has already raised its
+event, and the rise would get no STEP at all. Likewise, at ``confirm`` 0 a
+rise whose first step sample (d = 17) ends a RELEASE by its
+``release_return`` sets the deferred step, so the rise gets its STEP at
+the first relock sample in the STEP lockout or at the first sample after
+it.
 
 A rise that comes while the output is still rising after a release starts
-from a negative d (down to about -25 at the defaults), so it must climb
-further before it is detected. Inside either lockout the relock row
-starts STEP at the first sample at ``relock_step_level``. Outside a
-lockout the rise needs a confirmed step, and this is where target 3 can be
-missed. We measured it on rises of 40 A at 400 A/us at eight phases, from
-5, 20 and 33 A, at 0.6, 1.0 and 1.2 V, each placed 150 to 550 clocks after
-a 40 A fall. Of 11,347 rises, 11,340 had every populated phase high within
-250 ns of the start of the rise. Six came later, the latest at 271 ns
-(104 clocks), and one got no STEP because d reached ``step_level`` once
-and fell back. All seven began from d between -18 and -25 with no lockout
-active, after a fall whose release was confirmed in the RELEASE lockout of
-the STEP before it and so got no RELEASE.
+from a negative d, so it must climb further before it is detected. Inside
+either lockout the relock row starts STEP at the first relock sample.
+Outside a lockout the rise needs a confirmed step, and there target 3 is
+not guaranteed. Such a rise can be confirmed later than 250 ns after its
+start, or not at all when d reaches ``step_level`` only once and falls
+back. The case arises after a fall whose release was confirmed in the
+RELEASE lockout of the STEP before it, so that it got no RELEASE and the
+surplus current is still in the inductors when the load rises again. How
+late such a rise can be is not bounded by this specification.
 
 Follow-on STEP
 ~~~~~~~~~~~~~~
