@@ -66,6 +66,7 @@ module bvr_fast_seq
   logic block_q, block_d;
   logic deferred_q, deferred_d;
   logic step_wanted;
+  logic relock_wanted;
   logic active;
   logic lock_active;
   logic step_locked;
@@ -139,6 +140,7 @@ module bvr_fast_seq
     size_known = length_valid_q && elapsed_next >= elapsed_next_t'(length_q);
     follow_ready = follow_q && s3_valid_q && s3_probe_q && s3_size_q > size_t'({1'b0, s3_floor_q});
     step_wanted = sample_i.step_event || (deferred_q && !sample_i.step_return);
+    relock_wanted = sample_i.relock && !sample_i.step_return;
 
     enter_step = 1'b0;
     enter_follow = 1'b0;
@@ -152,7 +154,7 @@ module bvr_fast_seq
           enter_step   = 1'b1;
           enter_follow = 1'b1;
         end else if (sample_valid_i && !block_q &&
-            ((step_wanted && !step_locked) || (sample_i.relock && lock_active))) begin
+            ((step_wanted && !step_locked) || (relock_wanted && lock_active))) begin
           enter_step = 1'b1;
         end else if (sample_valid_i && sample_i.release_event && !release_locked) begin
           enter_release = 1'b1;
@@ -164,7 +166,7 @@ module bvr_fast_seq
             || elapsed_next >= elapsed_next_t'(cfg_i.step_max_clocks);
       end
       MODE_RELEASE: begin
-        if (sample_valid_i && sample_i.relock && !block_q) begin
+        if (sample_valid_i && relock_wanted && !block_q) begin
           enter_step = 1'b1;
         end else begin
           exit_release = (sample_valid_i && sample_i.release_return)
@@ -220,12 +222,12 @@ module bvr_fast_seq
       block_d = 1'b0;
     end
 
-    // A step confirmed in the STEP lockout waits for its end, because its run raises no second
-    // event
+    // A step confirmed in the STEP lockout, or on the sample that ends a RELEASE, waits for the
+    // lockout to end, because its run raises no second event
     if (!active || enter_step || enter_release || (sample_valid_i && sample_i.step_return)) begin
       deferred_d = 1'b0;
-    end else if (mode_q == MODE_LINEAR && sample_valid_i && sample_i.step_event && step_locked
-        && !block_q) begin
+    end else if (sample_valid_i && sample_i.step_event && !block_q
+        && ((mode_q == MODE_LINEAR && step_locked) || exit_release)) begin
       deferred_d = 1'b1;
     end
 

@@ -715,6 +715,110 @@ module tb_fast_seq;
     send_quiet(14);
   endtask
 
+  // A deferred step waits for a sample after the lockout, and that sample is the entering one, so
+  // the later size is 60 - 10 + 5 = 55 against its past and slope
+  task automatic test_deferred_entry();
+    cfg = plain_cfg();
+    cfg.slope_gain = 8'd64;
+
+    release_then_lockout();
+    send(make_sample(.sum(16), .past(0), .slope(-40)));
+    send(make_sample(.step(1), .sum(21), .past(0), .slope(-40)), 1);
+    for (int k = 1; k < Spacing; k++) begin
+      tick();
+      check(mode == MODE_LINEAR, $sformatf("STEP %0d clocks after the lockout, with no sample", k));
+    end
+    send(make_sample(.sum(30), .past(10), .slope(5)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 1, "deferred step did not start STEP");
+    tick(Spacing - 1);
+    send(make_sample(.sum(60), .past(-99), .slope(-99)));
+    send_quiet(3, 60);
+    check(last_step() == 55, $sformatf("deferred STEP lasted %0d, expected 55", last_step()));
+    check(model.step_count == 1, "deferred entry counted again");
+  endtask
+
+  // A step event on the sample that ends a RELEASE, as at confirm 0
+  task automatic test_deferred_after_release();
+    cfg = plain_cfg();
+
+    // Held through the STEP lockout, started by the first sample after it
+    cfg.lockout_clocks = 10'd32;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.step(1), .release_return(1), .sum(17), .past(0)), 1);
+    check(mode == MODE_LINEAR && status.lockout, "step event did not end the RELEASE");
+    tick(Spacing - 1);
+    send(make_sample(.sum(21), .past(0)));
+    send(make_sample(.sum(22), .past(0)), 1);
+    check(mode == MODE_LINEAR, "deferred step started inside the lockout");
+    tick(Spacing - 1);
+    send(make_sample(.sum(22), .past(0)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 1, "step event at the end of a RELEASE lost");
+    check(model.step_count == 1, $sformatf("%0d steps counted, expected 1", model.step_count));
+    tick(Spacing - 1);
+    end_step();
+
+    // With no lockout, the next sample starts it
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.step(1), .release_return(1), .sum(17), .past(0)));
+    send(make_sample(.sum(21), .past(0)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2, "deferred step without a lockout");
+    tick(Spacing - 1);
+    end_step();
+
+    // A relock sample in the lockout comes first
+    cfg.lockout_clocks = 10'd192;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.step(1), .release_return(1), .sum(17), .past(0)));
+    send(make_sample(.relock(1), .sum(26), .past(0)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 3, "relock after the deferral");
+    tick(Spacing - 1);
+    end_step();
+
+    // A step event with a return sets nothing
+    cfg.lockout_clocks = 10'd0;
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.step(1), .step_return(1), .release_return(1), .sum(5), .past(0)));
+    send(make_sample(.sum(21), .past(0)));
+    check(mode == MODE_LINEAR && entries[MODE_STEP] == 3, "step event with a return deferred");
+    check(model.step_count == 4, $sformatf("%0d steps counted, expected 4", model.step_count));
+  endtask
+
+  // With relock_step_level below step_exit_level a sample can be both a relock
+  // sample and a return, and such a sample starts no STEP
+  task automatic test_relock_on_return();
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd100;
+
+    // RELEASE lockout of a minimum STEP, with the re-entry block cleared
+    send(make_sample(.step(1), .sum(5), .past(0)));
+    check(mode == MODE_LINEAR && status.lockout, "RELEASE lockout after STEP");
+    send(make_sample(.step_return(1), .sum(2), .past(0)));
+    repeat (3) begin
+      send(make_sample(.relock(1), .step_return(1), .sum(5), .past(0)));
+      check(mode == MODE_LINEAR && entries[MODE_STEP] == 1, "relock with a return started STEP");
+    end
+    send(make_sample(.relock(1), .sum(7), .past(0)), 1);
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2, "relock in the RELEASE lockout");
+    tick(Spacing - 1);
+    end_step();
+
+    // STEP lockout
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.release_return(1), .step_return(1)));
+    send(make_sample(.relock(1), .step_return(1), .sum(5), .past(0)));
+    check(mode == MODE_LINEAR && status.lockout, "relock with a return in the STEP lockout");
+    send_quiet(8);
+
+    // RELEASE goes on past a relock sample with a return
+    send(make_sample(.release_event(1), .step_return(1)));
+    send(make_sample(.relock(1), .step_return(1), .sum(5), .past(0)));
+    check(mode == MODE_RELEASE, "relock with a return ended RELEASE");
+    send(make_sample(.relock(1), .sum(7), .past(0)));
+    check(mode == MODE_STEP && entries[MODE_STEP] == 3, "relock from RELEASE");
+    check(relock_entries == 2, $sformatf("%0d relock entries, expected 2", relock_entries));
+  endtask
+
   task automatic test_release_recovery();
     int recovery_d[6] = '{-22, -25, -9, 11, 37, 45};
 
@@ -1093,6 +1197,9 @@ module tb_fast_seq;
       "deferred_step": test_deferred_step();
       "relock_in_lockouts": test_relock_in_lockouts();
       "release_recovery": test_release_recovery();
+      "deferred_entry": test_deferred_entry();
+      "deferred_after_release": test_deferred_after_release();
+      "relock_on_return": test_relock_on_return();
       "disable":      test_disable();
       "disarm":       test_disarm();
       "reset":        test_reset();
