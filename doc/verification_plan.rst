@@ -354,6 +354,18 @@ Built units
        phases high 44 clocks after its start, and a rise from d = -22 in a
        RELEASE lockout started by its first relock sample
      - fast_seq/release_recovery
+   * - A deferred step that waits through clocks without a sample after
+       the lockout and is sized from the past and slope of its entering
+       sample
+     - fast_seq/deferred_entry
+   * - A step event on the sample that ends a RELEASE, started after a
+       32-clock STEP lockout, at the next sample with no lockout and by a
+       relock sample inside a lockout, and nothing deferred by an event
+       with a return
+     - fast_seq/deferred_after_release
+   * - Relock samples with ``step_return`` (relock level below the exit
+       level) start nothing in either lockout or in RELEASE
+     - fast_seq/relock_on_return
    * - Run-time disable (counts go on, mode stays LINEAR), disarm in
        mid-STEP and mid-RELEASE
      - fast_seq/disable, fast_seq/disarm

@@ -124,47 +124,49 @@ The lockouts keep the two modes from chattering, and the relock level is
 what lets a real step through them. It needs no confirmation, so a single
 sample at ``relock_step_level`` starts STEP in RELEASE and in either
 lockout. We let it act in the RELEASE lockout too, because a rise that
-comes after a STEP and its overshoot starts from a negative d. In one of
-our sweeps of rises placed after a fall, such a rise reached the pins 104
-clocks after its start by confirmation, and 88 clocks by the relock sample
-one sample earlier.
+comes after a STEP and its overshoot starts from a negative d, and its
+relock sample often comes one sample before its confirmation. A relock
+sample that also has ``step_return`` is not taken. That only happens with
+the relock level set below the step exit level, and there the noise on d
+would otherwise clear the re-entry block and start a new STEP in the
+RELEASE lockout of every STEP, without end.
 
 A step whose run is confirmed just before a STEP lockout ends would
 otherwise be lost. The detector raises ``step_event`` once per run, so if
 that sample falls in the lockout and d stays between ``step_level`` and
 ``relock_step_level``, no later sample of the run can start a STEP. The
 ignored event therefore sets ``deferred_q``, and the first sample after
-the lockout without ``step_return`` starts the STEP. A return, any entry
-or disarming clears it. The flag can only be set with the re-entry block
-clear and it is cleared by any entry, so it never meets the block or an
-armed follow-on. The deferral is rare, because it needs the event in the
-last few clocks of a lockout with d still below the relock level. In our
-sweeps it was set twice in 11,347 rises and started no STEP, since once a
-relock sample in the same lockout came first and once d returned below
-``step_exit_level``. Without it such a rise gets no STEP at all
-(fast_seq/deferred_step and fast_seq/release_recovery build the case from
-detector samples).
+the lockout without ``step_return`` starts the STEP, sized from that
+sample like any entry. A clock without a sample starts nothing, so the
+entry always has a sample to capture S_ref and g_ref from. The same flag
+catches a step event on the sample that ends a RELEASE. At ``confirm`` 0
+the first step sample of a rise can be that sample, and it would otherwise
+be dropped with the RELEASE exit. A return, any entry or disarming clears
+the flag. It can only be set with the re-entry block clear and it is
+cleared by any entry, so it never meets the block or an armed follow-on.
+The deferral is rare, because it needs the event in the last few clocks
+of a lockout with d still below the relock level (fast_seq/deferred_step,
+fast_seq/deferred_entry, fast_seq/deferred_after_release and
+fast_seq/release_recovery build the cases from detector samples).
 
 A rise that comes after a lockout has ended, while the output is still
 rising from a release, still needs a confirmed step from a negative d, and
-this is where we measured misses of target 3 (the interface specification
-gives the figures as a limit). Every one followed a fall whose release was
-confirmed in the RELEASE lockout of the STEP before it. That release got
-no RELEASE, the surplus current stayed in the inductors, and d was still
-near -20 when the load rose again. We tried three changes, and none is in
-the design:
+this is where target 3 is not guaranteed. The case follows a fall whose
+release was confirmed in the RELEASE lockout of the STEP before it. That
+release gets no RELEASE, the surplus current stays in the inductors, and
+d is still well below zero when the load rises again. We tried three
+changes in local runs, and none is in the design:
 
-- Starting STEP from any relock sample in LINEAR would have caught six of
-  the seven, whose relock sample came one sample before the confirmation.
-  But it moves the entry of many ordinary steps one sample earlier, ahead
-  of the sample that the sizing was tuned on, and it cannot catch a rise
-  whose d never reaches ``relock_step_level``.
+- Starting STEP from any relock sample in LINEAR catches most such rises,
+  whose relock sample comes one sample before the confirmation. But it
+  moves the entry of many ordinary steps one sample earlier, ahead of the
+  sample that the sizing was tuned on, and it cannot catch a rise whose d
+  never reaches ``relock_step_level``.
 - Letting relock act outside a lockout only when the slope estimate shows
-  a surplus (g at or below -64) closed the one miss of the 33 to 73 A
-  sweeps, but with rises 150 to 190 clocks after each fall the rail then
-  reached the UV level in 12 of those 24 sweeps instead of 5.
+  a surplus (g at or below -64) made the rail reach the UV level more
+  often when the rise came soon after the fall.
 - A deferred release, the mirror of the deferred step, removes the surplus
-  at its source, but it latched OV or UV in every one of the 24 sweeps.
+  at its source, but it made the repetitive loads latch OV or UV.
 
 STEP sizing
 ^^^^^^^^^^^
