@@ -603,8 +603,7 @@ any fault fails the test.
      - top/rise_in_recovery_1v0, top/rise_in_recovery_0v6,
        top/rise_in_recovery_1v2 (40 periods),
        top/rise_in_recovery_1v2_offset11 (40 periods, 11 clocks later,
-       seed 2) and top/rise_in_recovery_long_1v0 (400 periods, seed 3),
-       the last two known issues
+       seed 2) and top/rise_in_recovery_long_1v0 (400 periods, seed 3)
    * - The same limit for single rises from 33 to 73 A that start 100,
        200, 300, 400, 500 and 700 clocks after the start of a release
        from 73 to 33 A, at 1.0 and 0.6 V, and every 4 clocks from 240 to
@@ -730,8 +729,9 @@ here.
        33 and 73 A load, worst of 40 rises
      - 96 clocks (250 ns)
      - 81 clocks (210.9 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
-       (213.5 ns) at 1.2 V. Rise 38 at 1.2 V (pattern 11 clocks later,
-       seed 2) and rise 391 of 400 at 1.0 V (seed 3) get no STEP
+       (213.5 ns) at 1.2 V, 82 (213.5 ns) at 1.2 V with the pattern 11
+       clocks later (seed 2), and 89 (231.8 ns) over 400 rises at 1.0 V
+       (seed 3)
      - top/rise_in_recovery_*
    * - Fast mode at the pins after a 40 A rise that follows a 40 A release
      - 96 clocks (250 ns)
@@ -866,18 +866,15 @@ top/ramp_from_shed_1ph_sweep and at 255 over those of
 top/ramp_from_shed_1ph_60a_15aus, so 16 positions sample the spread and
 do not bound it.
 
-A rise that meets the end of a STEP lockout can get no STEP at all. In
-rise 38 of top/rise_in_recovery_1v2_offset11 the lockout after the
-previous RELEASE has 35 clocks left when the load starts to rise. The
-step run is confirmed by the last sample inside the lockout, with d at 17,
-below the relock level of 24, so the confirmation is ignored. The next
-samples have d from 29 to 57 and are relock samples, but the lockout has
-ended by then, and a relock sample in LINEAR without a lockout starts
-nothing. The run goes on, so no second confirmation comes, and the pins
-show no STEP in the 199 clocks of the rise. Rise 391 of
+A rise can meet the end of a STEP lockout. In rise 38 of
+top/rise_in_recovery_1v2_offset11 the lockout after the previous RELEASE
+has 35 clocks left when the load starts to rise. The step run is
+confirmed by the last sample inside the lockout, with d at 17, below the
+relock level of 24, so the confirmation sets the deferred step, and the
+first sample after the lockout starts the STEP, with every populated
+phase high 52 clocks after the start of the rise. Rise 391 of
 top/rise_in_recovery_long_1v0 is the same case with d at 21 at the
-confirmation. The reference model agrees with the design in both runs,
-so the sequencer rules of the specification give this outcome.
+confirmation, and its phases are all high after 64 clocks.
 
 Repetitive load results
 ~~~~~~~~~~~~~~~~~~~~~~~

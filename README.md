@@ -216,14 +216,6 @@ without a marked test come from reviews or probes and say so.
   top/ramp_from_shed_1ph_120a (248) pass. Tests:
   top/ramp_from_shed_1ph_60a_15aus, top/ramp_from_shed_1ph_120a_15aus,
   top/ramp_from_shed_1ph_120a_20aus and top/ramp_from_shed_1ph_random.
-- A 40 A rise whose step run is confirmed by the last sample of a STEP
-  lockout, with d below the relock level, gets no STEP. The confirmation
-  is ignored inside the lockout, and the relock samples that follow come
-  after it and start nothing in LINEAR. In probe runs of 400 periods of
-  a 33 to 73 A load (199 and 296 clocks) at 0.6, 1.0 and 1.2 V, with
-  three start offsets and three noise seeds, 3 of 10,800 rises got no
-  STEP, on the testbench's ADC (16 clocks from conversion to code). Tests:
-  top/rise_in_recovery_1v2_offset11 and top/rise_in_recovery_long_1v0.
 - The on-time credit cannot balance a fast-mode pattern locked to the
   carrier itself, such as load steps at exactly 750 kHz where the same
   phase's window and sampling point fall inside a RELEASE in every cycle.
