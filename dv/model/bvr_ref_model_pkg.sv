@@ -977,7 +977,7 @@ package bvr_ref_model_pkg;
                          !step_lockout) begin
               enter_step = 1'b1;
               deferred_entry = 1'b1;
-            end else if (valid && flags.relock && !reentry_block &&
+            end else if (valid && flags.relock && !flags.step_return && !reentry_block &&
                          (step_lockout || release_lockout)) begin
               enter_step = 1'b1;
               relock_entry = 1'b1;
@@ -993,7 +993,7 @@ package bvr_ref_model_pkg;
             leave = exit_reason != EXIT_NONE;
           end
           default: begin
-            if (valid && flags.relock && !reentry_block) begin
+            if (valid && flags.relock && !flags.step_return && !reentry_block) begin
               enter_step = 1'b1;
               relock_entry = 1'b1;
             end else if (valid && flags.release_return) begin
@@ -1052,11 +1052,13 @@ package bvr_ref_model_pkg;
         lockout_left--;
       end
 
-      // A step confirmed in the STEP lockout waits for the first sample after it
+      // A step confirmed in the STEP lockout, or on the sample that ends a
+      // RELEASE by its return or maximum, waits for the next sample that can start it
       if (!active || enter_step || enter_release || (valid && flags.step_return)) begin
         deferred_step = 1'b0;
-      end else if (mode == MODE_LINEAR && valid && flags.step_event && step_lockout &&
-                   !reentry_block) begin
+      end else if (valid && flags.step_event && !reentry_block &&
+                   ((mode == MODE_LINEAR && step_lockout) ||
+                    (mode == MODE_RELEASE && exit_reason inside {EXIT_RETURN, EXIT_MAX}))) begin
         deferred_step = 1'b1;
       end
 
