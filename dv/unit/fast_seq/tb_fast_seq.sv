@@ -814,7 +814,7 @@ module tb_fast_seq;
     send(make_sample(.release_event(1), .step_return(1)));
     send(make_sample(.relock(1), .step_return(1), .sum(5), .past(0)));
     check(mode == MODE_RELEASE, "relock with a return ended RELEASE");
-    send(make_sample(.relock(1), .sum(7), .past(0)));
+    send(make_sample(.relock(1), .sum(7), .past(0)), 1);
     check(mode == MODE_STEP && entries[MODE_STEP] == 3, "relock from RELEASE");
     check(relock_entries == 2, $sformatf("%0d relock entries, expected 2", relock_entries));
   endtask
