@@ -493,10 +493,11 @@ current. On the reference plant one duty LSB ramps a phase at
 2.5 A/us from each active phase. A load ramp of 15 A/us at one active
 phase raises D within about 0.9 us of its start. At steady load G stays
 near 0 (the resistive drop of a phase at 15 A is about 5 duty LSB), and
-the filter keeps the noise of u at one and two active phases, about
-plus or minus 140 duty LSB at the default compensator with plus or minus
-2 LSB of ADC noise, well under the level. F and D assume that ``comp.kff``
-matches the input voltage, as the soft start does.
+the filter keeps the noise of u at one and two active phases under the
+level. With the default compensator and plus or minus 2 LSB of ADC noise
+the filtered u strayed at most 138 and 164 duty LSB above a slow average
+of itself at 1.2 V. F and D assume that ``comp.kff`` matches the input
+voltage, as the soft start does.
 
 The demand is part of the transient response, so ``fast.enable`` switches
 it along with the fast modes. With fast mode disabled the rated-step rule
