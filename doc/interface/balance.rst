@@ -497,7 +497,12 @@ the filter keeps the noise of u at one and two active phases under the
 level. With the default compensator and plus or minus 2 LSB of ADC noise
 the filtered u strayed at most 138 and 164 duty LSB above a slow average
 of itself at 1.2 V. F and D assume that ``comp.kff`` matches the input
-voltage, as the soft start does.
+voltage, as the soft start does. A ``comp.kff`` well below that (0, for
+example) makes G the duty itself, so D stays high at any duty above 256
+and holds every populated phase active. A ``comp.u_max`` at or below
+F + 256 keeps G at or below 256, so D never rises and adds come from the
+samples alone (at VID 1920 with the reset kff, F is 819 and any u_max up
+to 1075 does this).
 
 The demand is part of the transient response, so ``fast.enable`` switches
 it along with the fast modes. With fast mode disabled the rated-step rule
