@@ -261,6 +261,7 @@ int count_low = NumPhases;
 int count_high = 0;
 int fast_entries = 0;
 bit fast_q = 1'b0;
+longint unsigned linear_from = 0;
 int step_count_start = 0;
 int release_count_start = 0;
 logic [NumPhases-1:0] high_q = '0;
@@ -291,6 +292,14 @@ endtask
 
 function automatic int rise_position(input longint unsigned clock);
   return int'((clock - logic_start_clock - 1) % ClocksPerCycle);
+endfunction
+
+// A phase whose on-window a fast mode covered rises where the fast mode
+// ended, inside its window, so such a rise counts as in its slot
+function automatic bit rise_in_slot(input int position, input int slot);
+  int late;
+  late = (position - slot + ClocksPerCycle) % ClocksPerCycle;
+  return late == 0 || clock_count - linear_from <= longint'(late) + 2;
 endfunction
 
 function automatic int spacing_of(input int count);
@@ -352,6 +361,7 @@ always @(negedge clk) begin
     if (observed_mode() != MODE_LINEAR) begin
       foreach (driven_since_rise[k]) driven_since_rise[k] = 1'b0;
       last_any_rise = 0;
+      linear_from = clock_count + 1;
     end
 
     for (int k = 0; k < NumPhases; k++) begin
@@ -359,8 +369,8 @@ always @(negedge clk) begin
       if (high[k] === 1'b1 && high_q[k] !== 1'b1) begin
         cadence_rises++;
         position = rise_position(clock_count);
-        at_old = k < count_before && position == int'(PhaseOffsetTable[count_before][k]);
-        at_new = k < count_now && position == int'(PhaseOffsetTable[count_now][k]);
+        at_old = k < count_before && rise_in_slot(position, PhaseOffsetTable[count_before][k]);
+        at_new = k < count_now && rise_in_slot(position, PhaseOffsetTable[count_now][k]);
         if (observed_mode() == MODE_LINEAR && !at_old && !at_new)
           cadence_error($sformatf(
                         "phase %0d rose at carrier %0d, off its slot for %0d or %0d phases",
