@@ -1148,3 +1148,83 @@ column is read from the log of the test named with it.
      - low
      - The formula decides the value and every tie.
      - None. The fix corrects the specification's text
+   * - BV
+     - A 33 to 73 A load (199 clocks high, 296 low) at 1.0 V. A rise comes
+       with 27 clocks left of the STEP lockout that followed a RELEASE. Its
+       step run is confirmed in the last clock of the lockout and ignored,
+       and the samples after the lockout are relock samples outside any
+       lockout and start nothing, so the rise gets no STEP.
+     - high
+     - A step confirmed inside a STEP lockout sets a deferred step, and
+       the first sample without ``step_return`` after the lockout starts
+       STEP. A relock sample starts STEP in either lockout.
+     - top/rise_in_recovery_1v0, _0v6, _1v2, _1v2_offset11 and
+       _long_1v0 (worst rise 89 clocks against 96),
+       top/rise_after_release_1v0, _0v6 and _sweep_1v0, fast_seq/deferred_step,
+       fast_seq/relock_in_lockouts, fast_seq/release_recovery
+   * - BW
+     - The deferred-step row of the decision table read "no
+       ``step_return``", which also holds in a clock without a sample, so
+       STEP could start 15 clocks before the next sample, with no sample
+       to size it.
+     - medium
+     - The row needs a sample without ``step_return``, and that sample is
+       the entering sample for S_ref, g_ref and the entry length.
+     - fast_seq/deferred_entry
+   * - BX
+     - A rise that comes outside any lockout while the output still rises
+       after a release that got no RELEASE starts from d near -25 and can
+       reach the pins later than 250 ns.
+     - medium
+     - None in the rules. The specification states that target 3 is not
+       guaranteed for such a rise and gives no bound. A relock sample in
+       LINEAR without a lockout moved ordinary step entries one sample
+       earlier, and a relock keyed on the slope estimate latched UV in
+       more sweeps.
+     - None. No project test measures the limit, and the rise tests above
+       do not reach it
+   * - BY
+     - With ``detect.confirm`` 0, a step event on the sample that ends a
+       RELEASE acts in RELEASE, so it set no deferred step and the rise got
+       no STEP.
+     - low
+     - That event also sets the deferred step, for a RELEASE that ends on
+       ``release_return`` or at its maximum.
+     - fast_seq/deferred_after_release
+   * - BZ
+     - ``detect.relock_step_level`` written below ``step_exit_level``. In
+       the RELEASE lockout after a STEP, a sample that clears the re-entry
+       block and is also a relock sample starts a STEP, whose exit starts
+       another lockout, endlessly.
+     - low
+     - A relock sample that also has ``step_return`` starts nothing.
+     - fast_seq/relock_on_return
+   * - CA
+     - One active phase of eight at 5 A, a VID slew down from 1280 to 960
+       at the reset rate. The single phase sinks about 25 A during the slew
+       and must climb back when it ends, so the duty command stands far
+       above the feedforward duty and the demand adds every phase at a
+       light load.
+     - medium
+     - The demand waits 4096 clocks after any fall of ``vref_o``.
+     - top/vid_fall_shed, phase_mgr/demand_fall
+   * - CB
+     - ``comp.u_max`` at or below the feedforward duty plus 256 keeps the
+       demand from ever rising, and a ``comp.kff`` far below 12 V keeps it
+       high, which holds every populated phase active.
+     - low
+     - The specification states both settings and their effect.
+     - None. The fix states the conditions, and no test writes such
+       settings
+   * - CC
+     - With the load line on, the AVP offset lowers ``vref_o`` by a code as
+       the filtered current rises, and each such fall holds the demand off
+       for 4096 clocks, so a ramp during which the AVP code moves is added
+       by the samples alone.
+     - low
+     - Open. A hold keyed on the VID target instead of ``vref_o`` needs a
+       flag from the reference generator and its own review. The AVP
+       filter (2^9 switching cycles at reset) moves the code by about one
+       step over a ramp of 8 us.
+     - None. No test ramps the load from shed phases with the load line
+       on
