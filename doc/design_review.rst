@@ -1223,8 +1223,8 @@ column is read from the log of the test named with it.
        by the samples alone.
      - low
      - Open. A hold keyed on the VID target instead of ``vref_o`` needs a
-       flag from the reference generator and its own review. The AVP
-       filter (2^9 switching cycles at reset) moves the code by about one
-       step over a ramp of 8 us.
+       flag from the reference generator and its own review. By estimate
+       only (no run), the AVP filter at its reset shift of 9 moves the
+       code by about one step over a ramp of 8 us.
      - None. No test ramps the load from shed phases with the load line
        on
