@@ -833,38 +833,35 @@ largest of its 16 ramps, against the per-phase level of 250:
      - 20 A/us
      - 40 A/us
    * - 1, 60 A
-     - 147
-     - 197
-     - 255
-     - 241
-     - 224
+     - 88
+     - 91
+     - 102
+     - 146
+     - 165
    * - 1, 120 A
-     - 145
-     - 197
-     - 255
-     - 255
-     - 231
-   * - 2, 60 A
-     - 126
-     - 148
+     - 142
+     - 150
+     - 153
+     - 161
      - 210
-     - 194
-     - 139
+   * - 2, 60 A
+     - 87
+     - 80
+     - 90
+     - 120
+     - 147
    * - 2, 120 A
-     - 139
-     - 159
-     - 198
-     - 197
-     - 222
+     - 138
+     - 150
+     - 155
+     - 160
+     - 234
 
-Every 255 is on phase 0, with its inductor current at 36.9 to 38.4 A, and
-no cause latched in any ramp because the samples past the level never
-came six in a row. The largest sample moves by up to 100 codes between
-neighbouring start positions and with the way the rail was shed. The
-same 15 A/us ramp to 60 A peaks at 234 over the 16 positions of
-top/ramp_from_shed_1ph_sweep and at 255 over those of
-top/ramp_from_shed_1ph_60a_15aus, so 16 positions sample the spread and
-do not bound it.
+No cause latched in any ramp. The random row
+(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 172 and the ramp at
+VID 970 (top/ramp_from_shed_1ph_118a_vid970) at 151. The largest sample
+moves between neighbouring start positions and with the way the rail was
+shed, so 16 positions sample the spread and do not bound it.
 
 A rise can meet the end of a STEP lockout. In rise 38 of
 top/rise_in_recovery_1v2_offset11 the lockout after the previous RELEASE
