@@ -654,8 +654,10 @@ at either corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the present RTL (59,045 cells after
-synthesis) on an 8-core machine beside other builds, with four threads.
+The last ``make pnr`` ran on the RTL before the phase manager's demand
+add and the sequencer's deferred step (59,045 cells after synthesis), on
+an 8-core machine beside other builds, with four threads. The present RTL
+has not been laid out.
 The flow took 2 hours 36 minutes of wall-clock time, 1 hour 39 minutes
 of them in detailed routing, which peaked at 19.1 GB of memory and took
 four optimization passes after the first to clear its 14,717 violations.
@@ -802,10 +804,10 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 59,045-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +993.1 ps at the
-slow corner), from an empty ``build/gate/``, on an 8-core machine beside a
-layout flow. Both tests passed. The times are those that the target
+The last ``make gate`` ran on the 60,669-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +949.7 ps at the
+slow corner), from an empty ``build/gate/``, on an 8-core machine beside
+test runs. Both tests passed. The times are those that the target
 printed.
 
 .. list-table::
@@ -818,24 +820,24 @@ printed.
      - Wall-clock time
    * - Icarus compile
      -
-     - 6 s
-     - 6 s
+     - 4 s
+     - 8 s
    * - ``reset_x``
      - 1,550
-     - 79 s
-     - 79 s
+     - 64 s
+     - 81 s
    * - cell models (Yosys)
      -
-     - 8 s
+     - 5 s
      - 8 s
    * - Verilator build
      -
-     - 176 s
-     - 136 s
+     - 147 s
+     - 397 s
    * - ``soft_start_step``
      - 212,170
-     - 33 s
-     - 34 s
+     - 21 s
+     - 55 s
 
 In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
 1280, the output stayed within 32.1 mV of it while switching and within
@@ -844,8 +846,9 @@ high at the pins 179.7 ns after the step began, the undershoot was
 15.6 mV, and the output was within 1.3 mV of the reference after it. The
 shortest pulse was 8 clocks and the shortest gap 36.
 
-Both tests also passed on the netlist of the last ``make pnr``, with its
-clock tree and repair buffers (``make gate
+On the RTL before the demand add and the deferred step, both tests also
+passed on the netlist of the last ``make pnr``, with its clock tree and
+repair buffers (``make gate
 GATE_NETLIST=build/pnr/results/asap7/bvr_top/base/6_final.v
 GATE_BUILD=build/gate_layout``), with the same figures as above.
 There ``soft_start_step`` took 1,243 CPU seconds against 33 on the

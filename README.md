@@ -179,7 +179,7 @@ below. `doc/build.rst` gives the breakdown.
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +949.7 ps, 60,669 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the RTL before the demand add and the deferred step (not run on the present RTL): 65,604 cells, 8,572 um2 of cells in a 20,200 um2 core (42.4 % utilization), worst setup slack +463.6 ps at WC and +1618.7 ps at BC, worst hold slack +50.1 ps at WC and +18.0 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 59,045-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 60,669-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
 
 ## Known issues
 
