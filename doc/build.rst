@@ -150,17 +150,16 @@ CI must finish on a machine with as few as two cores within its limit of
 120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
 system time of every process). The last ``make ci``, run through
 ``.ci/run`` from a fresh clone with an empty home folder and an empty
-ccache, used 6,458 CPU seconds (6,250 user and 208 system, timed around
-``.ci/run``). It ran on four cores of an 8-core machine
-(``taskset -c 4-7``, so the runners took four jobs) beside a layout flow
-in detailed routing, and took 27 minutes 45 seconds of wall-clock time for
-lint, elaboration, the 10 formal proofs, 406 tests (18 of them in coverage
-builds of the top level), 53 mutants in their own copies and the coverage
-report. The runner counted 1,458 CPU seconds of Verilator runs, compiles
-and links and 4,903 of tests and mutant runs. The 130 top-level tests
-took 2,790 of those by the CPU times in their logs. Spread over two fully
-used cores the run would take about 54 minutes, which has not been
-measured.
+ccache, used 4,592 CPU seconds (4,413 user and 179 system, timed around
+``.ci/run``). It ran on an 8-core machine beside other test runs, with
+the runners taking eight jobs, and took 19 minutes 7 seconds of
+wall-clock time for lint, elaboration, the 10 formal proofs, 473 tests
+(18 of them in coverage builds of the top level), 53 mutants in their
+own copies and the coverage report. The runner counted 1,094 CPU seconds
+of Verilator runs, compiles and links and 3,423 of tests and mutant runs.
+The 185 top-level tests took 2,512 of those by the CPU times in their
+logs. Spread over two fully used cores the run would take about 39
+minutes, which has not been measured.
 
 The savings come from the compile options (unit and model testbenches at
 ``-O0``, the top level and the I2C target at ``-O1``, the small files of a
@@ -537,10 +536,10 @@ its data was left out. The one row of ``exclusions.txt`` removed 2 points.
      - every line
      - every branch
    * - total
-     - 2,472 of 2,474 (99.9 %)
-     - 2,859 of 2,871 (99.6 %)
+     - 2,500 of 2,502 (99.9 %)
+     - 2,892 of 2,904 (99.6 %)
 
-All 323 cover points were hit. The misses sit in small saturating
+All 325 cover points were hit. The misses sit in small saturating
 functions: the clamp of a coefficient scaled by the gain shift (no test
 writes a coefficient large enough), a credit saturation bound in the DPWM
 channel, the clamps of the detector's window and delay settings and the
@@ -552,16 +551,12 @@ Run time
 
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. At
-the top level ``soft_start`` took 15.4 CPU seconds in its coverage build
-in the last ``make ci``, and 2.9 in a plain build of the same tree with
-the same seed (``python3 dv/run_tests.py 'top/soft_start$'
---no-coverage``).
-
-In the last ``make ci`` the four top-level coverage builds took 99 to 118
-CPU seconds each (418 in all), against 72 to 77 for the four plain builds,
-and the 18 tagged tests took 694 CPU seconds. The longest was
-``random_whole_seed11`` at 168 s, and the five other ``random`` tests took
-67 to 76 s each.
+the top level ``soft_start`` took 13.3 CPU seconds in its coverage build
+in the last ``make ci``, against about 3 in a plain build
+(``python3 dv/run_tests.py 'top/soft_start$' --no-coverage``). The
+longest test of that run was ``random_whole_seed11`` at 178 CPU seconds,
+and the four other ``random`` tests of the top level took 65 to 78 s
+each.
 
 Synthesis
 ---------
