@@ -48,7 +48,9 @@ Multiphase DPWM).
 
 A *pass* updates the accumulators once per switching cycle. A pass starts
 in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
-is 1 and ``freeze_i`` is low, all in clock t. It uses the snapshot of clock
+is 1 and the fast-response mode (``u_fast_seq.mode_o``) is LINEAR, all in
+clock t. The lockout that follows a fast mode is LINEAR, so it does not
+stop a pass. It uses the snapshot of clock
 t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
 T = ``balance.trim_limit``, negative values acting as 0) and, for the
 mean, the accumulators of clock t. The increments and the mean are added
@@ -140,8 +142,8 @@ reaches 0.8 V in about 320 us.
 In SOFT_STOP the trims hold unless N changes, which it does in the
 first SOFT_STOP clock whenever phases were shed (N returns to the
 populated count, so every accumulator is cleared then). In ON between
-passes (and while
-``freeze_i`` is high) they hold too. A pass does not start in a clock in
+passes (and while the mode is STEP or RELEASE) they hold too. A pass does
+not start in a clock in
 which N differs from N of the previous clock, and a pass that has started
 writes nothing if such a clock, or a clock with every accumulator cleared,
 comes before its write clock t + 18.
@@ -243,6 +245,30 @@ gives the error w S + 8 W, as if it carried -1 A (-8 codes) with the rest
 of the total unchanged, and its trim is steered back up. The phase
 manager does not end a drop on a code of 0 either.
 
+Passes under repeated fast modes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The trims are the only closed loop on the phase currents. The ripple
+canceller and the on-time credit of the DPWM work open loop, so a small
+bias that they leave integrates in the inductors, 2.93 A per duty LSB on
+the reference plant. Under rated load steps at 1 MHz the fast modes and
+their lockouts cover nearly every clock, so trims that held through
+lockouts would take almost no pass for as long as the steps go on. Passes
+therefore run in every cycle whose start is in LINEAR, lockouts included,
+and hold only where the cycle start falls inside a STEP or a RELEASE.
+
+The snapshot of such a pass may hold samples of pulses that a fast mode
+lengthened or cut, and a load that repeats in step with the carrier puts
+every phase's sample at the same point of the load cycle every time. The
+trims then equalize the sampled currents rather than their averages.
+Each phase's share of the load swing is the swing divided by N, and its
+sample lies somewhere on that swing, so the averages can stay apart by at
+most that share (5 A for steps of 40 A at eight phases). At loads that
+are not locked to the carrier, such as steps at 1 MHz, the sampling points
+move through the load cycle and this bias averages out. The gain is the
+normal one (Sharing accuracy), so a bias that the DPWM leaves comes out
+with the time constant given there.
+
 Sharing accuracy
 ~~~~~~~~~~~~~~~~
 
@@ -319,8 +345,7 @@ phases switch, in LINEAR, and not
   the end of its lockout (a STEP or RELEASE adds the same on or off time
   to every phase except where it overlaps a phase's own on-window, which
   can leave one phase 7 A from the mean until the DPWM's on-time credit
-  has paid the difference back over the next few pulses, and the trims
-  are frozen meanwhile),
+  has paid the difference back over the next few pulses),
 * within 384 master cycles after the load current changes (a step, a
   release or a ramp, with or without fast mode). While u moves fast, each
   phase takes it at its own sampling point, so the phases take up a load

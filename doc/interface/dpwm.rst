@@ -126,18 +126,16 @@ exactly one of the following. E and F are the values before the strobe.
 
    where 8 E_s - F + 1024 is formed exactly (25 bits signed), so c is the
    deviation of E_s from the mean in duty LSB, rounded to nearest with
-   halves upward. If ``mode_i`` is LINEAR in clock t (which includes the
-   lockout after a fast mode), the slot's estimate then moves toward the
-   new u,
+   halves upward. The slot's estimate then moves toward the new u, in
+   every mode of ``mode_i``,
 
    .. code-block:: text
 
       E_s = E_s - ((E_s + 8) >> 4) + 16 * u
 
-   and F changes by the same amount. Outside LINEAR the estimates hold
-   (they are frozen while a fast mode drives the pins). A strobe in an
-   unexpected slot (a late, early or missing strobe before it) thus goes
-   out uncorrected once but still updates its own slot.
+   and F changes by the same amount. A strobe in an unexpected slot (a
+   late, early or missing strobe before it) thus goes out uncorrected once
+   but still updates its own slot.
 
 In every case s_p becomes s. The new estimates and the correction for the
 next slot are in place eight clocks after the strobe. The compensator
@@ -161,8 +159,17 @@ settle within 8 of 256 times those values, slot 2 gets c = 19 (561 -
 slot once the estimates have settled, whichever slot the reseed fell in.
 The estimates move by 1/16 of the remaining error per carrier cycle, so a
 pattern is learnt with a time constant of about 16 carrier cycles (21 us).
-The learning runs only in LINEAR, so strobes taken while a fast mode
-drives the pins do not count toward it.
+
+The learning also runs while a fast mode holds u. A phase whose sampling
+point falls in STEP or RELEASE takes the held value for its whole next
+cycle, so those strobes belong to the pattern as much as any other. Under
+a load that repeats in step with the carrier the fast modes fall in the
+same slots every time (steps at 1 MHz put every STEP in an even slot and
+every RELEASE in an odd one), and estimates that skipped them would leave
+those slots with a standing offset of several duty LSB, which the phases
+sampling there would carry as a lasting difference in current. A single
+fast mode moves the estimates of its one or two slots by 1/16 of the held
+value's distance from them, and that decays over the next 16 cycles.
 
 The correction is clamped to plus or minus 256 duty LSB, far beyond the
 patterns it has to remove. Load steps of 40 A at 1 MHz with fast mode off
@@ -338,15 +345,10 @@ So each active phase keeps a credit h_k, the on-time that it got beyond
 what LINEAR would have given it. When a fast mode ends the mean of the
 credits is taken out, because that common part is what the fast mode meant
 to add or remove and the loop owns it. Each phase then pays its own
-deviation back over its next LINEAR pulses, at most 64 counts per pulse,
+deviation back over its next pulses, at most 64 counts per pulse,
 by shortening or lengthening the pulse before the clamp. The deviations sum
 to zero over the phases, so the total on-time and the loop see only the
 rounding of the mean.
-
-The credit cannot balance a fast-mode pattern locked to the carrier
-itself, so that the on-window and the sampling point of the same phase lie
-inside a RELEASE in every cycle. That phase never repays, its credit
-saturates and its difference in duty stays.
 
 The state, cleared by reset, is a signed credit h_k for each phase, in
 clock counts and saturated to -2048 to 2047 at every change. In a clock t
@@ -368,17 +370,38 @@ where a guard delays a rise or a fall, for example the rise of a phase
 whose on-window starts within ``toff_min`` of the fall that a STEP exit
 forced.
 
-Repayment. At a sampling point of phase k in clock s, with the mode LINEAR
-in clock s and in the seven clocks before it and the phase driving the next
-cycle (active, ``switching_i`` high and ``fault_i`` low in clock s), the
-repayment of the next cycle is a = clamp(h_k, -64, 64), with h_k as it
-stands at the start of clock s (after clock s - 1). At every other sampling
-point a = 0. Let n_0 be the count that the clamp of Duty latch, dither and
-clamp gives with a = 0 in the same clock. If a clock from s to s + 3 clears
-phase k, the cycle gets n = n_0 and is booked with nothing. Otherwise,
-unless the cycle start clock s + 4 clears the phase, the credit changes by
-n - n_0 in clock s + 5. The clamp thus decides what a pulse pays, and a
-pulse cut by the clamp leaves the rest for the next one.
+Pending flag. Each phase also keeps a flag f_k, cleared by reset, which
+marks a credit that holds counts of a fast mode whose mean removal has not
+yet reached it. It changes in the same clocks as h_k, in this order of
+priority:
+
+1. in a clock that clears phase k, f_k becomes 0,
+2. in clock t + 1, after a clock t in which phase k was counted with P
+   different from W and ``mode_i`` was STEP or RELEASE, f_k becomes 1,
+3. in the clock x + 6 of a mean removal (below) that changes the credit of
+   phase k, f_k becomes 0, also when m is 0,
+4. otherwise f_k holds.
+
+Repayment. At a sampling point of phase k in clock s, with the phase
+driving the next cycle (active, ``switching_i`` high and ``fault_i`` low
+in clock s) and f_k clear at the start of clock s (after clock s - 1),
+the repayment of the next cycle is a = clamp(h_k, -64, 64), with h_k as
+it stands at the start of clock s. At every other sampling point a = 0.
+The mode in clock s does not matter. Let n_0 be the count that the clamp
+of Duty latch, dither and clamp gives with a = 0 in the same clock. If a
+clock from s to s + 3 clears phase k, the cycle gets n = n_0 and is booked
+with nothing. Otherwise, unless the cycle start clock s + 4 clears the
+phase, the credit changes by n - n_0 in clock s + 5. The clamp thus
+decides what a pulse pays, and a pulse cut by the clamp leaves the rest
+for the next one.
+
+A phase whose sampling point lies inside a STEP or RELEASE therefore
+repays too. Under a load locked to the carrier the same fast mode can
+cover the sampling point and the on-window of the same phase in every
+cycle (a RELEASE from carrier 230 to 330 and phase 4 at carrier 252 to
+306, at steps of exactly 750 kHz). That phase loses its pulse every time,
+and only a repayment at that sampling point stretches its pulse past the
+end of the RELEASE.
 
 Mean removal. In a clock x whose mode is LINEAR and whose previous clock
 was STEP or RELEASE, the phases that drive their present cycle in clock
@@ -402,8 +425,11 @@ removal of x lands and already holds the credits that it would remove. The
 later return then takes out the mean of both fast modes at once.
 
 A repayment therefore never sees a credit whose mean removal is still
-pending. It may fall in a cycle that a later fast mode overrides, and the
-counting then books back what the pin did not get. A clock can carry a
+pending, except for the counts of the first five clocks of a fast mode
+that begins within five clocks after the previous one ended, which the
+removal of that earlier exit clears from the flag. It may fall in a cycle
+that a later fast mode overrides, and the counting then books back what
+the pin did not get. A clock can carry a
 count, a booking and a removal at once, and they add before the
 saturation. No credit is kept through a fault, a stop or a
 count change, and a phase outside the active count holds 0. The clamp
@@ -418,9 +444,12 @@ with h_k = -50 and the others with 0, so H = -200, M = 8 and m = -25. After
 the removal phases 2 to 5 hold -25 and the others hold +25. Phase 7 repays
 in the same carrier cycle with a pulse of 25. Phases 0 to 5 repay in the
 next one, with pulses of 25 for phases 0 and 1 and of 75 for phases 2 to 5.
-Phase 6, whose sampling point at carrier 380 is the first LINEAR clock,
-repays one cycle later with 25. Over those cycles every phase gets the
-on-time of its pulses of 50 less 25, and every credit ends at 0. With
+Phase 6, whose sampling point at carrier 380 comes before the removal
+lands at carrier 386, repays one cycle later with 25. Phases 2 to 5 sample
+inside the RELEASE, before their own windows are counted, so their flags
+are clear there and they repay their credits of 0. Over those cycles every
+phase gets the on-time of its pulses of 50 less 25, and every credit ends
+at 0. With
 ``ton_min`` = 30 instead, the repaying pulses of 25 are clamped to 30.
 Those phases book -20, keep +5, and pay it back with a pulse of 45 in their
 following cycle.

@@ -97,7 +97,7 @@ Ports
      - out
      - 1
      - High while the mode is STEP or RELEASE or a lockout is active (to
-       the phase manager and the balance)
+       the phase manager)
    * - ``status_o``
      - out
      - ``fast_status_t``
