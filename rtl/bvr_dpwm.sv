@@ -36,7 +36,6 @@ module bvr_dpwm
   localparam int unsigned ProductW = TotalW + RecipW + 1;
   localparam int unsigned MeanShift = 15;
   localparam int unsigned RemoveLatency = 6;
-  localparam int unsigned SettleW = 3;
 
   typedef logic signed [PairW-1:0] pair_t;
   typedef logic signed [QuadW-1:0] quad_t;
@@ -65,8 +64,6 @@ module bvr_dpwm
   fast_mode_e mode_q;
   logic count_changed;
   logic linear_return;
-  logic [SettleW-1:0] linear_run_q;
-  logic repay_allowed;
   logic credit_clear_all;
   logic [RemoveLatency-1:0] remove_q;
   pair_t [NumPhases/2-1:0] pair_q;
@@ -120,14 +117,10 @@ module bvr_dpwm
   // land and already holds the credits that they would take out.
   assign linear_return = mode_i == MODE_LINEAR && mode_q != MODE_LINEAR;
 
-  // Repayment waits until the last return to LINEAR has had its mean taken out
-  assign repay_allowed = mode_i == MODE_LINEAR && linear_run_q == '1;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
       mode_q <= MODE_LINEAR;
-      linear_run_q <= '1;
       remove_q <= '0;
       member_q <= '0;
       member_count_q <= '0;
@@ -140,11 +133,6 @@ module bvr_dpwm
     end else begin
       count_q <= active_count_i;
       mode_q <= mode_i;
-      if (mode_i != MODE_LINEAR) begin
-        linear_run_q <= '0;
-      end else if (linear_run_q != '1) begin
-        linear_run_q <= linear_run_q + 1'b1;
-      end
       remove_q[0] <= linear_return;
       for (int unsigned stage = 1; stage < RemoveLatency; stage++) begin
         remove_q[stage] <= remove_q[stage-1] && !credit_clear_all && !linear_return;
@@ -201,7 +189,6 @@ module bvr_dpwm
         .credit_remove_i(remove_q[RemoveLatency-1] && member_q[RemoveLatency-1][k] &&
                          !credit_clear_all),
         .credit_mean_i  (mean_q),
-        .repay_allowed_i(repay_allowed),
         .pwm_o          (pwm_o[k]),
         .pwm_oe_o       (pwm_oe_o[k]),
         .phase_start_o  (phase_start_o[k]),

@@ -28,7 +28,6 @@ module bvr_dpwm_channel
     input  logic       credit_clear_i,
     input  logic       credit_remove_i,
     input  credit_t    credit_mean_i,
-    input  logic       repay_allowed_i,
     output logic       pwm_o,
     output logic       pwm_oe_o,
     output logic       phase_start_o,
@@ -115,6 +114,8 @@ module bvr_dpwm_channel
   logic wish_high_q;
   logic count_live_q;
   logic repay_live_q, repay_live_d;
+  logic fast_count_q;
+  logic pending_q, pending_d;
   credit_t repay_q, repay_d;
   adjusted_t booking_q, booking_d;
   logic signed [1:0] count_step;
@@ -177,7 +178,7 @@ module bvr_dpwm_channel
     repay_d = repay_q;
     if (decide_point) begin
       serve_next_d = active_i && run;
-      repay_live_d = repay_allowed_i;
+      repay_live_d = !pending_q;
       // The repayment is kept with the sign that it adds to the count
       if (credit_q > RepayMax) begin
         repay_d = -RepayMax;
@@ -386,12 +387,22 @@ module bvr_dpwm_channel
     end
   end
 
+  // A credit that holds counts of a fast mode is not repaid until that mode's mean is taken out
+  always_comb begin
+    pending_d = pending_q;
+    if (credit_remove_i) pending_d = 1'b0;
+    if (count_step != '0 && fast_count_q) pending_d = 1'b1;
+    if (credit_clear) pending_d = 1'b0;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       driving_q <= 1'b0;
       wish_high_q <= 1'b0;
       count_live_q <= 1'b0;
       repay_live_q <= 1'b0;
+      fast_count_q <= 1'b0;
+      pending_q <= 1'b0;
       repay_q <= '0;
       count_adjusted_q <= '0;
       linear_count_q <= '0;
@@ -402,6 +413,8 @@ module bvr_dpwm_channel
       wish_high_q <= driving_q && want_high;
       count_live_q <= driving_q && !credit_clear;
       repay_live_q <= repay_live_d;
+      fast_count_q <= mode_i != MODE_LINEAR;
+      pending_q <= pending_d;
       repay_q <= repay_d;
       count_adjusted_q <= count_adjusted_d;
       linear_count_q <= linear_count_d;
@@ -523,6 +536,8 @@ module bvr_dpwm_channel
   `BVR_ASSERT(a_booking_sign, cycle_begin && !credit_clear |=>
               ($past(repay_q) >= 0 || booking_q <= 0) && ($past(repay_q) <= 0 || booking_q >= 0))
   `BVR_ASSERT(a_credit_cleared, credit_clear |=> credit_q == '0)
+  `BVR_ASSERT(a_pending_not_repaid, decide_point && pending_q |=> !repay_live_q)
+  `BVR_ASSERT(a_pending_cleared, credit_clear |=> !pending_q)
   `BVR_ASSERT(a_credit_quiet, !credit_clear && count_step == '0 && booking_q == '0 && !credit_remove_i
               |=> credit_q == $past(credit_q))
   `BVR_ASSERT(a_no_rise_in_fault, $past(fault_i) |-> !(pwm_o && !$past(pwm_o)))

@@ -118,7 +118,7 @@ module bvr_dpwm_ripple
   assign in_slot = slot == expected_q;
   assign apply = seeded_now && in_slot;
   assign reseed = duty_valid_i && engaged && !seeded_now;
-  assign learn = duty_valid_i && seeded_now && mode_i == MODE_LINEAR;
+  assign learn = duty_valid_i && seeded_now;
 
   // Subtract and saturate, the only work in the strobe clock
   assign difference = corrected_t'(duty_i) - corrected_t'(correction_q);

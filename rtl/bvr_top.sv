@@ -309,7 +309,8 @@ module bvr_top
       .driven_o      (phase_driven)
   );
 
-  // Current balance and load line
+  // Current balance and load line. The balance holds only while STEP or RELEASE drives the pins,
+  // because under repeated steps the lockouts alone cover nearly every cycle start.
   bvr_current_balance u_current_balance (
       .clk_i          (clk_i),
       .rst_ni         (rst_sync_n),
@@ -321,7 +322,7 @@ module bvr_top
       .driven_i       (phase_driven),
       .active_count_i (active_count),
       .dropping_i     (dropping),
-      .freeze_i       (fast_freeze),
+      .freeze_i       (comp_hold),
       .isense_latest_o(isense_latest),
       .total_o        (total),
       .total_valid_o  (total_valid),
@@ -370,7 +371,7 @@ module bvr_top
     assign active_count = cfg.dpwm.populated;
     assign dropping = 1'b0;
     assign phase_status = '{active: cfg.dpwm.populated, dropping: 1'b0};
-    assign unused_set_all = ^{fast_set_all, vid_rise, cfg.phase};
+    assign unused_set_all = ^{fast_set_all, fast_freeze, vid_rise, cfg.phase};
   end
 
   bvr_telemetry #(
