@@ -276,7 +276,7 @@ package bvr_balance_model_pkg;
     bit           cycle_start;
     int           n;
     bit           dropping;
-    bit           freeze;
+    bit           fast;
     phase_mask_t  isense_valid;
     int           isense[NumPhases];
     phase_mask_t  driven;
@@ -405,7 +405,8 @@ package bvr_balance_model_pkg;
 
       // Leave weight
       count_change = in.n != previous_n;
-      pass_now = in.cycle_start && in.state == SEQ_ON && in.cfg.enable && !in.freeze &&
+      // A lockout is LINEAR and takes passes, only STEP and RELEASE hold the trims
+      pass_now = in.cycle_start && in.state == SEQ_ON && in.cfg.enable && !in.fast &&
           !count_change;
       w = weight;
       if (pass_now) begin

@@ -184,7 +184,7 @@ always @(negedge clk) begin
     bin.cycle_start = cycle_start_now;
     bin.n = int'(active_seen);
     bin.dropping = dropping_seen === 1'b1;
-    bin.freeze = observed_frozen();
+    bin.fast = observed_mode() != MODE_LINEAR;
     bin.isense_valid = isense_valid;
     for (int k = 0; k < NumPhases; k++) bin.isense[k] = int'(isense_data[k]);
     bin.driven = pwm_oe;

@@ -2118,7 +2118,7 @@ module tb_model;
     in.cycle_start = 1'b0;
     in.n = n;
     in.dropping = 1'b0;
-    in.freeze = 1'b0;
+    in.fast = 1'b0;
     in.isense_valid = '0;
     foreach (in.isense[k]) in.isense[k] = 0;
     in.driven = '1;
@@ -2178,6 +2178,26 @@ module tb_model;
     expect_equal("phase 0 after the third pass", model.acc[0], 2560);
     expect_equal("phase 1 after the third pass", model.acc[1], -2560);
     expect_equal("trim rounds to 0", model.trims[0], 0);
+
+    // No pass starts in STEP or RELEASE, and the trims hold
+    balance_until(model, 120, in);
+    in.cycle_start = 1'b1;
+    in.fast = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    in.fast = 1'b0;
+    expect_equal("no pass in a fast mode", model.passes_done, 3);
+    balance_until(model, 160, in);
+    expect_equal("phase 0 held through a fast mode", model.acc[0], 2560);
+
+    // A pass in LINEAR goes on when a fast mode begins after its cycle start
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    expect_equal("pass before a fast mode", model.passes_done, 4);
+    in.fast = 1'b1;
+    balance_until(model, 179, in);
+    expect_equal("pass written in a fast mode", model.acc[0], 5120);
   endtask
 
   // Share after a rise: at N = 2 with I_0 = 240 and I_1 = 0 a pass in the

@@ -101,7 +101,7 @@ module tb_current_balance;
       in.cycle_start = cycle_start;
       in.n = int'(active_count);
       in.dropping = dropping;
-      in.freeze = freeze;
+      in.fast = freeze;
       in.isense_valid = isense_valid;
       for (int k = 0; k < NumPhases; k++) in.isense[k] = int'(isense_data[k]);
       in.driven = driven;
