@@ -1119,7 +1119,6 @@ package bvr_ref_model_pkg;
     longint         reseeds;
     longint         corrected;
     longint         out_of_slot;
-    longint         frozen;
     bit             range_ok;
 
     function new();
@@ -1141,7 +1140,6 @@ package bvr_ref_model_pkg;
       reseeds = 0;
       corrected = 0;
       out_of_slot = 0;
-      frozen = 0;
       range_ok = 1'b1;
     endfunction
 
@@ -1151,8 +1149,9 @@ package bvr_ref_model_pkg;
     endfunction
 
     // One clock out of reset with the inputs of that clock. With a strobe,
-    // u_out is u' of that strobe and the state is the one after it.
-    function void tick(bit switching, int active, bit linear, int carrier, bit strobe, int u);
+    // u_out is u' of that strobe and the state is the one after it. The
+    // estimates learn in every mode, also from the u held in a fast mode.
+    function void tick(bit switching, int active, int carrier, bit strobe, int u);
       bit     engaged;
       longint change;
 
@@ -1184,13 +1183,9 @@ package bvr_ref_model_pkg;
           out_of_slot++;
         end
         u_out = int'(sat(longint'(u) - correction, 0, CancelDutyMax));
-        if (linear) begin
-          change = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
-          estimate[slot] += change;
-          sum += change;
-        end else begin
-          frozen++;
-        end
+        change = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
+        estimate[slot] += change;
+        sum += change;
         if (estimate[slot] < 0 || estimate[slot] > CancelEstimateMax || sum < 0 ||
             sum >= CancelSumLimit)
           range_ok = 1'b0;

@@ -2957,9 +2957,9 @@ module tb_model;
 
   // One strobe in a slot, ten clocks into it, after the clocks of the slot before
   function automatic int cancel_strobe(canceller_model model, int slot, int u, int active = 3,
-                                       bit linear = 1'b1, bit switching = 1'b1);
-    for (int clock = 0; clock < 63; clock++) model.tick(switching, active, linear, 0, 1'b0, 0);
-    model.tick(switching, active, linear, slot * 64 + 10, 1'b1, u);
+                                       bit switching = 1'b1);
+    for (int clock = 0; clock < 63; clock++) model.tick(switching, active, 0, 1'b0, 0);
+    model.tick(switching, active, slot * 64 + 10, 1'b1, u);
     return model.u_out;
   endfunction
 
@@ -3053,12 +3053,14 @@ module tb_model;
     seen = cancel_strobe(model, 3, 100);
     expect_equal("next slot corrected again", int'(model.action), int'(CANCEL_CORRECTED));
 
-    // Outside LINEAR the correction applies and the estimates hold
+    // The slot learns from every engaged strobe, a held u of a fast mode included
     cancel_preset(model, 147, 5);
     foreach (held[i]) held[i] = model.estimate[i];
-    seen = cancel_strobe(model, 1, 100, 3, 1'b0);
-    expect_equal("frozen strobe corrected", seen, 99);
-    for (int i = 0; i < 8; i++) expect_equal("frozen estimate", model.estimate[i], held[i]);
+    seen = cancel_strobe(model, 1, 100);
+    expect_equal("strobe corrected", seen, 99);
+    expect_equal("slot 1 learns", model.estimate[1], held[1] - ((held[1] + 8) >> 4) + 1600);
+    for (int i = 0; i < 8; i++)
+      if (i != 1) expect_equal("other slots hold", model.estimate[i], held[i]);
 
     // Engaged from two phases on
     for (int active = 2; active <= 8; active++) begin
@@ -3080,18 +3082,18 @@ module tb_model;
     expect_equal("reseed after bypass passes u", seen, 300);
     expect_equal("reseed after bypass, slot 5", model.estimate[5], 256 * 300);
     cancel_preset(model, 147, 5);
-    seen = cancel_strobe(model, 1, 100, 3, 1'b1, 1'b0);
+    seen = cancel_strobe(model, 1, 100, 3, 1'b0);
     expect_equal("bypass while stopped", seen, 100);
 
     // A count change between strobes reseeds, and so does one in the strobe clock
     cancel_preset(model, 147, 5);
-    for (int clock = 0; clock < 30; clock++) model.tick(1'b1, 3, 1'b1, 0, 1'b0, 0);
-    model.tick(1'b1, 5, 1'b1, 0, 1'b0, 0);
+    for (int clock = 0; clock < 30; clock++) model.tick(1'b1, 3, 0, 1'b0, 0);
+    model.tick(1'b1, 5, 0, 1'b0, 0);
     seen = cancel_strobe(model, 1, 100, 5);
     expect_equal("reseed after 3 to 5", int'(model.action), int'(CANCEL_RESEED));
     cancel_preset(model, 147, 5);
-    for (int clock = 0; clock < 63; clock++) model.tick(1'b1, 3, 1'b1, 0, 1'b0, 0);
-    model.tick(1'b1, 7, 1'b1, 74, 1'b1, 100);
+    for (int clock = 0; clock < 63; clock++) model.tick(1'b1, 3, 0, 1'b0, 0);
+    model.tick(1'b1, 7, 74, 1'b1, 100);
     expect_equal("reseed in the count-change clock", int'(model.action), int'(CANCEL_RESEED));
     expect_equal("slot taken from the carrier", model.slot, 1);
     seen = cancel_strobe(model, 2, 100, 7);
@@ -3214,7 +3216,7 @@ module tb_model;
     canceller = new();
     foreach (PairExample[i]) begin
       for (int clock = 0; clock < 64; clock++) begin
-        canceller.tick(1'b1, 4, 1'b1, i * 64 + clock, clock == 63, PairExample[i]);
+        canceller.tick(1'b1, 4, i * 64 + clock, clock == 63, PairExample[i]);
         model.tick(1'b1, 4, 1'b1, clock == 63, canceller.u_out);
       end
       expect_equal($sformatf("canceller action, strobe %0d", i), int'(canceller.action),

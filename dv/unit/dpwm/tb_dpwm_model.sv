@@ -136,7 +136,7 @@ module tb_dpwm_model
   endfunction
 
   // u' of a strobe of u in this clock, with the state update of the specification
-  function automatic int ripple_strobe(int u, int slot, bit engaged, bit linear);
+  function automatic int ripple_strobe(int u, int slot, bit engaged);
     int corrected = u;
     last_correction = 0;
     if (!engaged) begin
@@ -160,7 +160,7 @@ module tb_dpwm_model
       corrected = u - last_correction;
       if (corrected < 0) corrected = 0;
       if (corrected > DutyMax) corrected = DutyMax;
-      if (linear) begin
+      begin
         longint step = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
         estimate[slot] += step;
         estimate_sum += step;
@@ -243,8 +243,7 @@ module tb_dpwm_model
       latest = int'(duty_held);
       if (duty_valid) begin
         int canceller_output;
-        canceller_output = ripple_strobe(int'(duty), carrier / SlotClocks, engaged,
-                                         mode == MODE_LINEAR);
+        canceller_output = ripple_strobe(int'(duty), carrier / SlotClocks, engaged);
         if (pair_engaged && paired) begin
           latest = (canceller_output + previous_output + 1) >> 1;
           averaged++;
