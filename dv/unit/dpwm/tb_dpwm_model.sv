@@ -31,7 +31,6 @@ module tb_dpwm_model
   localparam int RepayMax = 64;
   localparam int BookDelay = 5;
   localparam int RemoveDelay = 6;
-  localparam int RepayWait = 7;
   localparam int Reciprocal[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
 
   typedef enum int {
@@ -61,7 +60,9 @@ module tb_dpwm_model
 
   // On-time credit state, and what it did
   int credit[NumPhases];
+  bit pending[NumPhases];
   int count_change[NumPhases];
+  bit count_fast[NumPhases];
   bit booking[NumPhases];
   int booking_clock[NumPhases];
   int booking_change[NumPhases];
@@ -70,7 +71,6 @@ module tb_dpwm_model
   int removal_mean[$];
   bit removal_set[$][NumPhases];
   fast_mode_e previous_mode;
-  int linear_clocks;
   int repayment_of[NumPhases];
   int repaid;
   int removals;
@@ -183,7 +183,6 @@ module tb_dpwm_model
       previous_output = 0;
       paired = 0;
       previous_mode = MODE_LINEAR;
-      linear_clocks = RepayWait;
       removal_clock.delete();
       removal_mean.delete();
       removal_set.delete();
@@ -205,7 +204,9 @@ module tb_dpwm_model
         next_count[k] = 0;
         driving[k] = 0;
         credit[k] = 0;
+        pending[k] = 0;
         count_change[k] = 0;
+        count_fast[k] = 0;
         booking[k] = 0;
         repayment_of[k] = 0;
       end
@@ -274,6 +275,7 @@ module tb_dpwm_model
         bit   wish;
         int   change;
         int   credit_before;
+        bit   pending_before;
 
         target = offset_of[active_count][k];
         active = k < int'(active_count);
@@ -295,6 +297,7 @@ module tb_dpwm_model
         wish = want;
         clears = clear_all || !active;
         credit_before = credit[k];
+        pending_before = pending[k];
 
         // A clear before the cycle start gives back the count without repayment
         if (booking[k] && clears) begin
@@ -345,9 +348,18 @@ module tb_dpwm_model
         if (removal && removal_set[0][k]) change -= removal_mean[0];
         if (clears) credit[k] = 0;
         else if (change != 0) credit[k] = sat_credit(credit[k] + change);
+
+        // Pending flag: set by a count of a fast mode, cleared by the removal that reaches it
+        if (clears) pending[k] = 0;
+        else if (count_fast[k]) pending[k] = 1;
+        else if (removal && removal_set[0][k]) pending[k] = 0;
+
         count_change[k] = 0;
-        if (!clears && driving[k])
+        count_fast[k] = 0;
+        if (!clears && driving[k]) begin
           count_change[k] = int'(next == PIN_HIGH) - int'(wish);
+          count_fast[k] = count_change[k] != 0 && mode != MODE_LINEAR;
+        end
 
         // Counter leaves tracking when the phase commits or is forced on by STEP
         if (idle) begin
@@ -368,7 +380,7 @@ module tb_dpwm_model
           if (level < 0) level = 0;
           if (level > 8191) level = 8191;
           repayment = 0;
-          if (mode == MODE_LINEAR && linear_clocks >= RepayWait && active && run) begin
+          if (!pending_before && active && run) begin
             repayment = credit_before;
             if (repayment > RepayMax) repayment = RepayMax;
             if (repayment < -RepayMax) repayment = -RepayMax;
@@ -437,8 +449,6 @@ module tb_dpwm_model
         removal_mean.push_back((total * Reciprocal[members] + 16384) >>> 15);
         removal_set.push_back(driving);
       end
-      linear_clocks = (mode == MODE_LINEAR) ? linear_clocks + 1 : 0;
-      if (linear_clocks > RepayWait) linear_clocks = RepayWait;
       previous_mode = mode;
 
       duty_held = duty_t'(latest);
