@@ -39,7 +39,8 @@ Ports
      - From the phase manager (or the populated count and 0)
    * - ``freeze_i``
      - in
-     - Fast mode or lockout, no pass starts
+     - STEP or RELEASE in progress (``hold_o`` of the sequencer), no pass
+       starts
    * - ``isense_latest_o``
      - out
      - Latest code per phase, for telemetry
@@ -121,6 +122,14 @@ Outside the block the difference cannot be seen, because a clear comes
 from a state or enable change that lasts far longer than a pass. The
 cycle starts come 512 clocks apart, so a pass always ends long before the
 next one starts, and ``a_pass_alone`` and ``a_pass_ends`` check it.
+
+A pass starts at every cycle start in ON unless ``freeze_i`` is high, and
+the top level drives ``freeze_i`` from the sequencer's ``hold_o`` rather
+than from its ``freeze_o``. So the trims run through the lockouts and hold
+only while STEP or RELEASE drives the pins. Under load steps at 1 MHz a
+fast mode or its lockout covers almost every cycle start, and trims held
+through the lockouts would take almost no pass, although they are the only
+closed loop on the phase currents. The phase manager keeps ``freeze_o``.
 
 The per-phase datapath is one 7 x 8 multiply and a 16-bit subtract for
 the share error, one variable left shift and a 36-bit subtract, and one

@@ -263,17 +263,22 @@ by a stop or fault, and only a driving phase counts. In LINEAR the two
 flops agree except where a guard holds the pin. A phase that is not driving
 always holds a credit of 0, because it stops driving only through a clear.
 
-The repayment is taken at the sampling point when ``repay_allowed_i`` is
-high, which ``bvr_dpwm`` raises from a 3-bit count of LINEAR clocks once
-the mode has been LINEAR for the present clock and the seven before. We
-store it in ``repay_q`` already negated and clamped to plus or minus 64, so
-the dither stage can form ``count_adjusted_q`` = (v >> 4) + ``repay_q`` +
-dither in one adder with the dither bit as a carry, next to
-``count_raw_q``. The clamp stage clamps both counts in parallel.
-``on_count_q`` takes the adjusted one only while ``repay_live_q`` is set,
-which a clear drops. In the cycle-start clock ``booking_q`` takes
-``on_count_q - linear_count_q``, so what the credit books is exactly what
-the pin got, clamp included.
+The repayment is taken at the sampling point unless ``pending_q`` is set.
+That flag rises behind any count made in STEP or RELEASE (the mode of the
+counted clock waits in ``fast_count_q`` next to ``wish_high_q``), and it
+falls with the mean removal that reaches the channel or with a clear, so a
+phase never repays the common part of a fast mode that the removal is
+about to take out. The mode at the sampling point does not matter. Under
+steps locked to the carrier a RELEASE can cover a phase's sampling point
+and its window in every cycle, and that phase must repay exactly there or
+it never gets its on-time back. We store it in ``repay_q`` already negated
+and clamped to plus or minus 64, so the dither stage can form
+``count_adjusted_q`` = (v >> 4) + ``repay_q`` + dither in one adder with
+the dither bit as a carry, next to ``count_raw_q``. The clamp stage clamps
+both counts in parallel. ``on_count_q`` takes the adjusted one only while
+``repay_live_q`` is set, which a clear drops. In the cycle-start clock
+``booking_q`` takes ``on_count_q - linear_count_q``, so what the credit
+books is exactly what the pin got, clamp included.
 
 The credit adder sums four registered terms (the credit, the booking, the
 count of plus or minus 1 and the removal) in 14 bits and saturates the
@@ -381,6 +386,9 @@ Assertions
        one that repays a negative credit books no less
    * - ``a_credit_cleared``
      - The credit is 0 after a clock that clears it
+   * - ``a_pending_not_repaid``, ``a_pending_cleared``
+     - A sampling point with the flag set takes no repayment, and a clear
+       drops the flag
    * - ``a_credit_quiet``
      - Without a count, booking or removal the credit holds
    * - ``a_mean_in_range``
