@@ -32,12 +32,18 @@ real repeat_deviation;
 int repeat_deviation_phase;
 
 // Rail up at the low load, then the lead at that load
+// A populated count other than the default turns phase management off, so
+// that count is the active count.
 task automatic prepare_repetitive(input int vid, input real low_amps, input bit fast_on,
-                                  input int lead_cycles);
+                                  input int lead_cycles, input int phases);
   /*verilator no_inline_task*/
   bit ok;
   real mean;
 
+  if (phases != CfgDefault.dpwm.populated) begin
+    set_phase_management(1'b0);
+    set_populated(phases);
+  end
   u_plant.set_load(5.0);
   start_rail(ok);
   check(ok, "rail did not reach ON");
@@ -217,7 +223,8 @@ endfunction
 // +HIGH_CLOCKS and +LOW_CLOCKS set the two parts of a period (192 each, so
 // 1 MHz), +START_OFFSET places the first rise that many clocks after a rise
 // of phase 0, and +CHECK_FAST=1 fails every rise without a fast-mode start
-// within 250 ns. Without it the missed rises and the periods with more than
+// within 250 ns. +PHASES sets the populated count (eight by default, with
+// phase management left on). Without it the missed rises and the periods with more than
 // one STEP or RELEASE are figures only. The per-phase level is taken at its
 // reset value, because a read before the steps would move them.
 task automatic test_repetitive_load();
@@ -230,6 +237,7 @@ task automatic test_repetitive_load();
   int high_clocks;
   int low_clocks;
   int start_offset;
+  int phases;
   real low_amps;
   real high_amps;
   real mean;
@@ -248,14 +256,15 @@ task automatic test_repetitive_load();
   if (!$value$plusargs("START_OFFSET=%d", start_offset)) start_offset = -1;
   if (!$value$plusargs("FAST=%d", fast_on)) fast_on = 1'b1;
   if (!$value$plusargs("CHECK_FAST=%d", check_fast)) check_fast = 1'b0;
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
   fast_word = "off";
   if (fast_on) fast_word = "on";
-  what = $sformatf("%0d periods of %0d+%0d clocks, %.0f and %.0f A at VID %0d, fast mode %s",
-                   periods, high_clocks, low_clocks, low_amps, high_amps, vid, fast_word);
+  what = $sformatf("%0d periods of %0d+%0d clocks, %.0f and %.0f A at VID %0d, %0d phases, fast mode %s",
+                   periods, high_clocks, low_clocks, low_amps, high_amps, vid, phases, fast_word);
 
   begin_test(SoftStartClocks + 600 * ClocksPerUs + lead_cycles * ClocksPerCycle +
              longint'(periods) * (high_clocks + low_clocks));
-  prepare_repetitive(vid, low_amps, fast_on, lead_cycles);
+  prepare_repetitive(vid, low_amps, fast_on, lead_cycles, phases);
   if (start_offset >= 0) align_to_phase0(start_offset);
 
   sample_watch_peak = 0;
@@ -280,8 +289,9 @@ task automatic test_repetitive_load();
                  repeat_deviation, repeat_deviation_phase, repeat_active, repeat_band()));
   file = $fopen({out_dir, "/repetitive_load.txt"}, "w");
   if (file != 0) begin
-    $fdisplay(file, "vid %0d low_a %.1f high_a %.1f high_clocks %0d low_clocks %0d periods %0d fast %0d start_offset %0d",
-              vid, low_amps, high_amps, high_clocks, low_clocks, periods, fast_on, start_offset);
+    $fdisplay(file, "vid %0d low_a %.1f high_a %.1f high_clocks %0d low_clocks %0d periods %0d fast %0d start_offset %0d phases %0d",
+              vid, low_amps, high_amps, high_clocks, low_clocks, periods, fast_on, start_offset,
+              phases);
     $fdisplay(file, "sample_peak %0d phase %0d fault_status 0x%04h", sample_watch_peak,
               sample_watch_phase, status);
     $fdisplay(file, "error_mv %.1f %.1f", repeat_low_error * 1e3, repeat_high_error * 1e3);
@@ -355,7 +365,7 @@ task automatic test_repetitive_sweep();
 
   begin_test(total_clocks + (values + 1) * (SoftStartClocks + 600 * ClocksPerUs +
                                             RepeatLead * ClocksPerCycle));
-  prepare_repetitive(vid, low_amps, fast_on, RepeatLead);
+  prepare_repetitive(vid, low_amps, fast_on, RepeatLead, CfgDefault.dpwm.populated);
   file = $fopen({out_dir, "/repetitive_sweep.txt"}, "w");
   if (file != 0)
     $fdisplay(file, "vid %0d low_a %.1f high_a %.1f periods %0d fast %0d", vid, low_amps,
@@ -400,7 +410,7 @@ task automatic test_repetitive_sweep();
       u_plant.set_load(0.0);
       set_enable(1'b0);
       wait_us(RepeatRestartUs);
-      prepare_repetitive(vid, low_amps, fast_on, RepeatLead);
+      prepare_repetitive(vid, low_amps, fast_on, RepeatLead, CfgDefault.dpwm.populated);
     end
   end
   if (file != 0) $fclose(file);
