@@ -48,8 +48,9 @@ Multiphase DPWM).
 
 A *pass* updates the accumulators once per switching cycle. A pass starts
 in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
-is 1 and the fast-response mode (``u_fast_seq.mode_o``) is LINEAR, all in
-clock t. The lockout that follows a fast mode is LINEAR, so it does not
+is 1 and the fast-response mode is LINEAR, all in clock t. The balance
+sees the mode on its ``freeze_i`` input, which is ``u_fast_seq.hold_o``
+(high exactly while ``mode_o`` is STEP or RELEASE). The lockout that follows a fast mode is LINEAR, so it does not
 stop a pass. It uses the snapshot of clock
 t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
 T = ``balance.trim_limit``, negative values acting as 0) and, for the
@@ -262,10 +263,15 @@ lengthened or cut, and a load that repeats in step with the carrier puts
 every phase's sample at the same point of the load cycle every time. The
 trims then equalize the sampled currents rather than their averages.
 Each phase's share of the load swing is the swing divided by N, and its
-sample lies somewhere on that swing, so the averages can stay apart by at
-most that share (5 A for steps of 40 A at eight phases). At loads that
-are not locked to the carrier, such as steps at 1 MHz, the sampling points
-move through the load cycle and this bias averages out. The gain is the
+sample lies somewhere on that swing, so the averages can stay apart by up
+to that share (5 A for steps of 40 A at eight phases, 13 A at three).
+Steps at 1 MHz behave the same way at eight phases. The load period is
+384 clocks, so the even phases sample at only three positions of the load
+cycle and the odd phases at three others, 64 clocks later, and a cycle
+start that falls in a STEP or RELEASE falls there in every pattern. Only a
+load whose period drifts against the carrier moves the sampling points
+through the load cycle, so that this bias averages out. Under periodic
+loads the criterion of Phase current band applies. The gain is the
 normal one (Sharing accuracy), so a bias that the DPWM leaves comes out
 with the time constant given there.
 
@@ -365,6 +371,16 @@ carry the load, and the phases differ by up to the current that the change
 moved (a 40 A step taken up by two of five phases leaves them 20 A or more
 from the mean for a few hundred cycles). An overcurrent latch in a test
 that did not set out to cause one is a failure of the band in every case.
+
+Under a periodic load the windows above never close, so a separate
+criterion applies, which the repetitive-load tests check. With load steps
+of 40 A (or up to the rated current of the populated count, whichever is
+less) at 400 A/us that repeat with any period from 0.5 to 2.7 us, every
+active phase's inductor current averaged over the last 50 load periods of
+a run of 300 lies within B_N of the mean of the active phases, and no
+current sample reaches the per-phase overcurrent level (code 250 by
+default). The limit of the on-time credit under a locked RELEASE (see
+Multiphase DPWM, On-time credit) is an exception to this criterion.
 
 A balance test can expect, once 4096 cycles have passed since the last
 count change with the load and resistances steady (DCRs within 20 % of

@@ -87,8 +87,8 @@ Ports
    * - ``hold_o``
      - out
      - 1
-     - To the compensator ``hold_i``, high while the mode is STEP or
-       RELEASE
+     - To the compensator ``hold_i`` and the balance ``freeze_i``, high
+       while the mode is STEP or RELEASE
    * - ``set_all_o``
      - out
      - 1
