@@ -966,33 +966,43 @@ task automatic test_ripple_stop();
   check_reseeded(slot + 1, "restart with a strobe");
 endtask
 
-// Estimates freeze outside LINEAR and learn again in LINEAR, as in the lockout
+// Estimates learn in STEP and RELEASE as in LINEAR
 task automatic test_ripple_freeze();
   int flat[8];
   int first;
+  // The u' of a flat 700 from slot 1 in STEP then RELEASE, and of the example in LINEAR after
+  // them, worked from the settled estimates by the estimate update at 1/16
+  int fast_expected[16] = '{690, 682, 696, 709, 718, 716, 713, 710,
+                            690, 683, 696, 708, 717, 715, 712, 710};
+  int after_expected[8] = '{543, 544, 542, 541, 539, 540, 540, 540};
   start_canceller(3);
   strobe_slot(0, example_pattern[0]);
   play_pattern(example_pattern, 1, 8 * 130);
   play_pattern(example_pattern, 1, 8);
   check_flat(8, example_corrected, "settled");
 
-  // STEP and RELEASE: the settled corrections still apply, the estimates hold
+  // STEP and RELEASE: corrected by the settled estimates, and every strobe moves its slot
   void'(flat_pattern(700, flat));
   mode = MODE_STEP;
   play_pattern(flat, 1, 8);
   mode = MODE_RELEASE;
   play_pattern(flat, 1, 8);
-  for (int index = ripple_seen.size() - 16; index < ripple_seen.size(); index++) begin
-    int slot = ripple_slot_of[index];
-    int expected = 700 - (example_pattern[slot] - example_corrected);
-    if (ripple_seen[index] != expected) begin
-      fail($sformatf("frozen: u' %0d in slot %0d, expected %0d", ripple_seen[index], slot,
-                     expected));
+  for (int index = 0; index < 16; index++) begin
+    int seen = ripple_seen[ripple_seen.size() - 16 + index];
+    if (seen != fast_expected[index]) begin
+      fail($sformatf("fast modes: u' %0d in slot %0d, expected %0d", seen, (index + 1) % 8,
+                     fast_expected[index]));
     end
   end
   mode = MODE_LINEAR;
   play_pattern(example_pattern, 1, 8);
-  check_flat(8, example_corrected, "after the freeze");
+  for (int index = 0; index < 8; index++) begin
+    int seen = ripple_seen[ripple_seen.size() - 8 + index];
+    if (seen != after_expected[index]) begin
+      fail($sformatf("after the fast modes: u' %0d in slot %0d, expected %0d", seen,
+                     (index + 1) % 8, after_expected[index]));
+    end
+  end
 
   // LINEAR right after a fast mode learns the flat u
   mode = MODE_STEP;
@@ -1064,7 +1074,7 @@ task automatic test_ripple_saturation();
     end
   end
 
-  // Saturation, frozen so the estimates keep the pattern
+  // Saturation at 0 and 8191
   mode = MODE_RELEASE;
   strobe_slot(1, 100);
   if (last_seen() != 0) fail("u' not saturated at 0");
@@ -1301,15 +1311,15 @@ task automatic test_average_fast();
   expect_register(3100, 3100, "in STEP");
   wait_clocks(5);
   mode = MODE_LINEAR;
-  expect_register(3101, 3101, "first after a strobe in STEP");
+  expect_register(3101, 3102, "first after a strobe in STEP");
 
   // Every strobe so far came in its slot, and the canceller now corrects u by the steps it
-  // has learnt, so the u' of each strobe is given in the comment
-  expect_register(3103, 3103, "paired after a strobe in STEP");  // u' 3104
+  // has learnt in every mode, so the u' of each strobe is given in the comment
+  expect_register(3103, 3104, "paired after a strobe in STEP");  // u' 3105
 
   // RELEASE, left in the clock after its strobe
   mode = MODE_RELEASE;
-  expect_register(2900, 2902, "in RELEASE");  // u' 2902
+  expect_register(2900, 2903, "in RELEASE");  // u' 2903
   mode = MODE_LINEAR;
   expect_register(2950, 2952, "first after RELEASE");  // u' 2952
   expect_register(2951, 2952, "paired after RELEASE");  // u' 2952
@@ -1322,10 +1332,10 @@ task automatic test_average_fast();
   expect_register(3302, 3302, "paired after LINEAR in the strobe clock");  // u' 3304
   wait_strobe_allowed();
   mode = MODE_STEP;
-  expect_register(3400, 3406, "STEP in the strobe clock");  // u' 3406
+  expect_register(3400, 3400, "STEP in the strobe clock");  // u' 3400
   mode = MODE_LINEAR;
-  expect_register(3404, 3404, "first after STEP in the strobe clock");  // u' 3404
-  expect_register(3408, 3408, "paired after STEP in the strobe clock");  // u' 3411
+  expect_register(3404, 3407, "first after STEP in the strobe clock");  // u' 3407
+  expect_register(3408, 3411, "paired after STEP in the strobe clock");  // u' 3414
 endtask
 
 task automatic test_average_switching();
