@@ -50,8 +50,9 @@ A *pass* updates the accumulators once per switching cycle. A pass starts
 in a cycle-start clock t when the sequencer state is ON, ``balance.enable``
 is 1 and the fast-response mode is LINEAR, all in clock t. The balance
 sees the mode on its ``freeze_i`` input, which is ``u_fast_seq.hold_o``
-(high exactly while ``mode_o`` is STEP or RELEASE). The lockout that follows a fast mode is LINEAR, so it does not
-stop a pass. It uses the snapshot of clock
+(high exactly while ``mode_o`` is STEP or RELEASE). The lockout that
+follows a fast mode is LINEAR, so it does not stop a pass. It uses the
+snapshot of clock
 t, N = N(t), the settings of clock t (g = ``balance.gain_shift``,
 T = ``balance.trim_limit``, negative values acting as 0) and, for the
 mean, the accumulators of clock t. The increments and the mean are added

@@ -167,9 +167,11 @@ a load that repeats in step with the carrier the fast modes fall in the
 same slots every time (steps at 1 MHz put every STEP in an even slot and
 every RELEASE in an odd one), and estimates that skipped them would leave
 those slots with a standing offset of several duty LSB, which the phases
-sampling there would carry as a lasting difference in current. A single
-fast mode moves the estimates of its one or two slots by 1/16 of the held
-value's distance from them, and that decays over the next 16 cycles.
+sampling there would carry as a lasting difference in current. A fast
+mode moves the estimates of the slots whose strobes it covers, by 1/16 of
+the held value's distance from them per strobe, and that decays over the
+next 16 cycles. A STEP covers one or two strobes, and a long RELEASE can
+cover every slot, some of them twice.
 
 The correction is clamped to plus or minus 256 duty LSB, far beyond the
 patterns it has to remove. Load steps of 40 A at 1 MHz with fast mode off
@@ -395,13 +397,29 @@ phase, the credit changes by n - n_0 in clock s + 5. The clamp thus
 decides what a pulse pays, and a pulse cut by the clamp leaves the rest
 for the next one.
 
-A phase whose sampling point lies inside a STEP or RELEASE therefore
-repays too. Under a load locked to the carrier the same fast mode can
-cover the sampling point and the on-window of the same phase in every
-cycle (a RELEASE from carrier 230 to 330 and phase 4 at carrier 252 to
-306, at steps of exactly 750 kHz). That phase loses its pulse every time,
-and only a repayment at that sampling point stretches its pulse past the
-end of the RELEASE.
+A phase whose sampling point lies inside a RELEASE repays too. Before its
+own on-window P and W are both 0 there, so its flag stays clear. Under STEP
+the pin is high before the window, so a phase that samples two or more
+clocks after the STEP began finds its flag set and repays nothing, and the
+other phases repay instead. Under a load locked to the carrier the same
+RELEASE can cover the sampling point and the on-window of the same phase in
+every cycle (a RELEASE from carrier 230 to 330 and phase 4 at carrier 252
+to 306, at steps of exactly 750 kHz). That phase loses its pulse every
+time, and only a repayment at that sampling point stretches its pulse past
+the end of the RELEASE.
+
+This works only while the RELEASE ends less than n_0 + 64 counts after the
+start of that phase's on-window, because a repayment adds at most 64
+counts. A longer RELEASE blanks the repaid pulse as well. The credit of
+that phase then saturates, the other phases pay their positive credits
+back with pulses down to 0, and no phase gets LINEAR on-time for any u up
+to about 64 counts. Once the loop has raised u past that, the starved
+phase stays short by several counts in every cycle. The credit cannot
+repay such a load, and the phases then do not share it. For example, a
+40 A release at 0.8 V takes about 360 clocks of RELEASE at eight phases,
+so steps of 40 A at exactly 750 kHz end their RELEASE near the next load
+rise, well past n_0 + 64 counts after the window of the phase that samples
+inside it.
 
 Mean removal. In a clock x whose mode is LINEAR and whose previous clock
 was STEP or RELEASE, the phases that drive their present cycle in clock
@@ -425,9 +443,11 @@ removal of x lands and already holds the credits that it would remove. The
 later return then takes out the mean of both fast modes at once.
 
 A repayment therefore never sees a credit whose mean removal is still
-pending, except for the counts of the first five clocks of a fast mode
-that begins within five clocks after the previous one ended, which the
-removal of that earlier exit clears from the flag. It may fall in a cycle
+pending, with one exception. When a fast mode begins in a clock from
+x + 1 to x + 4 after an exit in clock x, the removal of x clears the flag
+in clock x + 6, after the counts of clocks x + 1 to x + 4 have set it. A
+count of clock x + 5 lands in x + 6 and sets the flag again. So at most
+four counts can reach a repayment before their own removal. It may fall in a cycle
 that a later fast mode overrides, and the counting then books back what
 the pin did not get. A clock can carry a
 count, a booking and a removal at once, and they add before the
