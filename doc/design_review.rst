@@ -1101,14 +1101,13 @@ column is read from the log of the test named with it.
        cycle, so it never repays, its credit saturates and it keeps 40
        counts per cycle against 60 for the others.
      - high
-     - None in the RTL. A fast-mode pattern locked to the carrier itself
-       can always cover the same phase, and the specification says
-       that the credit cannot balance it. The purpose of the credit is a
-       periodic load that is not locked to 750 kHz, which rotates the
-       pattern over the phases (at 1 MHz the credits balance to within 0.1
-       count). Listed as a known issue.
-     - None. The fix corrects the specification's text, and no test
-       drives a load locked at 750 kHz
+     - A phase now repays at every sampling point, also inside a fast
+       mode, unless its credit still holds fast-mode counts whose mean has
+       not been removed (a pending flag per phase), so a repayment at a
+       sampling point inside the RELEASE stretches the pulse past its end.
+       The limit that remains is row CE.
+     - top/repetitive_load_750k_1v0_20a60a_at128 and _at192 (pass),
+       dpwm/credit_exits, and the rows of CE
    * - BR
      - n = 60, ``ton_min`` = 40. A RELEASE holds a phase low to p = 47, a
        relock STEP of 8 clocks raises it at p = 48, and LINEAR resumes at
@@ -1228,3 +1227,96 @@ column is read from the log of the test named with it.
        code by about one step over a ramp of 8 us.
      - None. No test ramps the load from shed phases with the load line
        on
+   * - CD
+     - Rated load steps at 1 MHz (192 clocks at each load), 300 periods,
+       eight phases. A per-phase overcurrent latched after 105 to 268
+       periods in about a third of the runs (57 to 97 A at 1.0 V: currents
+       37.7, -11.1, 25.8, -8.8, 29.2, -3.5, 23.6 and -8.5 A), and loads at
+       750 kHz, 511 and 519 clocks latched sooner. Every STEP fell in an
+       even slot and every RELEASE in an odd one, the canceller learnt
+       only in LINEAR, and the balance took no pass while a fast mode or
+       its lockout was active, which was nearly every clock.
+     - high
+     - The balance takes its passes in every cycle whose start is in
+       LINEAR, lockouts included. The canceller learns from every strobe
+       in every mode. The credit repays at every sampling point with the
+       pending flag of row BQ.
+     - top/repetitive_load_1mhz_* (all nine pass, worst phase average
+       4.27 A from the mean), top/repetitive_sweep_0v6 and _1v2,
+       top/repetitive_load_750k_* (known issues where they fail),
+       dpwm/ripple_freeze, dpwm/average_fast
+   * - CE
+     - A load locked to the carrier with a RELEASE on carrier 230 to 400 in
+       every cycle at eight phases. Phase 4 samples at 252 inside the
+       RELEASE and repays at most 64 counts, so its window still ends
+       inside the RELEASE for any pulse up to 81 counts and it stays
+       starved.
+     - high
+     - Open. The specification states where the credit cannot repay. A
+       closed loop that reaches such a phase needs its own rule and review.
+     - top/repetitive_load_750k_1v0_20a60a_at0, _at64, _60a100a and
+       _20a60a_no_fast (known issues)
+   * - CF
+     - At 1 MHz the even phases sample the load cycle only at positions 25,
+       153 and 281 and the odd phases at 89, 217 and 345, and cycle starts
+       that fall in a STEP or RELEASE take no pass in the same places every
+       time, so the trims equalize sampled currents that differ between
+       even and odd phases.
+     - medium
+     - The specification no longer claims that the bias averages out at
+       1 MHz and states the bound of a locked load (the load swing divided
+       by N between phase averages).
+     - top/repetitive_load_1mhz_* (worst phase average 4.27 A from the
+       mean)
+   * - CG
+     - Under a periodic load the phase current band never applies, because
+       its windows after a load change and after a fast mode never close,
+       so no test of a periodic load could fail on the balance.
+     - medium
+     - The specification states the criterion under periodic loads: every
+       phase's inductor current averaged over the last 50 load periods
+       within 10 A of the mean, and no sample at the per-phase level.
+     - top/repetitive_load_* (the 10 A check of every row)
+   * - CH
+     - Four statements of the new text were wrong: a phase whose sampling
+       point lies inside a STEP repays too (the pending flag blocks it), a
+       single fast mode moves one or two slots (a long RELEASE moves them
+       all), the balance's mode input was in no port table, and the
+       pending-flag exception named five clocks where four apply.
+     - low
+     - The text was corrected in each place.
+     - None. The fix corrects the specification's text
+   * - CI
+     - The canceller was sized on eight phases. At two to four phases the
+       gain shift of the compensator doubles or quadruples the pattern that
+       a locked load puts in u, so the phases walk apart before the
+       estimates settle.
+     - high
+     - Open. A learning rate of 1/8 per carrier cycle moved the latch
+       later but not away at three and four phases and made
+       top/limit_in_fast_mode latch OV, so the rate stays at 1/16.
+     - top/repetitive_load_750k_1v0_2ph_10a30a (passes), _2ph_10a30a_no_fast,
+       _3ph_15a45a, _4ph_20a60a, _4ph_20a60a_no_fast, _5ph_20a60a,
+       _6ph_20a60a and _7ph_20a60a (known issues)
+   * - CJ
+     - Every count change restarts the canceller estimates, so under a load
+       locked to the carrier the whole pattern reaches the phases again
+       after each change.
+     - low
+     - Open. Keeping the estimates across counts of two to eight needs its
+       own rule and review.
+     - None. No test changes the count under a locked load
+   * - CK
+     - Load steps of 20 to 60 A with 232 clocks high and 101 low at 1.0 V,
+       eight phases. The output swings with a growing amplitude over about
+       40 periods and OV latches (161.2 mV above the setpoint after 73
+       periods), while the same load with fast mode off stays within
+       30.7 mV. The hand-back offset of each exit stacks on what is left of
+       the previous one when exits come closer together than its bleed.
+     - high
+     - Open. Taking the held duty from I - O stopped the swing but gave one
+       period in 100 a second STEP in top/repetitive_steps_rated_1v0_20a60a,
+       which passes today, and the exits on the window sum that came with it
+       had faults of their own in review.
+     - top/repetitive_load_swing_333clk and _554clk (known issues),
+       top/repetitive_load_swing_333clk_no_fast

@@ -165,7 +165,7 @@ Built units
      - every top test with the balance at its reset values
    * - Ripple canceller of the DPWM: slots, engagement, reseeds, the
        correction only in the slot after the previous strobe's, rounding
-       and clamps, the estimates frozen outside LINEAR, bypass at one
+       and clamps, the estimates learning in every mode, bypass at one
        phase and the worked example settled at two, three, four and
        eight phases. The model is checked against hand cases, and its u'
        decides the predicted width of every fully driven PWM cycle at the
@@ -910,124 +910,124 @@ Fast mode is on unless stated.
      - Outcome
    * - ``1mhz_0v6_20a60a``
      - 300
-     - -85.4 to 97.9
-     - 8.17
-     - 151
-     - Passes, 2 periods with a second STEP
+     - -82.2 to 83.1
+     - 4.27
+     - 130
+     - Passes
    * - ``1mhz_1v0_20a60a``
-     - 181 of 300
-     - -43.2 to 64.2
-     -
-     - 255
-     - Per-phase OC on phase 4
+     - 300
+     - -42.6 to 50.2
+     - 2.52
+     - 100
+     - Passes
    * - ``1mhz_1v2_20a60a``
      - 300
-     - -37.4 to 47.7
-     - 19.71
-     - 236
-     - Band, even phases high
+     - -34.1 to 38.7
+     - 2.90
+     - 101
+     - Passes
    * - ``1mhz_1v0_57a97a``
-     - 238 of 300
-     - -33.6 to 53.9
-     -
-     - 255
-     - Per-phase OC on phase 1
+     - 300
+     - -34.7 to 63.7
+     - 1.64
+     - 149
+     - Passes
    * - ``1mhz_0v6_60a100a``
      - 300
-     - -72.5 to 93.9
-     - 15.77
-     - 232
-     - Band, even phases high
+     - -59.2 to 91.4
+     - 3.09
+     - 175
+     - Passes
    * - ``1mhz_1v2_60a100a``
      - 300
-     - -35.4 to 35.6
-     - 16.27
-     - 255
-     - Band and sample level
+     - -35.4 to 43.5
+     - 2.14
+     - 152
+     - Passes
    * - ``1mhz_1v0_11a51a``
      - 300
-     - -41.8 to 50.2
-     - 18.77
-     - 224
-     - Band, odd phases high
+     - -108.5 to 84.8
+     - 3.32
+     - 112
+     - Passes
    * - ``1mhz_1v0_60a100a_400``
-     - 164 of 400
-     - -45.4 to 52.7
-     -
-     - 255
-     - Per-phase OC on phase 6
+     - 400
+     - -45.2 to 68.2
+     - 2.27
+     - 146
+     - Passes
    * - ``750k_1v0_20a60a_at0``
-     - 54 of 300
-     - -29.0 to 95.4
-     -
+     - 300
+     - -78.6 to 113.3
+     - 1.97
      - 255
-     - Per-phase OC on phase 7
+     - A sample reaches the level
    * - ``750k_1v0_20a60a_at64``
-     - 45 of 300
-     - -9.7 to 130.1
+     - 172 of 300
+     - -159.5 to 81.1
      -
-     - 229
-     - UV
+     - 255
+     - OV latched
    * - ``750k_1v0_20a60a_at128``
-     - 49 of 300
-     - -24.9 to 111.0
-     -
-     - 255
-     - Per-phase OC on phase 1
+     - 300
+     - -94.6 to 123.5
+     - 6.23
+     - 244
+     - Passes
    * - ``750k_1v0_20a60a_at192``
-     - 78 of 300
-     - -39.8 to 96.7
-     -
-     - 255
-     - Per-phase OC on phase 2
+     - 300
+     - -100.5 to 115.6
+     - 4.42
+     - 208
+     - Passes
    * - ``750k_1v0_60a100a``
-     - 64 of 300
-     - -22.5 to 107.8
-     -
+     - 300
+     - -80.0 to 99.0
+     - 7.66
      - 255
-     - Per-phase OC on phase 7
+     - per-phase OC latched
    * - ``511clk_1v0_20a60a``
-     - 43 of 300
-     - -16.8 to 89.8
-     -
+     - 300
+     - -95.9 to 127.4
+     - 8.85
      - 255
-     - Per-phase OC on phase 7
+     - A sample reaches the level
    * - ``519clk_1v0_20a60a``
-     - 65 of 300
-     - -12.1 to 88.8
+     - 129 of 300
+     - -71.5 to 133.2
      -
      - 255
-     - Per-phase OC on phase 2
+     - UV latched
    * - ``swing_333clk``
-     - 77 of 100
-     - -158.2 to 63.0
+     - 73 of 100
+     - -161.2 to 50.8
      -
-     - 136
-     - OV, 1 late rise
+     - 111
+     - OV latched
    * - ``swing_461clk``
      - 100
-     - -98.0 to 74.6
-     - 9.07
-     - 131
+     - -25.0 to 22.4
+     - 1.16
+     - 98
      - Passes
    * - ``swing_491clk``
      - 100
-     - -85.2 to 95.5
-     - 5.63
-     - 174
-     - Passes, 5 periods with a second STEP
+     - -54.0 to 66.0
+     - 2.42
+     - 123
+     - Passes
    * - ``swing_501clk``
-     - 9 of 100
-     - -5.4 to 132.9
-     -
-     - 155
-     - UV
+     - 100
+     - -75.4 to 75.1
+     - 4.85
+     - 150
+     - Passes
    * - ``swing_554clk``
      - 100
-     - -87.2 to 96.8
-     - 6.07
-     - 206
-     - 2 late rises, 13 periods with a second STEP
+     - -73.2 to 93.3
+     - 3.07
+     - 171
+     - 5 of 100 rises without a fast-mode start
    * - ``swing_333clk_no_fast``
      - 100
      - -20.5 to 30.7
@@ -1040,26 +1040,77 @@ Fast mode is on unless stated.
      - 2.45
      - 99
      - Passes
+   * - ``750k_1v0_4ph_20a60a``
+     - 38 of 300
+     - -28.7 to 23.1
+     -
+     - 255
+     - per-phase OC latched
+   * - ``750k_1v0_4ph_20a60a_no_fast``
+     - 10 of 300
+     - -25.2 to 31.5
+     -
+     - 255
+     - per-phase OC latched
+   * - ``750k_1v0_2ph_10a30a``
+     - 300
+     - -76.9 to 7.0
+     - 4.74
+     - 188
+     - Passes
+   * - ``750k_1v0_2ph_10a30a_no_fast``
+     - 20 of 300
+     - -14.2 to 17.1
+     -
+     - 255
+     - per-phase OC latched
+   * - ``750k_1v0_3ph_15a45a``
+     - 14 of 300
+     - -73.8 to 10.5
+     -
+     - 255
+     - per-phase OC latched
+   * - ``750k_1v0_5ph_20a60a``
+     - 184 of 300
+     - -72.8 to 111.4
+     -
+     - 255
+     - per-phase OC latched
+   * - ``750k_1v0_6ph_20a60a``
+     - 51 of 300
+     - -55.6 to 76.5
+     -
+     - 255
+     - per-phase OC latched
+   * - ``750k_1v0_7ph_20a60a``
+     - 300
+     - -107.2 to 81.6
+     - 5.27
+     - 250
+     - per-phase OC latched
    * - ``750k_1v0_20a60a_no_fast``
      - 26 of 300
      - -39.5 to 28.7
      -
      - 255
-     - Per-phase OC on phase 3
+     - per-phase OC latched
 
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
-with fast mode on, the even and the odd phases drift apart, by up to
-35 A in their averages, while 20 to 60 A at 1.0 V with fast mode off
-stays within 2.5 A of the mean. At 750 kHz the phases drift apart until
-one reaches the per-phase level, with fast mode on or off, and so do they
-at periods of 511 and 519 clocks with fast mode on.
+every row passes, with fast mode on and off, and no phase average ends
+more than 4.3 A from the mean. A load locked to the carrier at 750 kHz
+still latches a cause or reaches the level from the start positions of 0
+and 64 clocks, at 60 to 100 A, with fast mode off, and at two (fast mode
+off) to seven populated phases. Periods of 511 and 519 clocks and the
+232/101 swing fail too, and at 386/168 five rises find no fast-mode start
+within 250 ns.
 
 The sweep gives the worst phase deviation and the largest current sample
-of each period (the deviation is left empty where a fault ended the
-period). At 0.6 V a current sample reached the level at 0.9 and 1.0 us,
-and OV latched at 1.1 us. At 0.5 us the output rose 151.7 mV above the
-setpoint, 4.5 mV short of the OV level. At 1.2 V samples reached the
-level at 0.9, 1.3, 1.6 and 1.7 us, with no cause latched.
+of each period. It checks only that no cause latches and that no sample
+reaches the level, and both hold at 0.6 and at 1.2 V (largest samples 145
+and 162). The deviation is only reported there, and at 1.2 V and 2.0 us it
+is 11.62 A, past the 10 A that the ``repetitive_load`` rows check. One
+rise at 1.2 V and 1.3 us found no fast-mode start within 250 ns, which the
+sweep does not check either.
 
 .. list-table::
    :header-rows: 1
@@ -1071,120 +1122,120 @@ level at 0.9, 1.3, 1.6 and 1.7 us, with no cause latched.
      - 1.2 V (A)
      - 1.2 V sample
    * - 0.5
-     - 2.33
-     - 105
-     - 1.82
+     - 1.76
+     - 106
+     - 1.61
      - 98
    * - 0.6
-     - 2.43
-     - 82
-     - 2.55
-     - 102
+     - 1.41
+     - 83
+     - 2.10
+     - 92
    * - 0.7
-     - 4.60
-     - 88
-     - 5.13
-     - 119
+     - 2.54
+     - 87
+     - 2.23
+     - 94
    * - 0.8
-     - 14.67
-     - 225
-     - 15.67
-     - 219
+     - 6.59
+     - 117
+     - 4.72
+     - 108
    * - 0.9
-     - 24.02
-     - 255
-     - 22.80
-     - 255
+     - 3.72
+     - 103
+     - 2.96
+     - 104
    * - 1.0
-     - 16.75
-     - 255
-     - 20.25
-     - 240
+     - 5.94
+     - 117
+     - 4.46
+     - 124
    * - 1.1
-     -
-     - 184
-     - 12.21
-     - 224
+     - 4.02
+     - 116
+     - 2.30
+     - 103
    * - 1.2
-     - 4.51
-     - 118
-     - 8.07
-     - 153
+     - 3.94
+     - 103
+     - 3.43
+     - 115
    * - 1.3
-     - 8.23
-     - 160
-     - 8.90
-     - 255
+     - 3.61
+     - 145
+     - 4.26
+     - 150
    * - 1.4
-     - 12.46
-     - 202
-     - 7.27
-     - 215
+     - 2.43
+     - 132
+     - 3.24
+     - 152
    * - 1.5
-     - 13.20
-     - 211
-     - 14.01
-     - 215
+     - 3.38
+     - 115
+     - 2.05
+     - 161
    * - 1.6
-     - 7.96
-     - 142
-     - 15.09
-     - 255
+     - 3.37
+     - 103
+     - 4.37
+     - 125
    * - 1.7
-     - 7.58
-     - 143
-     - 19.52
-     - 255
+     - 3.57
+     - 111
+     - 2.60
+     - 121
    * - 1.8
-     - 5.33
-     - 133
-     - 9.68
-     - 219
+     - 4.73
+     - 107
+     - 1.88
+     - 105
    * - 1.9
-     - 5.07
-     - 142
-     - 5.43
-     - 148
+     - 2.15
+     - 103
+     - 2.00
+     - 115
    * - 2.0
-     - 19.00
-     - 245
-     - 10.49
-     - 180
+     - 9.05
+     - 132
+     - 11.62
+     - 146
    * - 2.1
-     - 17.71
-     - 210
-     - 7.31
-     - 187
+     - 4.62
+     - 138
+     - 5.54
+     - 156
    * - 2.2
-     - 9.20
-     - 167
-     - 6.09
-     - 153
+     - 3.54
+     - 121
+     - 5.16
+     - 145
    * - 2.3
-     - 7.66
-     - 136
-     - 5.63
-     - 134
+     - 3.66
+     - 100
+     - 4.30
+     - 120
    * - 2.4
-     - 9.49
-     - 177
-     - 4.70
-     - 131
+     - 3.57
+     - 103
+     - 3.02
+     - 106
    * - 2.5
-     - 14.76
-     - 183
-     - 7.09
-     - 155
+     - 3.06
+     - 104
+     - 2.51
+     - 100
    * - 2.6
-     - 9.11
-     - 139
-     - 6.23
-     - 147
+     - 2.78
+     - 119
+     - 2.81
+     - 119
    * - 2.7
-     - 7.33
-     - 168
-     - 4.21
-     - 171
+     - 3.75
+     - 134
+     - 2.87
+     - 162
 
 Whole block at the top level
 ----------------------------
@@ -1798,7 +1849,7 @@ DPWM channels are added up on purpose.
    * - DPWM ripple canceller and pair average
      - A strobe bypassed while switching, a reseed on engagement and on a
        count change, a strobe in its slot in LINEAR and one out of its
-       slot, a strobe with the estimates frozen in STEP and in RELEASE,
+       slot, a strobe with the estimates learning in STEP and in RELEASE,
        the correction clamped at each end, u' saturated at 0 and at 8191.
        At four phases an averaged strobe, an average rounded up from a
        half, the first strobe of a pair, a strobe in the clock of a count
