@@ -650,7 +650,8 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The last ``make pnr`` ran on the RTL before the phase manager's demand
-add and the sequencer's deferred step (59,045 cells after synthesis), on
+add, the sequencer's deferred step and the change of the balance passes,
+ripple canceller and on-time credit (59,045 cells after synthesis), on
 an 8-core machine beside other builds, with four threads. The present RTL
 has not been laid out.
 The flow took 2 hours 36 minutes of wall-clock time, 1 hour 39 minutes
@@ -799,8 +800,8 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 60,669-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +949.7 ps at the
+The last ``make gate`` ran on the 60,170-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +971.8 ps at the
 slow corner), from an empty ``build/gate/``, on an 8-core machine beside
 test runs. Both tests passed. The times are those that the target
 printed.
@@ -816,32 +817,32 @@ printed.
    * - Icarus compile
      -
      - 4 s
-     - 8 s
+     - 7 s
    * - ``reset_x``
      - 1,550
-     - 64 s
-     - 81 s
+     - 79 s
+     - 291 s
    * - cell models (Yosys)
      -
-     - 5 s
-     - 8 s
+     - 6 s
+     - 29 s
    * - Verilator build
      -
-     - 147 s
-     - 397 s
+     - 157 s
+     - 194 s
    * - ``soft_start_step``
      - 212,170
-     - 21 s
-     - 55 s
+     - 24 s
+     - 24 s
 
 In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
 1280, the output stayed within 32.1 mV of it while switching and within
 10.0 mV above code 480, and it was within 1.5 mV at 60 A. Every phase was
 high at the pins 179.7 ns after the step began, the undershoot was
-15.6 mV, and the output was within 1.3 mV of the reference after it. The
+15.6 mV, and the output was within 1.4 mV of the reference after it. The
 shortest pulse was 8 clocks and the shortest gap 36.
 
-On the RTL before the demand add and the deferred step, both tests also
+On the RTL before those three changes, both tests also
 passed on the netlist of the last ``make pnr``, with its clock tree and
 repair buffers (``make gate
 GATE_NETLIST=build/pnr/results/asap7/bvr_top/base/6_final.v

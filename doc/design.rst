@@ -87,7 +87,8 @@ kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 smaller than the sum of the units. Note that the synthesis of the whole
 design is not fully repeatable, so a unit that did not change can move by
 a few cells between runs. The last ``make synth-units`` ran on the RTL
-before the phase manager's demand add and the sequencer's deferred step
+before the phase manager's demand add, the sequencer's deferred step
+and the change of the balance passes, ripple canceller and on-time credit,
 and gave the counts below, 68,681 in all against 59,045 cells for the
 flat netlist of ``make synth`` of the same RTL. The DPWM is the largest unit, because each of
 its eight channels holds its own on-time credit and pulse counters.
