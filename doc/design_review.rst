@@ -1090,7 +1090,7 @@ column is read from the log of the test named with it.
        enabled and waits 4096 clocks after a fall of the reference, whose
        recovery asks for the same rise without a load behind it.
      - top/ramp_from_shed_1ph_sweep (16 start positions 32 clocks apart,
-       largest sample 101), top/ramp_from_shed_1ph_120a (180),
+       largest sample 108), top/ramp_from_shed_1ph_120a (194),
        top/vid_fall_shed, phase_mgr/demand_add, phase_mgr/demand_hold,
        phase_mgr/demand_drop, phase_mgr/demand_fall
    * - BQ
@@ -1158,7 +1158,7 @@ column is read from the log of the test named with it.
        the first sample without ``step_return`` after the lockout starts
        STEP. A relock sample starts STEP in either lockout.
      - top/rise_in_recovery_1v0, _0v6, _1v2, _1v2_offset11 and
-       _long_1v0 (worst rise 89 clocks against 96),
+       _long_1v0 (worst rise 84 clocks against 96),
        top/rise_after_release_1v0, _0v6 and _sweep_1v0, fast_seq/deferred_step,
        fast_seq/relock_in_lockouts, fast_seq/release_recovery
    * - BW

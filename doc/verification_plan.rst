@@ -708,9 +708,9 @@ here.
    * - Largest current sample in a ramp from shed phases and the 200
        cycles after it
      - below 250
-     - 180 from one phase to 120 A (at 40 A/us), 138 from one phase to
-       60 A (at 40 A/us), 101 in the sweep of 16 start positions, 186
-       from two phases to 120 A (at 40 A/us) and 96 from two phases to
+     - 194 from one phase to 120 A (at 40 A/us), 115 from one phase to
+       60 A (at 40 A/us), 108 in the sweep of 16 start positions, 161
+       from two phases to 120 A (at 40 A/us) and 98 from two phases to
        60 A
      - top/ramp_from_shed_1ph_120a, top/ramp_from_shed_1ph_60a,
        top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_120a,
@@ -718,24 +718,23 @@ here.
    * - Largest current sample in the ramps at 16 start positions, the
        118 A ramp from carrier 173 and the random ramps
      - below 250
-     - 255 (31.875 A, the sense's full scale) from one phase at 15 A/us
-       to 60 and 120 A and at 20 A/us to 120 A, and in the random ramp to
-       114.7 A at 20.1 A/us and VID 1074 (250 at 99.8 A, 15.4 A/us and
-       VID 1494). 203 in the ramp from carrier 173. The table below
-       gives every row
+     - 212 from one phase to 120 A at 40 A/us, 165 or less at 5 to
+       20 A/us. 159 in the random ramps (112.2 A at 16.8 A/us, VID 1646)
+       and 151 in the ramp from carrier 173. The table below gives every
+       row
      - top/ramp_from_shed_*_*aus, top/ramp_from_shed_1ph_118a_vid970,
        top/ramp_from_shed_1ph_random
    * - Fast mode at the pins after a rise of 40 A under the repetitive
        33 and 73 A load, worst of 40 rises
      - 96 clocks (250 ns)
-     - 81 clocks (210.9 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
-       (213.5 ns) at 1.2 V, 82 (213.5 ns) at 1.2 V with the pattern 11
-       clocks later (seed 2), and 89 (231.8 ns) over 400 rises at 1.0 V
+     - 83 clocks (216.1 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
+       (213.5 ns) at 1.2 V, 83 (216.1 ns) at 1.2 V with the pattern 11
+       clocks later (seed 2), and 84 (218.7 ns) over 400 rises at 1.0 V
        (seed 3)
      - top/rise_in_recovery_*
    * - Fast mode at the pins after a 40 A rise that follows a 40 A release
      - 96 clocks (250 ns)
-     - 77 clocks (200.5 ns) at 1.0 and 0.6 V, 85 clocks (221.3 ns) in the
+     - 77 clocks (200.5 ns) at 1.0 and 0.6 V, 81 clocks (210.9 ns) in the
        sweep from 240 to 420 clocks
      - top/rise_after_release_1v0, top/rise_after_release_0v6,
        top/rise_after_release_sweep_1v0
@@ -834,44 +833,44 @@ largest of its 16 ramps, against the per-phase level of 250:
      - 40 A/us
    * - 1, 60 A
      - 88
-     - 91
-     - 102
-     - 146
-     - 165
-   * - 1, 120 A
-     - 142
-     - 150
-     - 153
-     - 161
-     - 210
-   * - 2, 60 A
-     - 87
-     - 80
      - 90
-     - 120
-     - 147
-   * - 2, 120 A
+     - 102
+     - 109
+     - 189
+   * - 1, 120 A
      - 138
      - 150
+     - 153
+     - 165
+     - 212
+   * - 2, 60 A
+     - 88
+     - 81
+     - 90
+     - 113
      - 155
-     - 160
-     - 234
+   * - 2, 120 A
+     - 141
+     - 148
+     - 157
+     - 158
+     - 198
 
 No cause latched in any ramp. The random row
-(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 172 and the ramp at
+(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 159 and the ramp at
 VID 970 (top/ramp_from_shed_1ph_118a_vid970) at 151. The largest sample
 moves between neighbouring start positions and with the way the rail was
 shed, so 16 positions sample the spread and do not bound it.
 
-A rise can meet the end of a STEP lockout. In rise 38 of
-top/rise_in_recovery_1v2_offset11 the lockout after the previous RELEASE
-has 35 clocks left when the load starts to rise. The step run is
-confirmed by the last sample inside the lockout, with d at 17, below the
-relock level of 24, so the confirmation sets the deferred step, and the
-first sample after the lockout starts the STEP, with every populated
-phase high 52 clocks after the start of the rise. Rise 391 of
-top/rise_in_recovery_long_1v0 is the same case with d at 21 at the
-confirmation, and its phases are all high after 64 clocks.
+A rise can meet the end of a STEP lockout. On the RTL before the change
+of the balance passes, canceller and credit, rise 38 of
+top/rise_in_recovery_1v2_offset11 and rise 391 of
+top/rise_in_recovery_long_1v0 did so, with their step runs confirmed by
+the last sample inside the lockout (d at 17 and 21, below the relock
+level of 24), and got no STEP before the deferred step existed. With the
+deferred step they reached the pins after 52 and 64 clocks. On the
+present RTL the load falls differently against the lockouts, and both
+rows run without a late rise (worst 83 and 84 clocks).
 
 Repetitive load results
 ~~~~~~~~~~~~~~~~~~~~~~~

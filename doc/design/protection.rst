@@ -133,7 +133,7 @@ row (8 us) before ``oc_phase`` latches. A real overload keeps a phase high
 for far longer than that and still trips, and anything faster is the
 power stage's own cycle-by-cycle limit. In the recovery of the step grids
 no sample passes 164, and the ramps from one and two active phases reach
-234 (top/ramp_from_shed_2ph_120a_40aus).
+212 (top/ramp_from_shed_1ph_120a_40aus).
 
 A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,

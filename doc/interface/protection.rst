@@ -262,8 +262,8 @@ With fast mode on, the largest sample is 78 (9.75 A) from two active phases
 (``top/step_from_shed``) and 76 (9.5 A) from one
 (``top/step_from_shed_1ph``). The ramps of 5 to 40 A/us from one and two
 active phases (``top/ramp_from_shed_*``) are judged the same way. Their
-largest sample is 234 (29.25 A), in the 40 A/us ramp to 120 A from two
-phases over 16 start positions (``top/ramp_from_shed_2ph_120a_40aus``).
+largest sample is 212 (26.5 A), in the 40 A/us ramp to 120 A from one
+phase over 16 start positions (``top/ramp_from_shed_1ph_120a_40aus``).
 
 Release overshoot
 ~~~~~~~~~~~~~~~~~
