@@ -161,19 +161,19 @@ below. `doc/build.rst` gives the breakdown.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.009 LSB at 5 A and -0.012 LSB at 120 A at 0.8 V, -0.005 LSB at 0.6 V and -0.025 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.022 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.009 LSB at 5 A and -0.012 LSB at 120 A at 0.8 V, -0.005 LSB at 0.6 V and -0.025 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.019 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
 | Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.009 LSB at 5 A and -0.028 LSB at 120 A at 0.6 V, 0.000 LSB at 5 A and +0.007 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
-| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 205.7 ns at 0.8 V, 213.5 ns at 0.6 V, 223.9 ns at 1.2 V. 80 A and 120 A, 8 phases: 203.1 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns. 40 A rises 100 to 700 clocks after a release or during its lockout, and in a repeating 33 to 73 A load at 0.6, 1.0 and 1.2 V: 218.7 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*, top/rise_*) |
-| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.1 % or more at 0.6 V, 52.2 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
-| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.4 % or more at 0.6 V, 59.5 % or more at 1.2 V. 120 A: 68.2 % and 67.1 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
-| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 56.6 % and 56.7 % or more. 60 A: 59.2 % and 61.2 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
+| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 210.9 ns at 0.8 V, 205.7 ns at 0.6 V, 208.3 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns. 40 A rises 100 to 700 clocks after a release or during its lockout, and in a repeating 33 to 73 A load at 0.6, 1.0 and 1.2 V: 218.7 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*, top/rise_*) |
+| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.2 % or more at 0.6 V, 55.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
+| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.0 % or more at 0.6 V, 58.5 % or more at 1.2 V. 120 A: 67.6 % and 67.8 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
+| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 56.9 % and 56.8 % or more. 60 A: 59.2 % and 61.4 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.5 % or more. From one: 48.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in the top-level tests outside the repetitive load known issues | `make test` (every top/ test) |
-| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 164 (20.5 A) at 120 A, 8 phases, 1.2 V. 155 (19.4 A) or less at 4 phases, 78 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
+| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 163 (20.4 A) at 120 A, 8 phases, 1.2 V. 151 (18.9 A) or less at 4 phases, 78 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
 | Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 212 (26.5 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 198 at 40 A/us from two phases, 165 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 159 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
 | Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off. Two of the runs with fast mode on fail the test's own check of one STEP per period (a known issue) | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
 | Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 9 runs at 1 MHz (worst phase average 4.27 A from the mean, largest sample 175), 750 kHz from 2 of 4 start positions at 8 phases and at 2 phases with fast mode on, the swings of 333 clocks with fast mode off and of 461, 491 and 501 clocks, and the sweep at 0.6 and 1.2 V (largest sample 162, no fault). The other 16 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
-| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 143.4 mV at 120 A, 8 phases, 0.6 V, and 91.4 mV at 1.2 V. 80.8 and 52.0 mV for 60 A at 4 phases. Fast mode cuts the peak by 16.6 % or more at 1.2 V and 8 phases, by only 1.0 % at 0.6 V and 8 phases, and at 4 phases by 3.0 % or more at 0.6 V and 9.9 % or more at 1.2 V | `make test` (top/release_rated_*) |
+| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.3 mV at 120 A, 8 phases, 0.6 V, and 89.8 mV at 1.2 V. 80.2 and 52.3 mV for 60 A at 4 phases. Fast mode cuts the peak by 18.2 % or more at 1.2 V and 8 phases, by only 2.2 % at 0.6 V and 8 phases, and at 4 phases by 1.5 % or more at 0.6 V and 10.5 % or more at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.5 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.13 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
@@ -256,12 +256,12 @@ without a marked test come from reviews or probes and say so.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). At the top level the 80 A steps
-  meet target 3 with a cut of 58.4 % or more. Test: fast_seq/ramp_82a.
+  meet target 3 with a cut of 58.0 % or more. Test: fast_seq/ramp_82a.
 - RELEASE ends at its maximum time (1023 clocks) while the inductors still
   carry current at 0.6 V and eight phases, so fast mode cuts the release
-  overshoot there by only 1.0 to 3.9 %, and at four phases and 0.6 V by
-  3.0 to 9.7 %. At eight phases and 0.6 V the sinking current after a
-  release also pulls the output down fast enough for three to seven STEP
+  overshoot there by only 2.2 to 5.3 %, and at four phases and 0.6 V by
+  1.5 to 6.5 %. At eight phases and 0.6 V the sinking current after a
+  release also pulls the output down fast enough for five to nine STEP
   entries in the recovery. No release faults. Tests: top/release_rated_*.
 - The false-trigger count (`make false-triggers` and the
   `top/false_trigger_*` tests) takes its confirmed detector events and its
