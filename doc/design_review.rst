@@ -142,8 +142,8 @@ column is read from the log of the test named with it.
        D = 2, C = 1, step threshold 16 and release threshold 20.
      - top/step_positions_boot, top/step_grid_8ph_0v6 and _8ph_1v2 at
        each of the 16 clock positions. Fast mode reaches the pins within
-       250 ns in every case, 223.9 ns at worst (top/step_grid_8ph_1v2,
-       position 3). The grids also judge the undershoot cut (see R10).
+       250 ns in every case, 210.9 ns at worst (top/step_positions_boot,
+       position 8). The grids also judge the undershoot cut (see R10).
        At four phases top/step_grid_4ph_0v6 and _4ph_1v2 run positions 3,
        7, 11 and 15 only, so 12 of the 16 positions that the case asks for
        are not run there
@@ -166,7 +166,7 @@ column is read from the log of the test named with it.
        unchanged. The cut reaches 35 % in every case (40 A at 8 phases,
        40 and 60 A at 4 phases, and 80 and 120 A at 8 phases in
        top/step_grid_8ph_0v6_large and _8ph_1v2_large). The smallest is
-       52.2 % (top/step_grid_8ph_1v2, 40 A, position 3)
+       53.2 % (top/step_grid_8ph_0v6, 40 A, position 12)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -398,7 +398,7 @@ column is read from the log of the test named with it.
        that no cause latches in a rated step with fast mode on are in the
        specification.
      - top/step_grid_8ph_1v2_large (120 A from 2 A at 1.2 V, no fault
-       with fast mode on, total peak 137.4 A), protection/oc_total
+       with fast mode on, total peak 136.3 A), protection/oc_total
    * - O
      - The floor is raised to 4 while a drop from 4 is in progress and
        the leaving phase has already shown a low sample. If the end of the
@@ -441,7 +441,7 @@ column is read from the log of the test named with it.
        phase must stay past the level for six switching cycles (8 us).
        The sample saturates at 255, which is still beyond 250.
      - top/step_grid_8ph_1v2_large (80 and 120 A steps at 1.2 V and 8
-       phases, no fault with fast mode on, largest sample 164),
+       phases, no fault with fast mode on, largest sample 163),
        protection/oc_phase
    * - S
      - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
@@ -488,7 +488,7 @@ column is read from the log of the test named with it.
        ``step_exit_level``, and the next probe (46) starts it. A lower
        margin would start a second STEP on 40 A steps (row U).
      - top/step_grid_8ph_1v2_large (80 and 120 A cases). At 120 A and
-       position 7 it enters STEP twice and cuts the undershoot by 73.9 %
+       position 7 it enters STEP twice and cuts the undershoot by 69.4 %
        against the 35 % target
    * - W
      - A step far above the rating, or an ADC pinned high. A STEP whose L
@@ -585,7 +585,7 @@ column is read from the log of the test named with it.
        specification states the release peaks and the bound.
      - protection/ov (150 mV held without a fault), and the releases at
        400 A/us of top/release_rated_*, with no fault. The highest peak is
-       143.4 mV with fast mode on and 147.3 mV with it off, at 0.6 V and
+       142.3 mV with fast mode on and 147.3 mV with it off, at 0.6 V and
        eight phases (top/release_rated_8ph_0v6)
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
@@ -1057,8 +1057,9 @@ column is read from the log of the test named with it.
      - top/repetitive_steps_rated_*, dpwm/credit_example,
        dpwm/credit_repay, dpwm/credit_zero_sum. Three of the six rated
        runs are known issues (0.6 V with both load pairs, 1.2 V with
-       20 and 60 A). Each has one period in 100 with a second STEP, which
-       the test's check of one STEP or RELEASE per period counts. No
+       20 and 60 A). The two with 20 and 60 A each have one period in 100
+       with a second STEP, which the test's check of one STEP or RELEASE
+       per period counts, and 0.6 V with 5 and 45 A passes. No
        rated run latches a fault
    * - BO
      - One active phase of eight at 3 A, the load ramps to 120 A at
