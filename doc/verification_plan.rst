@@ -669,23 +669,23 @@ here.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 223.9 ns at 8 phases, 213.5 ns at 4 phases, 205.7 ns with the
+     - 213.5 ns at 8 phases, 213.5 ns at 4 phases, 210.9 ns with the
        reset settings, 203.1 ns from one and from two active phases
-     - top/step_grid_8ph_1v2, top/step_grid_4ph_0v6,
+     - top/step_grid_8ph_1v2_large, top/step_grid_4ph_0v6,
        top/step_positions_boot, top/step_from_shed, top/step_from_shed_1ph
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 53.1 % at 0.6 V, 52.2 % at 1.2 V, one STEP at every position
+     - 53.2 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 58.4 % or more at 80 A and 68.2 % or more at 120 A at 0.6 V,
-       59.5 % and 67.1 % at 1.2 V, two STEPs (entry and follow-on) in
-       every case
+     - 58.0 % or more at 80 A and 67.6 % or more at 120 A at 0.6 V,
+       58.5 % and 68.8 % at 1.2 V, two STEPs (entry and follow-on) in
+       every case but 80 A at position 7 and 1.2 V, which has one
      - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 56.6 % or more at 0.6 V and 56.7 % or more at 1.2 V, one STEP in
+     - 56.9 % or more at 0.6 V and 56.8 % or more at 1.2 V, one STEP in
        every case
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8, at
@@ -698,10 +698,10 @@ here.
    * - Largest current sample of any phase in a rated step and its
        recovery, fast mode on (off in parentheses)
      - below 250
-     - 164 (189) at 8 phases, 1.2 V, 80 and 120 A. 160 (211) at 8
-       phases, 0.6 V, 80 and 120 A. 155 (192) and 155 (182) at 4 phases,
-       1.2 and 0.6 V. 77 (74) and 68 (76) at 8 phases, 40 A, 1.2 and
-       0.6 V. 127 with the reset settings. 78 (189) from two active
+     - 163 (195) at 8 phases, 1.2 V, 80 and 120 A. 153 (182) at 8
+       phases, 0.6 V, 80 and 120 A. 151 (200) and 146 (189) at 4 phases,
+       1.2 and 0.6 V. 70 (72) and 67 (78) at 8 phases, 40 A, 1.2 and
+       0.6 V. 125 with the reset settings. 78 (189) from two active
        phases and 76 (193) from one
      - top/step_grid_*, top/step_positions_boot, top/step_from_shed,
        top/step_from_shed_1ph
@@ -741,10 +741,10 @@ here.
    * - Average output minus setpoint over 1,000 cycles at a quarter of
        rated and at rated load, and the spread of the per-cycle means
      - 1 LSB average, 16 LSB spread (the testbench's)
-     - Averages within 0.022 LSB at every count. Spreads of 8.69 and
+     - Averages within 0.019 LSB at every count. Spreads of 8.69 and
        7.89 LSB at one phase, 2.37 and 2.41 at two, 11.78 and 9.33 at
-       three, 3.01 and 2.59 at four, 7.04 and 8.56 at five, 5.46 and
-       5.83 at six, 4.42 and 4.95 at seven, 3.73 and 3.81 at eight
+       three, 3.01 and 2.48 at four, 7.04 and 8.56 at five, 5.46 and
+       5.83 at six, 4.42 and 5.49 at seven, 3.73 and 3.65 at eight
      - top/rated_step_1ph to top/rated_step_8ph
    * - Average output minus setpoint over 1,000 cycles (target 2), no
        load line, 0.8 V
@@ -767,14 +767,14 @@ here.
      - top/avp_noise, top/avp_noise_half_code
    * - u at a limit written in a fast mode, longest run against the error
      - 8 updates
-     - 5 for ``u_max`` in STEP and 4 for ``u_min`` in RELEASE
+     - 3 for ``u_max`` in STEP and 3 for ``u_min`` in RELEASE
      - top/limit_in_fast_mode
    * - STEP or RELEASE entries per period of repetitive rated steps at
        1 MHz, 100 periods, fast mode on
      - one per period
-     - One in every period at 1.0 V for both load pairs and at 1.2 V
-       for 5 and 45 A. One period with two STEPs at 0.6 V for both pairs
-       and at 1.2 V for 20 and 60 A (known issues). No cause latched in
+     - One in every period at 1.0 V for both load pairs and at 0.6 and
+       1.2 V for 5 and 45 A. One period with two STEPs at 0.6 and 1.2 V
+       for 20 and 60 A (known issues). No cause latched in
        any run, with fast mode on or off
      - top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_0v6,
        top/repetitive_steps_no_fast_1v2
@@ -786,34 +786,34 @@ here.
    * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 143.4 mV (229.5 LSB) on and 147.3 mV (235.6 LSB) off at 0.6 V.
-       91.4 mV (146.2 LSB) on and 110.3 mV (176.5 LSB) off at 1.2 V
+     - 142.3 mV (227.7 LSB) on and 147.3 mV (235.7 LSB) off at 0.6 V.
+       89.8 mV (143.7 LSB) on and 110.5 mV (176.9 LSB) off at 1.2 V
      - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2
    * - Release overshoot above the setpoint, 60 A at 4 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 80.8 mV (129.2 LSB) on and 84.4 mV (135.0 LSB) off at 0.6 V.
-       52.0 mV (83.1 LSB) on and 59.6 mV (95.4 LSB) off at 1.2 V
+     - 80.2 mV (128.3 LSB) on and 82.3 mV (131.6 LSB) off at 0.6 V.
+       52.3 mV (83.7 LSB) on and 60.4 mV (96.6 LSB) off at 1.2 V
      - top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
    * - Cut of the release overshoot by fast mode, range over the four
        positions
      - none
-     - 1.0 % to 3.9 % at 8 phases, 0.6 V. 16.6 % to 24.8 % at 8 phases,
-       1.2 V. 3.0 % to 9.7 % at 4 phases, 0.6 V. 9.9 % to 17.6 % at
+     - 2.2 % to 5.3 % at 8 phases, 0.6 V. 18.2 % to 25.1 % at 8 phases,
+       1.2 V. 1.5 % to 6.5 % at 4 phases, 0.6 V. 10.5 % to 19.2 % at
        4 phases, 1.2 V
      - top/release_rated_*
    * - Lowest phase current in a rated release, fast mode on and off
      - none
-     - -10.8 A and -11.4 A at 8 phases, 0.6 V. -11.1 A and -13.2 A at 8
-       phases, 1.2 V. -13.1 A and -10.9 A at 4 phases, 0.6 V. -14.2 A
-       and -14.2 A at 4 phases, 1.2 V
+     - -8.9 A and -12.8 A at 8 phases, 0.6 V. -11.3 A and -13.0 A at 8
+       phases, 1.2 V. -12.5 A and -11.2 A at 4 phases, 0.6 V. -13.7 A
+       and -14.8 A at 4 phases, 1.2 V
      - top/release_rated_*
 
 No release case latched a fault, with fast mode on or off. At 0.6 V
-RELEASE ran for 1008 to 1023 clocks, at or near ``fast.release_max_clocks``
+RELEASE ran for 944 to 1023 clocks, at or near ``fast.release_max_clocks``
 (1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
 inductor total of eight phases needs to fall by 120 A at 0.6 V. At eight
-phases and 0.6 V, 3 to 7 STEP entries followed in the recovery of each
+phases and 0.6 V, 5 to 9 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
@@ -1455,8 +1455,8 @@ once while the ADC stayed silent, and every other clear was granted.
      - 3
      - at most 1
    * - top/random_whole_seed11
-     - 9, 6
-     - 15
+     - 9, 7
+     - 16
      - 4
      - 0
    * - top/random_whole_seed12
@@ -1465,13 +1465,13 @@ once while the ADC stayed silent, and every other clear was granted.
      - 2
      - 0
    * - top/random_whole_seed13
-     - 9, 7
-     - 16
+     - 8, 7
+     - 15
      - 4
      - 0
    * - top/random_whole_no_phase_mgmt
-     - 12, 7
-     - 18
+     - 13, 7
+     - 20
      - 3
      - 0
    * - top/random_whole_no_telemetry_avg
