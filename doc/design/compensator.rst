@@ -226,7 +226,7 @@ point, by well over 100 LSB with the error pinned at full scale.
 Stage 2 forms I - B and I - O from the state, beside the rounding, so
 stage 3 still has one add for I - B + dI, and stage 6 forms the new offset
 of a preload. With a quarter per update, repetitive 40 A steps at 1 MHz
-keep the error within -62.1 to +39.6 mV at 0.6 V and -34.1 to +18.2 mV
+keep the error within -59.6 to +51.2 mV at 0.6 V and -34.1 to +19.0 mV
 at 1.2 V (top/repetitive_steps_0v6 and top/repetitive_steps_1v2).
 
 The first normal update under a new gain shift takes the whole offset out
@@ -326,7 +326,7 @@ needs a four-deep sample history and a three-way mux in front of the dx
 subtract in the entry clock, with the latency unchanged. With the span the
 per-cycle means spread over 8.69 LSB at 3.75 A and 7.89 LSB at 15 A at one
 phase (top/rated_step_1ph), and over 2.37 and 2.41 LSB at two
-(top/rated_step_2ph), against 3.73 and 3.81 LSB at eight
+(top/rated_step_2ph), against 3.73 and 3.65 LSB at eight
 (top/rated_step_8ph). At g = 1 (three and four phases) we keep the plain
 difference with Kd x 2, because a span there changes the recovery from
 fast mode and drives one phase toward the per-phase level after a 60 A

@@ -219,7 +219,8 @@ like the gains, because at four phases a deficit takes twice as many
 clocks. In the step grids of ``make test`` every 40 A step at eight phases
 gets one STEP and every 80 A and 120 A step two (top/step_grid_8ph_* and
 their ``_large`` variants), and every 40 A and 60 A step at four phases
-gets one (top/step_grid_4ph_*).
+gets one (top/step_grid_4ph_*). The one exception is the 80 A step at
+position 7 and 1.2 V, which gets a single STEP of 46 clocks.
 
 Two details keep the follow-on out of the repetitive-step case. A STEP
 ended by the entering sample's size arms nothing, because an entering size
@@ -229,7 +230,7 @@ repetitive steps the samples after such a STEP size it longer than its
 output is still falling fast. Repetitive 40 A steps at 1 MHz get exactly
 one STEP a period (top/repetitive_steps_0v6 and top/repetitive_steps_1v2).
 Between rated loads of eight phases, one period in 100 still gets a second
-STEP at 0.6 V and with the 20 and 60 A pair at 1.2 V
+STEP with the 20 and 60 A pair at 0.6 and 1.2 V
 (top/repetitive_steps_rated_*, known issues).
 
 The follow-on is an ordinary entry for the rest of the sequencer, except
@@ -259,8 +260,8 @@ follow-ons that overshoot, because the follow-on itself is sized against
 the sagged reference.
 
 In the step grids at eight phases the two STEPs of an 80 A or 120 A step
-last 54 to 91 clocks in all, and every 40 A step keeps one STEP of 20 to
-29 clocks. The inductors peak at up to 145.9 A on the 120 A steps
+last 54 to 90 clocks in all, and every 40 A step keeps one STEP of 20 to
+27 clocks. The inductors peak at up to 138.6 A on the 120 A steps
 (top/step_grid_8ph_0v6_large), because the later samples of a follow-on
 still see the sag since the first reference. The undershoot cuts are
 tabled in the verification plan. A plain restart on any relock sample
@@ -309,7 +310,7 @@ them, and the full measurement of target 3 is in the verification plan.
    * - ``confirm``
      - 1
      - One extra sample keeps a single noisy d from firing, and fast mode
-       still reaches the pins within 223.9 ns of the start of a 40 A step
+       still reaches the pins within 208.3 ns of the start of a 40 A step
        (top/step_grid_8ph_1v2)
    * - ``step_level``
      - 16
@@ -341,8 +342,8 @@ them, and the full measurement of target 3 is in the verification plan.
    * - ``step_gain``, ``slope_gain``
      - 21, 14
      - The physical values worked out above. With them a 40 A step at
-       eight phases dips at most 16.2 mV at 0.6 V and 16.6 mV at 1.2 V,
-       against 34.6 and 34.8 mV at the same positions with fast mode off
+       eight phases dips at most 16.6 mV at 0.6 V and 16.2 mV at 1.2 V,
+       against 35.4 and 36.3 mV at the same positions with fast mode off
        (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2). Larger step gains
        make the resized STEPs overshoot
    * - ``step_min_clocks``, ``step_max_clocks``

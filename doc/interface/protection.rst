@@ -143,66 +143,66 @@ samples at mid on-time.
    * - 0 to 120 A, 8 phases
      - 0.6
      - on
-     - 21.8
-     - 9.45
-     - 145.9
-     - 34.1
+     - 21.6
+     - 9.65
+     - 138.6
+     - 41.4
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 0.6
      - off
-     - 28.8
-     - 2.45
-     - 158.9
-     - 21.1
+     - 25.3
+     - 5.95
+     - 158.7
+     - 21.3
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 1.2
      - on
-     - 24.6
-     - 6.65
-     - 137.4
-     - 42.6
+     - 24.3
+     - 6.95
+     - 136.3
+     - 43.7
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 120 A, 8 phases
      - 1.2
      - off
-     - 28.3
-     - 2.95
-     - 159.6
-     - 20.4
+     - 29.2
+     - 2.05
+     - 159.5
+     - 20.5
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 60 A, 4 phases
      - 0.6
      - on
-     - 22.1
-     - 9.15
+     - 20.9
+     - 10.35
      - 66.6
      - 113.4
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 0.6
      - off
-     - 25.5
-     - 5.75
+     - 26.1
+     - 5.15
      - 81.2
      - 98.8
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 1.2
      - on
-     - 24.0
-     - 7.25
+     - 23.7
+     - 7.55
      - 67.5
      - 112.5
      - ``top/step_grid_4ph_1v2``
    * - 0 to 60 A, 4 phases
      - 1.2
      - off
-     - 28.9
-     - 2.35
-     - 82.8
-     - 97.2
+     - 29.8
+     - 1.45
+     - 83.1
+     - 96.9
      - ``top/step_grid_4ph_1v2``
    * - 30 to 120 A, 8 phases
      - 0.8
@@ -214,7 +214,7 @@ samples at mid on-time.
      - ``top/rated_step_8ph``
 
 No cause latched in any of these cases, with fast mode on or off. The
-total stays at least 34 A under its level with fast mode on and at least
+total stays at least 41 A under its level with fast mode on and at least
 20 A under it with fast mode off. The per-phase peaks of the table include
 the ripple of the inductor current. The sense does not see those peaks,
 because it takes each phase at mid on-time, where the current is at its
@@ -233,7 +233,7 @@ and 120 A). From phases that share equally that is at most about 25.5 A
 (code 204), and a phase that carried more than the mean before the step
 carries that excess on top, which the phase current band of the balance
 limits at steady load. The step tests assert the rule and print the
-largest sample of each test. The largest is 164 (20.5 A) in
+largest sample of each test. The largest is 163 (20.375 A) in
 ``top/step_grid_8ph_1v2_large``, and no other grid passes 160.
 
 We cannot buy headroom with the level, because the sense saturates at 255
@@ -242,10 +242,10 @@ sample is still beyond the level, and the margin comes from the debounce.
 A phase has to stay past 31.25 A at mid on-time for six switching cycles
 (8 us) to latch, which a recovery does not do and a real overload does.
 Anything faster than that is left to the cycle-by-cycle limit of the power
-stage. The total level of 1.5 times the rated current leaves 34 A over the
-highest total of a rated recovery with fast mode on (145.9 A in
+stage. The total level of 1.5 times the rated current leaves 41 A over the
+highest total of a rated recovery with fast mode on (138.6 A in
 ``top/step_grid_8ph_0v6_large``) and 20 A over the highest with it off
-(159.6 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
+(159.5 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
 overload of that size after four evaluations. With six or fewer populated phases the
 total cannot pass 1440 unless a phase passes 250, so the per-phase level
 is the one that acts there. Software that wants a total limit at a lower
@@ -294,35 +294,35 @@ then off at run time (``top/release_rated_*``).
      - Lowest phase current, fast on (A)
    * - 120 to 0 A, 8 phases
      - 0.6
-     - 143.4
+     - 142.3
      - 147.3
-     - 12.8
-     - -10.8
+     - 13.9
+     - -8.9
    * - 120 to 0 A, 8 phases
      - 1.2
-     - 91.4
-     - 110.3
-     - 64.9
-     - -11.1
+     - 89.8
+     - 110.5
+     - 66.4
+     - -11.3
    * - 60 to 0 A, 4 phases
      - 0.6
-     - 80.8
-     - 84.4
-     - 75.5
-     - -13.1
+     - 80.2
+     - 82.3
+     - 76.1
+     - -12.5
    * - 60 to 0 A, 4 phases
      - 1.2
-     - 52.0
-     - 59.6
-     - 104.3
-     - -14.2
+     - 52.3
+     - 60.4
+     - 104.0
+     - -13.7
 
 No release latched a fault with fast mode on or off. The 0.6 V case at
-eight phases comes within 13 mV of the OV level. There RELEASE ends at its
+eight phases comes within 14 mV of the OV level. There RELEASE ends at its
 maximum time (1023 clocks, 2.66 us) while the inductors need about 3.75 us
 to lose 120 A at 32 A/us, and the linear loop carries the rest. At eight
-phases fast mode cuts the peak by 17 to 25 % at 1.2 V but only by 1 to
-4 % at 0.6 V. At four phases it cuts 10 to 18 % at 1.2 V and 3 to 10 %
+phases fast mode cuts the peak by 18 to 25 % at 1.2 V but only by 2 to
+5 % at 0.6 V. At four phases it cuts 10 to 19 % at 1.2 V and 1.5 to 6.5 %
 at 0.6 V, where the release falls at only 16 A/us per four phases and
 RELEASE adds little to what the linear loop already does.
 
