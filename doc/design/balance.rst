@@ -332,8 +332,9 @@ adding in smaller steps would cost a sample each time.
 
 Two cases raise u without a load that needs more phases. At the end of a
 VID slew down the loop brings the phase currents back from the negative
-current that discharged the capacitors, and a demand there added every
-phase at 5 A (top/vid_fall_shed). So a 12-bit down counter, reloaded
+current that discharged the capacitors (about 30 A out of the capacitor
+at the reset slew rate), and a demand there would add every phase at a
+light load. So a 12-bit down counter, reloaded
 whenever vref is below its value of the previous clock, holds the demand
 for 4096 clocks after every fall of the reference. The other case is a
 step with fast mode disabled at run time. The demand would act as a
