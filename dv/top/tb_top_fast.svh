@@ -1166,7 +1166,6 @@ end
 
 task automatic test_repetitive_steps();
   /*verilator no_inline_task*/
-  bit ok;
   bit fast_on;
   int vid;
   int periods;
@@ -1202,17 +1201,7 @@ task automatic test_repetitive_steps();
   if (!$value$plusargs("FAST=%d", fast_on)) fast_on = 1'b1;
   surplus = new[periods];
   begin_test(SoftStartClocks + (600 + periods) * ClocksPerUs + lead_cycles * ClocksPerCycle);
-  u_plant.set_load(5.0);
-  start_rail(ok);
-  check(ok, "rail did not reach ON");
-  if (vid != BootVid) move_vid(vid);
-  if (low_amps != 5.0) begin
-    u_plant.set_load(low_amps, 2.0);
-    wait_us((low_amps > 5.0 ? low_amps - 5.0 : 5.0 - low_amps) / 2.0);
-  end
-  settle_output(100, "before the steps", mean);
-  if (!fast_on) set_fast_enable(1'b0);
-  wait_clocks(lead_cycles * ClocksPerCycle);
+  prepare_repetitive(vid, low_amps, fast_on, lead_cycles, CfgDefault.dpwm.populated);
 
   entries  = step_entries;
   releases = release_entries;
