@@ -636,12 +636,22 @@ any fault fails the test.
        every driven phase stays within 10 A of the mean of the driven phases
        when averaged over the last 50 periods. Rows with ``+CHECK_FAST=1``
        also need a fast-mode start at the pins within 250 ns of every rise.
-       Fast mode off at 1 MHz, at 750 kHz and for the 232/101 swing
+       Fast mode off at 1 MHz (0.6, 1.0 and 1.2 V), at 750 kHz and for the
+       232/101 swing. Four populated phases at 1 MHz with fast mode on and
+       off, 5 to 45 A at 1 MHz and at 750 kHz locked to the carrier, and
+       the locked 750 kHz load at 0.6 and 1.2 V
      - top/repetitive_load_* (see Repetitive load results)
    * - Period sweep of the 20 to 60 A swing from 0.5 to 2.7 us in steps of
        0.1 us, 60 periods each, at 0.6 and 1.2 V: no cause latches and no
-       current sample reaches the per-phase level
-     - top/repetitive_sweep_0v6, top/repetitive_sweep_1v2 (known issues)
+       current sample reaches the per-phase level. With ``+CHECK_EACH=1``
+       every period value is also held to the 10 A phase-average bound
+       over its last 50 periods and, with fast mode on, every rise to a
+       fast-mode start within 250 ns. The checked sweep runs at 0.6 and
+       1.2 V and with fast mode off at 1.0 V
+     - top/repetitive_sweep_0v6, top/repetitive_sweep_1v2,
+       top/repetitive_sweep_0v6_checked,
+       top/repetitive_sweep_1v2_checked (known issue),
+       top/repetitive_sweep_1v0_no_fast_checked
    * - Fewer than one false trigger per million samples (target 4), at
        1, 4 and 8 populated phases with shedding on, 0.6 and 1.2 V, a tenth
        of rated and rated load, with VID slews, AVP moves and phase-count
@@ -1093,23 +1103,80 @@ Fast mode is on unless stated.
      -
      - 255
      - per-phase OC latched
+   * - ``1mhz_1v0_4ph_20a60a``
+     - 300
+     - -39.0 to 38.0
+     - 3.92
+     - 203
+     - Passes
+   * - ``1mhz_1v0_4ph_20a60a_no_fast``
+     - 300
+     - -17.2 to 28.2
+     - 0.66
+     - 109
+     - Passes
+   * - ``1mhz_1v0_5a45a``
+     - 300
+     - -41.7 to 62.9
+     - 1.55
+     - 94
+     - Passes
+   * - ``750k_1v0_5a45a``
+     - 300
+     - -86.5 to 120.1
+     - 3.56
+     - 236
+     - Passes
+   * - ``750k_0v6_20a60a_at0``
+     - 300
+     - -85.6 to 101.4
+     - 3.78
+     - 252
+     - Sample reaches the per-phase level
+   * - ``750k_1v2_20a60a_at0``
+     - 300
+     - -53.9 to 88.9
+     - 2.87
+     - 207
+     - Passes
+   * - ``1mhz_0v6_20a60a_no_fast``
+     - 300
+     - -16.7 to 26.2
+     - 1.57
+     - 109
+     - Passes
+   * - ``1mhz_1v2_20a60a_no_fast``
+     - 300
+     - -16.7 to 27.4
+     - 1.49
+     - 105
+     - Passes
 
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
-every row passes, with fast mode on and off, and no phase average ends
-more than 4.3 A from the mean. A load locked to the carrier at 750 kHz
-still latches a cause or reaches the level from the start positions of 0
-and 64 clocks, at 60 to 100 A, with fast mode off, and at two (fast mode
-off) to seven populated phases. Periods of 511 and 519 clocks and the
-232/101 swing fail too, and at 386/168 five rises find no fast-mode start
-within 250 ns.
+every row passes, with fast mode on and off, at four and eight phases,
+and no phase average ends more than 4.3 A from the mean. A load locked to
+the carrier at 750 kHz still latches a cause or reaches the level from the
+start positions of 0 and 64 clocks at 1.0 V, from 0 clocks at 0.6 V
+(sample 252), at 60 to 100 A, with fast mode off, and at two (fast mode
+off) to seven populated phases. From 0 clocks it passes at 1.2 V and with
+5 to 45 A at 1.0 V. Periods of 511 and 519 clocks and the 232/101 swing
+fail too, and at 386/168 five rises find no fast-mode start within 250 ns.
 
 The sweep gives the worst phase deviation and the largest current sample
-of each period. It checks only that no cause latches and that no sample
-reaches the level, and both hold at 0.6 and at 1.2 V (largest samples 145
-and 162). The deviation is only reported there, and at 1.2 V and 2.0 us it
-is 11.62 A, past the 10 A that the ``repetitive_load`` rows check. One
-rise at 1.2 V and 1.3 us found no fast-mode start within 250 ns, which the
-sweep does not check either.
+of each period. The plain rows check only that no cause latches and that
+no sample reaches the level, and both hold at 0.6 and at 1.2 V (largest
+samples 145 and 162). There the deviation is only reported, and at 1.2 V
+and 2.0 us it is 11.62 A, past the 10 A that the ``repetitive_load`` rows
+check. One rise at 1.2 V and 1.3 us finds no fast-mode start within
+250 ns, which the plain row does not check either. Run by hand with the
+initial-state seed of the plain 1.2 V row and ``+CHECK_EACH=1``, the sweep
+fails on both. Note that every row starts from its own random initial state,
+whose seed comes from the test name, so a checked row does not repeat the
+run of its plain row. The 1.2 V checked row ends 11.31 A from the mean at
+2.0 us and has no late rise (latest start 234.4 ns). The 0.6 V checked row
+passes (worst deviation 8.88 A, largest sample 160, latest start
+237.0 ns), and so does the one with fast mode off at 1.0 V (worst
+deviation 8.20 A, largest sample 240 at 1.4 us).
 
 .. list-table::
    :header-rows: 1
@@ -1530,7 +1597,7 @@ Invariants and corner cases
    * - Repetitive steps at 1 MHz
      - top/repetitive_steps_0v6, top/repetitive_steps_1v2,
        top/repetitive_steps_rated_*, top/repetitive_load_1mhz_*,
-       top/repetitive_sweep_0v6, top/repetitive_sweep_1v2
+       top/repetitive_sweep_*
    * - Error ADC pinned at full scale
      - top/adc_pinned_high, top/adc_pinned_low, top/adc_pinned_fast_high,
        top/adc_pinned_fast_low

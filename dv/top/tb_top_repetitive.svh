@@ -287,6 +287,10 @@ task automatic test_repetitive_load();
                  repeat_averages(), repeat_mean));
   note($sformatf("worst phase deviation %.2f A on phase %0d of %0d driven (band %.0f A)",
                  repeat_deviation, repeat_deviation_phase, repeat_active, repeat_band()));
+  if (repeat_faulted)
+    note($sformatf("first fault in load period %0d of %0d", repeat_done + 1, periods));
+  else if (fault === 1'b1)
+    note($sformatf("first fault after the last of %0d load periods", periods));
   file = $fopen({out_dir, "/repetitive_load.txt"}, "w");
   if (file != 0) begin
     $fdisplay(file, "vid %0d low_a %.1f high_a %.1f high_clocks %0d low_clocks %0d periods %0d fast %0d start_offset %0d phases %0d",
@@ -329,12 +333,15 @@ endfunction
 // Every period value follows the one before without a pause. A latched
 // cause or a current sample at the per-phase level fails the test. The
 // phase deviation, taken over the last 50 periods of each value, the error
-// range and the fast-mode counts are figures. After a fault we drop the
-// load, toggle en_i and bring the rail back up, so that the later values
-// are still run.
+// range and the fast-mode counts are figures, unless +CHECK_EACH=1, which
+// holds every value to the band of the repetitive_load rows and, with fast
+// mode on, every rise to a fast-mode start within 250 ns. After a fault we
+// drop the load, toggle en_i and bring the rail back up, so that the later
+// values are still run.
 task automatic test_repetitive_sweep();
   /*verilator no_inline_task*/
   bit fast_on;
+  bit check_each;
   int vid;
   int from_ns;
   int to_ns;
@@ -347,6 +354,13 @@ task automatic test_repetitive_sweep();
   real high_amps;
   real mean;
   real worst_deviation;
+  real worst_start;
+  int worst_sample;
+  int period_ns;
+  int missed;
+  int first_fault_ns;
+  int first_fault_period;
+  logic [15:0] first_fault_status;
   logic [15:0] status;
   int restarts;
   int file;
@@ -358,6 +372,7 @@ task automatic test_repetitive_sweep();
   if (!$value$plusargs("TO_NS=%d", to_ns)) to_ns = RepeatSweepToNs;
   if (!$value$plusargs("STEP_NS=%d", step_ns)) step_ns = RepeatSweepStepNs;
   if (!$value$plusargs("FAST=%d", fast_on)) fast_on = 1'b1;
+  if (!$value$plusargs("CHECK_EACH=%d", check_each)) check_each = 1'b0;
   values = (to_ns - from_ns) / step_ns + 1;
   total_clocks = 0;
   for (int value = 0; value < values; value++)
@@ -372,9 +387,16 @@ task automatic test_repetitive_sweep();
               high_amps, RepeatSweepPeriods, fast_on);
 
   worst_deviation = 0.0;
+  worst_start = 0.0;
+  worst_sample = 0;
+  missed = 0;
+  first_fault_ns = -1;
+  first_fault_period = 0;
+  first_fault_status = '0;
   restarts = 0;
   for (int value = 0; value < values; value++) begin
-    period_clocks = sweep_clocks(from_ns + value * step_ns);
+    period_ns = from_ns + value * step_ns;
+    period_clocks = sweep_clocks(period_ns);
     high_clocks = period_clocks / 2;
     sample_watch_peak = 0;
     sample_watch_phase = 0;
@@ -383,30 +405,47 @@ task automatic test_repetitive_sweep();
                      RepeatSweepPeriods);
     sample_watch_on = 1'b0;
     if (repeat_deviation > worst_deviation) worst_deviation = repeat_deviation;
+    if (repeat_detect_worst > worst_start) worst_start = repeat_detect_worst;
+    if (sample_watch_peak > worst_sample) worst_sample = sample_watch_peak;
+    missed += repeat_missed;
 
-    note($sformatf("%0d ns (%0d+%0d clocks): error %.1f to %.1f mV, deviation %.2f A on phase %0d of %0d, sample %0d on phase %0d, %0d STEP, %0d RELEASE, %0d missed, %0d chatter",
-                   from_ns + value * step_ns, high_clocks, period_clocks - high_clocks,
-                   repeat_low_error * 1e3, repeat_high_error * 1e3, repeat_deviation,
-                   repeat_deviation_phase, repeat_active, sample_watch_peak, sample_watch_phase,
-                   repeat_steps, repeat_releases, repeat_missed, repeat_chatter));
+    note($sformatf("%0d ns (%0d+%0d clocks): error %.1f to %.1f mV, deviation %.2f A on phase %0d of %0d, sample %0d on phase %0d, %0d STEP, %0d RELEASE, %0d missed, latest start %.1f ns, %0d chatter",
+                   period_ns, high_clocks, period_clocks - high_clocks, repeat_low_error * 1e3,
+                   repeat_high_error * 1e3, repeat_deviation, repeat_deviation_phase,
+                   repeat_active, sample_watch_peak, sample_watch_phase, repeat_steps,
+                   repeat_releases, repeat_missed, repeat_detect_worst, repeat_chatter));
     if (file != 0)
-      $fdisplay(file, "period_ns %0d high %0d low %0d error_mv %.1f %.1f deviation_a %.2f phase %0d driven %0d sample_peak %0d steps %0d releases %0d missed %0d chatter %0d",
-                from_ns + value * step_ns, high_clocks, period_clocks - high_clocks,
-                repeat_low_error * 1e3, repeat_high_error * 1e3, repeat_deviation,
-                repeat_deviation_phase, repeat_active, sample_watch_peak, repeat_steps,
-                repeat_releases, repeat_missed, repeat_chatter);
+      $fdisplay(file, "period_ns %0d high %0d low %0d error_mv %.1f %.1f deviation_a %.2f phase %0d driven %0d sample_peak %0d steps %0d releases %0d missed %0d latest_start_ns %.1f chatter %0d",
+                period_ns, high_clocks, period_clocks - high_clocks, repeat_low_error * 1e3,
+                repeat_high_error * 1e3, repeat_deviation, repeat_deviation_phase, repeat_active,
+                sample_watch_peak, repeat_steps, repeat_releases, repeat_missed,
+                repeat_detect_worst, repeat_chatter);
 
-    check(!repeat_faulted && fault === 1'b0, $sformatf(
-          "fault at a period of %0d ns", from_ns + value * step_ns));
+    check(!repeat_faulted && fault === 1'b0, $sformatf("fault at a period of %0d ns", period_ns));
     check(sample_watch_peak < oc_phase_level_read, $sformatf(
           "period of %0d ns: phase %0d current sample %0d reaches the per-phase OC level %0d",
-          from_ns + value * step_ns, sample_watch_phase, sample_watch_peak, oc_phase_level_read));
+          period_ns, sample_watch_phase, sample_watch_peak, oc_phase_level_read));
+    if (check_each) begin
+      check(repeat_deviation <= repeat_band(), $sformatf(
+            "period of %0d ns: phase %0d averages %.2f A against a mean of %.2f A over the last %0d periods (band %.0f A)",
+            period_ns, repeat_deviation_phase, repeat_average[repeat_deviation_phase],
+            repeat_mean, RepeatAveragePeriods, repeat_band()));
+      if (fast_on)
+        check(repeat_missed == 0, $sformatf(
+              "period of %0d ns: %0d of %0d rises without a fast-mode start within 250 ns",
+              period_ns, repeat_missed, repeat_done + (repeat_faulted ? 1 : 0)));
+    end
 
     if (fault === 1'b1) begin
       restarts++;
       reg_read(AddrFaultStatus, status);
-      note($sformatf("period of %0d ns: FAULT_STATUS 0x%04h, rail restarted",
-                     from_ns + value * step_ns, status));
+      note($sformatf("period of %0d ns: FAULT_STATUS 0x%04h after %0d of %0d load periods, rail restarted",
+                     period_ns, status, repeat_done + 1, RepeatSweepPeriods));
+      if (first_fault_ns < 0) begin
+        first_fault_ns = period_ns;
+        first_fault_period = repeat_done + 1;
+        first_fault_status = status;
+      end
       u_plant.set_load(0.0);
       set_enable(1'b0);
       wait_us(RepeatRestartUs);
@@ -416,8 +455,16 @@ task automatic test_repetitive_sweep();
   if (file != 0) $fclose(file);
 
   reg_read(AddrFaultStatus, status);
-  note($sformatf("worst phase deviation of the sweep %.2f A, %0d restarts, FAULT_STATUS 0x%04h at the end",
-                 worst_deviation, restarts, status));
+  if (fast_on)
+    note($sformatf("worst phase deviation of the sweep %.2f A, largest sample %0d, %0d rises without a fast-mode start within 250 ns, latest start %.1f ns",
+                   worst_deviation, worst_sample, missed, worst_start));
+  else
+    note($sformatf("worst phase deviation of the sweep %.2f A, largest sample %0d, fast mode off",
+                   worst_deviation, worst_sample));
+  if (first_fault_ns >= 0)
+    note($sformatf("first fault at %0d ns in load period %0d, FAULT_STATUS 0x%04h, %0d restarts",
+                   first_fault_ns, first_fault_period, first_fault_status, restarts));
+  note($sformatf("%0d restarts, FAULT_STATUS 0x%04h at the end", restarts, status));
   check(status == 16'h0000, $sformatf("FAULT_STATUS 0x%04h after the sweep", status));
   settle_output(200, "after the sweep", mean);
 endtask
