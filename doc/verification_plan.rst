@@ -165,12 +165,14 @@ Built units
      - every top test with the balance at its reset values
    * - Ripple canceller of the DPWM: slots, engagement, reseeds, the
        correction only in the slot after the previous strobe's, rounding
-       and clamps, the estimates learning in every mode, bypass at one
+       and clamps, the estimates learning in every mode at 1/16 at eight
+       phases and 1/4 below, bypass at one
        phase and the worked example settled at two, three, four and
        eight phases. The model is checked against hand cases, and its u'
        decides the predicted width of every fully driven PWM cycle at the
        top level
-     - model/canceller, and every top test through the pulse check
+     - model/canceller, dpwm/ripple_rate, and every top test through the
+       pulse check
    * - Pair average of the DPWM at four phases: engaged only while
        switching at N = 4 in LINEAR, the first strobe unaveraged after a
        count change (also one clock long or in the strobe clock), a fast

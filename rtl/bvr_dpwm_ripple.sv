@@ -3,8 +3,10 @@
 // from each new u its slot's deviation from the mean of the eight, so phases that sample u in
 // different slots see the same duty. The correction of the expected slot waits in a register, so
 // the strobe clock only subtracts and saturates, and the estimate update and the next correction
-// run in a pipeline behind the strobe. At four phases the output is instead the rounded mean of
-// this and the previous canceller output, so no two phases share the noise of one update.
+// run in a pipeline behind the strobe. Below eight phases the estimates learn four times faster,
+// because the compensator's gain shift there multiplies the pattern that a load locked to the
+// carrier puts in u. At four phases the output is instead the rounded mean of this and the
+// previous canceller output, so no two phases share the noise of one update.
 module bvr_dpwm_ripple
   import bvr_pkg::*;
 (
@@ -30,18 +32,20 @@ module bvr_dpwm_ripple
   localparam int unsigned EstimateSumW = EstimateW + SlotW;
   localparam int unsigned DeviationW = EstimateSumW + 1;
   localparam int unsigned RoundedW = DeviationW - EstimateFracW - SlotW;
-  localparam int unsigned CorrectionW = 9;
+  localparam int unsigned CorrectionW = 11;
   localparam int unsigned CorrectedW = DutyW + 2;
-  localparam int unsigned GainShift = 4;
-  localparam int unsigned StepW = DutyW + GainShift + 1;
+  localparam int unsigned EightShift = 4;
+  localparam int unsigned FewShift = 2;
+  localparam int unsigned StepW = DutyW + EstimateFracW - FewShift + 1;
   localparam int unsigned PairSumW = DutyW + 1;
   localparam int unsigned PairOffsetW = DutyW + 2;
   localparam phase_count_t CancelCountMin = phase_count_t'(2);
   localparam phase_count_t PairCount = phase_count_t'(4);
+  localparam phase_count_t EightCount = phase_count_t'(8);
 
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [EstimateW-1:0] estimate_t;
-  typedef logic [EstimateW-GainShift-1:0] shrink_t;
+  typedef logic [EstimateW-FewShift-1:0] shrink_t;
   typedef logic [EstimateSumW-1:0] estimate_sum_t;
   typedef logic signed [DeviationW-1:0] deviation_t;
   typedef logic signed [RoundedW-1:0] rounded_t;
@@ -58,7 +62,8 @@ module bvr_dpwm_ripple
   localparam rounded_t CorrectionMax = rounded_t'((1 << (CorrectionW - 1)) - 1);
   localparam corrected_t DutyMax = corrected_t'((1 << DutyW) - 1);
   localparam pair_sum_t PairCeiling = pair_sum_t'(1 << DutyW);
-  localparam estimate_t ShrinkRound = estimate_t'(1 << (GainShift - 1));
+  localparam estimate_t EightRound = estimate_t'(1 << (EightShift - 1));
+  localparam estimate_t FewRound = estimate_t'(1 << (FewShift - 1));
   localparam int unsigned LearnStages = 3;
 
   // Strobe clock
@@ -81,6 +86,7 @@ module bvr_dpwm_ripple
   duty_t sample_q, sample_d;
   logic reseed_q;
   logic [LearnStages-1:0] learn_q, learn_d;
+  logic eight_q, eight_d;
 
   // Estimates and their update
   estimate_t estimate_q[Slots];
@@ -169,11 +175,19 @@ module bvr_dpwm_ripple
   assign expected_d = duty_valid_i ? slot + slot_t'(1) : expected_q;
   assign strobe_slot_d = duty_valid_i ? slot : strobe_slot_q;
   assign sample_d = duty_valid_i ? duty_i : sample_q;
+  assign eight_d = duty_valid_i ? active_count_i == EightCount : eight_q;
   assign learn_d = {learn_q[LearnStages-2:0], learn};
 
-  // Estimate update: E - ((E + 8) >> 4) + 16 u
-  assign shrink_d = shrink_t'((estimate_q[strobe_slot_q] + ShrinkRound) >> GainShift);
-  assign step_d = step_t'({sample_q, GainShift'(0)}) - step_t'(shrink_q);
+  // Estimate update: E - ((E + 8) >> 4) + 16 u at eight phases, E - ((E + 2) >> 2) + 64 u below
+  always_comb begin
+    if (eight_q) begin
+      shrink_d = shrink_t'((estimate_q[strobe_slot_q] + EightRound) >> EightShift);
+      step_d = step_t'({sample_q, (EstimateFracW - EightShift)'(0)}) - step_t'(shrink_q);
+    end else begin
+      shrink_d = shrink_t'((estimate_q[strobe_slot_q] + FewRound) >> FewShift);
+      step_d = step_t'({sample_q, (EstimateFracW - FewShift)'(0)}) - step_t'(shrink_q);
+    end
+  end
 
   always_comb begin
     estimate_d = estimate_q;
@@ -212,6 +226,7 @@ module bvr_dpwm_ripple
       expected_q <= slot_t'(1);
       strobe_slot_q <= '0;
       sample_q <= '0;
+      eight_q <= 1'b0;
       reseed_q <= 1'b0;
       learn_q <= '0;
       estimate_q <= '{default: '0};
@@ -230,6 +245,7 @@ module bvr_dpwm_ripple
       expected_q <= expected_d;
       strobe_slot_q <= strobe_slot_d;
       sample_q <= sample_d;
+      eight_q <= eight_d;
       reseed_q <= reseed;
       learn_q <= learn_d;
       estimate_q <= estimate_d;

@@ -585,7 +585,10 @@ the DPWM specification (called C(z) there) and P(z) the plant above:
 
 .. code-block:: text
 
-   1 - R(z) = (1 + (1/128)(z^-1 + ... + z^-8) - z^-8) / (1 - (15/16) z^-8)
+   1 - R(z) = (1 + (r/8)(z^-1 + ... + z^-8) - z^-8) / (1 - (1 - r) z^-8)
+
+with the learning rate r = 1/16 at eight phases and r = 1/4 at two to
+seven.
 
 The canceller is slot-based, but at the strobe rate it is exactly linear
 and time-invariant, apart from the rounding of c and of the estimate
@@ -600,14 +603,20 @@ therefore checks the margins at those counts both with the canceller
 engaged and with it bypassed, and both tables must meet the
 specification.
 
-Near the crossover 1 - R adds 0.24 dB and less than 0.1 degree. The
-crossover rises by 1.1 to 2.3 kHz, the worst phase margin by 0.1 to
-0.6 degrees, and the worst gain margin falls by at most 0.5 dB. The
-canceller's poles at radius (15/16)^(1/8) = 0.9920, one next to each
-multiple of 750 kHz, stay in the closed loop as the slow modes in which
-the pattern is learnt (about 21 us), so the largest pole radius at these
-counts is 0.9923. The notches at the multiples of 750 kHz lie where the
-loop gain is below -15 dB. The table gives the worst figures with the
+At eight phases 1 - R adds 0.24 dB and less than 0.1 degree near the
+crossover. The crossover rises by 1.9 to 2.1 kHz, the worst phase margin
+by 0.1 degree, and the worst gain margin falls by 0.4 dB. The canceller's
+poles at radius (15/16)^(1/8) = 0.9920, one next to each multiple of
+750 kHz, stay in the closed loop as the slow modes in which the pattern
+is learnt (about 21 us), so the largest pole radius there is 0.9923.
+
+Below eight phases 1 - R adds about 0.9 dB and a lead of 1.4 to 2.3
+degrees near the crossover. The crossover rises by 4.0 to 9.5 kHz, the
+worst phase margin by 1.6 to 4.0 degrees, and the worst gain margin
+falls by at most 1.8 dB (two phases keep 11.4 dB). The canceller's poles
+lie at radius (3/4)^(1/8) = 0.9647 there, inside those of the loop, so
+the pattern is learnt in about 5 us. The notches at the multiples of
+750 kHz lie where the loop gain is below -15 dB. The table gives the worst figures with the
 canceller engaged, as compensator/default_design prints them. At one
 phase the DPWM passes u unchanged, and the table above applies. At four
 phases the pair average below follows the canceller.
@@ -624,34 +633,34 @@ phases the pair average below follows the canceller.
      - Pole radius
    * - 2
      - 2
-     - 80.3 to 87.8 kHz
-     - 49.5 deg
-     - 12.5 dB
-     - 0.9922
+     - 87.0 to 95.0 kHz
+     - 51.0 deg
+     - 11.4 dB
+     - 0.9822
    * - 3
      - 1
-     - 59.6 to 66.5 kHz
-     - 51.3 deg
-     - 17.6 dB
-     - 0.9922
+     - 63.6 to 70.8 kHz
+     - 54.6 deg
+     - 16.3 dB
+     - 0.9813
    * - 5
      - 0
-     - 53.7 to 60.6 kHz
-     - 49.7 deg
-     - 19.2 dB
-     - 0.9923
+     - 56.6 to 63.8 kHz
+     - 53.1 deg
+     - 17.9 dB
+     - 0.9842
    * - 6
      - 0
-     - 63.6 to 70.8 kHz
-     - 53.7 deg
-     - 17.6 dB
-     - 0.9923
+     - 67.7 to 75.1 kHz
+     - 56.6 deg
+     - 16.3 dB
+     - 0.9838
    * - 7
      - 0
-     - 73.6 to 81.0 kHz
-     - 56.3 deg
-     - 16.2 dB
-     - 0.9923
+     - 78.7 to 86.5 kHz
+     - 58.6 deg
+     - 14.9 dB
+     - 0.9834
    * - 8
      - 0
      - 83.5 to 91.4 kHz
@@ -681,8 +690,8 @@ the start of switching goes out unaveraged, and a strobe out of its slot
 goes out uncorrected but averaged, so ``comp_design.py`` checks four
 phases with both stages, with each of them alone and with neither.
 
-Behind the canceller the average lowers the crossover by less than
-0.1 kHz, the phase margin by 2.6 degrees and the gain margin by 0.9 dB.
+Behind the canceller the average lowers the crossover by about 0.1 kHz,
+the phase margin by 2.8 degrees and the gain margin by 0.9 dB.
 The worst corner stays at 1.2 V, no load, the longest wait and no winding
 resistance. The table gives the worst figures at four phases, as
 compensator/default_design prints them, over every populated count from
@@ -700,16 +709,16 @@ four to eight.
      - Pole radius
    * - 4, both
      - 1
-     - 79.1 to 86.7 kHz
-     - 53.8 deg
-     - 14.1 dB
-     - 0.9922
+     - 85.4 to 93.4 kHz
+     - 55.7 deg
+     - 12.9 dB
+     - 0.9791
    * - 4, canceller alone
      - 1
-     - 79.1 to 86.7 kHz
-     - 56.4 deg
-     - 15.1 dB
-     - 0.9923
+     - 85.5 to 93.5 kHz
+     - 58.5 deg
+     - 13.8 dB
+     - 0.9792
    * - 4, average alone
      - 1
      - 77.0 to 84.5 kHz

@@ -105,14 +105,14 @@ Everything else runs behind the strobe, T being the strobe clock.
      - Registers loaded
    * - T
      - u', reseed or learn decision, expected slot = s + 1
-     - ``sample_q``, ``strobe_slot_q``, ``expected_q``, ``seeded_q``,
-       ``reseed_q``, ``learn_q[0]``
+     - ``sample_q``, ``eight_q``, ``strobe_slot_q``, ``expected_q``,
+       ``seeded_q``, ``reseed_q``, ``learn_q[0]``
    * - T + 1
      - Reseed: every estimate to 256 u, the sum to 2048 u. Learn:
-       (E_s + 8) >> 4
+       (E_s + 8) >> 4 at eight phases, (E_s + 2) >> 2 below
      - ``estimate_q``, ``sum_q`` or ``shrink_q``
    * - T + 2
-     - 16 u - ``shrink_q`` (18 bits signed)
+     - 16 u or 64 u less ``shrink_q`` (20 bits signed)
      - ``step_q``
    * - T + 3
      - E_s and F both add ``step_q``
@@ -124,7 +124,7 @@ Everything else runs behind the strobe, T being the strobe clock.
      - 8 E - F + 1024 (25 bits signed)
      - ``deviation_q``
    * - T + 6
-     - Shift by 11 and clamp to -256 to 255
+     - Shift by 11 and clamp to -1024 to 1023
      - ``correction_q``
 
 The last three stages run every clock from the held state, so the
@@ -375,7 +375,7 @@ Assertions
    * - ``a_sum_matches``
      - The sum equals the sum of the eight estimates
    * - ``a_correction_range``, ``a_corrected_range``
-     - c within -256 to 255 after the clamp, u' within 0 to 8191 after the
+     - c within -1024 to 1023 after the clamp, u' within 0 to 8191 after the
        saturation
    * - ``a_bypass_exact``
      - A strobe that is not corrected passes u unchanged
@@ -468,14 +468,17 @@ against it.
        the estimates, LINEAR after a fast mode learns the new u
    * - ``ripple_slot``
      - A missing strobe (uncorrected, and its own slot moved by exactly
-       10 LSB), a late strobe in the following slot, strobes at the first
-       and last clock of their slots
+       40 LSB at five phases), a late strobe in the following slot,
+       strobes at the first and last clock of their slots
    * - ``ripple_saturation``
      - Patterns of 0 and 8191 that clamp c at both ends, u' saturated at 0
        and 8191
    * - ``ripple_bypass``
      - N = 1, 2, 4 and 8 with a slot pattern, u' = u at every strobe, and
        the pair average of u at four phases
+   * - ``ripple_rate``
+     - One raised strobe from a flat u at N = 8, 7, 3 and 2, which moves
+       its slot by 1/16 at eight phases and by 1/4 below
    * - ``average_example``
      - The example of the specification (1001, 1001, 1002, 1001) and the
        pulse width it gives

@@ -120,18 +120,20 @@ exactly one of the following. E and F are the values before the strobe.
 
    .. code-block:: text
 
-      c  = clamp((8 * E_s - F + 1024) >>> 11, -256, 255)   if s = (s_p + 1) mod 8
-         = 0                                               otherwise
+      c  = clamp((8 * E_s - F + 1024) >>> 11, -1024, 1023)   if s = (s_p + 1) mod 8
+         = 0                                                 otherwise
       u' = sat(u - c, 0, 8191)
 
    where 8 E_s - F + 1024 is formed exactly (25 bits signed), so c is the
    deviation of E_s from the mean in duty LSB, rounded to nearest with
    halves upward. The slot's estimate then moves toward the new u, in
-   every mode of ``mode_i``,
+   every mode of ``mode_i``, by 1/16 of the distance at N = 8 and by 1/4
+   of it at N = 2 to 7,
 
    .. code-block:: text
 
-      E_s = E_s - ((E_s + 8) >> 4) + 16 * u
+      E_s = E_s - ((E_s + 8) >> 4) + 16 * u     if N = 8
+          = E_s - ((E_s + 2) >> 2) + 64 * u     if N = 2 to 7
 
    and F changes by the same amount. A strobe in an unexpected slot (a
    late, early or missing strobe before it) thus goes out uncorrected once
@@ -141,8 +143,8 @@ In every case s_p becomes s. The new estimates and the correction for the
 next slot are in place eight clocks after the strobe. The compensator
 strobes once per decimated sample, at least 64 clocks apart, and the DPWM
 asserts that spacing. No estimate wraps. E_s stays within 0 to
-256 x 8191 + 7, because E - ((E + 8) >> 4) + 16 u cannot leave that range
-for any u from 0 to 8191, and F stays below 2^24.
+256 x 8191 + 7, because neither update can leave that range for any u
+from 0 to 8191, and F stays below 2^24.
 
 The duty register d holds u', or at four phases the pair average below,
 and every rule below (and the sampling point above) reads d. The
@@ -157,8 +159,19 @@ For example, at N = 3 with a steady pattern of u = 540, 552, 561, 548,
 settle within 8 of 256 times those values, slot 2 gets c = 19 (561 -
 541.625 = 19.375) and slot 0 gets c = -2 (-1.625), so u' = 542 in every
 slot once the estimates have settled, whichever slot the reseed fell in.
-The estimates move by 1/16 of the remaining error per carrier cycle, so a
-pattern is learnt with a time constant of about 16 carrier cycles (21 us).
+At three phases the estimates move by 1/4 of the remaining error per
+carrier cycle, so a pattern is learnt with a time constant of about four
+carrier cycles (5 us). At eight phases the rate is 1/16 and the time
+constant about 16 carrier cycles (21 us).
+
+The rate is higher below eight phases because the compensator's gain
+shift doubles or quadruples u there (see Compensator), and with it the
+pattern that a load locked to the carrier puts in u. Until the estimates
+have settled, each phase drives the part of that pattern that its slot
+holds, and its current walks away from the others by the sum of those
+offsets. At 1/16 that walk under a 40 A load at 750 kHz reaches the
+per-phase overcurrent level before the estimates settle. At eight phases
+the pattern is small, so the rate stays at 1/16 there.
 
 The learning also runs while a fast mode holds u. A phase whose sampling
 point falls in STEP or RELEASE takes the held value for its whole next
@@ -168,27 +181,32 @@ same slots every time (steps at 1 MHz put every STEP in an even slot and
 every RELEASE in an odd one), and estimates that skipped them would leave
 those slots with a standing offset of several duty LSB, which the phases
 sampling there would carry as a lasting difference in current. A fast
-mode moves the estimates of the slots whose strobes it covers, by 1/16 of
-the held value's distance from them per strobe, and that decays over the
-next 16 cycles. A STEP covers one or two strobes, and a long RELEASE can
+mode moves the estimates of the slots whose strobes it covers, by the rate
+above (1/16 or 1/4) of the held value's distance from them per strobe,
+and that decays over the next 16 or 4 cycles. A STEP covers one or two strobes, and a long RELEASE can
 cover every slot, some of them twice.
 
-The correction is clamped to plus or minus 256 duty LSB, far beyond the
-patterns it has to remove. Load steps of 40 A at 1 MHz with fast mode off
-need corrections of at most 49 duty LSB at 0.6 and at 1.2 V.
+The correction is clamped to -1024 and 1023 duty LSB. Load steps of
+40 A at 1 MHz with fast mode off need corrections of at most 49 duty LSB
+at eight phases, at 0.6 and at 1.2 V. At four phases with fast mode off
+the gain shift makes a 40 A load at 750 kHz need more than 256, and a
+clamp there leaves the excess on the phases of those slots.
 
 Seen from the loop, the canceller is linear and time-invariant at the
 strobe rate while it is engaged, with u' = (1 - C) u and
 
 .. code-block:: text
 
-   C(z) = (1/16) (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (15/16) z^-8)
+   C(z) = r (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (1 - r) z^-8)
 
-at 6 MHz. It notches every multiple of 750 kHz (within about 7.5 kHz) and
-passes DC unchanged. Near the loop crossover it changes the gain by about
-+0.24 dB and the phase by less than 0.1 degree. Below about 7.5 kHz it
-adds a lead of 3.5 strobes, so a ramp of r duty LSB per strobe reaches the
-phases as u + 3.5 r, which is the mean of the carrier cycle. Target 1 is
+at 6 MHz, where r is the learning rate (1/16 at N = 8, 1/4 at N = 2 to 7).
+It notches every multiple of 750 kHz (within about 7.5 kHz at r = 1/16
+and 30 kHz at r = 1/4) and passes DC unchanged. Near the loop crossover
+it changes the gain by about +0.24 dB and the phase by less than 0.1
+degree at r = 1/16, and by about +0.9 dB and a lead of 1.4 to 2.3
+degrees at r = 1/4. Below the notch width it adds a lead of 3.5 strobes,
+so a ramp of a duty LSB per strobe reaches the phases as u + 3.5 a, which
+is the mean of the carrier cycle. Target 1 is
 measured at u, before the canceller. The loop margins at two to eight
 phases include it (see Compensator).
 

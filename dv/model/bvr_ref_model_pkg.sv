@@ -1088,6 +1088,7 @@ package bvr_ref_model_pkg;
   localparam longint CancelDutyMax = (64'sd1 <<< DutyW) - 1;
   localparam longint CancelEstimateMax = 256 * CancelDutyMax + 7;
   localparam longint CancelSumLimit = 64'sd1 <<< 24;
+  localparam int CancelCorrectionLimit = 1024;
 
   typedef enum int {
     CANCEL_BYPASS,
@@ -1098,6 +1099,11 @@ package bvr_ref_model_pkg;
 
   function automatic bit cancel_count(int active);
     return active >= 2;
+  endfunction
+
+  // Learning shift of the estimates, 1/16 at eight phases and 1/4 below
+  function automatic int cancel_shift(int active);
+    return active == 8 ? 4 : 2;
   endfunction
 
   class canceller_model;
@@ -1145,7 +1151,8 @@ package bvr_ref_model_pkg;
 
     // Deviation of a slot from the mean, in duty LSB, rounded half up
     function int slot_deviation(int s);
-      return int'(sat((8 * estimate[s] - sum + 1024) >>> 11, -256, 255));
+      return int'(sat((8 * estimate[s] - sum + 1024) >>> 11, -CancelCorrectionLimit,
+                      CancelCorrectionLimit - 1));
     endfunction
 
     // One clock out of reset with the inputs of that clock. With a strobe,
@@ -1153,6 +1160,7 @@ package bvr_ref_model_pkg;
     // estimates learn in every mode, also from the u held in a fast mode.
     function void tick(bit switching, int active, int carrier, bit strobe, int u);
       bit     engaged;
+      int     shift;
       longint change;
 
       engaged = switching && cancel_count(active);
@@ -1183,7 +1191,8 @@ package bvr_ref_model_pkg;
           out_of_slot++;
         end
         u_out = int'(sat(longint'(u) - correction, 0, CancelDutyMax));
-        change = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
+        shift = cancel_shift(active);
+        change = (longint'(u) <<< (8 - shift)) - ((estimate[slot] + (1 <<< (shift - 1))) >>> shift);
         estimate[slot] += change;
         sum += change;
         if (estimate[slot] < 0 || estimate[slot] > CancelEstimateMax || sum < 0 ||

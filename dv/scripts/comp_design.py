@@ -161,16 +161,17 @@ def closed_loop_radius(c_num, c_den, p_num, p_den):
 
 # Ripple canceller of the DPWM
 # At the strobe rate it acts as u' = (1 - C(z)) u with
-# C(z) = (1/16) (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (15/16) z^-8),
-# engaged at these active counts and bypassed at one phase.
+# C(z) = r (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (1 - r) z^-8),
+# engaged at these active counts and bypassed at one phase. The learning rate r is 1/16 at
+# eight phases and 1/4 below.
 CANCELLER_COUNTS = (2, 3, 4, 5, 6, 7, 8)
 CANCELLER_SLOTS = 8
-CANCELLER_SHIFT = 4
+CANCELLER_SHIFT = {count: 4 if count == 8 else 2 for count in CANCELLER_COUNTS}
 
 
-def canceller_tf():
-    """1 - C(z) of the ripple canceller, polynomials in z^-1."""
-    rate = 2.0**-CANCELLER_SHIFT
+def canceller_tf(phases):
+    """1 - C(z) of the ripple canceller at this active count, polynomials in z^-1."""
+    rate = 2.0 ** -CANCELLER_SHIFT[phases]
     num = np.zeros(CANCELLER_SLOTS + 1)
     num[0] = 1.0
     num[1:] += rate / CANCELLER_SLOTS
@@ -208,7 +209,7 @@ def dpwm_filter_tf(phases, filters=True):
     names = stage_names(filters)
     stages = []
     if "canceller" in names and phases in CANCELLER_COUNTS:
-        stages.append(canceller_tf())
+        stages.append(canceller_tf(phases))
     if "average" in names and phases in PAIR_AVERAGE_COUNTS:
         stages.append(pair_average_tf())
     if not stages:

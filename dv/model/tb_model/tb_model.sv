@@ -3012,12 +3012,17 @@ module tb_model;
       expect_equal("range kept", model.range_ok, 1);
     end
 
-    // Estimate update, 25600 - 1600 + 3200
+    // Estimate update, 25600 - 6400 + 12800 below eight phases and 25600 - 1600 + 3200 at eight
     cancel_preset(model, 0, 0);
     seen = cancel_strobe(model, 1, 200);
-    expect_equal("update of slot 1", model.estimate[1], 27200);
-    expect_equal("sum after the update", model.sum, 8 * 25600 + 1600);
+    expect_equal("update of slot 1", model.estimate[1], 32000);
+    expect_equal("sum after the update", model.sum, 8 * 25600 + 6400);
     expect_equal("flat estimates pass u", seen, 200);
+    cancel_preset(model, 0, 0);
+    model.previous_active = 8;
+    seen = cancel_strobe(model, 1, 200, 8);
+    expect_equal("update of slot 1 at eight phases", model.estimate[1], 27200);
+    expect_equal("sum after the update at eight phases", model.sum, 8 * 25600 + 1600);
 
     // Rounding, halves upward
     cancel_preset(model, 0, 1024);
@@ -3035,13 +3040,13 @@ module tb_model;
     expect_equal("u' with c = 0", seen, 100);
 
     // Clamps of c and of u'
-    cancel_preset(model, 256 * 300, 0);
+    cancel_preset(model, 256 * 1200, 0);
     seen = cancel_strobe(model, 1, 100);
-    expect_equal("c clamped at 255", model.correction, 255);
+    expect_equal("c clamped at 1023", model.correction, 1023);
     expect_equal("u' saturated at 0", seen, 0);
-    cancel_preset(model, 0, 256 * 4000);
+    cancel_preset(model, -25600, 256 * 8000);
     seen = cancel_strobe(model, 1, 8000);
-    expect_equal("c clamped at -256", model.correction, -256);
+    expect_equal("c clamped at -1024", model.correction, -1024);
     expect_equal("u' saturated at 8191", seen, 8191);
 
     // Out of slot: uncorrected, but the slot still learns
@@ -3049,7 +3054,7 @@ module tb_model;
     seen = cancel_strobe(model, 2, 100);
     expect_equal("strobe out of slot", int'(model.action), int'(CANCEL_OUT_OF_SLOT));
     expect_equal("out of slot passes u", seen, 100);
-    expect_equal("out of slot updates", model.estimate[2], 25605 - 1600 + 1600);
+    expect_equal("out of slot updates", model.estimate[2], 25605 - 6401 + 6400);
     seen = cancel_strobe(model, 3, 100);
     expect_equal("next slot corrected again", int'(model.action), int'(CANCEL_CORRECTED));
 
@@ -3058,7 +3063,7 @@ module tb_model;
     foreach (held[i]) held[i] = model.estimate[i];
     seen = cancel_strobe(model, 1, 100);
     expect_equal("strobe corrected", seen, 99);
-    expect_equal("slot 1 learns", model.estimate[1], held[1] - ((held[1] + 8) >> 4) + 1600);
+    expect_equal("slot 1 learns", model.estimate[1], held[1] - ((held[1] + 2) >> 2) + 6400);
     for (int i = 0; i < 8; i++)
       if (i != 1) expect_equal("other slots hold", model.estimate[i], held[i]);
 

@@ -135,8 +135,12 @@ module tb_dpwm_model
     return count >= 2;
   endfunction
 
+  function automatic int canceller_shift(int count);
+    return count == NumPhases ? 4 : 2;
+  endfunction
+
   // u' of a strobe of u in this clock, with the state update of the specification
-  function automatic int ripple_strobe(int u, int slot, bit engaged);
+  function automatic int ripple_strobe(int u, int slot, bit engaged, int count);
     int corrected = u;
     last_correction = 0;
     if (!engaged) begin
@@ -153,15 +157,16 @@ module tb_dpwm_model
         longint deviation = 8 * estimate[slot] - estimate_sum + 1024;
         longint rounded = deviation >>> 11;
         in_slot++;
-        if (rounded < -256) rounded = -256;
-        if (rounded > 255) rounded = 255;
+        if (rounded < -1024) rounded = -1024;
+        if (rounded > 1023) rounded = 1023;
         last_correction = int'(rounded);
       end
       corrected = u - last_correction;
       if (corrected < 0) corrected = 0;
       if (corrected > DutyMax) corrected = DutyMax;
       begin
-        longint step = 16 * longint'(u) - ((estimate[slot] + 8) >> 4);
+        int shift = canceller_shift(count);
+        longint step = (longint'(u) << (8 - shift)) - ((estimate[slot] + (1 << (shift - 1))) >> shift);
         estimate[slot] += step;
         estimate_sum += step;
       end
@@ -244,7 +249,8 @@ module tb_dpwm_model
       latest = int'(duty_held);
       if (duty_valid) begin
         int canceller_output;
-        canceller_output = ripple_strobe(int'(duty), carrier / SlotClocks, engaged);
+        canceller_output = ripple_strobe(int'(duty), carrier / SlotClocks, engaged,
+                                         int'(active_count));
         if (pair_engaged && paired) begin
           latest = (canceller_output + previous_output + 1) >> 1;
           averaged++;

@@ -971,10 +971,10 @@ task automatic test_ripple_freeze();
   int flat[8];
   int first;
   // The u' of a flat 700 from slot 1 in STEP then RELEASE, and of the example in LINEAR after
-  // them, worked from the settled estimates by the estimate update at 1/16
-  int fast_expected[16] = '{690, 682, 696, 709, 718, 716, 713, 710,
-                            690, 683, 696, 708, 717, 715, 712, 710};
-  int after_expected[8] = '{543, 544, 542, 541, 539, 540, 540, 540};
+  // them, worked from the settled estimates by the estimate update at 1/4
+  int fast_expected[16] = '{690, 685, 703, 719, 732, 734, 735, 736,
+                            692, 689, 702, 715, 724, 725, 726, 727};
+  int after_expected[8] = '{546, 548, 540, 533, 527, 527, 526, 526};
   start_canceller(3);
   strobe_slot(0, example_pattern[0]);
   play_pattern(example_pattern, 1, 8 * 130);
@@ -1027,13 +1027,13 @@ task automatic test_ripple_slot();
   strobe_slot(4, example_pattern[4] + 160);
   if (last_seen() != example_pattern[4] + 160) fail("missing strobe: slot 4 corrected");
   play_pattern(example_pattern, 5, 3);
-  // The mean rose by 1.25, so the other slots give 543
-  check_flat(3, example_corrected + 1, "after a missing strobe");
+  // The mean rose by 5, so the other slots give 547
+  check_flat(3, example_corrected + 5, "after a missing strobe");
   play_pattern(example_pattern, 0, 5);
-  // E_4 gained 2560 (10 LSB), so slot 4 is 3.125 over the new mean of 542.875
-  if (last_seen() != example_pattern[4] - 3) begin
+  // E_4 gained 10240 (40 LSB), so slot 4 is 29.375 over the new mean of 546.625
+  if (last_seen() != example_pattern[4] - 29) begin
     fail($sformatf("missing strobe: slot 4 then gave %0d, expected %0d", last_seen(),
-                   example_pattern[4] - 3));
+                   example_pattern[4] - 29));
   end
   play_pattern(example_pattern, 5, 8 * 80 + 3);
   play_pattern(example_pattern, 0, 8);
@@ -1058,7 +1058,7 @@ task automatic test_ripple_slot();
   check_flat(2, example_corrected, "early in the slot");
 endtask
 
-// c clamps at -256 and 255, and u' saturates at 0 and 8191
+// c clamps at -1024 and 1023, and u' saturates at 0 and 8191
 task automatic test_ripple_saturation();
   int high_low[8] = '{0, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
   int low_high[8] = '{8191, 0, 0, 0, 0, 0, 0, 0};
@@ -1067,7 +1067,7 @@ task automatic test_ripple_saturation();
   play_pattern(high_low, 1, 8 * 100);
   play_pattern(high_low, 1, 8);
   for (int index = ripple_seen.size() - 8; index < ripple_seen.size(); index++) begin
-    int expected = ripple_slot_of[index] == 0 ? 256 : 8191 - 255;
+    int expected = ripple_slot_of[index] == 0 ? 1024 : 8191 - 1023;
     if (ripple_seen[index] != expected) begin
       fail($sformatf("clamp: u' %0d in slot %0d, expected %0d", ripple_seen[index],
                      ripple_slot_of[index], expected));
@@ -1078,11 +1078,11 @@ task automatic test_ripple_saturation();
   mode = MODE_RELEASE;
   strobe_slot(1, 100);
   if (last_seen() != 0) fail("u' not saturated at 0");
-  strobe_slot(2, 255);
-  if (last_seen() != 0) fail("u' of 255 - 255 not 0");
+  strobe_slot(2, 1023);
+  if (last_seen() != 0) fail("u' of 1023 - 1023 not 0");
   for (int slot = 3; slot < 8; slot++) begin
     strobe_slot(slot, 8191);
-    if (last_seen() != 8191 - 255) fail("u' of 8191 - 255 wrong");
+    if (last_seen() != 8191 - 1023) fail("u' of 8191 - 1023 wrong");
   end
   strobe_slot(0, 8100);
   if (last_seen() != 8191) fail("u' not saturated at 8191");
@@ -1094,14 +1094,14 @@ task automatic test_ripple_saturation();
   play_pattern(low_high, 2, 8 * 100);
   play_pattern(low_high, 2, 8);
   for (int index = ripple_seen.size() - 8; index < ripple_seen.size(); index++) begin
-    int expected = ripple_slot_of[index] == 0 ? 8191 - 255 : 256;
+    int expected = ripple_slot_of[index] == 0 ? 8191 - 1023 : 1024;
     if (ripple_seen[index] != expected) begin
       fail($sformatf("clamp: u' %0d in slot %0d, expected %0d", ripple_seen[index],
                      ripple_slot_of[index], expected));
     end
   end
-  strobe_slot(2, 8191 - 200);
-  if (last_seen() != 8191) mismatch("u' from c = -256", last_seen(), 8191);
+  strobe_slot(2, 8191 - 800);
+  if (last_seen() != 8191) mismatch("u' from c = -1024", last_seen(), 8191);
 endtask
 
 // One phase sees u exactly, and two, four and eight phases learn the example like three
@@ -1126,6 +1126,29 @@ task automatic test_ripple_bypass();
     play_pattern(example_pattern, 6, 8 * 130);
     play_pattern(example_pattern, 6, 16);
     check_flat(16, example_corrected, $sformatf("example at N=%0d", counts[index]));
+  end
+endtask
+
+// One raised strobe moves its slot by 1/16 at eight phases and by 1/4 below. From a flat 600,
+// 760 in slot 3 raises E_3 by 10 or 40 LSB, so the mean rises by 1.25 or 5 and slot 3 stands
+// 8.75 or 35 over it.
+task automatic test_ripple_rate();
+  int counts[4] = '{8, 7, 3, 2};
+  int others[4] = '{601, 605, 605, 605};
+  int raised[4] = '{591, 565, 565, 565};
+  int flat[8];
+  void'(flat_pattern(600, flat));
+  foreach (counts[index]) begin
+    start_canceller(counts[index]);
+    strobe_slot(0, 600);
+    play_pattern(flat, 1, 8 * 3 - 1);
+    play_pattern(flat, 0, 3);
+    strobe_slot(3, 760);
+    if (last_seen() != 760) fail($sformatf("N=%0d: raised strobe corrected", counts[index]));
+    play_pattern(flat, 4, 7);
+    check_flat(7, others[index], $sformatf("rate at N=%0d, other slots", counts[index]));
+    strobe_slot(3, 600);
+    check_flat(1, raised[index], $sformatf("rate at N=%0d, slot 3", counts[index]));
   end
 endtask
 
@@ -1297,45 +1320,46 @@ task automatic test_average_fast();
   expect_register(3000, 3000, "first");
   expect_register(3010, 3005, "paired");
 
+  // Every strobe comes in its slot, and from the fourth on the canceller corrects u by what it
+  // has learnt at 1/4 in every mode, so the u' of each such strobe is given in the comment
+
   // STEP between strobes clears the pair
   wait_clocks(10);
   mode = MODE_STEP;
   wait_clocks(20);
   mode = MODE_LINEAR;
   expect_register(3020, 3020, "first after STEP");
-  expect_register(3021, 3021, "paired after STEP");
+  expect_register(3021, 3021, "paired after STEP");  // u' 3022
 
   // A strobe during STEP, and the first one after it, go out unaveraged
   wait_clocks(10);
   mode = MODE_STEP;
-  expect_register(3100, 3100, "in STEP");
+  expect_register(3100, 3102, "in STEP");  // u' 3102
   wait_clocks(5);
   mode = MODE_LINEAR;
-  expect_register(3101, 3102, "first after a strobe in STEP");
+  expect_register(3101, 3106, "first after a strobe in STEP");  // u' 3106
 
-  // Every strobe so far came in its slot, and the canceller now corrects u by the steps it
-  // has learnt in every mode, so the u' of each strobe is given in the comment
-  expect_register(3103, 3104, "paired after a strobe in STEP");  // u' 3105
+  expect_register(3103, 3109, "paired after a strobe in STEP");  // u' 3111
 
   // RELEASE, left in the clock after its strobe
   mode = MODE_RELEASE;
-  expect_register(2900, 2903, "in RELEASE");  // u' 2903
+  expect_register(2900, 2911, "in RELEASE");  // u' 2911
   mode = MODE_LINEAR;
-  expect_register(2950, 2952, "first after RELEASE");  // u' 2952
-  expect_register(2951, 2952, "paired after RELEASE");  // u' 2952
+  expect_register(2950, 2958, "first after RELEASE");  // u' 2958
+  expect_register(2951, 2957, "paired after RELEASE");  // u' 2955
 
   // LINEAR again in the strobe clock, and STEP entered in the strobe clock
   mode = MODE_STEP;
   wait_strobe_allowed();
   mode = MODE_LINEAR;
   expect_register(3300, 3300, "LINEAR in the strobe clock");  // u' 3300
-  expect_register(3302, 3302, "paired after LINEAR in the strobe clock");  // u' 3304
+  expect_register(3302, 3306, "paired after LINEAR in the strobe clock");  // u' 3311
   wait_strobe_allowed();
   mode = MODE_STEP;
-  expect_register(3400, 3400, "STEP in the strobe clock");  // u' 3400
+  expect_register(3400, 3398, "STEP in the strobe clock");  // u' 3398
   mode = MODE_LINEAR;
-  expect_register(3404, 3407, "first after STEP in the strobe clock");  // u' 3407
-  expect_register(3408, 3411, "paired after STEP in the strobe clock");  // u' 3414
+  expect_register(3404, 3414, "first after STEP in the strobe clock");  // u' 3414
+  expect_register(3408, 3422, "paired after STEP in the strobe clock");  // u' 3429
 endtask
 
 task automatic test_average_switching();
@@ -1382,7 +1406,7 @@ task automatic test_average_bounds();
   int expected[9] = '{0, 4096, 8191, 4096, 1, 1, 4095, 8191, 8191};
   int high_low[8] = '{0, 8191, 8191, 8191, 8191, 8191, 8191, 8191};
   int saturated[8] = '{8100, 100, 8191, 8191, 8191, 8191, 8191, 8191};
-  int averaged[8] = '{128, 3968, 7936, 7936, 7936, 7936, 7936, 8064};
+  int averaged[8] = '{512, 3584, 7168, 7168, 7168, 7168, 7168, 7680};
   foreach (firsts[index]) begin
     start_canceller(4);
     expect_register(firsts[index], firsts[index], "bounds, first of a pair");
@@ -1390,9 +1414,9 @@ task automatic test_average_bounds();
   end
   wait_clocks(2 * Period);
 
-  // u' saturated inside a pair. With the pattern learnt, slot 1 corrects by 255 and slot 0 by
-  // -256, so u of 100 in slot 1 gives u' of 0 after 256 in slot 0, and 8100 in slot 0 gives
-  // 8191 after 7936.
+  // u' saturated inside a pair. With the pattern learnt, slot 1 corrects by 1023 and slot 0 by
+  // -1024, so u of 100 in slot 1 gives u' of 0 after 1024 in slot 0, and 8100 in slot 0 gives
+  // 8191 after 7168.
   start_canceller(4);
   strobe_slot(0, 0);
   play_pattern(high_low, 1, 8 * 100);
