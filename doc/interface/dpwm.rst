@@ -183,8 +183,8 @@ those slots with a standing offset of several duty LSB, which the phases
 sampling there would carry as a lasting difference in current. A fast
 mode moves the estimates of the slots whose strobes it covers, by the rate
 above (1/16 or 1/4) of the held value's distance from them per strobe,
-and that decays over the next 16 or 4 cycles. A STEP covers one or two strobes, and a long RELEASE can
-cover every slot, some of them twice.
+and that decays over the next 16 or 4 cycles. A STEP covers one or two
+strobes, and a long RELEASE can cover every slot, some of them twice.
 
 The correction is clamped to -1024 and 1023 duty LSB. Load steps of
 40 A at 1 MHz with fast mode off need corrections of at most 49 duty LSB
@@ -206,8 +206,8 @@ it changes the gain by about +0.24 dB and the phase by less than 0.1
 degree at r = 1/16, and by about +0.9 dB and a lead of 1.4 to 2.3
 degrees at r = 1/4. Below the notch width it adds a lead of 3.5 strobes,
 so a ramp of a duty LSB per strobe reaches the phases as u + 3.5 a, which
-is the mean of the carrier cycle. Target 1 is
-measured at u, before the canceller. The loop margins at two to eight
+is the mean of the carrier cycle. Target 1 is measured at u, before the
+canceller. The loop margins at two to eight
 phases include it (see Compensator).
 
 Pair average at four phases
