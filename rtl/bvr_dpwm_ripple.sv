@@ -4,9 +4,10 @@
 // different slots see the same duty. The correction of the expected slot waits in a register, so
 // the strobe clock only subtracts and saturates, and the estimate update and the next correction
 // run in a pipeline behind the strobe. Below eight phases the estimates learn four times faster,
-// because the compensator's gain shift there multiplies the pattern that a load locked to the
-// carrier puts in u. At four phases the output is instead the rounded mean of this and the
-// previous canceller output, so no two phases share the noise of one update.
+// because at 1/16 the pattern of a load locked to the carrier walked the phase currents to the
+// per-phase overcurrent level at two to seven phases. At four phases the output is instead the
+// rounded mean of this and the previous canceller output, so no two phases share the noise of
+// one update.
 module bvr_dpwm_ripple
   import bvr_pkg::*;
 (

@@ -1125,6 +1125,7 @@ package bvr_ref_model_pkg;
     longint         reseeds;
     longint         corrected;
     longint         out_of_slot;
+    int             largest_correction;
     bit             range_ok;
 
     function new();
@@ -1146,6 +1147,7 @@ package bvr_ref_model_pkg;
       reseeds = 0;
       corrected = 0;
       out_of_slot = 0;
+      largest_correction = 0;
       range_ok = 1'b1;
     endfunction
 
@@ -1186,6 +1188,8 @@ package bvr_ref_model_pkg;
           action = CANCEL_CORRECTED;
           corrected++;
           correction = slot_deviation(slot);
+          if (correction > largest_correction) largest_correction = correction;
+          if (-correction > largest_correction) largest_correction = -correction;
         end else begin
           action = CANCEL_OUT_OF_SLOT;
           out_of_slot++;

@@ -302,6 +302,27 @@ def filters_title(filters):
 PARTIAL_FILTERS = (("canceller",), ("average",))
 
 
+def print_canceller(figures):
+    """Gain and phase of 1 - C at the ends of each count's crossover range, and the peak gain."""
+    freq = np.linspace(1e3, 1 / (2 * CANCELLER_SLOTS * T_UPDATE), 20001)
+    print("ripple canceller 1 - C at the crossovers of the count table with it engaged")
+    print(f"{'N':>2} {'fc kHz':>13} {'gain dB':>13} {'phase deg':>13} {'peak dB':>7} {'at kHz':>6}")
+    for count, worst in figures.items():
+        if count not in CANCELLER_COUNTS or not worst["fc"]:
+            continue
+        num, den = canceller_tf(count)
+        ends = np.array([min(worst["fc"]), max(worst["fc"])])
+        at_ends = response(num, den, 2 * np.pi * ends * T_UPDATE)
+        gain = 20 * np.log10(np.abs(at_ends))
+        phase = np.degrees(np.angle(at_ends))
+        sweep = np.abs(response(num, den, 2 * np.pi * freq * T_UPDATE))
+        peak = np.argmax(sweep)
+        print(
+            f"{count:2d} {ends[0] / 1e3:6.1f}-{ends[1] / 1e3:6.1f} {gain[0]:+6.2f} {gain[1]:+6.2f} "
+            f"{phase[0]:+6.2f} {phase[1]:+6.2f} {20 * np.log10(sweep[peak]):+7.2f} {freq[peak] / 1e3:6.0f}"
+        )
+
+
 def check_counts(coef, shifts):
     """Count table with and without the DPWM filters, and the margins that each must keep."""
     problems = []
@@ -313,6 +334,8 @@ def check_counts(coef, shifts):
         print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR,")
         print(filters_title(filters))
         print_counts(figures, table_shifts)
+        if filters is True:
+            print_canceller(figures)
         for count, worst in figures.items():
             where = worst["where"]
             label = ""

@@ -525,9 +525,9 @@ task automatic finish_test();
       clock_count, u_monitor.pulses, u_monitor.min_pulse, u_monitor.min_gap, u_monitor.fast_clocks);
   $display("tb_top: %0d driven PWM cycles checked (%s), %0d errors", dpwm_cycles_checked,
            dpwm_strict ? "exact dither" : "either dither bit", dpwm_errors);
-  $display("tb_top: canceller model since the last reset: %0d strobes, %0d bypassed, %0d reseeds, %0d corrected, %0d out of slot",
+  $display("tb_top: canceller model since the last reset: %0d strobes, %0d bypassed, %0d reseeds, %0d corrected, %0d out of slot, largest |c| %0d",
            canceller_ref.strobes, canceller_ref.bypassed, canceller_ref.reseeds,
-           canceller_ref.corrected, canceller_ref.out_of_slot);
+           canceller_ref.corrected, canceller_ref.out_of_slot, canceller_ref.largest_correction);
   $display("tb_top: pair average model since the last reset: %0d strobes, %0d averaged",
            pair_average_ref.strobes, pair_average_ref.averages);
   $display("tb_top: %0d PWM cycles expected with an on-time credit repayment", dpwm_repaid_cycles);

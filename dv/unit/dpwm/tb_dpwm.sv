@@ -122,6 +122,8 @@ module tb_dpwm;
       "ripple_saturation": test_ripple_saturation();
       "ripple_bypass": test_ripple_bypass();
       "ripple_rate": test_ripple_rate();
+      "ripple_rate_fast": test_ripple_rate_fast();
+      "ripple_rate_change": test_ripple_rate_change();
       "ripple_random", "ripple_random_seed2": test_ripple_random();
       "average_example": test_average_example();
       "average_count": test_average_count();

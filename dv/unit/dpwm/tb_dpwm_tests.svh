@@ -1129,27 +1129,94 @@ task automatic test_ripple_bypass();
   end
 endtask
 
-// One raised strobe moves its slot by 1/16 at eight phases and by 1/4 below. From a flat 600,
-// 760 in slot 3 raises E_3 by 10 or 40 LSB, so the mean rises by 1.25 or 5 and slot 3 stands
-// 8.75 or 35 over it.
-task automatic test_ripple_rate();
-  int counts[4] = '{8, 7, 3, 2};
-  int others[4] = '{601, 605, 605, 605};
-  int raised[4] = '{591, 565, 565, 565};
+// From flat estimates of 600, a strobe of 760 raises its slot by 10 LSB at 1/16 or by 40 at 1/4, so
+// the mean rises by 1.25 or 5 and that slot then stands 8.75 or 35 over it. At four phases in
+// LINEAR the duty register holds the pair average of these.
+task automatic check_raised(int count, int slot, fast_mode_e raise_mode, string what);
+  int flat[8];
+  bit paired = count == 4 && raise_mode == MODE_LINEAR;
+  int others = count == 8 ? 601 : 605;
+  int raised = count == 8 ? 591 : 565;
+  void'(flat_pattern(600, flat));
+
+  mode = raise_mode;
+  strobe_slot(slot, 760);
+  mode = MODE_LINEAR;
+  if (last_seen() != (paired ? (760 + 600 + 1) >> 1 : 760)) begin
+    fail($sformatf("%s: raised strobe gave %0d", what, last_seen()));
+  end
+
+  play_pattern(flat, slot + 1, 7);
+  if (paired) begin
+    if (ripple_seen[ripple_seen.size()-7] != (others + 760 + 1) >> 1) begin
+      mismatch($sformatf("%s, first strobe after the raised one", what),
+               ripple_seen[ripple_seen.size()-7], (others + 760 + 1) >> 1);
+    end
+    check_flat(6, others, $sformatf("%s, other slots", what));
+  end else begin
+    check_flat(7, others, $sformatf("%s, other slots", what));
+  end
+
+  strobe_slot(slot, 600);
+  check_flat(1, paired ? (raised + others + 1) >> 1 : raised,
+             $sformatf("%s, raised slot", what));
+endtask
+
+// Reset at N, reseed in slot 0 and settle on a flat 600 up to slot 2
+task automatic settle_flat(int count);
   int flat[8];
   void'(flat_pattern(600, flat));
+  start_canceller(count);
+  strobe_slot(0, 600);
+  play_pattern(flat, 1, 8 * 3 - 1);
+  play_pattern(flat, 0, 3);
+endtask
+
+// One raised strobe moves its slot by 1/16 at eight phases and by 1/4 below
+task automatic test_ripple_rate();
+  int counts[7] = '{8, 7, 6, 5, 4, 3, 2};
   foreach (counts[index]) begin
-    start_canceller(counts[index]);
-    strobe_slot(0, 600);
-    play_pattern(flat, 1, 8 * 3 - 1);
-    play_pattern(flat, 0, 3);
-    strobe_slot(3, 760);
-    if (last_seen() != 760) fail($sformatf("N=%0d: raised strobe corrected", counts[index]));
-    play_pattern(flat, 4, 7);
-    check_flat(7, others[index], $sformatf("rate at N=%0d, other slots", counts[index]));
-    strobe_slot(3, 600);
-    check_flat(1, raised[index], $sformatf("rate at N=%0d, slot 3", counts[index]));
+    settle_flat(counts[index]);
+    check_raised(counts[index], 3, MODE_LINEAR, $sformatf("rate at N=%0d", counts[index]));
   end
+endtask
+
+// Strobes in STEP and RELEASE learn at the rate of the count as well
+task automatic test_ripple_rate_fast();
+  int counts[3] = '{3, 6, 8};
+  foreach (counts[index]) begin
+    settle_flat(counts[index]);
+    check_raised(counts[index], 3, MODE_STEP, $sformatf("STEP at N=%0d", counts[index]));
+    settle_flat(counts[index]);
+    check_raised(counts[index], 3, MODE_RELEASE, $sformatf("RELEASE at N=%0d", counts[index]));
+  end
+endtask
+
+// A count change from 8 to 7 and back in the middle of a pattern reseeds, and the first strobe
+// after the reseed learns at the rate of the new count
+task automatic test_ripple_rate_change();
+  int slot;
+  start_canceller(8);
+  strobe_slot(0, example_pattern[0]);
+  play_pattern(example_pattern, 1, 8 * 5 + 1);
+
+  // 8 to 7 between strobes
+  wait_clocks(20);
+  active_count = phase_count_t'(7);
+  strobe_slot(2, 600);
+  if (last_seen() != 600) fail("8 to 7: reseed strobe corrected");
+  check_raised(7, 3, MODE_LINEAR, "first learn after 8 to 7");
+
+  // 7 to 8 in the strobe clock
+  play_pattern(example_pattern, 4, 8 * 5);
+  slot = 4;
+  wait_carrier(slot * SlotClocks + 8);
+  active_count = phase_count_t'(8);
+  strobe_duty(600);
+  ripple_seen.push_back(int'(dut.duty_q));
+  ripple_slot_of.push_back(slot);
+  if (last_seen() != 600) fail("7 to 8 in the strobe clock: not a reseed");
+  check_raised(8, 5, MODE_LINEAR, "first learn after 7 to 8");
 endtask
 
 // Mostly a count at which the canceller is engaged, or half of the time four phases
