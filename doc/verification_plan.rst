@@ -166,13 +166,14 @@ Built units
    * - Ripple canceller of the DPWM: slots, engagement, reseeds, the
        correction only in the slot after the previous strobe's, rounding
        and clamps, the estimates learning in every mode at 1/16 at eight
-       phases and 1/4 below, bypass at one
-       phase and the worked example settled at two, three, four and
+       phases and 1/4 below (the count of the strobe clock, also in the
+       first learn after a count change), bypass at one phase and the
+       worked example settled at two, three, four and
        eight phases. The model is checked against hand cases, and its u'
        decides the predicted width of every fully driven PWM cycle at the
        top level
-     - model/canceller, dpwm/ripple_rate, and every top test through the
-       pulse check
+     - model/canceller, dpwm/ripple_rate, dpwm/ripple_rate_fast,
+       dpwm/ripple_rate_change, and every top test through the pulse check
    * - Pair average of the DPWM at four phases: engaged only while
        switching at N = 4 in LINEAR, the first strobe unaveraged after a
        count change (also one clock long or in the strobe clock), a fast
@@ -743,10 +744,10 @@ here.
    * - Average output minus setpoint over 1,000 cycles at a quarter of
        rated and at rated load, and the spread of the per-cycle means
      - 1 LSB average, 16 LSB spread (the testbench's)
-     - Averages within 0.019 LSB at every count. Spreads of 8.69 and
-       7.89 LSB at one phase, 2.37 and 2.41 at two, 11.78 and 9.33 at
-       three, 3.01 and 2.48 at four, 7.04 and 8.56 at five, 5.46 and
-       5.83 at six, 4.42 and 5.49 at seven, 3.73 and 3.65 at eight
+     - Averages within 0.023 LSB at every count. Spreads of 8.69 and
+       7.89 LSB at one phase, 2.26 and 2.59 at two, 9.16 and 7.83 at
+       three, 2.70 and 3.13 at four, 6.59 and 6.12 at five, 5.11 and
+       5.58 at six, 4.09 and 5.22 at seven, 3.73 and 3.65 at eight
      - top/rated_step_1ph to top/rated_step_8ph
    * - Average output minus setpoint over 1,000 cycles (target 2), no
        load line, 0.8 V
@@ -1042,53 +1043,77 @@ Fast mode is on unless stated.
      - 99
      - Passes
    * - ``750k_1v0_4ph_20a60a``
-     - 38 of 300
-     - -28.7 to 23.1
+     - 189 of 300
+     - -81.5 to 135.1
      -
-     - 255
-     - per-phase OC latched
+     - 211
+     - UV latched
    * - ``750k_1v0_4ph_20a60a_no_fast``
-     - 10 of 300
-     - -25.2 to 31.5
-     -
-     - 255
-     - per-phase OC latched
+     - 300
+     - -16.1 to 30.1
+     - 0.65
+     - 202
+     - Passes
    * - ``750k_1v0_2ph_10a30a``
      - 300
-     - -76.9 to 7.0
-     - 4.74
-     - 188
+     - -122.3 to 7.0
+     - 10.72
+     - 204
      - Passes
    * - ``750k_1v0_2ph_10a30a_no_fast``
-     - 20 of 300
-     - -14.2 to 17.1
-     -
-     - 255
-     - per-phase OC latched
+     - 300
+     - -7.4 to 16.6
+     - 0.95
+     - 147
+     - Passes
+   * - ``750k_0v6_2ph_10a30a_no_fast``
+     - 300
+     - -7.6 to 15.8
+     - 0.60
+     - 158
+     - Passes
+   * - ``750k_1v2_2ph_10a30a_no_fast``
+     - 300
+     - -7.3 to 16.5
+     - 0.23
+     - 150
+     - Passes
+   * - ``750k_0v6_4ph_20a60a_no_fast``
+     - 300
+     - -16.2 to 29.3
+     - 1.43
+     - 202
+     - Passes
+   * - ``750k_1v2_4ph_20a60a_no_fast``
+     - 300
+     - -16.1 to 30.4
+     - 2.29
+     - 206
+     - Passes
    * - ``750k_1v0_3ph_15a45a``
-     - 14 of 300
-     - -73.8 to 10.5
+     - 214 of 300
+     - -160.3 to 11.9
      -
      - 255
-     - per-phase OC latched
+     - OV latched
    * - ``750k_1v0_5ph_20a60a``
-     - 184 of 300
-     - -72.8 to 111.4
-     -
-     - 255
-     - per-phase OC latched
+     - 300
+     - -88.0 to 111.1
+     - 3.19
+     - 167
+     - Passes
    * - ``750k_1v0_6ph_20a60a``
-     - 51 of 300
-     - -55.6 to 76.5
+     - 125 of 300
+     - -148.5 to 138.1
      -
-     - 255
-     - per-phase OC latched
+     - 252
+     - UV latched
    * - ``750k_1v0_7ph_20a60a``
      - 300
-     - -107.2 to 81.6
-     - 5.27
-     - 250
-     - per-phase OC latched
+     - -62.3 to 111.0
+     - 1.60
+     - 223
+     - Passes
    * - ``750k_1v0_20a60a_no_fast``
      - 26 of 300
      - -39.5 to 28.7
@@ -1099,9 +1124,11 @@ Fast mode is on unless stated.
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
 every row passes, with fast mode on and off, and no phase average ends
 more than 4.3 A from the mean. A load locked to the carrier at 750 kHz
-still latches a cause or reaches the level from the start positions of 0
-and 64 clocks, at 60 to 100 A, with fast mode off, and at two (fast mode
-off) to seven populated phases. Periods of 511 and 519 clocks and the
+still latches a cause or reaches the level at eight phases from the start
+positions of 0 and 64 clocks, at 60 to 100 A and with fast mode off. Below
+eight phases the rows with fast mode off and those at two, five and seven
+phases pass, and at three, four and six phases with fast mode on the
+output swings until OV or UV latches. Periods of 511 and 519 clocks and the
 232/101 swing fail too, and at 386/168 five rises find no fast-mode start
 within 250 ns.
 
@@ -1311,8 +1338,8 @@ and the pulse check found no cycle off its predicted width in any of them.
      - Band
      - Windows and soft start
    * - ``rated_step_3ph``
-     - 3.61 A, N = 3, 1550 cycles
-     - 2.44 A, N = 3, 60 cycles
+     - 2.45 A, N = 3, 1547 cycles
+     - 2.08 A, N = 3, 60 cycles
    * - ``balance_long_run_n3``
      - 3.71 A, N = 3, 8984 cycles
      - 3.92 A, N = 3, 2560 cycles
@@ -1338,11 +1365,11 @@ and the pulse check found no cycle off its predicted width in any of them.
      - 2.72 A, N = 7, 727 cycles
      - never applied
    * - ``rated_step_5ph``
-     - 2.31 A, N = 5, 1547 cycles
-     - 1.63 A, N = 5, 60 cycles
+     - 2.30 A, N = 5, 1547 cycles
+     - 1.22 A, N = 5, 60 cycles
    * - ``rated_step_7ph``
-     - 2.95 A, N = 7, 1547 cycles
-     - 2.29 A, N = 7, 60 cycles
+     - 2.23 A, N = 7, 1547 cycles
+     - 2.08 A, N = 7, 60 cycles
    * - ``balance_long_run_n5``
      - 2.79 A, N = 7, 8504 cycles
      - 3.85 A, N = 5, 1536 cycles

@@ -325,14 +325,14 @@ cost 14 degrees of phase margin (40.7 degrees), and 4 costs 5.6. The span
 needs a four-deep sample history and a three-way mux in front of the dx
 subtract in the entry clock, with the latency unchanged. With the span the
 per-cycle means spread over 8.69 LSB at 3.75 A and 7.89 LSB at 15 A at one
-phase (top/rated_step_1ph), and over 2.37 and 2.41 LSB at two
+phase (top/rated_step_1ph), and over 2.26 and 2.59 LSB at two
 (top/rated_step_2ph), against 3.73 and 3.65 LSB at eight
 (top/rated_step_8ph). At g = 1 (three and four phases) we keep the plain
 difference with Kd x 2, because a span there changes the recovery from
 fast mode and drives one phase toward the per-phase level after a 60 A
-step at four phases. The spread at three phases is the largest of all
-counts, 11.78 and 9.33 LSB (top/rated_step_3ph), inside the 16 LSB that
-the test allows.
+step at four phases. Three phases give the largest spread of all counts,
+9.16 LSB at 11.25 A and 7.83 LSB at 45 A (top/rated_step_3ph), inside the
+16 LSB that the test allows.
 
 ``gain_shift_q`` loads from the active count at every cycle start, like
 the active bank, in every clock with ``hold_i`` high, and in every clock
@@ -603,20 +603,23 @@ therefore checks the margins at those counts both with the canceller
 engaged and with it bypassed, and both tables must meet the
 specification.
 
-At eight phases 1 - R adds 0.24 dB and less than 0.1 degree near the
-crossover. The crossover rises by 1.9 to 2.1 kHz, the worst phase margin
+At eight phases 1 - R adds 0.24 dB and a lag of 0.07 to 0.10 degree near
+the crossover. The crossover rises by 1.9 to 2.1 kHz, the worst phase margin
 by 0.1 degree, and the worst gain margin falls by 0.4 dB. The canceller's
 poles at radius (15/16)^(1/8) = 0.9920, one next to each multiple of
 750 kHz, stay in the closed loop as the slow modes in which the pattern
 is learnt (about 21 us), so the largest pole radius there is 0.9923.
 
-Below eight phases 1 - R adds about 0.9 dB and a lead of 1.4 to 2.3
-degrees near the crossover. The crossover rises by 4.0 to 9.5 kHz, the
-worst phase margin by 1.6 to 4.0 degrees, and the worst gain margin
-falls by at most 1.8 dB (two phases keep 11.4 dB). The canceller's poles
-lie at radius (3/4)^(1/8) = 0.9647 there, inside those of the loop, so
-the pattern is learnt in about 5 us. The notches at the multiples of
-750 kHz lie where the loop gain is below -15 dB. The table gives the worst figures with the
+Below eight phases 1 - R adds 0.82 to 0.97 dB and a lead of 2.42 to
+1.08 degrees at the crossovers of 56.6 to 95.0 kHz, the smaller gain and
+the larger lead at the lower crossovers, and its gain peaks at +1.06 dB
+near 284 kHz. compensator/default_design prints these figures for every
+count. The crossover rises by 4.0 to 9.5 kHz, the worst phase margin by
+1.6 to 4.0 degrees, and the worst gain margin falls by at most 1.8 dB
+(two phases keep 11.4 dB). The canceller's poles lie at radius
+(3/4)^(1/8) = 0.9647 there, inside those of the loop, so the pattern is
+learnt in about 5 us. The notches at the multiples of 750 kHz lie where
+the loop gain is below -15 dB. The table gives the worst figures with the
 canceller engaged, as compensator/default_design prints them. At one
 phase the DPWM passes u unchanged, and the table above applies. At four
 phases the pair average below follows the canceller.
@@ -834,48 +837,47 @@ gives the crossover and the phase margin.
      - Measured
      - Standard error
    * - top/loop_gain_3ph_1v2
-     - 66.39 kHz, 54.36 deg
-     - 64.41 kHz, 53.62 deg
-     - 64.17 kHz, 53.61 deg
-     - 0.55 %, 0.42 deg
+     - 70.73 kHz, 57.83 deg
+     - 68.59 kHz, 56.56 deg
+     - 68.60 kHz, 56.68 deg
+     - 0.43 %, 0.35 deg
    * - top/loop_gain_3ph_0v6_45a
-     - 66.32 kHz, 55.94 deg
-     - 65.17 kHz, 55.54 deg
-     - 64.94 kHz, 55.42 deg
-     - 0.61 %, 0.37 deg
+     - 70.66 kHz, 59.52 deg
+     - 69.37 kHz, 58.77 deg
+     - 69.28 kHz, 58.47 deg
+     - 0.55 %, 0.39 deg
    * - top/loop_gain_4ph_1v2
-     - 86.39 kHz, 55.84 deg
-     - 86.42 kHz, 55.92 deg
-     - 86.44 kHz, 55.87 deg
-     - 0.11 %, 0.06 deg
+     - 93.05 kHz, 57.86 deg
+     - 93.05 kHz, 57.95 deg
+     - 93.27 kHz, 57.90 deg
+     - 0.07 %, 0.05 deg
    * - top/loop_gain_7ph_1v2
-     - 80.96 kHz, 58.94 deg
-     - 80.88 kHz, 58.94 deg
-     - 80.90 kHz, 59.04 deg
-     - 0.15 %, 0.11 deg
+     - 86.39 kHz, 61.33 deg
+     - 86.28 kHz, 61.32 deg
+     - 86.37 kHz, 61.16 deg
+     - 0.21 %, 0.11 deg
    * - top/loop_gain_7ph_0v6_105a
-     - 80.87 kHz, 60.88 deg
-     - 80.97 kHz, 60.89 deg
-     - 81.01 kHz, 60.86 deg
-     - 0.14 %, 0.11 deg
+     - 86.26 kHz, 63.42 deg
+     - 86.38 kHz, 63.44 deg
+     - 86.40 kHz, 63.65 deg
+     - 0.19 %, 0.11 deg
    * - top/loop_gain_8ph_1v2
      - 91.10 kHz, 60.11 deg
      - 91.12 kHz, 60.11 deg
      - 91.33 kHz, 59.98 deg
      - 0.13 %, 0.08 deg
 
-Every run stays within 0.4 % and 0.15 degree of the slot model. At three
-phases the slots put the crossover 1.7 to 3.0 % below the design figure,
-while the phase margin moves by less than 0.8 degree, so the design
+Every run stays within 0.3 % and 0.35 degree of the slot model. At three
+phases the slots put the crossover 1.8 to 3.0 % below the design figure,
+while the phase margin moves by less than 1.3 degrees, so the design
 figures hold within the tolerance. At four phases the two models agree,
-and the run lands 0.06 % and 0.03 degree from the design figure. The
-design model without the pair average gives 84.37 kHz and 58.16 degrees
-there, so the average costs 2.3 degrees, close to the 2.6 degrees of its
-delay. The
-canceller raises the seven-phase crossover by 2.2 % in the design model,
-and both seven-phase runs land within 0.2 % of the figure with the
-canceller engaged. The lowest measured phase margin is 53.6 degrees, at
-three phases and 1.2 V.
+and the run lands 0.24 % and 0.04 degree from the design figure. With
+the canceller and the pair average bypassed the design model gives
+84.37 kHz and 58.16 degrees there. The canceller raises the seven-phase
+crossover by 9 % in the design model (79.22 to 86.39 kHz at 1.2 V), and
+both seven-phase runs land within 0.2 % of the figure with the canceller
+engaged. The lowest measured phase margin is 56.68 degrees, at three
+phases and 1.2 V.
 
 Verification
 ^^^^^^^^^^^^

@@ -464,8 +464,9 @@ against it.
      - A stop with a strobe during it, restart, and restart with a strobe
        in the switching clock
    * - ``ripple_freeze``
-     - STEP and RELEASE apply the settled corrections to a new u and keep
-       the estimates, LINEAR after a fast mode learns the new u
+     - STEP and RELEASE apply the settled corrections to a new u and move
+       the estimates of their slots toward it at 1/4, the corrections of
+       the example after them, and LINEAR after a fast mode learns the new u
    * - ``ripple_slot``
      - A missing strobe (uncorrected, and its own slot moved by exactly
        40 LSB at five phases), a late strobe in the following slot,
@@ -477,8 +478,15 @@ against it.
      - N = 1, 2, 4 and 8 with a slot pattern, u' = u at every strobe, and
        the pair average of u at four phases
    * - ``ripple_rate``
-     - One raised strobe from a flat u at N = 8, 7, 3 and 2, which moves
-       its slot by 1/16 at eight phases and by 1/4 below
+     - One raised strobe from a flat u at N = 2 to 8, which moves its slot
+       by 1/16 at eight phases and by 1/4 below (through the pair average
+       at four)
+   * - ``ripple_rate_fast``
+     - The same strobe in STEP and in RELEASE at N = 3, 6 and 8
+   * - ``ripple_rate_change``
+     - 8 to 7 between strobes and 7 to 8 in the strobe clock in the middle
+       of a pattern, each followed by the raised strobe as the first learn
+       after the reseed
    * - ``average_example``
      - The example of the specification (1001, 1001, 1002, 1001) and the
        pulse width it gives

@@ -127,13 +127,13 @@ exactly one of the following. E and F are the values before the strobe.
    where 8 E_s - F + 1024 is formed exactly (25 bits signed), so c is the
    deviation of E_s from the mean in duty LSB, rounded to nearest with
    halves upward. The slot's estimate then moves toward the new u, in
-   every mode of ``mode_i``, by 1/16 of the distance at N = 8 and by 1/4
-   of it at N = 2 to 7,
+   every mode of ``mode_i``, by 1/16 of the distance when N(t), the count
+   in the strobe clock, is 8 and by 1/4 of it when N(t) is 2 to 7,
 
    .. code-block:: text
 
-      E_s = E_s - ((E_s + 8) >> 4) + 16 * u     if N = 8
-          = E_s - ((E_s + 2) >> 2) + 64 * u     if N = 2 to 7
+      E_s = E_s - ((E_s + 8) >> 4) + 16 * u     if N(t) = 8
+          = E_s - ((E_s + 2) >> 2) + 64 * u     if N(t) = 2 to 7
 
    and F changes by the same amount. A strobe in an unexpected slot (a
    late, early or missing strobe before it) thus goes out uncorrected once
@@ -164,14 +164,73 @@ carrier cycle, so a pattern is learnt with a time constant of about four
 carrier cycles (5 us). At eight phases the rate is 1/16 and the time
 constant about 16 carrier cycles (21 us).
 
-The rate is higher below eight phases because the compensator's gain
-shift doubles or quadruples u there (see Compensator), and with it the
-pattern that a load locked to the carrier puts in u. Until the estimates
-have settled, each phase drives the part of that pattern that its slot
+We learn faster below eight phases to keep the phase currents together
+under a load that repeats in step with the carrier. Until the estimates
+have settled, each phase drives the part of the pattern that its slot
 holds, and its current walks away from the others by the sum of those
-offsets. At 1/16 that walk under a 40 A load at 750 kHz reaches the
-per-phase overcurrent level before the estimates settle. At eight phases
-the pattern is small, so the rate stays at 1/16 there.
+offsets. At two to four phases the compensator's gain shift doubles or
+quadruples u (see Compensator), and with it the pattern. At five to seven
+phases there is no gain shift, but the walk at 1/16 still reached the
+per-phase overcurrent level in the tests below. At eight phases the rate
+stays at 1/16.
+
+The table gives the repetitive load tests at 750 kHz (256 clocks at each
+load, 1.0 V) at both rates. A passing run gives its largest deviation of
+a phase's mean current over the last 50 load periods from the mean of
+the phases, and a failing run the fault that ended it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 12 21 21
+
+   * - Test
+     - Fast mode
+     - Rate 1/16
+     - Rate 1/4
+   * - top/repetitive_load_750k_1v0_2ph_10a30a_no_fast
+     - off
+     - oc_phase after 20 periods
+     - 0.95 A
+   * - top/repetitive_load_750k_1v0_4ph_20a60a_no_fast
+     - off
+     - oc_phase after 10 periods
+     - 0.65 A
+   * - top/repetitive_load_750k_1v0_2ph_10a30a
+     - on
+     - 4.74 A
+     - 10.72 A
+   * - top/repetitive_load_750k_1v0_5ph_20a60a
+     - on
+     - oc_phase after 184 periods
+     - 3.19 A
+   * - top/repetitive_load_750k_1v0_7ph_20a60a
+     - on
+     - oc_phase in the last period
+     - 1.60 A
+   * - top/repetitive_load_750k_1v0_3ph_15a45a
+     - on
+     - oc_phase after 14 periods
+     - ov after 214 periods
+   * - top/repetitive_load_750k_1v0_4ph_20a60a
+     - on
+     - oc_phase after 38 periods
+     - uv after 189 periods
+   * - top/repetitive_load_750k_1v0_6ph_20a60a
+     - on
+     - oc_phase after 51 periods
+     - uv after 125 periods
+
+Note that 1/4 is the rate that passed these runs, not a rate shown to be
+enough for every load. On another initial state, a rate of 1/8 still
+lost the four-phase row with fast mode off (oc_phase in period 13), and
+1/2 passed the same rows but let the output error of the two-phase row
+with fast mode on reach -147 mV against -94 mV at 1/4. That row passes at
+1/4 but ends further apart than at 1/16. Nothing removes the pattern
+while the estimates settle, about four carrier cycles. A count change
+and the start of switching reseed flat estimates, so the pattern reaches
+the phases uncorrected, and at the end of a locked load the learnt
+corrections act on a flat u. The rows with fast mode on at three, four and six phases
+still fail and are known issues.
 
 The learning also runs while a fast mode holds u. A phase whose sampling
 point falls in STEP or RELEASE takes the held value for its whole next
@@ -181,16 +240,52 @@ same slots every time (steps at 1 MHz put every STEP in an even slot and
 every RELEASE in an odd one), and estimates that skipped them would leave
 those slots with a standing offset of several duty LSB, which the phases
 sampling there would carry as a lasting difference in current. A fast
-mode moves the estimates of the slots whose strobes it covers, by the rate
-above (1/16 or 1/4) of the held value's distance from them per strobe,
-and that decays over the next 16 or 4 cycles. A STEP covers one or two
-strobes, and a long RELEASE can cover every slot, some of them twice.
+mode moves the estimates of the slots whose strobes it covers toward the
+held value at the rate of the count (1/16 or 1/4 of the distance per
+strobe), and that decays over the next 16 or 4 cycles. A STEP covers one
+or two strobes, and a long RELEASE can cover every slot, some of them
+twice. Note that the compensator's hand-back after a fast mode is
+bumpless at u, not at d. The duty register differs from u by the
+correction of each slot, which comes from estimates that the fast mode
+has moved, so d can step by more than 1 LSB at the exit.
 
-The correction is clamped to -1024 and 1023 duty LSB. Load steps of
-40 A at 1 MHz with fast mode off need corrections of at most 49 duty LSB
-at eight phases, at 0.6 and at 1.2 V. At four phases with fast mode off
-the gain shift makes a 40 A load at 750 kHz need more than 256, and a
-clamp there leaves the excess on the phases of those slots.
+The correction is clamped to -1024 and 1023 duty LSB, which keeps c in
+11 bits and bounds how far d can stray from u if the estimates are
+wrong. None of the runs below comes near it. The table gives the largest |c| that
+the testbench's canceller model reports in the locked load tests at two
+and four phases. Over every 750 kHz row the largest is 693, at three
+phases with fast mode on, in the periods before OV latches.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Test
+     - Largest |c| (duty LSB)
+   * - top/repetitive_load_750k_0v6_2ph_10a30a_no_fast
+     - 335
+   * - top/repetitive_load_750k_1v0_2ph_10a30a_no_fast
+     - 338
+   * - top/repetitive_load_750k_1v2_2ph_10a30a_no_fast
+     - 338
+   * - top/repetitive_load_750k_1v0_2ph_10a30a
+     - 361
+   * - top/repetitive_load_750k_0v6_4ph_20a60a_no_fast
+     - 372
+   * - top/repetitive_load_750k_1v0_4ph_20a60a_no_fast
+     - 366
+   * - top/repetitive_load_750k_1v2_4ph_20a60a_no_fast
+     - 365
+   * - top/repetitive_load_750k_1v0_4ph_20a60a (until UV latches)
+     - 420
+
+Note that ``comp.u_min`` and ``comp.u_max`` bound u, not d. Through the
+correction d can lie up to 1024 LSB above u_max and up to 1023 below
+u_min, within 0 to 8191, and the clamp under Duty latch, dither and clamp
+still keeps every pulse within ``ton_min`` and L_k - ``toff_min``. At a
+low output voltage u is small (about 410 at 0.6 V), so when a locked load
+stops, the corrections left in the estimates can exceed u, and u' then
+saturates at 0 in those slots until the estimates settle.
 
 Seen from the loop, the canceller is linear and time-invariant at the
 strobe rate while it is engaged, with u' = (1 - C) u and
@@ -201,14 +296,14 @@ strobe rate while it is engaged, with u' = (1 - C) u and
 
 at 6 MHz, where r is the learning rate (1/16 at N = 8, 1/4 at N = 2 to 7).
 It notches every multiple of 750 kHz (within about 7.5 kHz at r = 1/16
-and 30 kHz at r = 1/4) and passes DC unchanged. Near the loop crossover
-it changes the gain by about +0.24 dB and the phase by less than 0.1
-degree at r = 1/16, and by about +0.9 dB and a lead of 1.4 to 2.3
-degrees at r = 1/4. Below the notch width it adds a lead of 3.5 strobes,
-so a ramp of a duty LSB per strobe reaches the phases as u + 3.5 a, which
-is the mean of the carrier cycle. Target 1 is measured at u, before the
-canceller. The loop margins at two to eight
-phases include it (see Compensator).
+and 30 kHz at r = 1/4) and passes DC unchanged. Well below the notch
+width it adds a lead of 3.5 strobes, so a ramp of a duty LSB per strobe
+reaches the phases as u + 3.5 a, which is the mean of the carrier cycle.
+The lead is within 0.1 strobe of 3.5 below about 1 kHz at r = 1/16 and
+4 kHz at r = 1/4, and it falls to about half at the notch width. Target 1
+is measured at u, before the canceller. Its gain and phase near the loop
+crossover, and the loop margins at two to eight phases with it, are given
+under Compensator.
 
 Pair average at four phases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
