@@ -1341,28 +1341,28 @@ and the pulse check found no cycle off its predicted width in any of them.
      - 2.45 A, N = 3, 1547 cycles
      - 2.08 A, N = 3, 60 cycles
    * - ``balance_long_run_n3``
-     - 3.71 A, N = 3, 8984 cycles
-     - 3.92 A, N = 3, 2560 cycles
+     - 3.48 A, N = 8, 8984 cycles
+     - 2.68 A, N = 3, 2560 cycles
    * - ``load_sweep``
-     - 2.72 A, N = 6, 3216 cycles
-     - 4.50 A, N = 3, 4545 cycles
+     - 2.40 A, N = 8, 3216 cycles
+     - 2.62 A, N = 3, 4545 cycles
    * - ``load_line_1v2_light``
-     - 3.63 A, N = 3, 2017 cycles
-     - 4.33 A, N = 3, 3380 cycles
+     - 2.42 A, N = 8, 2017 cycles
+     - 2.62 A, N = 8, 3380 cycles
    * - ``false_trigger_4ph``
      - never applied
-     - never applied
+     - 0.98 A, N = 2, 33 cycles
    * - ``steady_state_5ph_light``
-     - 2.19 A, N = 5, 728 cycles
+     - 1.67 A, N = 5, 728 cycles
      - never applied
    * - ``steady_state_5ph_rated``
-     - 2.42 A, N = 5, 728 cycles
+     - 1.86 A, N = 5, 728 cycles
      - never applied
    * - ``steady_state_7ph_light``
-     - 2.18 A, N = 7, 728 cycles
+     - 1.70 A, N = 7, 728 cycles
      - never applied
    * - ``steady_state_7ph_rated``
-     - 2.72 A, N = 7, 727 cycles
+     - 2.03 A, N = 7, 727 cycles
      - never applied
    * - ``rated_step_5ph``
      - 2.30 A, N = 5, 1547 cycles
@@ -1371,14 +1371,14 @@ and the pulse check found no cycle off its predicted width in any of them.
      - 2.23 A, N = 7, 1547 cycles
      - 2.08 A, N = 7, 60 cycles
    * - ``balance_long_run_n5``
-     - 2.79 A, N = 7, 8504 cycles
-     - 3.85 A, N = 5, 1536 cycles
+     - 2.53 A, N = 8, 8504 cycles
+     - 2.25 A, N = 6, 1536 cycles
    * - ``balance_long_run_n7``
-     - 2.78 A, N = 7, 8024 cycles
-     - 2.84 A, N = 7, 512 cycles
+     - 2.58 A, N = 8, 8024 cycles
+     - 2.41 A, N = 7, 512 cycles
    * - ``steady_state_5a``
      - 4.12 A, N = 8, 476 cycles
-     - 3.30 A, N = 7, 357 cycles
+     - 1.74 A, N = 7, 357 cycles
    * - ``steady_state_120a``
      - 2.89 A, N = 8, 727 cycles
      - never applied
@@ -1392,8 +1392,8 @@ and the pulse check found no cycle off its predicted width in any of them.
      - 2.58 A, N = 8, 144 cycles
      - 5.79 A, N = 8, 451 cycles
    * - ``balance_share_30a``
-     - 3.42 A, N = 4, 8744 cycles
-     - 3.42 A, N = 4, 2048 cycles
+     - 2.65 A, N = 8, 8744 cycles
+     - 2.55 A, N = 6, 2048 cycles
    * - ``step_grid_8ph_1v2``
      - never applied
      - never applied
@@ -1405,10 +1405,10 @@ and the pulse check found no cycle off its predicted width in any of them.
      - never applied
    * - ``step_from_shed``
      - never applied
-     - 1.36 A, N = 2, 44 cycles
+     - 0.82 A, N = 2, 24 cycles
    * - ``step_from_shed_1ph``
      - never applied
-     - 1.16 A, N = 2, 15 cycles
+     - never applied
    * - ``repetitive_steps_0v6``
      - never applied
      - never applied

@@ -465,8 +465,9 @@ against it.
        in the switching clock
    * - ``ripple_freeze``
      - STEP and RELEASE apply the settled corrections to a new u and move
-       the estimates of their slots toward it at 1/4, the corrections of
-       the example after them, and LINEAR after a fast mode learns the new u
+       the estimates of their slots toward it at 1/4, the example after
+       them is corrected from the moved estimates, and LINEAR after a fast
+       mode learns the new u
    * - ``ripple_slot``
      - A missing strobe (uncorrected, and its own slot moved by exactly
        40 LSB at five phases), a late strobe in the following slot,
