@@ -251,17 +251,18 @@ has moved, so d can step by more than 1 LSB at the exit.
 
 The correction is clamped to -1024 and 1023 duty LSB, which keeps c in
 11 bits and bounds how far d can stray from u if the estimates are
-wrong. None of the runs below comes near it. The table gives the largest |c| that
-the testbench's canceller model reports in the locked load tests at two
-and four phases. Over every 750 kHz row the largest is 693, at three
-phases with fast mode on, in the periods before OV latches.
+wrong. None of the runs below comes near it. The table gives the
+largest magnitude of c that the testbench's canceller model reports in
+the locked load tests at two and four phases. Over every 750 kHz row the
+largest is 693, at three phases with fast mode on, in the periods before
+OV latches.
 
 .. list-table::
    :header-rows: 1
    :widths: 70 30
 
    * - Test
-     - Largest |c| (duty LSB)
+     - Largest magnitude of c (duty LSB)
    * - top/repetitive_load_750k_0v6_2ph_10a30a_no_fast
      - 335
    * - top/repetitive_load_750k_1v0_2ph_10a30a_no_fast
