@@ -161,16 +161,17 @@ def closed_loop_radius(c_num, c_den, p_num, p_den):
 
 # Ripple canceller of the DPWM
 # At the strobe rate it acts as u' = (1 - C(z)) u with
-# C(z) = (1/16) (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (15/16) z^-8),
-# engaged at these active counts and bypassed at one phase.
+# C(z) = r (z^-8 - (1/8)(z^-1 + ... + z^-8)) / (1 - (1 - r) z^-8),
+# engaged at these active counts and bypassed at one phase. The learning rate r is 1/16 at
+# eight phases and 1/4 below.
 CANCELLER_COUNTS = (2, 3, 4, 5, 6, 7, 8)
 CANCELLER_SLOTS = 8
-CANCELLER_SHIFT = 4
+CANCELLER_SHIFT = {count: 4 if count == 8 else 2 for count in CANCELLER_COUNTS}
 
 
-def canceller_tf():
-    """1 - C(z) of the ripple canceller, polynomials in z^-1."""
-    rate = 2.0**-CANCELLER_SHIFT
+def canceller_tf(phases):
+    """1 - C(z) of the ripple canceller at this active count, polynomials in z^-1."""
+    rate = 2.0 ** -CANCELLER_SHIFT[phases]
     num = np.zeros(CANCELLER_SLOTS + 1)
     num[0] = 1.0
     num[1:] += rate / CANCELLER_SLOTS
@@ -208,7 +209,7 @@ def dpwm_filter_tf(phases, filters=True):
     names = stage_names(filters)
     stages = []
     if "canceller" in names and phases in CANCELLER_COUNTS:
-        stages.append(canceller_tf())
+        stages.append(canceller_tf(phases))
     if "average" in names and phases in PAIR_AVERAGE_COUNTS:
         stages.append(pair_average_tf())
     if not stages:
@@ -301,6 +302,27 @@ def filters_title(filters):
 PARTIAL_FILTERS = (("canceller",), ("average",))
 
 
+def print_canceller(figures):
+    """Gain and phase of 1 - C at the ends of each count's crossover range, and the peak gain."""
+    freq = np.linspace(1e3, 1 / (2 * CANCELLER_SLOTS * T_UPDATE), 20001)
+    print("ripple canceller 1 - C at the crossovers of the count table with it engaged")
+    print(f"{'N':>2} {'fc kHz':>13} {'gain dB':>13} {'phase deg':>13} {'peak dB':>7} {'at kHz':>6}")
+    for count, worst in figures.items():
+        if count not in CANCELLER_COUNTS or not worst["fc"]:
+            continue
+        num, den = canceller_tf(count)
+        ends = np.array([min(worst["fc"]), max(worst["fc"])])
+        at_ends = response(num, den, 2 * np.pi * ends * T_UPDATE)
+        gain = 20 * np.log10(np.abs(at_ends))
+        phase = np.degrees(np.angle(at_ends))
+        sweep = np.abs(response(num, den, 2 * np.pi * freq * T_UPDATE))
+        peak = np.argmax(sweep)
+        print(
+            f"{count:2d} {ends[0] / 1e3:6.1f}-{ends[1] / 1e3:6.1f} {gain[0]:+6.2f} {gain[1]:+6.2f} "
+            f"{phase[0]:+6.2f} {phase[1]:+6.2f} {20 * np.log10(sweep[peak]):+7.2f} {freq[peak] / 1e3:6.0f}"
+        )
+
+
 def check_counts(coef, shifts):
     """Count table with and without the DPWM filters, and the margins that each must keep."""
     problems = []
@@ -312,6 +334,8 @@ def check_counts(coef, shifts):
         print(f"no load and {LOAD_PER_PHASE:.0f} A per populated phase, both latch waits and both DCR,")
         print(filters_title(filters))
         print_counts(figures, table_shifts)
+        if filters is True:
+            print_canceller(figures)
         for count, worst in figures.items():
             where = worst["where"]
             label = ""
