@@ -21,6 +21,7 @@ module bvr_comp_handback
     input  duty_t              feedforward_i,
     input  acc_t               proportional_i,
     output wide_t              integral_base_o,
+    output wide_t              integral_true_o,
     output logic               offset_dropped_o,
     output acc_t               integral_preload_o
 );
@@ -157,6 +158,7 @@ module bvr_comp_handback
   end
 
   assign integral_base_o = integral_base_q;
+  assign integral_true_o = integral_true_q;
   assign offset_dropped_o = offset_dropped_q;
   assign integral_preload_o = integral_preload_q;
 

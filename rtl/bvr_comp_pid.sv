@@ -5,7 +5,7 @@
 // clock after entry, vref kff for the start target in the next, and Kp x in
 // the one after, each product just in time for its first use. Where a
 // decision needs a sum that is not known yet, both candidates are formed side
-// by side and one is picked later. I and u_hold are written back at stage 8.
+// by side and one is picked later. I is written back at stage 8.
 module bvr_comp_pid
   import bvr_pkg::*;
   import bvr_comp_pkg::*;
@@ -21,8 +21,8 @@ module bvr_comp_pid
     input  logic         [8:1] stage_valid_i,
     input  update_kind_e       kind_i,
     input  limits_t            limits_i,
-    input  logic               hold_stored_i,
     input  wide_t              integral_base_i,
+    input  wide_t              integral_true_i,
     input  logic               offset_dropped_i,
     input  acc_t               integral_preload_i,
     input  deriv_t             derivative_i,
@@ -45,7 +45,6 @@ module bvr_comp_pid
   localparam int IntegralRound = 1 << (IntegralShift - 1);
 
   acc_t integral_q;
-  duty_t u_hold_q;
 
   // Shared multiplier, Ki x, then vref kff, then Kp x
   coef_t kp_q;
@@ -88,20 +87,17 @@ module bvr_comp_pid
     end
   end
 
-  // Stage 2: integrator step and hold value
+  // Stage 2: integrator step
   logic signed [ProductW-1:0] integral_rounded;
   acc_t integral_step_q;
-  duty_t hold_now_q;
 
   assign integral_rounded = product_q + ProductW'(IntegralRound);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integral_step_q <= '0;
-      hold_now_q <= '0;
     end else if (stage_valid_i[2]) begin
       integral_step_q <= acc_t'(integral_rounded) >>> IntegralShift;
-      hold_now_q <= sat_duty(int_t'(integral_q >>> AccFracW), limits_i.u_min, limits_i.u_max);
     end
   end
 
@@ -110,7 +106,6 @@ module bvr_comp_pid
   wide_t integral_sum_unbled;
   wide_t integral_sum_q;
   wide_t integral_sum_unbled_q;
-  duty_t held_duty_q;
 
   assign integral_sum = integral_base_i + WideW'(integral_step_q);
   assign integral_sum_unbled = WideW'(integral_q) + WideW'(integral_step_q);
@@ -119,15 +114,13 @@ module bvr_comp_pid
     if (!rst_ni) begin
       integral_sum_q <= '0;
       integral_sum_unbled_q <= '0;
-      held_duty_q <= '0;
     end else if (stage_valid_i[3]) begin
       integral_sum_q <= integral_sum;
       integral_sum_unbled_q <= integral_sum_unbled;
-      held_duty_q <= hold_stored_i ? u_hold_q : hold_now_q;
     end
   end
 
-  // Stage 4: P and the integrator clamps
+  // Stage 4: P, the integrator clamps and the held sum
   acc_t  proportional;
   wide_t integral_sum_selected;
   acc_t  integral_new;
@@ -135,6 +128,7 @@ module bvr_comp_pid
   acc_t  proportional_q;
   acc_t  integral_new_q;
   acc_t  integral_kept_q;
+  wide_t held_sum_q;
 
   assign proportional = acc_t'(product_q) <<< ProportionalShift;
   assign integral_sum_selected = offset_dropped_i ? integral_sum_unbled_q : integral_sum_q;
@@ -146,18 +140,21 @@ module bvr_comp_pid
       proportional_q  <= '0;
       integral_new_q  <= '0;
       integral_kept_q <= '0;
+      held_sum_q <= '0;
     end else if (stage_valid_i[4]) begin
+      held_sum_q <= integral_true_i + (proportional > 0 ? WideW'(proportional) : '0);
       proportional_q  <= proportional;
       integral_new_q  <= integral_new;
       integral_kept_q <= integral_kept;
     end
   end
 
-  // Stage 5: P + I, new and old
+  // Stage 5: P + I, new and old, and the held duty
   acc_t pi_new;
   acc_t pi_old;
   acc_t pi_new_q;
   acc_t pi_old_q;
+  duty_t held_duty_q;
 
   assign pi_new = proportional_q + integral_new_q;
   assign pi_old = proportional_q + integral_kept_q;
@@ -166,9 +163,12 @@ module bvr_comp_pid
     if (!rst_ni) begin
       pi_new_q <= '0;
       pi_old_q <= '0;
+      held_duty_q <= '0;
     end else if (stage_valid_i[5]) begin
       pi_new_q <= pi_new;
       pi_old_q <= pi_old;
+      held_duty_q <= sat_duty(int_t'(sat_integral(held_sum_q) >>> AccFracW), limits_i.u_min,
+                              limits_i.u_max);
     end
   end
 
@@ -253,9 +253,9 @@ module bvr_comp_pid
       sat_high = 1'b0;
       sat_low = 1'b0;
     end else if (kind_i == UPDATE_HELD) begin
-      // Clamped again with this update's limits, so a limit written during the hold is
-      // already in u when the exit preload starts from it
-      u = sat_duty(int_t'({1'b0, held_duty_q}), limits_i.u_min, limits_i.u_max);
+      // The loop's own I - O plus a positive P. A negative P is left out because at the exit of
+      // a short STEP it hands back below I - O while the load step is still uncovered.
+      u = held_duty_q;
       sat_high = 1'b0;
       sat_low = 1'b0;
     end
@@ -264,11 +264,10 @@ module bvr_comp_pid
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       integral_q <= '0;
-      u_hold_q   <= '0;
     end else if (stage_valid_i[8]) begin
       unique case (kind_i)
         UPDATE_STOPPED: integral_q <= '0;
-        UPDATE_HELD: u_hold_q <= held_duty_q;
+        UPDATE_HELD: integral_q <= integral_q;
         default: integral_q <= integral_final_q;
       endcase
     end

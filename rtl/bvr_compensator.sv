@@ -161,7 +161,6 @@ module bvr_compensator
   update_kind_e kind_q;
   limits_t limits_q;
   logic bank_q;
-  logic hold_stored_q;
   logic shift_changed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -170,7 +169,6 @@ module bvr_compensator
       kind_q <= UPDATE_NORMAL;
       limits_q <= '0;
       bank_q <= 1'b0;
-      hold_stored_q <= 1'b0;
       shift_changed_q <= 1'b0;
     end else begin
       stage_valid_q <= {stage_valid_q[PipelineStages-1:1], x_valid_i};
@@ -178,7 +176,6 @@ module bvr_compensator
         kind_q <= entry_kind;
         limits_q <= '{u_min: cfg_i.u_min, u_max: cfg_i.u_max};
         bank_q <= active_bank_i;
-        hold_stored_q <= prev_held_q;
         shift_changed_q <= gain_shift_q != prev_shift_q;
       end
     end
@@ -210,6 +207,7 @@ module bvr_compensator
   duty_t feedforward;
   acc_t  proportional;
   wide_t integral_base;
+  wide_t integral_true;
   logic  offset_dropped;
   acc_t  integral_preload;
 
@@ -225,6 +223,7 @@ module bvr_compensator
       .feedforward_i     (feedforward),
       .proportional_i    (proportional),
       .integral_base_o   (integral_base),
+      .integral_true_o   (integral_true),
       .offset_dropped_o  (offset_dropped),
       .integral_preload_o(integral_preload)
   );
@@ -246,8 +245,8 @@ module bvr_compensator
       .stage_valid_i     (stage_valid_q),
       .kind_i            (kind_q),
       .limits_i          (limits_q),
-      .hold_stored_i     (hold_stored_q),
       .integral_base_i   (integral_base),
+      .integral_true_i   (integral_true),
       .offset_dropped_i  (offset_dropped),
       .integral_preload_i(integral_preload),
       .derivative_i      (derivative),

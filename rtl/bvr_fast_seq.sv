@@ -154,7 +154,7 @@ module bvr_fast_seq
           enter_step   = 1'b1;
           enter_follow = 1'b1;
         end else if (sample_valid_i && !block_q &&
-            ((step_wanted && !step_locked) || (relock_wanted && lock_active))) begin
+            ((step_wanted && !lock_active) || (relock_wanted && lock_active))) begin
           enter_step = 1'b1;
         end else if (sample_valid_i && sample_i.release_event && !release_locked) begin
           enter_release = 1'b1;

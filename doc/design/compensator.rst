@@ -25,7 +25,7 @@ output register. Three modules inside it do the arithmetic.
    * - Module
      - Content
    * - ``bvr_comp_pid``
-     - P, I and S, conditional integration, output limits, I and u_hold,
+     - P, I and S, conditional integration, output limits, the held duty, I,
        and the multiplier for Ki x, vref kff and Kp x
    * - ``bvr_comp_derivative``
      - D and D_prev, and the multiplier for Kd dx and Kf D_prev
@@ -117,24 +117,23 @@ and its multiplier. The widest is 17 x 16 bits for Kf D_prev, as before.
      - Products Ki x and Kd dx
    * - 2
      - Products vref kff and Kf D_prev, rounding of dI and of the Kd dx
-       term, sat(I >>> 16, u_min, u_max) for a hold, and I - B and I - O
-       for the hand-back offset
+       term, and I - B and I - O for the hand-back offset
    * - 3
      - Product Kp x, I - B + dI and I + dI, rounding of the Kf D_prev
        term, the preload target, the offset-drop test on I - O
    * - 4
      - Pick of the integrator sum, integrator clamp, the derivative sum,
-       u_target << 16 - P
+       u_target << 16 - P, I - O + max(P, 0) for a hold
    * - 5
-     - P + I_new and P + I_old, preload integrator clamp, derivative clamp
+     - P + I_new and P + I_old, preload integrator clamp, derivative clamp,
+       the clamped held duty
    * - 6
      - S_new and S_old (each plus D << 12), P + I for a preload, the new
        hand-back offset
    * - 7
      - Conditional integration picks S and I
    * - 8
-     - Output limits (also on u_hold for a held update), saturation flags,
-       kind mux, state write-back
+     - Output limits, saturation flags, kind mux, state write-back
    * - 9
      - Output register
 
@@ -174,9 +173,6 @@ flags are updated at entry too, and the arithmetic state at stage 8.
    * - ``u_prev_q``
      - 0
      - u of the previous update, the swap target
-   * - ``u_hold_q``
-     - 0
-     - Value held since the first held update
    * - ``prev_held_q``
      - 0
      - Previous update was held
@@ -252,7 +248,7 @@ sums are formed in stage 3 and stage 4 picks one ahead of the clamp, so no
 stage gains an adder in series. The test reads only the state and the
 limits, so a derivative kick that briefly takes S past a limit leaves the
 offset alone. The exit target is clamped to the limits as well, because
-preloading an old u_hold of 820 against a limit of 700 would wind I up by
+preloading an old held u of 820 against a limit of 700 would wind I up by
 120 LSB on its own.
 
 Conditional integration keeps I well inside its clamp. Growth is refused
@@ -265,14 +261,27 @@ plus or minus 16384 therefore can't be reached by any input or setting,
 and we keep it only as the guard that the specification asks for. The
 ``integ_extreme`` test drives both ends and reaches -4092 to 12286.
 
-A held update outputs u_hold clamped again to its own limits, while
-``u_hold_q`` keeps the value captured on the first held update. A limit
-written during a hold therefore shows in u at the next held update, where
-the DPWM ignores it, and the exit starts from a u that already honors the
-limit. For example, with u_hold = 1500 captured at u_max = 2047 and u_max
-written to 1000 during a STEP, the held updates after the write report
-1000 and the exit gives 1000 again. The clamp sits in stage 8 beside the
-output clamp of the other kinds, on a 13-bit value, and costs no stage.
+A held update outputs the loop's own integrator I - O plus the P of its
+own sample when that P is positive, clamped to the limits of its own entry
+clock. The exit preload starts from it. We used to hold I itself, which
+still carries the unbled part of the last offset, so when exits came
+closer together than the bleed, as under repeated rated load steps, each
+new offset stacked on the rest of the previous one and the output swung
+until OV or UV latched. Starting from I - O keeps that rest out. A
+positive P is kept because the load step is usually not covered yet when
+a short STEP ends, and the exit should hand back at the duty the loop
+asks for. A negative P is left out. With the full P, a STEP entered while
+the output was still above the reference handed back well below I - O,
+the uncovered load pulled the output down until a second STEP was
+confirmed as the load fell, and at two phases the rail ran on the STEPs
+alone with u at 0 until the phase currents drifted apart and latched
+overcurrent. I - O is the stage 2 register that the drop test already
+uses, the sum is formed in stage 4 and the duty clamp is registered in
+stage 5, so stage 8 only selects it. A limit written during a hold shows
+in u at the next held update, where the DPWM ignores it, and the exit
+starts from a u that already honors the limit. For example, with a held
+value of 1500 and u_max written to 1000 during a STEP, the held updates
+after the write report 1000 and the exit gives 1000 again.
 
 The step assertion ``a_preload_step`` checks that an exit or swap preload
 moves u by at most 1 LSB. A count change alone is no preload and moves u

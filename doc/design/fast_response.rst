@@ -131,6 +131,15 @@ the relock level set below the step exit level, and there the noise on d
 would otherwise clear the re-entry block and start a new STEP in the
 RELEASE lockout of every STEP, without end.
 
+In the RELEASE lockout a confirmed step is refused, and only relock starts
+a new STEP. A STEP that ends at its minimum leaves the linear loop to
+carry the rest of the load step, so the output keeps sagging for a few
+hundred nanoseconds after the exit. With 5 to 45 A steps at 1 MHz, d then
+climbed past ``step_level`` once more (to about 17 to 19) and a confirmed
+step started a second STEP 130 to 170 clocks after the first, just as the
+load fell again. A real new step at 400 A/us reaches ``relock_step_level``
+within two or three samples, so it still gets its STEP in the lockout.
+
 A step whose run is confirmed just before a STEP lockout ends would
 otherwise be lost. The detector raises ``step_event`` once per run, so if
 that sample falls in the lockout and d stays between ``step_level`` and

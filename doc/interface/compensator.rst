@@ -148,15 +148,14 @@ in this order:
    u = 0,
    and the next update with ``run_i`` 1 is the start update. The update
    does not count as held for rule 3.
-2. ``hold_i`` is 1 (held): on the first held update u_hold =
-   sat(I >>> 16, u_min, u_max) is captured. Every held update gives u =
-   sat(u_hold, u_min, u_max) with the limits of its own entry clock, and
-   I, O, D_prev and X[1] to X[4] are unchanged. u_hold itself keeps the captured
-   value, so a limit that is lowered and raised again during one hold
-   gives u_hold back.
+2. ``hold_i`` is 1 (held): u = sat(sat(I - O + max(P, 0), -2^30,
+   2^30 - 1) >>> 16, u_min, u_max), with P = (Kp * x) <<< 2 from this
+   update's own x and the limits of its own entry clock. I, O, D_prev and
+   X[1] to X[4] are unchanged.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
    with u_target = sat(u_prev, u_min, u_max), where u_prev is the previous
-   update's u. That is u_hold when the previous update was held. When the hold fell between two entries, no
+   update's u. That is the u of the last held update when the previous
+   update was held. When the hold fell between two entries, no
    held update came before it, and the DPWM kept the previous u through
    the fast mode, so the hand-back is bumpless either way.
 4. The first update with ``run_i`` 1 after a stopped update or reset
@@ -178,6 +177,21 @@ when an earlier offset has not faded yet. Without the bleed every exit
 would shift the integrator by -P for good, and with e far from zero at
 each exit, as under repeated load steps, the integrator would walk away.
 
+The held value starts from the loop's own integrator I - O, not I, so an
+offset left by one exit does not stack on the next. After a hold, O is
+the positive P of the last held update less the P of the exit, plus what
+the limits took off the held value. For example, with I at 730 LSB and
+O = 30 LSB left from an earlier exit, a last held update at P = 20 LSB
+gives u = 720, and an exit at P = 18 LSB preloads I = 702 and leaves
+O = 2 LSB. At P = -20 LSB the held update gives u = 700 instead. A held
+value of I would have given u = 730 and, at P = 18 LSB, O = 12 LSB, the
+30 LSB still to bleed plus the -18 LSB of this exit. Under rated load
+steps that repeat within a microsecond the rests of close exits then add
+up until the output swings into OV or UV. A negative P is left out
+because a STEP that ends early leaves part of the load step to the
+linear loop, and handing back below I - O there lets the output sag
+until a second STEP is confirmed.
+
 A swap preload leaves O unchanged. Its shift of I belongs to the P of the
 new bank or gain shift and happens once per swap, so it cannot walk, and
 bleeding it out would move u away from the new loop's own operating point
@@ -194,7 +208,7 @@ the derivative restarts from the preload sample.
 
 A limit written during a hold therefore reaches u through the held
 updates that follow it, where the DPWM ignores u, and not at the exit.
-For example, with u_hold = 820 and u_max lowered to 700 during a STEP, the
+For example, with a held value of 820 and u_max lowered to 700 during a STEP, the
 held updates after the write give u = 700, and the exit preloads I = 700 -
 P and gives u = 700 again. A limit written after the entry clock of the
 last held update (or during a hold that falls between two entries, with
@@ -225,7 +239,7 @@ the next strobe. The status changes with the same strobe:
    * - ``bank``
      - Bank of the last update
 
-Reset clears I, O, D_prev, X[1] to X[4], u_hold and g, sets u and the status to
+Reset clears I, O, D_prev, X[1] to X[4] and g, sets u and the status to
 0 and makes the first update with ``run_i`` 1 a start update.
 
 Phase-count gain
@@ -324,7 +338,7 @@ The STEP set-all raises the active count to the populated count in the
 clock after the STEP begins, in the middle of a cycle, and the count stays
 there after the STEP until the phase manager drops phases again. g follows
 in the next clock, because ``hold_i`` is high through the STEP. Every
-update in a hold is held and uses no coefficients, so the exit preload
+update in a hold is held and leaves the state alone, so the exit preload
 runs under the new g with u exact. This also
 holds for a short STEP that begins and ends between two cycle starts. For
 example, with one phase active and eight populated, a 40-clock STEP that

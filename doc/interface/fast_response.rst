@@ -293,7 +293,7 @@ While active, the decision in clock c is the first rule that holds:
      - the result of a probe qualifies (see Follow-on STEP)
      - STEP (follow-on entry)
    * - LINEAR
-     - ``step_event``, no re-entry block, no STEP lockout
+     - ``step_event``, no re-entry block, no lockout
      - STEP (entry)
    * - LINEAR
      - a sample without ``step_return``, deferred step set, no re-entry
@@ -346,12 +346,13 @@ Lockouts and re-entry
 An exit from STEP starts a RELEASE lockout and an exit from RELEASE a STEP
 lockout, both of ``lockout_clocks`` clocks: with the exit decided in clock
 c, the lockout is active in clocks c + 1 to c + ``lockout_clocks`` (none
-at 0). A lockout exists only in LINEAR, and any entry ends it. During a
-STEP lockout a confirmed step is ignored, but a relock sample starts STEP.
-During a RELEASE lockout a confirmed release is ignored, while a confirmed
-step and a relock sample both start STEP. A single relock sample
-therefore starts STEP in RELEASE and in either lockout, and in LINEAR
-without a lockout a STEP needs a confirmed step.
+at 0). A lockout exists only in LINEAR, and any entry ends it. During
+either lockout a confirmed step is ignored, but a relock sample starts
+STEP, and during a RELEASE lockout a confirmed release is ignored too. A
+single relock sample therefore starts STEP in RELEASE and in either
+lockout, and in LINEAR without a lockout a STEP needs a confirmed step.
+A confirmed step ignored in a RELEASE lockout is dropped (the deferred
+step below only follows a STEP lockout or a RELEASE).
 
 A relock sample with ``step_return`` starts nothing. It can only occur
 when ``relock_step_level`` is below ``step_exit_level``, and without the

@@ -32,8 +32,8 @@ Model classes
    * - ``compensator_model``
      - Runs one update per decimated sample. It picks the update kind in
        the specified order (stopped, held, exit, start, swap, normal) and
-       carries I, O, D_prev, the sample history X[1] to X[4], u_hold,
-       the previous bank, the
+       carries I, O, D_prev, the sample history X[1] to X[4], the
+       previous bank, the
        previous gain shift and the previous u between updates. The gain
        shift g is a register of its own, which ``tick_gain()`` loads from
        the active count in a cycle-start clock. It is called after that
@@ -92,7 +92,7 @@ Each shift, rounding constant and clamp is written as the
 specification gives it. Note that ``sat()`` tests the upper bound first,
 so with u_min above u_max a value outside both limits gives u_max, and
 that a held or stopped update reports neither saturation flag, even when
-u_hold lies outside limits written during the hold. For example a normal
+I - O + max(P, 0) lies outside limits written during the hold. For example a normal
 update with x = 4 after a
 start at ``vref`` 1280, with Kp = 6144, Ki = 1638, Kd = 7680 and
 Kf = 32768, gives P = 98304, dI = 1638, D = 480 (30 duty LSB) and u = 577.
@@ -521,7 +521,7 @@ a change of the default design does not move them.
    * - ``update_kinds``
      - Start, normal, held, exit after held, exit on a hold between two
        entries, swap with the new bank's P, stopped with and without
-       hold, reset, u_hold clamped at both limits, and the order of the
+       hold, reset, a held value clamped at both limits, and the order of the
        rules when a hold meets a start
    * - ``derivative_span``
      - Span and derivative shift at every active count, the ramp above at

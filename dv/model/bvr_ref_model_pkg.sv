@@ -173,7 +173,6 @@ package bvr_ref_model_pkg;
     longint    offset;
     longint    deriv_prev;
     longint    deriv_history [4];
-    longint    u_hold;
     longint    u_prev;
     bit        start_pending;
     bit        prev_held;
@@ -199,7 +198,6 @@ package bvr_ref_model_pkg;
       offset = 0;
       deriv_prev = 0;
       foreach (deriv_history[k]) deriv_history[k] = 0;
-      u_hold = 0;
       u_prev = 0;
       start_pending = 1'b1;
       prev_held = 1'b0;
@@ -271,10 +269,6 @@ package bvr_ref_model_pkg;
       deriv_history[0] = x;
     endfunction
 
-    function longint integ_output();
-      return sat(integ >>> AccFracW, u_min(), u_max());
-    endfunction
-
     function update_out_t update(update_in_t in);
       update_out_t out;
       longint kp;
@@ -320,7 +314,6 @@ package bvr_ref_model_pkg;
           offset = 0;
           deriv_prev = 0;
           fill_history(x);
-          u_hold = 0;
           prev_held = 1'b0;
           start_pending = 1'b1;
           out.u = 0;
@@ -328,11 +321,11 @@ package bvr_ref_model_pkg;
         end
 
         UPDATE_HELD: begin
-          if (!prev_held) u_hold = integ_output();
+          // The loop's own integrator I - O and the P of this update when positive
+          out.s = integ - offset + (p > 0 ? p : 0);
+          out.u = sat(sat(out.s, AccMin, AccMax) >>> AccFracW, u_min(), u_max());
           prev_held = 1'b1;
           start_pending = 1'b0;
-          out.u = sat(u_hold, u_min(), u_max());
-          out.s = u_hold <<< AccFracW;
         end
 
         UPDATE_NORMAL: begin
@@ -376,7 +369,7 @@ package bvr_ref_model_pkg;
         default: begin
           // Exit, start and swap are preloads that differ in the target and the offset.
           // An exit and a swap both hand back at the previous output, which
-          // is u_hold when the previous update was held.
+          // is the last held output when the previous update was held.
           if (out.kind == UPDATE_START) begin
             u_target = sat((longint'(in.vref) * longint'(cfg.kff)) >>> KffFracW, u_min(), u_max());
           end else begin
@@ -971,7 +964,8 @@ package bvr_ref_model_pkg;
             if (follow_due && follow_armed) begin
               enter_step = 1'b1;
               follow_entry = 1'b1;
-            end else if (valid && flags.step_event && !reentry_block && !step_lockout) begin
+            end else if (valid && flags.step_event && !reentry_block && !step_lockout &&
+                         !release_lockout) begin
               enter_step = 1'b1;
             end else if (valid && deferred_step && !flags.step_return && !reentry_block &&
                          !step_lockout) begin

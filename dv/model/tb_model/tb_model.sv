@@ -212,9 +212,10 @@ module tb_model;
     step(model, "normal 3", -8, 1, 0, 0, 0, 0, UPDATE_NORMAL, 460, 35782656);
     check_deriv(model, "normal 3", -1320);
 
-    // Held updates keep the integrator value of the first one
+    // Held updates keep I and give I - O plus the P of their own x when positive: P = -3 LSB
+    // is left out, then P = 0.75 LSB
     step(model, "held 1", -8, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
-    step(model, "held 2", 100, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "held 2", 2, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
     check_deriv(model, "held 2", -1320);
 
     // Exit at P = 3 LSB: O = 35586048 - 35782656 = -196608
@@ -289,12 +290,13 @@ module tb_model;
     expect_equal("bleed at u_max O", model.offset, 737280);
     expect_equal("bleed at u_max flag", model.sat_high, 1);
     expect_equal("bleed at u_max kept O", model.offset_dropped, 0);
-    step(model, "held keeps O", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 548, 36519936);
+    step(model, "held keeps O", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 36519936);
     expect_equal("held keeps O", model.offset, 737280);
 
-    // A second exit before the first offset has faded: O = 34930688 - 35782656
-    step(model, "second exit", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 548, 34930688);
-    expect_equal("second exit O", model.offset, -851968);
+    // The held value is I - O = 546, not I. A second exit before the first offset
+    // has faded: O = 34799616 - 35782656
+    step(model, "second exit", 40, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34799616);
+    expect_equal("second exit O", model.offset, -983040);
     step(model, "stop before the start", 0, 0, 0, 0, 0, 0, UPDATE_STOPPED, 0, 0);
     step(model, "start clears O", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
     expect_equal("start clears O", model.offset, 0);
@@ -308,7 +310,7 @@ module tb_model;
     model = new();
     model.cfg.kff = 16'd65535;
     step(model, "start at 820", 0, 1, 0, 0, 0, 821, UPDATE_START, 820, 53739520);
-    step(model, "held at 820", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
+    step(model, "held at 820", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
     model.cfg.u_max = 13'd700;
     step(model, "exit under u_max 700", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 700, 44236800);
     expect_equal("exit under u_max 700 O", model.offset, -9502720);
@@ -320,17 +322,17 @@ module tb_model;
     check_deriv(model, "error turns negative", -4576);
 
     // The same limit written while held updates follow reaches u through
-    // them, and raising it again gives u_hold back. The exit then moves u by 0.
+    // them, and raising it again gives the held value back. The exit then moves u by 0.
     model = new();
     model.cfg.kff = 16'd65535;
     step(model, "start for held limits", 0, 1, 0, 0, 0, 821, UPDATE_START, 820, 53739520);
-    step(model, "first held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
+    step(model, "first held", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
     model.cfg.u_max = 13'd700;
-    step(model, "held under u_max 700", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 53739520);
+    step(model, "held under u_max 700", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 53739520);
     model.cfg.u_max = 13'd2047;
-    step(model, "held with u_max restored", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
+    step(model, "held with u_max restored", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 820, 53739520);
     model.cfg.u_max = 13'd700;
-    step(model, "held under u_max 700 again", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 53739520);
+    step(model, "held under u_max 700 again", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 700, 53739520);
     step(model, "exit after held limits", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 700, 44236800);
     expect_equal("exit after held limits O", model.offset, -9502720);
 
@@ -701,7 +703,7 @@ module tb_model;
     // A change that reaches an exit is absorbed by the exit preload, which
     // records g, so the next update bleeds a quarter of the offset only:
     // O = 35684352 - 35823606 = -139254, B = -34814
-    step(model, "held before the change", 4, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35823606);
+    step(model, "held before the change", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35823606);
     model.tick_gain(1'b1, 8);
     step(model, "exit at g = 0", 4, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 35684352);
     expect_equal("exit O", model.offset, -139254);
@@ -737,7 +739,7 @@ module tb_model;
     model = new();
     model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd0, kf: 16'd0};
     step(model, "offset start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
-    step(model, "offset held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "offset held", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
     step(model, "offset exit", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34471936);
     expect_equal("exit O", model.offset, -1310720);
     model.tick_gain(1'b1, 2);
@@ -750,7 +752,7 @@ module tb_model;
     model = new();
     model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd0, kf: 16'd0};
     step(model, "drop start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
-    step(model, "drop held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "drop held", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
     model.cfg.u_max = 13'd500;
     step(model, "drop exit", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 500, 31457280);
     expect_equal("drop exit O", model.offset, -4325376);
@@ -766,7 +768,7 @@ module tb_model;
     model.bank_coef[0] = '{kp: 16'd4096, ki: 16'd0, kd: 16'd0, kf: 16'd0};
     model.bank_coef[1] = '{kp: 16'd8192, ki: 16'd0, kd: 16'd0, kf: 16'd0};
     step(model, "swap start", 0, 1, 0, 0, 0, 1280, UPDATE_START, 546, 35782656);
-    step(model, "swap held", 80, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
+    step(model, "swap held", 0, 1, 1, 1, 0, 0, UPDATE_HELD, 546, 35782656);
     step(model, "swap exit", 80, 1, 0, 0, 0, 0, UPDATE_EXIT, 546, 34471936);
     model.tick_gain(1'b1, 4);
     step(model, "swap and count change", 80, 1, 0, 0, 1, 0, UPDATE_SWAP, 546, 30539776);
@@ -864,7 +866,7 @@ module tb_model;
     end
 
     // At g = 3, a held update leaves the history alone and the exit fills it. The hold
-    // captures u_hold = I >>> 16 = 0, so the exit preloads to 0.
+    // gives I - O = 0 at x = 100 with Kp = 0, so the exit preloads to 0.
     step(model, "held", 100, 1, 1, 1, 0, 0, UPDATE_HELD, 0, 0);
     check_history(model, "held", '{6, 5, 4, 3});
     check_deriv(model, "held", 32);
@@ -2531,7 +2533,6 @@ module tb_model;
     longint    derivative;
     longint    x_last;
     longint    u_last;
-    longint    u_held;
     bit        held_last;
     bit        start_due;
     bit        bank_last;
@@ -2567,7 +2568,6 @@ module tb_model;
       derivative = 0;
       x_last = 0;
       u_last = 0;
-      u_held = 0;
       held_last = 1'b0;
       start_due = 1'b1;
       bank_last = 1'b0;
@@ -2604,8 +2604,8 @@ module tb_model;
         held_last = 1'b0;
         start_due = 1'b1;
       end else if (in.hold) begin
-        if (!held_last) u_held = limit(floor_div(integral, 65536), low, high);
-        u = limit(u_held, low, high);
+        u = limit(floor_div(limit(integral - handback + (proportional > 0 ? proportional : 0),
+                                  -1073741824, 1073741823), 65536), low, high);
         held_last = 1'b1;
         start_due = 1'b0;
       end else if (held_last || in.hold_seen || start_due || in.bank != bank_last) begin

@@ -535,16 +535,18 @@ module tb_compensator;
     run = 1'b1;
     for (int trial = 0; trial < 20; trial++) begin
       longint held;
+      int x_held;
       settle_random(20, 300);
       @(negedge clk);
       hold = 1'b1;
       clocks(rand_range(0, 40));
+      x_held = rand_range(-1024, 1023);
       for (int k = 0; k < 4; k++) begin
-        send(rand_range(-1024, 1023));
+        send(x_held);
         drain();
         check_kind(UPDATE_HELD, "hold");
         if (k == 0) held = outputs[$];
-        else if (outputs[$] != held) fail("held output moved");
+        else if (outputs[$] != held) fail("held output moved under one x");
       end
       clocks(rand_range(0, 30));
       hold = 1'b0;
@@ -588,7 +590,8 @@ module tb_compensator;
     end
   endtask
 
-  // Hold with the integrator below zero, so u_hold comes from a negative I
+  // Hold with the integrator below zero and P of the held samples at most 0, so the held
+  // value I - O is negative
   task automatic test_hold_negative();
     tb_coef[0] = PidCoefDefault;
     cfg = CfgDefault.comp;
@@ -601,7 +604,7 @@ module tb_compensator;
       send(rand_range(100, 1023));
       if (model.integ >= 0) fail("integrator not below zero before the hold");
       hold = 1'b1;
-      for (int k = 0; k < 3; k++) send(rand_range(-1024, 1023));
+      for (int k = 0; k < 3; k++) send(rand_range(-1024, 0));
       hold = 1'b0;
       send(rand_range(-200, 200));
       drain();
@@ -749,7 +752,8 @@ module tb_compensator;
   endtask
 
   // Limits written between a held update and the exit. The held value comes from a start
-  // preload with x = 0, so we know it exactly and can also expect the clamped u directly.
+  // preload and held updates with x = 0, so we know it exactly and can also expect the
+  // clamped u directly.
   task automatic test_limit_change_exit();
     tb_coef = {PidCoefDefault, PidCoefDefault};
     cfg.kff = 16'hFFFF;
@@ -784,12 +788,12 @@ module tb_compensator;
 
       // Variant 1 writes the limits during the hold, and the held update after it clamps u
       hold = 1'b1;
-      send(rand_range(-1024, 1023));
+      send(0);
       if (variant == 1) begin
         cfg.u_min = duty_t'(low);
         cfg.u_max = duty_t'(high);
       end
-      send(rand_range(-1024, 1023));
+      send(0);
       drain();
       check_kind(UPDATE_HELD, "hold");
       if (outputs[$] != (variant == 1 ? expected : held)) begin
@@ -951,7 +955,8 @@ module tb_compensator;
     hold = 1'b0;
   endtask
 
-  // A limit written in the middle of a STEP (x_fast > 0) or RELEASE (x_fast < 0) hold. After
+  // A limit written in the middle of a STEP (x_fast > 0) or RELEASE (x_fast < 0) hold, beyond
+  // the held 820 + P of x_fast (845 or 913 at x_fast = 80 or 300, 820 for a negative P). After
   // the exit x_fast keeps u at the new limit, then x_inside asks the loop to leave it, and after
   // eight updates of that u must lie strictly inside the limits.
   task automatic limit_write_case(bit write_max, int limit, int x_fast, int x_inside);
@@ -1035,7 +1040,7 @@ module tb_compensator;
     @(negedge clk);
     active_count = 4'd8;
     if (held_update) begin
-      send(rand_range(200, 600));
+      send(0);
       clocks(rand_range(0, 20));
     end else begin
       clocks(rand_range(3, 20));
@@ -1255,9 +1260,12 @@ module tb_compensator;
     hand_shift_prev = shift;
   endfunction
 
-  // Held update, u = I >>> 16 within the limits
-  function automatic void hand_held();
-    hand_u = sat(hand_integ >>> 16, 0, 2047);
+  // Held update, u = (I - O + max(P, 0)) >>> 16 within the limits
+  function automatic void hand_held(int x, int shift, pid_coef_t coef);
+    longint p;
+
+    p = hand_p(coef, shift, x);
+    hand_u = sat((hand_integ - hand_offset + (p > 0 ? p : 0)) >>> 16, 0, 2047);
   endfunction
 
   // One update, checked against the hand calculation and its gain shift
@@ -1298,7 +1306,7 @@ module tb_compensator;
                                 string what);
     hold = 1'b1;
     send(x_hold);
-    hand_held();
+    hand_held(x_hold, shift, coef);
     hand_check(UPDATE_HELD, shift, {what, ", held update"});
     hold = 1'b0;
     send(x_exit);
@@ -1417,12 +1425,12 @@ module tb_compensator;
       limit_write_case(1'b1, 700, 80, -16);
       limit_write_case(1'b0, 1000, 80, 100);
       limit_write_case(1'b1, 780, 300, -40);
-      limit_write_case(1'b0, 900, 300, 360);
+      limit_write_case(1'b0, 960, 300, 360);
     end else begin
       limit_write_case(1'b0, 950, -80, 16);
       limit_write_case(1'b1, 700, -80, -100);
       limit_write_case(1'b0, 860, -300, 40);
-      limit_write_case(1'b1, 740, -300, -360);
+      limit_write_case(1'b1, 700, -300, -360);
     end
   endtask
 

@@ -303,6 +303,8 @@ module tb_fast_seq;
 
   task automatic test_step_times();
     cfg = plain_cfg();
+    // STEPs back to back, which a RELEASE lockout would refuse
+    cfg.lockout_clocks = 10'd0;
 
     // Minimum, and the floor of four clocks for a smaller length
     cfg.step_min_clocks = 8'd12;
@@ -370,6 +372,8 @@ module tb_fast_seq;
 
   task automatic test_step_exits();
     cfg = plain_cfg();
+    // STEPs back to back, which a RELEASE lockout would refuse
+    cfg.lockout_clocks = 10'd0;
 
     // Derivative return, sized time and maximum, one each
     send(make_sample(.step(1), .sum(200), .past(0)));
@@ -448,13 +452,16 @@ module tb_fast_seq;
     cfg = plain_cfg();
     cfg.lockout_clocks = 10'd100;
 
-    // RELEASE lockout after STEP: a release is ignored, a step is not
+    // RELEASE lockout after STEP: a release and a confirmed step are ignored, a relock is not
     send(make_sample(.step(1), .sum(10), .past(0)));
     send_quiet(1);
     send(make_sample(.release_event(1), .step_return(1)));
     check(mode == MODE_LINEAR && status.lockout, "release ignored in the RELEASE lockout");
     send(make_sample(.step(1), .sum(10), .past(0)));
-    check(entries[MODE_STEP] == 2, "step accepted in the RELEASE lockout");
+    check(mode == MODE_LINEAR && status.lockout && entries[MODE_STEP] == 1,
+          "confirmed step ignored in the RELEASE lockout");
+    send(make_sample(.relock(1), .sum(10), .past(0)));
+    check(entries[MODE_STEP] == 2, "relock accepted in the RELEASE lockout");
 
     // Lockout in clocks c + 1 to c + 100 after an exit in clock c
     send_quiet(8);
