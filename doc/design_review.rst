@@ -716,7 +716,7 @@ column is read from the log of the test named with it.
      - compensator/default_design, compensator/freq_response,
        top/loop_gain_3ph_1v2, top/loop_gain_3ph_0v6_45a,
        top/loop_gain_7ph_1v2 and top/loop_gain_7ph_0v6_105a (measured
-       phase margins of 53.6 to 60.9 degrees)
+       phase margins of 56.68 to 63.65 degrees)
    * - AM
      - Trims run in soft start with every pulse at
        ``ton_min`` or skipped. The trim does not reach the pins, so passes
@@ -1293,12 +1293,17 @@ column is read from the log of the test named with it.
        a locked load puts in u, so the phases walk apart before the
        estimates settle.
      - high
-     - Open. A learning rate of 1/8 per carrier cycle moved the latch
-       later but not away at three and four phases and made
-       top/limit_in_fast_mode latch OV, so the rate stays at 1/16.
-     - top/repetitive_load_750k_1v0_2ph_10a30a (passes), _2ph_10a30a_no_fast,
-       _3ph_15a45a, _4ph_20a60a, _4ph_20a60a_no_fast, _5ph_20a60a,
-       _6ph_20a60a and _7ph_20a60a (known issues)
+     - Below eight active phases the estimates learn at 1/4 per strobe
+       of their slot, and the correction clamp is -1024 to 1023. Eight
+       phases keep 1/16, since a faster rate there made
+       top/limit_in_fast_mode latch OV. The rows with fast mode off at two
+       and four phases and those at five and seven phases now pass. At
+       three and six phases with fast mode on the output swings until OV
+       or UV latches (known issues).
+     - top/repetitive_load_750k_1v0_2ph_10a30a, _2ph_10a30a_no_fast,
+       _4ph_20a60a_no_fast, _5ph_20a60a, _7ph_20a60a, the same at 0.6 and
+       1.2 V with fast mode off, _3ph_15a45a and _6ph_20a60a (known
+       issues), dpwm/ripple_rate
    * - CJ
      - Every count change restarts the canceller estimates, so under a load
        locked to the carrier the whole pattern reaches the phases again
@@ -1321,3 +1326,78 @@ column is read from the log of the test named with it.
        had faults of their own in review.
      - top/repetitive_load_swing_333clk and _554clk (known issues),
        top/repetitive_load_swing_333clk_no_fast
+   * - CL
+     - The reason given for the faster canceller rate covered two to four
+       phases only, where the gain shift multiplies the pattern. At five to
+       seven phases there is no gain shift, yet the rule used 1/4 there too,
+       at a cost of up to 7 kHz of crossover and 1.8 dB of gain margin.
+     - medium
+     - The specification gives the reason at five to seven phases: at
+       1/16 the locked load still drove a phase to the per-phase level
+       there (five phases after 184 periods, seven in the last period).
+     - top/repetitive_load_750k_1v0_5ph_20a60a and _7ph_20a60a (pass),
+       compensator/default_design (margins at every count)
+   * - CM
+     - Nothing showed that a rate of 1/4 is enough. Summed over the
+       settling of the estimates, a pattern of a few hundred duty LSB still
+       walks a phase by several amperes, and a count change, a switching
+       start or the end of a locked load brings the pattern back.
+     - medium
+     - The specification gives the locked-load rows at both rates, says
+       that 1/4 is the rate that passed them and no proven bound, and
+       states that the pattern reaches the phases uncorrected for about
+       four carrier cycles after a reseed or the end of a locked load.
+     - top/repetitive_load_750k_* (the rows named in row CI). No test
+       changes the count under a locked load (row CJ)
+   * - CN
+     - Nothing showed that the widened clamp of 1023 covers every count
+       and voltage, and the text read as if the clamp still bound.
+     - medium
+     - The testbench's canceller model reports its largest correction.
+       The largest in the locked-load rows is 420 at four phases (1.0 V,
+       fast mode on, before UV latches) and 693 over every 750 kHz row
+       (three phases before OV latches). The clamp now only keeps c in 11
+       bits and bounds how far d can stray from u.
+     - top/repetitive_load_750k_0v6_2ph_10a30a_no_fast, _1v2_ and
+       _1v0_2ph_10a30a_no_fast, the same three at four phases, and
+       _1v0_4ph_20a60a (the largest correction in each log)
+   * - CO
+     - The closed-loop crossover and margin figures of the compensator
+       description were measured at the old rate.
+     - medium
+     - top/loop_gain_* and top/rated_step_* were run again and the figures
+       replaced. The sweep centres of the three- and seven-phase runs moved
+       to the new design crossovers (71 and 86 kHz). The measured loop
+       stays within 0.24 % and 0.31 degree of the model with each phase's
+       own slot, lowest phase margin 56.68 degrees (three phases, 1.2 V).
+     - top/loop_gain_*, top/rated_step_*
+   * - CP
+     - The gain and phase of the canceller near the crossover were
+       misstated at the new rate (it peaks at +1.06 dB near 284 kHz), and
+       the low-frequency lead of 3.5 strobes holds only well below the
+       notch width.
+     - low
+     - The figures are printed by the design script and given once, in the
+       compensator description: +0.82 to +0.97 dB and +2.42 to +1.08
+       degrees at the crossovers of two to seven phases. The lead is stated
+       with its range.
+     - compensator/default_design
+   * - CQ
+     - Three effects of the wider clamp and faster rate were unstated: d
+       can lie up to 1024 LSB beyond u_max or 1023 below u_min, u' can
+       saturate at 0 at 0.6 V when a locked load stops, and the hand-back
+       after a fast mode is bumpless at u but not at d.
+     - low
+     - The specification states all three. The duty latch clamp still
+       keeps every pulse within ton_min and L_k - toff_min.
+     - None. The fix corrects the specification's text
+   * - CR
+     - The unit tests covered the new rate at some counts only, no test
+       crossed 8 to 7 or 7 to 8 mid-pattern, and none checked learning in a
+       fast mode at 1/4. One test description still said that STEP and
+       RELEASE keep the estimates.
+     - low
+     - dpwm/ripple_rate runs every count from 2 to 8, and two unit tests
+       were added. The description was corrected, and the rule names N(t),
+       the count in the strobe clock.
+     - dpwm/ripple_rate, dpwm/ripple_rate_change, dpwm/ripple_rate_fast
