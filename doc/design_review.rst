@@ -1254,9 +1254,14 @@ column is read from the log of the test named with it.
        starved.
      - high
      - Open. The specification states where the credit cannot repay. A
-       closed loop that reaches such a phase needs its own rule and review.
-     - top/repetitive_load_750k_1v0_20a60a_at0, _at64, _60a100a and
-       _20a60a_no_fast (known issues)
+       rule that let a RELEASE slide the repaid part of a window past its
+       end passed _at0 and _at64 but made four passing rows fail
+       (_750k_1v0_20a60a_at192, _750k_1v0_2ph_10a30a,
+       _swing_501clk and repetitive_steps_rated_0v6_5a45a), so it was not
+       taken. With the held duty of row CK, _at0 and _at64 pass, and
+       _60a100a still latches a per-phase overcurrent.
+     - top/repetitive_load_750k_1v0_20a60a_at0 and _at64 (pass),
+       _60a100a (known issue)
    * - CF
      - At 1 MHz the even phases sample the load cycle only at positions 25,
        153 and 281 and the odd phases at 89, 217 and 345, and cycle starts
@@ -1320,12 +1325,19 @@ column is read from the log of the test named with it.
        30.7 mV. The hand-back offset of each exit stacks on what is left of
        the previous one when exits come closer together than its bleed.
      - high
-     - Open. Taking the held duty from I - O stopped the swing but gave one
-       period in 100 a second STEP in top/repetitive_steps_rated_1v0_20a60a,
-       which passes today, and the exits on the window sum that came with it
-       had faults of their own in review.
-     - top/repetitive_load_swing_333clk and _554clk (known issues),
-       top/repetitive_load_swing_333clk_no_fast
+     - A held update gives sat(I - O + max(P, 0)), the loop's own
+       integrator plus a positive P, so the held duty no longer carries
+       the previous hand-back. A full P handed short STEPs back below
+       I - O and gave second STEPs, and at two phases drove the exit duty
+       to 0, so a negative P is left out. A confirmed step in the RELEASE
+       lockout now starts nothing, as in the STEP lockout, and only a
+       relock sample starts STEP there, because a step confirmed after a
+       short STEP's exit started a second STEP in the same period. The
+       232/101 swing now passes. With 386/168 one rise in 100 finds no
+       fast-mode start within 250 ns.
+     - top/repetitive_load_swing_333clk (passes), _554clk (known issue),
+       top/repetitive_load_swing_333clk_no_fast,
+       top/repetitive_steps_rated_* (all pass)
    * - CL
      - The reason given for the faster canceller rate covered two to four
        phases only, where the gain shift multiplies the pattern. At five to
@@ -1401,3 +1413,39 @@ column is read from the log of the test named with it.
        were added. The description was corrected, and the rule names N(t),
        the count in the strobe clock.
      - dpwm/ripple_rate, dpwm/ripple_rate_change, dpwm/ripple_rate_fast
+   * - CS
+     - The locked 750 kHz load with fast mode on at two phases (10 to 30 A)
+       and four phases (20 to 60 A), at 0.6 and 1.2 V, found by probe.
+     - high
+     - Open. At two phases OV latches at 0.6 V and a current sample
+       reaches 255 at 1.2 V. At four phases one rise in 300 finds no
+       fast-mode start within 250 ns at 0.6 V, and 1.2 V passes.
+     - top/repetitive_load_750k_0v6_2ph_10a30a, _1v2_2ph_10a30a and
+       _0v6_4ph_20a60a (known issues), _1v2_4ph_20a60a
+   * - CT
+     - The repetitive load rows pass or fail with the random initial state
+       of the flip-flops. Run by hand with four other seeds, 28 of those
+       rows passed 37 of 112 runs on the RTL before the held duty of row
+       CK, and rows that pass at the runner's seed failed at others
+       (_750k_1v0_2ph_10a30a at most seeds, _750k_1v0_20a60a_at192,
+       repetitive_steps_rated_0v6_5a45a and _1v2_5a45a at some, and
+       _swing_501clk at four of five on the present RTL). A pass at one
+       seed therefore shows the rule under one start and not more.
+     - high
+     - Open. The runner fixes each row's seed from its name, so a test
+       stays repeatable, and no row runs several seeds.
+     - top/repetitive_load_* and top/repetitive_steps_rated_* at the
+       runner's seeds, and runs by hand with ``+verilator+seed``
+   * - CU
+     - A share term of the balance written whenever one phase's term
+       reached 64 duty LSB (about 4 A from the mean) kept the phases
+       together under locked loads with fast mode off. Its review found
+       that a phase drop forces every term off, so the walk returns during
+       a drop, that the rounded terms do not sum to zero at three and five
+       to eight phases, that the term acts on sense noise at two to four
+       phases in steady operation, and that with the trim limit it can
+       switch on and off indefinitely.
+     - high
+     - Not taken. The balance keeps its share term to the 32 passes after
+       the count rises.
+     - top/repetitive_load_750k_1v0_20a60a_no_fast (known issue)
