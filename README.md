@@ -160,22 +160,22 @@ below. `doc/build.rst` gives the breakdown.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.009 LSB at 5 A and -0.012 LSB at 120 A at 0.8 V, -0.005 LSB at 0.6 V and -0.025 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.019 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
-| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.009 LSB at 5 A and -0.028 LSB at 120 A at 0.6 V, 0.000 LSB at 5 A and +0.007 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
-| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 210.9 ns at 0.8 V, 205.7 ns at 0.6 V, 208.3 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two or one active phases: 203.1 ns. 40 A rises 100 to 700 clocks after a release or during its lockout, and in a repeating 33 to 73 A load at 0.6, 1.0 and 1.2 V: 218.7 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*, top/rise_*) |
-| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.2 % or more at 0.6 V, 55.1 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
-| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.0 % or more at 0.6 V, 58.5 % or more at 1.2 V. 120 A: 67.6 % and 67.8 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
-| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 56.9 % and 56.8 % or more. 60 A: 59.2 % and 61.4 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
-| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 61.5 % or more. From one: 48.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.18 A at steady load (top/loop_gain_3ph_0v6_45a), 3.42 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
-| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 163 (20.4 A) at 120 A, 8 phases, 1.2 V. 151 (18.9 A) or less at 4 phases, 78 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
-| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 212 (26.5 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 198 at 40 A/us from two phases, 165 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 159 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
-| Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off. Two of the runs with fast mode on fail the test's own check of one STEP per period (a known issue) | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
-| Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 9 runs at 1 MHz (worst phase average 4.27 A from the mean, largest sample 175), 750 kHz from 2 of 4 start positions at 8 phases and at 2 phases with fast mode on, the swings of 333 clocks with fast mode off and of 461, 491 and 501 clocks, and the sweep at 0.6 and 1.2 V (largest sample 162, no fault). The other 16 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
-| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 142.3 mV at 120 A, 8 phases, 0.6 V, and 89.8 mV at 1.2 V. 80.2 and 52.3 mV for 60 A at 4 phases. Fast mode cuts the peak by 18.2 % or more at 1.2 V and 8 phases, by only 2.2 % at 0.6 V and 8 phases, and at 4 phases by 1.5 % or more at 0.6 V and 10.5 % or more at 1.2 V | `make test` (top/release_rated_*) |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.014 LSB at 5 A and -0.012 LSB at 120 A at 0.8 V, -0.006 LSB at 0.6 V and -0.029 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.023 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
+| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.002 LSB at 5 A and -0.028 LSB at 120 A at 0.6 V, -0.021 LSB at 5 A and +0.007 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
+| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 208.3 ns at 0.8 V, 210.9 ns at 0.6 V, 208.3 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two active phases: 190.1 ns. From one: 216.1 ns. 40 A rises 100 to 700 clocks after a release or during its lockout: 210.9 ns or less. A repeating 33 to 73 A load at 0.6, 1.0 and 1.2 V: 226.5 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*, top/rise_*) |
+| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.7 % or more at 0.6 V, 54.0 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
+| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.3 % or more at 0.6 V, 58.4 % or more at 1.2 V. 120 A: 68.3 % and 67.3 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
+| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 54.7 % and 54.2 % or more. 60 A: 59.2 % and 57.0 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
+| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 60.7 % or more. From one: 41.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.12 A at steady load (top/steady_state_5a), 2.65 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
+| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 154 (19.3 A) at 120 A, 8 phases, 1.2 V. 151 (18.9 A) or less at 4 phases, 82 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
+| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 237 (29.6 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 207 at 40 A/us from two phases, 170 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 154 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
+| Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off (largest sample 121), and every run with fast mode on passes the test's own check of one STEP per period | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
+| Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 14 runs at 1 MHz (worst phase average 5.72 A from the mean, largest sample 171). At 750 kHz 18 of 25 runs meet it: 8 phases at 1.0 V from all 4 start positions and at 0.6 and 1.2 V from position 0, 5 to 45 A at 8 phases, 2, 4, 5 and 7 phases at 1.0 V, 4 phases at 1.2 V, and every run with fast mode off at 2 and 4 phases (largest sample 240). The swings of 333 clocks with and without fast mode and of 461, 491 and 501 clocks meet it, and so do the sweeps at 0.6 V, at 1.2 V without the per-period check and at 1.0 V with fast mode off (largest sample 165 with fast mode on and 240 with it off, no fault). The other 11 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
+| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 143.4 mV at 120 A, 8 phases, 0.6 V, and 89.8 mV at 1.2 V. 85.4 and 57.7 mV for 60 A at 4 phases. Fast mode cuts the peak by 18.2 % or more at 1.2 V and 8 phases and by only 1.7 % at 0.6 V and 8 phases. At 4 phases it raises the peak at one of the four positions, by 5.8 % at 0.6 V and 2.4 % at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
-| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 12.5 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
-| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.37 % and 0.13 degree of that model. Lowest phase margin 53.6 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
+| Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 11.4 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
+| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.24 % and 0.31 degree of that model. Lowest phase margin 56.68 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,504 of 2,506 (99.9 %), branches 2,898 of 2,910 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +971.8 ps, 60,170 cells | `make synth` |
@@ -189,53 +189,45 @@ marked `known_issue`, so they run and report but do not fail CI. Items
 without a marked test come from reviews or probes and say so.
 
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
-  slew rate, 5 A) lags the reference by 35 to 53 mV against the test's
+  slew rate, 5 A) lags the reference by 45.25 mV against the test's
   limit of 40 mV, with the testbench's ADC converting in every 16th clock
-  and sending each code 16 clocks after its conversion. The range covers
-  noise seeds 1 to 16 at strobe position 0 (39.5 to 53.0 mV) and strobe
-  positions 0 to 15 at seed 1 (34.6 to 46.0 mV), and the test itself runs
-  seed 1 at position 0 (46.0 mV). At one phase the lag depends on where
-  the ADC samples the output ripple, so other conversion delays give
-  other figures.
+  and sending each code 16 clocks after its conversion. At one phase the
+  lag depends on where the ADC samples the output ripple, so other noise
+  seeds and conversion delays give other figures, and those have not been
+  measured on the present RTL.
   Every populated phase is active from four clocks into the rise, and no
   fault or fast mode occurs. At one phase, phase 0 latches u where the
   aliased output ripple holds D near its peak, so the integrator settles
   below the duty that eight phases need. The integrator is kept at the
   count change, so P makes up the difference through the rise. Test:
-  top/vid_rise_shed (`make test`), the range from its simulation run
-  again with `+SEED=1` to `16` and `+ADC_PHASE=0` to `15`.
-- Under rated load steps at 1 MHz with fast mode on, one period in 100
-  has a second STEP with no RELEASE between, at 0.6 V and at 1.2 V for 20
-  to 60 A. The lockout rules allow it, since the derivative has returned,
-  but the test counts it as chatter. No fault latches. Tests:
-  top/repetitive_steps_rated_0v6_20a60a and _1v2_20a60a.
+  top/vid_rise_shed.
 - The on-time credit cannot repay a RELEASE locked to the carrier that
   covers a phase's on-window by more than the pulse plus 64 counts in
   every cycle, so that phase keeps a lower duty (design review rows BQ
   and CD, found by review).
 - 40 A load swings locked to the carrier at 750 kHz still drive phases
-  apart. At eight phases and 1.0 V, 20 to 60 A, a sample reaches the
-  per-phase level from the start position of 0 clocks, OV latches after
-  172 periods from 64 clocks, and a per-phase overcurrent latches at 60 to
-  100 A and with fast mode off (after 26 periods). At three to seven
-  populated phases a per-phase overcurrent latches after 14 to 184
-  periods (seven phases: at the end of the 300), and at two and four with
-  fast mode off after 20 and 10. A period of 511 clocks reaches the
-  level, and one of 519 clocks latches UV after 129 periods. Tests: top/repetitive_load_750k_1v0_20a60a_at0,
-  _at64, _60a100a, _20a60a_no_fast, _2ph_10a30a_no_fast, _3ph_15a45a,
-  _4ph_20a60a, _4ph_20a60a_no_fast, _5ph_20a60a, _6ph_20a60a and
-  _7ph_20a60a, top/repetitive_load_511clk_1v0_20a60a and _519clk_1v0_20a60a.
-- Swings of 232 clocks at 60 A and 101 at 20 A at 1.0 V latch OV after 73
-  periods (161.2 mV above the setpoint), and with 386/168 clocks five of
-  100 rises find no fast-mode start within 250 ns. With fast mode off the
-  232/101 swing stays within 30.7 mV. Tests:
-  top/repetitive_load_swing_333clk and _554clk.
-- The sweep of load periods from 0.5 to 2.7 us passes its own checks (no
-  cause latched, no sample at the level), but at 1.2 V and 2.0 us one
-  phase average ends 11.62 A from the mean, past the 10 A that the
-  repetitive load rows check, and one rise at 1.3 us finds no fast-mode
-  start within 250 ns. The sweep reports both and checks neither. Test:
-  top/repetitive_sweep_1v2.
+  apart. At eight phases and 1.0 V a per-phase overcurrent latches at 60
+  to 100 A after the last of the 300 periods, and at 20 to 60 A with fast
+  mode off in period 27. At three populated phases one phase average ends
+  15.53 A from the mean, and at six a sample reaches the per-phase level.
+  At two phases with fast mode on, 40 of the first 91 rises at 0.6 V and
+  96 of 300 at 1.2 V find no fast-mode start within 250 ns. OV latches
+  in period 92 at 0.6 V, and at 1.2 V a sample reaches the per-phase level
+  and one phase average ends 19.20 A from the mean (band 14 A). At four
+  phases and 0.6 V one rise of 300 finds no fast-mode start within
+  250 ns. A period of 511 clocks leaves one phase average 15.21 A from the
+  mean, and one of 519 clocks has 11 rises of 300 without a fast-mode
+  start within 250 ns. Tests: top/repetitive_load_750k_1v0_60a100a,
+  _1v0_20a60a_no_fast, _1v0_3ph_15a45a, _1v0_6ph_20a60a, _0v6_2ph_10a30a,
+  _1v2_2ph_10a30a and _0v6_4ph_20a60a, and
+  top/repetitive_load_511clk_1v0_20a60a and _519clk_1v0_20a60a.
+- With swings of 386 clocks at 60 A and 168 at 20 A at 1.0 V, one of 100
+  rises finds no fast-mode start within 250 ns. Test:
+  top/repetitive_load_swing_554clk.
+- In the sweep of load periods from 0.5 to 2.7 us at 1.2 V, one phase
+  average ends 10.44 A from the mean at 2.0 us, past the 10 A band. No
+  cause latches and every rise finds a fast-mode start within 250 ns.
+  Test: top/repetitive_sweep_1v2_checked.
 - A 40 A rise that comes outside any lockout while the output still
   rises after a release that got no RELEASE (kept out by a RELEASE
   lockout) starts from d near -25 and can reach the pins later than
@@ -255,13 +247,16 @@ without a marked test come from reviews or probes and say so.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). At the top level the 80 A steps
-  meet target 3 with a cut of 58.0 % or more. Test: fast_seq/ramp_82a.
-- RELEASE ends at its maximum time (1023 clocks) while the inductors still
-  carry current at 0.6 V and eight phases, so fast mode cuts the release
-  overshoot there by only 2.2 to 5.3 %, and at four phases and 0.6 V by
-  1.5 to 6.5 %. At eight phases and 0.6 V the sinking current after a
-  release also pulls the output down fast enough for five to nine STEP
-  entries in the recovery. No release faults. Tests: top/release_rated_*.
+  meet target 3 with a cut of 58.3 % or more. Test: fast_seq/ramp_82a.
+- At 0.6 V RELEASE runs for 928 to 1023 clocks (1023 is its maximum time)
+  while the inductors still carry current, so fast mode cuts the overshoot
+  of a rated release at eight phases by only 1.7 to 3.7 %. At four phases
+  it cuts the peak by up to 3.6 % at 0.6 V and 30.2 % at 1.2 V, but at one
+  of the four positions it raises the peak, by 5.8 % at 0.6 V and 2.4 % at
+  1.2 V. At eight phases and 0.6 V the sinking current after a release
+  also pulls the output down fast enough for six to nine STEP entries in
+  the recovery. Every overshoot stays below the OV level and no release
+  faults. Tests: top/release_rated_*.
 - The false-trigger count (`make false-triggers` and the
   `top/false_trigger_*` tests) takes its confirmed detector events and its
   armed samples from nets inside the block, not from the pins. The step
