@@ -535,9 +535,7 @@ any fault fails the test.
        state at the ramp (one or two phases at 3 A, every setting at its
        reset value for 50 cycles) in about two thirds of the time
      - top/ramp_from_shed_1ph_60a_5aus to top/ramp_from_shed_2ph_120a_40aus
-       (20 tests, named by phases, load and slope), with
-       top/ramp_from_shed_1ph_60a_15aus, top/ramp_from_shed_1ph_120a_15aus
-       and top/ramp_from_shed_1ph_120a_20aus known issues
+       (20 tests, named by phases, load and slope)
    * - One active phase of eight at 3 A, shed with the short dwell alone
        and then ``PH_DWELL`` and ``SOFT_START_RATE`` written back, VID
        970, a ramp at 15.6 A/us to 118 A that starts in carrier 173
@@ -546,7 +544,7 @@ any fault fails the test.
    * - 40 ramps from one active phase, each to a load of 90 to 120 A at
        14 to 24 A/us, at a VID of 960 to 1920 and a start carrier of 0 to
        511, all drawn from seed 21
-     - top/ramp_from_shed_1ph_random (known issue)
+     - top/ramp_from_shed_1ph_random
    * - With fast mode on, no current sample of any phase at the pins
        reaches the per-phase overcurrent level in force (read from
        ``OC_PHASE``, 250 at reset) from the start of a rated step to the
@@ -622,12 +620,12 @@ any fault fails the test.
        at 0.6, 1.0 and 1.2 V: the same checks. The 5 and 45 A steps with
        fast mode off at 0.6 and 1.2 V: no fault and no current sample
        reaching the per-phase level
-     - top/repetitive_steps_rated_0v6_5a45a (known issue),
+     - top/repetitive_steps_rated_0v6_5a45a,
        top/repetitive_steps_rated_1v0_5a45a,
        top/repetitive_steps_rated_1v2_5a45a,
-       top/repetitive_steps_rated_0v6_20a60a (known issue),
+       top/repetitive_steps_rated_0v6_20a60a,
        top/repetitive_steps_rated_1v0_20a60a,
-       top/repetitive_steps_rated_1v2_20a60a (known issue),
+       top/repetitive_steps_rated_1v2_20a60a,
        top/repetitive_steps_no_fast_0v6, top/repetitive_steps_no_fast_1v2
    * - Repetitive 40 A load swings at eight phases with the reset settings:
        300 periods at 1 MHz from 20 A at 0.6, 1.0 and 1.2 V, from 60 A at
@@ -682,58 +680,59 @@ here.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 213.5 ns at 8 phases, 213.5 ns at 4 phases, 210.9 ns with the
-       reset settings, 203.1 ns from one and from two active phases
-     - top/step_grid_8ph_1v2_large, top/step_grid_4ph_0v6,
+     - 213.5 ns at 8 phases, 213.5 ns at 4 phases, 208.3 ns with the
+       reset settings, 190.1 ns from two active phases and 216.1 ns from
+       one
+     - top/step_grid_8ph_1v2_large, top/step_grid_4ph_1v2,
        top/step_positions_boot, top/step_from_shed, top/step_from_shed_1ph
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 53.2 % at 0.6 V, 55.1 % at 1.2 V, one STEP at every position
+     - 53.7 % at 0.6 V, 54.0 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 58.0 % or more at 80 A and 67.6 % or more at 120 A at 0.6 V,
-       58.5 % and 68.8 % at 1.2 V, two STEPs (entry and follow-on) in
+     - 58.3 % or more at 80 A and 68.3 % or more at 120 A at 0.6 V,
+       58.4 % and 67.3 % at 1.2 V, two STEPs (entry and follow-on) in
        every case but 80 A at position 7 and 1.2 V, which has one
      - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 56.9 % or more at 0.6 V and 56.8 % or more at 1.2 V, one STEP in
+     - 54.7 % or more at 0.6 V and 54.2 % or more at 1.2 V, one STEP in
        every case
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8, at
        positions 0, 6 and 11
      - 35 %
-     - 61.5 %, 62.6 % and 62.5 % from two phases (16.1, 15.6 and 16.3 mV
-       with fast mode), 52.0 %, 48.9 % and 59.8 % from one (21.6, 21.4
-       and 20.7 mV). No cause latched with fast mode off
+     - 60.7 %, 62.3 % and 64.2 % from two phases (16.3, 15.6 and 14.8 mV
+       with fast mode), 62.1 %, 41.9 % and 52.2 % from one (17.6, 24.9
+       and 25.1 mV). No cause latched with fast mode off
      - top/step_from_shed, top/step_from_shed_1ph
    * - Largest current sample of any phase in a rated step and its
        recovery, fast mode on (off in parentheses)
      - below 250
-     - 163 (195) at 8 phases, 1.2 V, 80 and 120 A. 153 (182) at 8
-       phases, 0.6 V, 80 and 120 A. 151 (200) and 146 (189) at 4 phases,
-       1.2 and 0.6 V. 70 (72) and 67 (78) at 8 phases, 40 A, 1.2 and
-       0.6 V. 125 with the reset settings. 78 (189) from two active
-       phases and 76 (193) from one
+     - 154 (189) at 8 phases, 1.2 V, 80 and 120 A. 145 (197) at 8
+       phases, 0.6 V, 80 and 120 A. 147 (180) and 151 (177) at 4 phases,
+       1.2 and 0.6 V. 71 (75) and 67 (75) at 8 phases, 40 A, 1.2 and
+       0.6 V. 125 with the reset settings. 73 (177) from two active
+       phases and 82 (189) from one
      - top/step_grid_*, top/step_positions_boot, top/step_from_shed,
        top/step_from_shed_1ph
    * - Largest current sample in a ramp from shed phases and the 200
        cycles after it
      - below 250
-     - 194 from one phase to 120 A (at 40 A/us), 115 from one phase to
-       60 A (at 40 A/us), 108 in the sweep of 16 start positions, 161
+     - 191 from one phase to 120 A (at 40 A/us), 139 from one phase to
+       60 A (at 40 A/us), 96 in the sweep of 16 start positions, 167
        from two phases to 120 A (at 40 A/us) and 98 from two phases to
-       60 A
+       60 A (at 40 A/us)
      - top/ramp_from_shed_1ph_120a, top/ramp_from_shed_1ph_60a,
        top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_120a,
        top/ramp_from_shed_2ph_60a
    * - Largest current sample in the ramps at 16 start positions, the
        118 A ramp from carrier 173 and the random ramps
      - below 250
-     - 212 from one phase to 120 A at 40 A/us, 165 or less at 5 to
-       20 A/us. 159 in the random ramps (112.2 A at 16.8 A/us, VID 1646)
-       and 151 in the ramp from carrier 173. The table below gives every
+     - 237 from one phase to 120 A at 40 A/us, 170 or less at 5 to
+       20 A/us. 154 in the random ramps (120 A at 19.0 A/us, VID 1517)
+       and 152 in the ramp from carrier 173. The table below gives every
        row
      - top/ramp_from_shed_*_*aus, top/ramp_from_shed_1ph_118a_vid970,
        top/ramp_from_shed_1ph_random
@@ -742,7 +741,7 @@ here.
      - 96 clocks (250 ns)
      - 83 clocks (216.1 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
        (213.5 ns) at 1.2 V, 83 (216.1 ns) at 1.2 V with the pattern 11
-       clocks later (seed 2), and 84 (218.7 ns) over 400 rises at 1.0 V
+       clocks later (seed 2), and 87 (226.5 ns) over 400 rises at 1.0 V
        (seed 3)
      - top/rise_in_recovery_*
    * - Fast mode at the pins after a 40 A rise that follows a 40 A release
@@ -755,20 +754,20 @@ here.
        rated and at rated load, and the spread of the per-cycle means
      - 1 LSB average, 16 LSB spread (the testbench's)
      - Averages within 0.023 LSB at every count. Spreads of 8.69 and
-       7.89 LSB at one phase, 2.26 and 2.59 at two, 9.16 and 7.83 at
-       three, 2.70 and 3.13 at four, 6.59 and 6.12 at five, 5.11 and
-       5.58 at six, 4.09 and 5.22 at seven, 3.73 and 3.65 at eight
+       7.89 LSB at one phase, 2.26 and 2.11 at two, 9.16 and 8.24 at
+       three, 2.70 and 3.04 at four, 6.59 and 6.12 at five, 5.11 and
+       5.39 at six, 4.09 and 4.77 at seven, 3.73 and 3.65 at eight
      - top/rated_step_1ph to top/rated_step_8ph
    * - Average output minus setpoint over 1,000 cycles (target 2), no
        load line, 0.8 V
      - 1 LSB
-     - -0.009 LSB at 5 A, -0.012 LSB at 120 A
+     - -0.014 LSB at 5 A, -0.012 LSB at 120 A
      - top/steady_state_5a, top/steady_state_120a
    * - Average output minus setpoint minus load line over 1,000 cycles
        (target 2), 1 mOhm
      - 1 LSB
-     - -0.009 LSB at 0.6 V and 5 A, -0.028 LSB at 0.6 V and 120 A,
-       0.000 LSB at 1.2 V and 5 A, +0.007 LSB at 1.2 V and 120 A. The AVP
+     - -0.002 LSB at 0.6 V and 5 A, -0.028 LSB at 0.6 V and 120 A,
+       -0.021 LSB at 1.2 V and 5 A, +0.007 LSB at 1.2 V and 120 A. The AVP
        code held still over each window (8, 192, 8 and 192)
      - top/load_line_0v6_light, top/load_line_0v6_full,
        top/load_line_1v2_light, top/load_line_1v2_full
@@ -785,48 +784,46 @@ here.
    * - STEP or RELEASE entries per period of repetitive rated steps at
        1 MHz, 100 periods, fast mode on
      - one per period
-     - One in every period at 1.0 V for both load pairs and at 0.6 and
-       1.2 V for 5 and 45 A. One period with two STEPs at 0.6 and 1.2 V
-       for 20 and 60 A (known issues). No cause latched in
-       any run, with fast mode on or off
+     - One in every period for both load pairs at 0.6, 1.0 and 1.2 V.
+       No cause latched in any run, with fast mode on or off
      - top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_0v6,
        top/repetitive_steps_no_fast_1v2
    * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
-     - 0 in 123,855 armed samples at one populated phase, 0 in 102,437
-       at four and 0 in 129,477 at eight
+     - 0 in 123,855 armed samples at one populated phase, 0 in 102,436
+       at four and 0 in 129,473 at eight
      - top/false_trigger_1ph, top/false_trigger_4ph, top/false_trigger_8ph
    * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 142.3 mV (227.7 LSB) on and 147.3 mV (235.7 LSB) off at 0.6 V.
+     - 143.4 mV (229.5 LSB) on and 146.8 mV (234.9 LSB) off at 0.6 V.
        89.8 mV (143.7 LSB) on and 110.5 mV (176.9 LSB) off at 1.2 V
      - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2
    * - Release overshoot above the setpoint, 60 A at 4 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 80.2 mV (128.3 LSB) on and 82.3 mV (131.6 LSB) off at 0.6 V.
-       52.3 mV (83.7 LSB) on and 60.4 mV (96.6 LSB) off at 1.2 V
+     - 85.4 mV (136.7 LSB) on and 82.3 mV (131.7 LSB) off at 0.6 V.
+       57.7 mV (92.3 LSB) on and 58.0 mV (92.9 LSB) off at 1.2 V
      - top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
    * - Cut of the release overshoot by fast mode, range over the four
        positions
      - none
-     - 2.2 % to 5.3 % at 8 phases, 0.6 V. 18.2 % to 25.1 % at 8 phases,
-       1.2 V. 1.5 % to 6.5 % at 4 phases, 0.6 V. 10.5 % to 19.2 % at
-       4 phases, 1.2 V
+     - 1.7 % to 3.7 % at 8 phases, 0.6 V. 18.2 % to 25.1 % at 8 phases,
+       1.2 V. -5.8 % to 3.6 % at 4 phases, 0.6 V. -2.4 % to 30.2 % at
+       4 phases, 1.2 V. A negative cut is a higher peak with fast mode on
      - top/release_rated_*
    * - Lowest phase current in a rated release, fast mode on and off
      - none
-     - -8.9 A and -12.8 A at 8 phases, 0.6 V. -11.3 A and -13.0 A at 8
-       phases, 1.2 V. -12.5 A and -11.2 A at 4 phases, 0.6 V. -13.7 A
-       and -14.8 A at 4 phases, 1.2 V
+     - -9.0 A and -11.6 A at 8 phases, 0.6 V. -11.3 A and -13.0 A at 8
+       phases, 1.2 V. -11.2 A and -10.4 A at 4 phases, 0.6 V. -12.6 A
+       and -11.8 A at 4 phases, 1.2 V
      - top/release_rated_*
 
 No release case latched a fault, with fast mode on or off. At 0.6 V
-RELEASE ran for 944 to 1023 clocks, at or near ``fast.release_max_clocks``
+RELEASE ran for 928 to 1023 clocks, at or near ``fast.release_max_clocks``
 (1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
 inductor total of eight phases needs to fall by 120 A at 0.6 V. At eight
-phases and 0.6 V, 5 to 9 STEP entries followed in the recovery of each
+phases and 0.6 V, 6 to 9 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
@@ -845,33 +842,33 @@ largest of its 16 ramps, against the per-phase level of 250:
      - 20 A/us
      - 40 A/us
    * - 1, 60 A
-     - 88
+     - 94
      - 90
-     - 102
-     - 109
-     - 189
+     - 101
+     - 125
+     - 167
    * - 1, 120 A
-     - 138
+     - 135
      - 150
-     - 153
-     - 165
-     - 212
-   * - 2, 60 A
-     - 88
-     - 81
-     - 90
-     - 113
-     - 155
-   * - 2, 120 A
-     - 141
-     - 148
-     - 157
+     - 156
      - 158
-     - 198
+     - 237
+   * - 2, 60 A
+     - 94
+     - 79
+     - 87
+     - 94
+     - 157
+   * - 2, 120 A
+     - 139
+     - 148
+     - 154
+     - 170
+     - 207
 
 No cause latched in any ramp. The random row
-(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 159 and the ramp at
-VID 970 (top/ramp_from_shed_1ph_118a_vid970) at 151. The largest sample
+(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 154 and the ramp at
+VID 970 (top/ramp_from_shed_1ph_118a_vid970) at 152. The largest sample
 moves between neighbouring start positions and with the way the rail was
 shed, so 16 positions sample the spread and do not bound it.
 
@@ -883,7 +880,7 @@ the last sample inside the lockout (d at 17 and 21, below the relock
 level of 24), and got no STEP before the deferred step existed. With the
 deferred step they reached the pins after 52 and 64 clocks. On the
 present RTL the load falls differently against the lockouts, and both
-rows run without a late rise (worst 83 and 84 clocks).
+rows run without a late rise (worst 83 and 87 clocks).
 
 Repetitive load results
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -892,7 +889,8 @@ The repetitive load tests step the plant load by 40 A at 400 A/us in both
 directions and watch the run through the pins and the plant. A rise counts
 as answered when every populated phase is high at the pins within 250 ns of
 its first clock. Every rise is a 40 A step at 400 A/us, so target 3 applies
-to each one, and every row with fast mode on sets ``+CHECK_FAST=1``. The phase current band of the balance section does not
+to each one, and every row with fast mode on sets ``+CHECK_FAST=1``
+except the rows at two and three phases. The phase current band of the balance section does not
 apply within 384 cycles of a load change, so under a repetitive load it
 never applies. We use its 10 A instead as a bound on each phase's inductor
 current averaged over the last 50 load periods. A whole number of periods
@@ -922,124 +920,124 @@ Fast mode is on unless stated.
      - Outcome
    * - ``1mhz_0v6_20a60a``
      - 300
-     - -82.2 to 83.1
-     - 4.27
-     - 130
+     - -61.6 to 53.8
+     - 5.51
+     - 145
      - Passes
    * - ``1mhz_1v0_20a60a``
      - 300
-     - -42.6 to 50.2
-     - 2.52
-     - 100
+     - -37.9 to 53.9
+     - 3.10
+     - 104
      - Passes
    * - ``1mhz_1v2_20a60a``
      - 300
-     - -34.1 to 38.7
-     - 2.90
-     - 101
+     - -34.1 to 47.7
+     - 3.25
+     - 107
      - Passes
    * - ``1mhz_1v0_57a97a``
      - 300
-     - -34.7 to 63.7
-     - 1.64
-     - 149
+     - -38.4 to 46.2
+     - 1.62
+     - 163
      - Passes
    * - ``1mhz_0v6_60a100a``
      - 300
-     - -59.2 to 91.4
-     - 3.09
-     - 175
+     - -59.2 to 42.0
+     - 5.72
+     - 171
      - Passes
    * - ``1mhz_1v2_60a100a``
      - 300
-     - -35.4 to 43.5
-     - 2.14
-     - 152
+     - -35.4 to 42.4
+     - 0.82
+     - 136
      - Passes
    * - ``1mhz_1v0_11a51a``
      - 300
-     - -108.5 to 84.8
-     - 3.32
-     - 112
+     - -39.0 to 51.6
+     - 2.33
+     - 86
      - Passes
    * - ``1mhz_1v0_60a100a_400``
      - 400
-     - -45.2 to 68.2
-     - 2.27
-     - 146
+     - -41.1 to 50.0
+     - 2.39
+     - 163
      - Passes
    * - ``750k_1v0_20a60a_at0``
      - 300
-     - -78.6 to 113.3
-     - 1.97
-     - 255
-     - A sample reaches the level
+     - -100.5 to 75.4
+     - 3.43
+     - 210
+     - Passes
    * - ``750k_1v0_20a60a_at64``
-     - 172 of 300
-     - -159.5 to 81.1
-     -
-     - 255
-     - OV latched
+     - 300
+     - -57.8 to 58.9
+     - 3.33
+     - 210
+     - Passes
    * - ``750k_1v0_20a60a_at128``
      - 300
-     - -94.6 to 123.5
-     - 6.23
-     - 244
+     - -54.5 to 75.3
+     - 8.19
+     - 175
      - Passes
    * - ``750k_1v0_20a60a_at192``
      - 300
-     - -100.5 to 115.6
-     - 4.42
-     - 208
+     - -65.3 to 67.2
+     - 5.52
+     - 199
      - Passes
    * - ``750k_1v0_60a100a``
      - 300
-     - -80.0 to 99.0
-     - 7.66
-     - 255
-     - per-phase OC latched
+     - -49.6 to 68.0
+     - 3.90
+     - 202
+     - Per-phase OC latched after the last period
    * - ``511clk_1v0_20a60a``
      - 300
-     - -95.9 to 127.4
-     - 8.85
-     - 255
-     - A sample reaches the level
+     - -77.8 to 78.5
+     - 15.21
+     - 160
+     - A phase average past the band, 4 of 300 rises late
    * - ``519clk_1v0_20a60a``
-     - 129 of 300
-     - -71.5 to 133.2
-     -
-     - 255
-     - UV latched
+     - 300
+     - -123.4 to 105.1
+     - 4.11
+     - 212
+     - 11 of 300 rises late
    * - ``swing_333clk``
-     - 73 of 100
-     - -161.2 to 50.8
-     -
-     - 111
-     - OV latched
+     - 100
+     - -22.4 to 15.5
+     - 0.71
+     - 97
+     - Passes
    * - ``swing_461clk``
      - 100
-     - -25.0 to 22.4
-     - 1.16
-     - 98
+     - -35.0 to 24.0
+     - 1.49
+     - 102
      - Passes
    * - ``swing_491clk``
      - 100
-     - -54.0 to 66.0
-     - 2.42
-     - 123
+     - -31.1 to 41.6
+     - 1.44
+     - 114
      - Passes
    * - ``swing_501clk``
      - 100
-     - -75.4 to 75.1
-     - 4.85
-     - 150
+     - -36.5 to 51.0
+     - 1.76
+     - 140
      - Passes
    * - ``swing_554clk``
      - 100
-     - -73.2 to 93.3
-     - 3.07
-     - 171
-     - 5 of 100 rises without a fast-mode start
+     - -123.4 to 90.2
+     - 2.23
+     - 139
+     - 1 of 100 rises late
    * - ``swing_333clk_no_fast``
      - 100
      - -20.5 to 30.7
@@ -1053,11 +1051,23 @@ Fast mode is on unless stated.
      - 99
      - Passes
    * - ``750k_1v0_4ph_20a60a``
-     - 189 of 300
-     - -81.5 to 135.1
-     -
-     - 211
-     - UV latched
+     - 300
+     - -54.8 to 52.0
+     - 1.76
+     - 214
+     - Passes
+   * - ``750k_0v6_4ph_20a60a``
+     - 300
+     - -53.6 to 42.9
+     - 2.65
+     - 197
+     - 1 of 300 rises late
+   * - ``750k_1v2_4ph_20a60a``
+     - 300
+     - -58.0 to 43.6
+     - 1.55
+     - 224
+     - Passes
    * - ``750k_1v0_4ph_20a60a_no_fast``
      - 300
      - -16.1 to 30.1
@@ -1066,10 +1076,22 @@ Fast mode is on unless stated.
      - Passes
    * - ``750k_1v0_2ph_10a30a``
      - 300
-     - -122.3 to 7.0
-     - 10.72
-     - 204
-     - Passes
+     - -117.6 to 7.0
+     - 2.80
+     - 240
+     - Passes (54 of 300 rises late, not checked)
+   * - ``750k_0v6_2ph_10a30a``
+     - 91 of 300
+     - -158.7 to 8.0
+     -
+     - 239
+     - OV latched, 40 rises late in the 91 periods run (not checked)
+   * - ``750k_1v2_2ph_10a30a``
+     - 300
+     - -52.4 to 37.4
+     - 19.20
+     - 255
+     - A sample reaches the level, a phase average past the band, 96 of 300 rises late (not checked)
    * - ``750k_1v0_2ph_10a30a_no_fast``
      - 300
      - -7.4 to 16.6
@@ -1101,70 +1123,70 @@ Fast mode is on unless stated.
      - 206
      - Passes
    * - ``750k_1v0_3ph_15a45a``
-     - 214 of 300
-     - -160.3 to 11.9
-     -
-     - 255
-     - OV latched
+     - 300
+     - -98.7 to 24.8
+     - 15.53
+     - 225
+     - A phase average past the band, 1 of 300 rises late (not checked)
    * - ``750k_1v0_5ph_20a60a``
      - 300
-     - -88.0 to 111.1
-     - 3.19
-     - 167
+     - -51.7 to 40.2
+     - 1.78
+     - 157
      - Passes
    * - ``750k_1v0_6ph_20a60a``
-     - 125 of 300
-     - -148.5 to 138.1
-     -
-     - 252
-     - UV latched
+     - 300
+     - -77.8 to 79.8
+     - 1.37
+     - 255
+     - A sample reaches the level
    * - ``750k_1v0_7ph_20a60a``
      - 300
-     - -62.3 to 111.0
-     - 1.60
-     - 223
+     - -68.1 to 46.0
+     - 2.02
+     - 217
      - Passes
    * - ``750k_1v0_20a60a_no_fast``
      - 26 of 300
      - -39.5 to 28.7
      -
      - 255
-     - per-phase OC latched
+     - Per-phase OC latched
    * - ``1mhz_1v0_4ph_20a60a``
      - 300
-     - -39.0 to 38.0
-     - 3.92
-     - 203
+     - -29.5 to 17.0
+     - 0.88
+     - 148
      - Passes
    * - ``1mhz_1v0_4ph_20a60a_no_fast``
      - 300
-     - -17.2 to 28.2
-     - 0.66
-     - 109
+     - -16.5 to 27.0
+     - 0.45
+     - 100
      - Passes
    * - ``1mhz_1v0_5a45a``
      - 300
-     - -41.7 to 62.9
-     - 1.55
-     - 94
+     - -36.6 to 49.4
+     - 2.73
+     - 104
      - Passes
    * - ``750k_1v0_5a45a``
      - 300
-     - -86.5 to 120.1
-     - 3.56
-     - 236
+     - -89.8 to 78.5
+     - 4.87
+     - 191
      - Passes
    * - ``750k_0v6_20a60a_at0``
      - 300
-     - -85.6 to 101.4
-     - 3.78
-     - 252
-     - Sample reaches the per-phase level
+     - -130.3 to 56.7
+     - 6.69
+     - 158
+     - Passes
    * - ``750k_1v2_20a60a_at0``
      - 300
-     - -53.9 to 88.9
-     - 2.87
-     - 207
+     - -60.9 to 79.2
+     - 3.55
+     - 155
      - Passes
    * - ``1mhz_0v6_20a60a_no_fast``
      - 300
@@ -1181,31 +1203,33 @@ Fast mode is on unless stated.
 
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
 every row passes, with fast mode on and off, at four and eight phases,
-and no phase average ends more than 4.3 A from the mean. A load locked to
-the carrier at 750 kHz still latches a cause or reaches the level at eight
-phases from the start positions of 0 and 64 clocks at 1.0 V, from 0 clocks
-at 0.6 V (sample 252), at 60 to 100 A and with fast mode off. From 0 clocks
-it passes at 1.2 V and with 5 to 45 A at 1.0 V. Below eight phases the rows
-with fast mode off and those at two, five and seven phases pass, and at
-three, four and six phases with fast mode on the output swings until OV or
-UV latches. Periods of 511 and 519 clocks and the 232/101 swing fail too,
-and at 386/168 five rises find no fast-mode start within 250 ns.
+and no phase average ends more than 5.8 A from the mean. A load locked to
+the carrier at 750 kHz passes at eight phases from every start position at
+1.0 V, from 0 clocks at 0.6 and 1.2 V and with 5 to 45 A. It still latches
+a per-phase overcurrent at 60 to 100 A (after the last period) and with
+fast mode off (in period 27). Below eight phases every row with fast mode
+off passes, and so do the rows at five and seven phases and at four phases
+at 1.0 and 1.2 V. At three phases one phase average ends past the band, at
+six a sample reaches the level, and at four phases and 0.6 V one rise is
+late. The two-phase rows do not check rise timing. At 1.0 V the row passes
+with 54 late rises of 300, at 1.2 V one phase average ends 19.20 A from
+the mean (band 14 A) and a sample reaches the level, and at 0.6 V OV
+latches in period 92. The periods of 511 and 519 clocks fail too, on the
+band and on late rises, and at 386/168 one rise of 100 is late.
 
 The sweep gives the worst phase deviation and the largest current sample
 of each period. The plain rows check only that no cause latches and that
 no sample reaches the level, and both hold at 0.6 and at 1.2 V (largest
-samples 145 and 162). There the deviation is only reported, and at 1.2 V
-and 2.0 us it is 11.62 A, past the 10 A that the ``repetitive_load`` rows
-check. One rise at 1.2 V and 1.3 us finds no fast-mode start within
-250 ns, which the plain row does not check either. Run by hand with the
-initial-state seed of the plain 1.2 V row and ``+CHECK_EACH=1``, the sweep
-fails on both. Note that every row starts from its own random initial state,
-whose seed comes from the test name, so a checked row does not repeat the
-run of its plain row. The 1.2 V checked row ends 11.31 A from the mean at
-2.0 us and has no late rise (latest start 234.4 ns). The 0.6 V checked row
-passes (worst deviation 8.88 A, largest sample 160, latest start
-237.0 ns), and so does the one with fast mode off at 1.0 V (worst
-deviation 8.20 A, largest sample 240 at 1.4 us).
+samples 145 and 165). There the deviation and the rise timing are only
+reported. The worst deviation of each is at 2.0 us (9.05 A at 0.6 V and
+9.93 A at 1.2 V), and every rise finds a fast-mode start within 250 ns
+(latest 237.0 and 247.4 ns). Note that every row starts from its own
+random initial state, whose seed comes from the test name, so a checked
+row does not repeat the run of its plain row. The 1.2 V checked row ends
+10.44 A from the mean at 2.0 us and fails, with no late rise (latest start
+231.8 ns). The 0.6 V checked row passes (worst deviation 8.88 A, largest
+sample 156, latest start 237.0 ns), and so does the one with fast mode off
+at 1.0 V (worst deviation 7.09 A, largest sample 240 at 1.4 us).
 
 .. list-table::
    :header-rows: 1
@@ -1242,95 +1266,95 @@ deviation 8.20 A, largest sample 240 at 1.4 us).
      - 2.96
      - 104
    * - 1.0
-     - 5.94
-     - 117
-     - 4.46
-     - 124
+     - 6.65
+     - 118
+     - 3.07
+     - 97
    * - 1.1
-     - 4.02
-     - 116
-     - 2.30
-     - 103
+     - 5.49
+     - 109
+     - 3.12
+     - 112
    * - 1.2
-     - 3.94
-     - 103
-     - 3.43
-     - 115
+     - 4.05
+     - 100
+     - 2.80
+     - 119
    * - 1.3
-     - 3.61
+     - 3.11
+     - 106
+     - 3.20
      - 145
-     - 4.26
-     - 150
    * - 1.4
-     - 2.43
-     - 132
-     - 3.24
-     - 152
+     - 3.81
+     - 114
+     - 2.06
+     - 137
    * - 1.5
-     - 3.38
-     - 115
-     - 2.05
-     - 161
+     - 2.87
+     - 124
+     - 3.88
+     - 130
    * - 1.6
-     - 3.37
-     - 103
-     - 4.37
-     - 125
+     - 4.19
+     - 117
+     - 4.11
+     - 134
    * - 1.7
-     - 3.57
-     - 111
-     - 2.60
-     - 121
-   * - 1.8
-     - 4.73
+     - 3.59
+     - 145
+     - 2.69
      - 107
-     - 1.88
-     - 105
+   * - 1.8
+     - 4.48
+     - 92
+     - 2.36
+     - 111
    * - 1.9
-     - 2.15
-     - 103
-     - 2.00
-     - 115
+     - 2.80
+     - 107
+     - 2.10
+     - 107
    * - 2.0
      - 9.05
-     - 132
-     - 11.62
-     - 146
+     - 140
+     - 9.93
+     - 142
    * - 2.1
-     - 4.62
-     - 138
-     - 5.54
-     - 156
+     - 4.23
+     - 136
+     - 5.91
+     - 152
    * - 2.2
-     - 3.54
-     - 121
-     - 5.16
-     - 145
+     - 6.43
+     - 124
+     - 4.34
+     - 130
    * - 2.3
-     - 3.66
-     - 100
-     - 4.30
-     - 120
+     - 5.78
+     - 110
+     - 4.22
+     - 113
    * - 2.4
-     - 3.57
-     - 103
-     - 3.02
-     - 106
+     - 3.97
+     - 105
+     - 3.14
+     - 107
    * - 2.5
-     - 3.06
-     - 104
-     - 2.51
-     - 100
+     - 2.47
+     - 105
+     - 2.06
+     - 98
    * - 2.6
-     - 2.78
-     - 119
-     - 2.81
-     - 119
+     - 3.11
+     - 108
+     - 2.13
+     - 111
    * - 2.7
-     - 3.75
+     - 3.54
      - 134
-     - 2.87
-     - 162
+     - 2.60
+     - 165
 
 Whole block at the top level
 ----------------------------

@@ -171,7 +171,7 @@ below. `doc/build.rst` gives the breakdown.
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 154 (19.3 A) at 120 A, 8 phases, 1.2 V. 151 (18.9 A) or less at 4 phases, 82 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
 | Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 237 (29.6 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 207 at 40 A/us from two phases, 170 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 154 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
 | Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off (largest sample 121), and every run with fast mode on passes the test's own check of one STEP per period | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
-| Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 14 runs at 1 MHz (worst phase average 5.72 A from the mean, largest sample 171). At 750 kHz 18 of 25 runs meet it: 8 phases at 1.0 V from all 4 start positions and at 0.6 and 1.2 V from position 0, 5 to 45 A at 8 phases, 2, 4, 5 and 7 phases at 1.0 V, 4 phases at 1.2 V, and every run with fast mode off at 2 and 4 phases (largest sample 240). The swings of 333 clocks with and without fast mode and of 461, 491 and 501 clocks meet it, and so do the sweeps at 0.6 V, at 1.2 V without the per-period check and at 1.0 V with fast mode off (largest sample 165 with fast mode on and 240 with it off, no fault). The other 11 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
+| Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 14 runs at 1 MHz (worst phase average 5.72 A from the mean, largest sample 171). At 750 kHz 17 of 25 runs meet it: 8 phases at 1.0 V from all 4 start positions and at 0.6 and 1.2 V from position 0, 5 to 45 A at 8 phases, 4, 5 and 7 phases at 1.0 V, 4 phases at 1.2 V, and every run with fast mode off at 2 and 4 phases (largest sample 224). The run at 2 phases and 1.0 V passes its own checks, which leave out the rise timing, but 54 of its 300 rises find no fast-mode start within 250 ns. The swings of 333 clocks with and without fast mode and of 461, 491 and 501 clocks meet it, and so do the sweeps at 0.6 V, at 1.2 V without the per-period check and at 1.0 V with fast mode off (largest sample 165 with fast mode on and 240 with it off, no fault). The other 11 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
 | Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 143.4 mV at 120 A, 8 phases, 0.6 V, and 89.8 mV at 1.2 V. 85.4 and 57.7 mV for 60 A at 4 phases. Fast mode cuts the peak by 18.2 % or more at 1.2 V and 8 phases and by only 1.7 % at 0.6 V and 8 phases. At 4 phases it raises the peak at one of the four positions, by 5.8 % at 0.6 V and 2.4 % at 1.2 V | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 11.4 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
@@ -210,7 +210,7 @@ without a marked test come from reviews or probes and say so.
   to 100 A after the last of the 300 periods, and at 20 to 60 A with fast
   mode off in period 27. At three populated phases one phase average ends
   15.53 A from the mean, and at six a sample reaches the per-phase level.
-  At two phases with fast mode on, 40 of the first 91 rises at 0.6 V and
+  At two phases with fast mode on, 40 rises in the 91 periods run at 0.6 V and
   96 of 300 at 1.2 V find no fast-mode start within 250 ns. OV latches
   in period 92 at 0.6 V, and at 1.2 V a sample reaches the per-phase level
   and one phase average ends 19.20 A from the mean (band 14 A). At four
