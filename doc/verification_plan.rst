@@ -1415,7 +1415,7 @@ The table gives, from the logs of ``make test``, the largest deviation of a
 phase from the mean of the active phases in one carrier cycle, with the
 count and the number of cycles judged, under the band (10 A, 14 A at two
 phases) and under the 20 A bound of the windows and soft start. Every one
-of the 155 top-level tests, which between them cover the four builds,
+of the 212 top-level tests, which between them cover the four builds,
 reports its band verdicts.
 Outside the repetitive load tests that are known issues, none has a cycle
 past its limit or an overcurrent latch that it did not set out to cause,
@@ -1590,8 +1590,8 @@ once while the ADC stayed silent, and every other clear was granted.
      - 4
      - 0
    * - top/random_whole_no_phase_mgmt
-     - 13, 7
-     - 20
+     - 11, 7
+     - 18
      - 3
      - 0
    * - top/random_whole_no_telemetry_avg
@@ -1600,8 +1600,8 @@ once while the ADC stayed silent, and every other clear was granted.
      - 5
      - 0
    * - top/random_whole_stripped
-     - 10, 3
-     - 13
+     - 9, 3
+     - 12
      - 3
      - 0
 
