@@ -113,8 +113,8 @@ The levels have to clear the current that a rated step leaves behind, not
 just the rated current. After a step the inductors must carry the load and
 recharge the output capacitors as well, so the total overshoots the new
 load for a few microseconds. A 0 to 120 A step at eight phases peaks at a
-total of 138.6 A with fast mode on (top/step_grid_8ph_0v6_large) and
-159.5 A without (top/step_grid_8ph_1v2_large). The total level is 1440
+total of 142.0 A with fast mode on and 160.0 A without
+(top/step_grid_8ph_1v2_large). The total level is 1440
 (180 A), 1.5 times the rated current of eight phases, which leaves 20 A
 over the higher of the two. The measured peaks and their headroom are
 tabled in the specification (Protection, Recovery currents).
@@ -122,7 +122,7 @@ tabled in the specification (Protection, Recovery currents).
 STEP does not split the surplus evenly. The phases sit at different points
 of their carriers when STEP starts and ends, so one phase can carry well
 above its share. In the step grids the inductor current of one phase peaks
-at 24.3 A with fast mode on and 29.8 A without, against 15 A a phase at
+at 23.4 A with fast mode on and 28.5 A without, against 15 A a phase at
 the rated 120 A.
 
 The per-phase level cannot move far, because the 8-bit sample saturates at
@@ -132,8 +132,8 @@ phase must be past 31.25 A at mid on-time for six switching cycles in a
 row (8 us) before ``oc_phase`` latches. A real overload keeps a phase high
 for far longer than that and still trips, and anything faster is the
 power stage's own cycle-by-cycle limit. In the recovery of the step grids
-no sample passes 163, and the ramps from one and two active phases reach
-212 (top/ramp_from_shed_1ph_120a_40aus).
+no sample passes 154, and the ramps from one and two active phases reach
+237 (top/ramp_from_shed_1ph_120a_40aus).
 
 A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,
@@ -143,8 +143,8 @@ put the worst rated release above 130 mV. The OV level is therefore 250
 (156.25 mV), above that physical bound. The window of the error ADC ends
 at 160 mV, so OV acts mostly on a rail that is driven high from outside or
 an ADC pinned at -256, which is still beyond the level. The worst measured
-release, 142.3 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
-stays 13.9 mV under it.
+release, 143.4 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
+stays 12.8 mV under it.
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The

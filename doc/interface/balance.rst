@@ -337,9 +337,11 @@ walk is larger, because it grows as one over the square root of R and
 the one-LSB toggling of the trims adds to it. With every phase taking a
 single update of u, a phase at four phases and 30 A can leave the band
 (design review rows AS and AZ). So at four phases each phase takes the
-mean of two updates (the pair average of the DPWM). With it, the largest
-distance of a phase from the mean at four phases and 30 A, with the
-resistances spread, is 3.42 A (top/balance_share_30a).
+mean of two updates (the pair average of the DPWM). With it, in the run
+at 30 A that drops from eight phases to four with the resistances spread,
+no phase is more than 2.65 A from the mean in any judged cycle, and the
+largest distance is at eight phases (top/balance_share_30a, ``make
+test``).
 
 The band is a property of steady operation. It applies in ON while the
 phases switch, in LINEAR, and not

@@ -143,66 +143,66 @@ samples at mid on-time.
    * - 0 to 120 A, 8 phases
      - 0.6
      - on
-     - 21.6
-     - 9.65
-     - 138.6
-     - 41.4
+     - 20.8
+     - 10.45
+     - 138.5
+     - 41.5
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 0.6
      - off
-     - 25.3
-     - 5.95
-     - 158.7
-     - 21.3
+     - 27.2
+     - 4.05
+     - 159.2
+     - 20.8
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 1.2
      - on
-     - 24.3
-     - 6.95
-     - 136.3
-     - 43.7
+     - 23.4
+     - 7.85
+     - 142.0
+     - 38.0
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 120 A, 8 phases
      - 1.2
      - off
-     - 29.2
-     - 2.05
-     - 159.5
-     - 20.5
+     - 28.5
+     - 2.75
+     - 160.0
+     - 20.0
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 60 A, 4 phases
      - 0.6
      - on
-     - 20.9
-     - 10.35
-     - 66.6
-     - 113.4
+     - 21.2
+     - 10.05
+     - 67.6
+     - 112.4
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 0.6
      - off
-     - 26.1
-     - 5.15
-     - 81.2
-     - 98.8
+     - 24.6
+     - 6.65
+     - 79.8
+     - 100.2
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 1.2
      - on
-     - 23.7
-     - 7.55
-     - 67.5
-     - 112.5
+     - 22.6
+     - 8.65
+     - 69.1
+     - 110.9
      - ``top/step_grid_4ph_1v2``
    * - 0 to 60 A, 4 phases
      - 1.2
      - off
-     - 29.8
-     - 1.45
-     - 83.1
-     - 96.9
+     - 27.3
+     - 3.95
+     - 81.3
+     - 98.7
      - ``top/step_grid_4ph_1v2``
    * - 30 to 120 A, 8 phases
      - 0.8
@@ -214,7 +214,7 @@ samples at mid on-time.
      - ``top/rated_step_8ph``
 
 No cause latched in any of these cases, with fast mode on or off. The
-total stays at least 41 A under its level with fast mode on and at least
+total stays at least 38 A under its level with fast mode on and at least
 20 A under it with fast mode off. The per-phase peaks of the table include
 the ripple of the inductor current. The sense does not see those peaks,
 because it takes each phase at mid on-time, where the current is at its
@@ -233,8 +233,8 @@ and 120 A). From phases that share equally that is at most about 25.5 A
 (code 204), and a phase that carried more than the mean before the step
 carries that excess on top, which the phase current band of the balance
 limits at steady load. The step tests assert the rule and print the
-largest sample of each test. The largest is 163 (20.375 A) in
-``top/step_grid_8ph_1v2_large``, and no other grid passes 160.
+largest sample of each test. The largest is 154 (19.25 A) in
+``top/step_grid_8ph_1v2_large``, and no other grid passes 151.
 
 We cannot buy headroom with the level, because the sense saturates at 255
 (31.875 A) and a level of 255 would turn the check off. At 250 a saturated
@@ -242,10 +242,10 @@ sample is still beyond the level, and the margin comes from the debounce.
 A phase has to stay past 31.25 A at mid on-time for six switching cycles
 (8 us) to latch, which a recovery does not do and a real overload does.
 Anything faster than that is left to the cycle-by-cycle limit of the power
-stage. The total level of 1.5 times the rated current leaves 41 A over the
-highest total of a rated recovery with fast mode on (138.6 A in
-``top/step_grid_8ph_0v6_large``) and 20 A over the highest with it off
-(159.5 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
+stage. The total level of 1.5 times the rated current leaves 38 A over the
+highest total of a rated recovery with fast mode on (142.0 A in
+``top/step_grid_8ph_1v2_large``) and 20 A over the highest with it off
+(160.0 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
 overload of that size after four evaluations. With six or fewer populated phases the
 total cannot pass 1440 unless a phase passes 250, so the per-phase level
 is the one that acts there. Software that wants a total limit at a lower
@@ -258,11 +258,11 @@ That an overload past the levels still latches is shown at the unit by
 and through the pins by ``top/prot_oc_phase`` and ``top/prot_oc_total``.
 
 A step from phases that the phase manager has shed is judged the same way.
-With fast mode on, the largest sample is 78 (9.75 A) from two active phases
-(``top/step_from_shed``) and 76 (9.5 A) from one
+With fast mode on, the largest sample is 73 (9.125 A) from two active phases
+(``top/step_from_shed``) and 82 (10.25 A) from one
 (``top/step_from_shed_1ph``). The ramps of 5 to 40 A/us from one and two
 active phases (``top/ramp_from_shed_*``) are judged the same way. Their
-largest sample is 212 (26.5 A), in the 40 A/us ramp to 120 A from one
+largest sample is 237 (29.625 A), in the 40 A/us ramp to 120 A from one
 phase over 16 start positions (``top/ramp_from_shed_1ph_120a_40aus``).
 
 Release overshoot
@@ -294,10 +294,10 @@ then off at run time (``top/release_rated_*``).
      - Lowest phase current, fast on (A)
    * - 120 to 0 A, 8 phases
      - 0.6
-     - 142.3
-     - 147.3
-     - 13.9
-     - -8.9
+     - 143.4
+     - 146.8
+     - 12.8
+     - -9.0
    * - 120 to 0 A, 8 phases
      - 1.2
      - 89.8
@@ -306,25 +306,27 @@ then off at run time (``top/release_rated_*``).
      - -11.3
    * - 60 to 0 A, 4 phases
      - 0.6
-     - 80.2
+     - 85.4
      - 82.3
-     - 76.1
-     - -12.5
+     - 70.8
+     - -11.2
    * - 60 to 0 A, 4 phases
      - 1.2
-     - 52.3
-     - 60.4
-     - 104.0
-     - -13.7
+     - 57.7
+     - 58.0
+     - 98.6
+     - -12.6
 
 No release latched a fault with fast mode on or off. The 0.6 V case at
-eight phases comes within 14 mV of the OV level. There RELEASE ends at its
+eight phases comes within 13 mV of the OV level. There RELEASE ends at its
 maximum time (1023 clocks, 2.66 us) while the inductors need about 3.75 us
 to lose 120 A at 32 A/us, and the linear loop carries the rest. At eight
 phases fast mode cuts the peak by 18 to 25 % at 1.2 V but only by 2 to
-5 % at 0.6 V. At four phases it cuts 10 to 19 % at 1.2 V and 1.5 to 6.5 %
-at 0.6 V, where the release falls at only 16 A/us per four phases and
-RELEASE adds little to what the linear loop already does.
+4 % at 0.6 V. At four phases it cuts up to 30 % at 1.2 V and up to 4 % at
+0.6 V, where the release falls at only 16 A/us per four phases and
+RELEASE adds little to what the linear loop already does. At one of the
+four positions it raises the peak instead, by 2.4 % at 1.2 V and 5.8 % at
+0.6 V.
 
 Latch and pins
 ~~~~~~~~~~~~~~

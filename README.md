@@ -167,7 +167,7 @@ below. `doc/build.rst` gives the breakdown.
 | Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.3 % or more at 0.6 V, 58.4 % or more at 1.2 V. 120 A: 68.3 % and 67.3 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
 | Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 54.7 % and 54.2 % or more. 60 A: 59.2 % and 57.0 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
 | Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 60.7 % or more. From one: 41.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.12 A at steady load (top/steady_state_5a), 2.65 A at four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.12 A at steady load (top/steady_state_5a), 2.65 A in the run from eight to four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
 | Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 154 (19.3 A) at 120 A, 8 phases, 1.2 V. 151 (18.9 A) or less at 4 phases, 82 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
 | Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 237 (29.6 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 207 at 40 A/us from two phases, 170 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 154 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
 | Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off (largest sample 121), and every run with fast mode on passes the test's own check of one STEP per period | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
