@@ -175,9 +175,11 @@ per-phase overcurrent level in the tests below. At eight phases the rate
 stays at 1/16.
 
 The table gives the repetitive load tests at 750 kHz (256 clocks at each
-load, 1.0 V) at both rates. A passing run gives its largest deviation of
-a phase's mean current over the last 50 load periods from the mean of
-the phases, and a failing run the fault that ended it.
+load, 1.0 V) at both rates. A run that ends its 300 periods gives its
+largest deviation of a phase's mean current over the last 50 load periods
+from the mean of the phases, and a run that a fault ended gives that
+fault. The column at 1/4 comes from ``make test`` on the present RTL, and
+the one at 1/16 from the same tests on the RTL before the rate changed.
 
 .. list-table::
    :header-rows: 1
@@ -198,39 +200,40 @@ the phases, and a failing run the fault that ended it.
    * - top/repetitive_load_750k_1v0_2ph_10a30a
      - on
      - 4.74 A
-     - 10.72 A
+     - 2.80 A
    * - top/repetitive_load_750k_1v0_5ph_20a60a
      - on
      - oc_phase after 184 periods
-     - 3.19 A
+     - 1.78 A
    * - top/repetitive_load_750k_1v0_7ph_20a60a
      - on
      - oc_phase in the last period
-     - 1.60 A
+     - 2.02 A
    * - top/repetitive_load_750k_1v0_3ph_15a45a
      - on
      - oc_phase after 14 periods
-     - ov after 214 periods
+     - 15.53 A, past the band
    * - top/repetitive_load_750k_1v0_4ph_20a60a
      - on
      - oc_phase after 38 periods
-     - uv after 189 periods
+     - 1.76 A
    * - top/repetitive_load_750k_1v0_6ph_20a60a
      - on
      - oc_phase after 51 periods
-     - uv after 125 periods
+     - 1.37 A, a sample at 255
 
 Note that 1/4 is the rate that passed these runs, not a rate shown to be
 enough for every load. On another initial state, a rate of 1/8 still
 lost the four-phase row with fast mode off (oc_phase in period 13), and
 1/2 passed the same rows but let the output error of the two-phase row
-with fast mode on reach -147 mV against -94 mV at 1/4. That row passes at
-1/4 but ends further apart than at 1/16. Nothing removes the pattern
+with fast mode on reach -147 mV against -94 mV at 1/4 on that initial
+state. On the present RTL that row passes at 1/4 and ends closer together
+than it did at 1/16. Nothing removes the pattern
 while the estimates settle, about four carrier cycles. A count change
 and the start of switching reseed flat estimates, so the pattern reaches
 the phases uncorrected, and at the end of a locked load the learnt
-corrections act on a flat u. The rows with fast mode on at three, four and six phases
-still fail and are known issues.
+corrections act on a flat u. The rows with fast mode on at three and six
+phases still fail and are known issues.
 
 The learning also runs while a fast mode holds u. A phase whose sampling
 point falls in STEP or RELEASE takes the held value for its whole next
@@ -253,9 +256,9 @@ The correction is clamped to -1024 and 1023 duty LSB, which keeps c in
 11 bits and bounds how far d can stray from u if the estimates are
 wrong. None of the runs below comes near it. The table gives the
 largest magnitude of c that the testbench's canceller model reports in
-the locked load tests at two and four phases. Over every 750 kHz row the
-largest is 693, at three phases with fast mode on, in the periods before
-OV latches.
+the locked load tests at two and four phases (``make test``). Over every
+750 kHz row the largest is 372, at four phases and 0.6 V with fast mode
+off.
 
 .. list-table::
    :header-rows: 1
@@ -269,16 +272,24 @@ OV latches.
      - 338
    * - top/repetitive_load_750k_1v2_2ph_10a30a_no_fast
      - 338
+   * - top/repetitive_load_750k_0v6_2ph_10a30a (until OV latches)
+     - 157
    * - top/repetitive_load_750k_1v0_2ph_10a30a
-     - 361
+     - 200
+   * - top/repetitive_load_750k_1v2_2ph_10a30a
+     - 237
    * - top/repetitive_load_750k_0v6_4ph_20a60a_no_fast
      - 372
    * - top/repetitive_load_750k_1v0_4ph_20a60a_no_fast
      - 366
    * - top/repetitive_load_750k_1v2_4ph_20a60a_no_fast
      - 365
-   * - top/repetitive_load_750k_1v0_4ph_20a60a (until UV latches)
-     - 420
+   * - top/repetitive_load_750k_0v6_4ph_20a60a
+     - 301
+   * - top/repetitive_load_750k_1v0_4ph_20a60a
+     - 288
+   * - top/repetitive_load_750k_1v2_4ph_20a60a
+     - 306
 
 Note that ``comp.u_min`` and ``comp.u_max`` bound u, not d. Through the
 correction d can lie up to 1024 LSB above u_max and up to 1023 below
