@@ -210,13 +210,14 @@ without a marked test come from reviews or probes and say so.
   to 100 A after the last of the 300 periods, and at 20 to 60 A with fast
   mode off in period 27. At three populated phases one phase average ends
   15.53 A from the mean, and at six a sample reaches the per-phase level.
-  At two phases with fast mode on, 40 rises in the 91 periods run at 0.6 V and
-  96 of 300 at 1.2 V find no fast-mode start within 250 ns. OV latches
+  At two phases with fast mode on, 40 rises in the 91 periods run at
+  0.6 V and 96 of 300 at 1.2 V find no fast-mode start within 250 ns,
+  which those rows do not check. OV latches
   in period 92 at 0.6 V, and at 1.2 V a sample reaches the per-phase level
   and one phase average ends 19.20 A from the mean (band 14 A). At four
   phases and 0.6 V one rise of 300 finds no fast-mode start within
   250 ns. A period of 511 clocks leaves one phase average 15.21 A from the
-  mean, and one of 519 clocks has 11 rises of 300 without a fast-mode
+  mean and 4 rises of 300 late, and one of 519 clocks has 11 rises of 300 without a fast-mode
   start within 250 ns. Tests: top/repetitive_load_750k_1v0_60a100a,
   _1v0_20a60a_no_fast, _1v0_3ph_15a45a, _1v0_6ph_20a60a, _0v6_2ph_10a30a,
   _1v2_2ph_10a30a and _0v6_4ph_20a60a, and
