@@ -635,6 +635,88 @@ module tb_compensator;
     end
   endtask
 
+  // Exits five updates apart. With the hold between two entries the exit hands back at the
+  // previous normal u, so O = O_rest + P_prev + D_prev - P_exit and the rest of the last offset
+  // carries over. With one held update the exit starts from I - O + max(P_held, 0), so
+  // O = max(P_held, 0) - P_exit. Both are short of the formula by the floor of u, under 1 LSB.
+  task automatic test_exit_spacing();
+    tb_coef[0] = PidCoefDefault;
+    for (int variant = 0; variant < 2; variant++) begin
+      int carried = 0;
+
+      // Start at u = 2000, well inside both limits
+      cfg = CfgDefault.comp;
+      cfg.u_min = 13'd2000;
+      cfg.u_max = 13'd2000;
+      run = 1'b0;
+      send(0);
+      run = 1'b1;
+      send(0);
+      cfg.u_min = 13'd0;
+      cfg.u_max = 13'd8191;
+      settle_random(20, 40);
+      for (int event_count = 0; event_count < 12; event_count++) begin
+        int x_prev;
+        int x_exit;
+        longint p_prev;
+        longint p_exit;
+        longint p_held;
+        longint offset_rest;
+        longint expected;
+        longint shortfall;
+        string what;
+
+        what = $sformatf("%s, exit %0d", variant == 0 ? "hold between entries" : "held update",
+                         event_count);
+        for (int k = 0; k < (variant == 0 ? 4 : 3); k++) begin
+          x_prev = rand_range(-40, 40);
+          send(x_prev);
+        end
+        drain();
+        p_prev = hand_p(PidCoefDefault, model.gain_shift, x_prev);
+        offset_rest = model.offset;
+        if (variant == 0 && (outputs[$] <= 0 || outputs[$] >= 8191)) begin
+          fail($sformatf("%s: previous u %0d at a limit, the case is not clean", what, outputs[$]));
+        end
+
+        if (variant == 0) begin
+          expected = offset_rest + p_prev + (model.deriv_prev <<< 12);
+          hold = 1'b1;
+          clocks(rand_range(1, 40));
+          hold = 1'b0;
+          clocks(10);
+        end else begin
+          int x_held = rand_range(-600, 600);
+
+          p_held = hand_p(PidCoefDefault, model.gain_shift, x_held);
+          expected = p_held > 0 ? p_held : 0;
+          if (model.integ - model.offset + expected < 0) begin
+            fail($sformatf("%s: held value below u_min, the case is not clean", what));
+          end
+          hold = 1'b1;
+          send(x_held);
+          hold = 1'b0;
+          drain();
+          check_kind(UPDATE_HELD, {what, ", held update"});
+        end
+
+        x_exit = rand_range(-1024, 1023);
+        p_exit = hand_p(PidCoefDefault, model.gain_shift, x_exit);
+        expected -= p_exit;
+        send(x_exit);
+        drain();
+        check_kind(UPDATE_EXIT, what);
+        shortfall = expected - model.offset;
+        if (shortfall < 0 || shortfall >= (64'sd1 <<< 16)) begin
+          fail($sformatf("%s: O %0d, expected %0d less under 1 LSB", what, model.offset,
+                         expected));
+        end
+        if (offset_rest >= (64'sd1 <<< 16) || offset_rest <= -(64'sd1 <<< 16)) carried++;
+      end
+      if (carried < 6) fail($sformatf("only %0d exits found a rest of O above 1 LSB", carried));
+    end
+  endtask
+
   // Swap preload on bank change
   task automatic test_swap();
     run = 1'b1;
@@ -1848,6 +1930,7 @@ module tb_compensator;
       "start_preload": test_start();
       "exit_held": test_exit_held();
       "exit_between": test_exit_between();
+      "exit_spacing": test_exit_spacing();
       "hold_negative": test_hold_negative();
       "swap_preload": test_swap();
       "swap_exit": test_swap_exit();

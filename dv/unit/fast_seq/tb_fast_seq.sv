@@ -722,6 +722,37 @@ module tb_fast_seq;
     send_quiet(14);
   endtask
 
+  // A rise confirmed in the RELEASE lockout of a STEP, whose run goes on past the lockout but
+  // never reaches relock_step_level. The confirmation is dropped and no deferred step is set, so
+  // the specification gives this rise no STEP at all.
+  task automatic test_rise_in_release_lockout();
+    int d_values[5] = '{10, 18, 22, 22, 20};
+    int steps_before;
+
+    cfg = CfgDefault.fast;
+    cfg.lockout_clocks = 10'(3 * Spacing + 8);
+    send(make_sample(.step(1), .sum(40), .past(0)));
+    send(make_sample(.step_return(1)));
+    check(mode == MODE_LINEAR && status.lockout, "RELEASE lockout after STEP");
+    steps_before = entries[MODE_STEP];
+
+    foreach (d_values[i]) begin
+      int d;
+      bit run_event;
+
+      d = d_values[i];
+      run_event = i > 0 && d >= 16 && d_values[i-1] >= 16 && (i < 2 || d_values[i-2] < 16);
+      if (run_event) check(status.lockout, "confirmation outside the RELEASE lockout");
+      if (i == 3) check(!status.lockout, "RELEASE lockout still active after the confirmation");
+      send(make_sample(.step(run_event), .relock(d >= 24), .step_return(d < 6), .sum(d), .past(0),
+                       .slope(-60)));
+      check(mode == MODE_LINEAR && entries[MODE_STEP] == steps_before, $sformatf(
+            "STEP started at d = %0d after a confirmation in the RELEASE lockout", d));
+    end
+    send_quiet(4, 20);
+    check(entries[MODE_STEP] == steps_before, "the dropped confirmation started STEP later");
+  endtask
+
   // A deferred step waits for a sample after the lockout, and that sample is the entering one, so
   // the later size is 60 - 10 + 5 = 55 against its past and slope
   task automatic test_deferred_entry();
@@ -1207,6 +1238,7 @@ module tb_fast_seq;
       "deferred_entry": test_deferred_entry();
       "deferred_after_release": test_deferred_after_release();
       "relock_on_return": test_relock_on_return();
+      "rise_in_release_lockout": test_rise_in_release_lockout();
       "disable":      test_disable();
       "disarm":       test_disarm();
       "reset":        test_reset();
