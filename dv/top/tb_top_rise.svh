@@ -278,12 +278,99 @@ task automatic test_rise_after_release();
   check(fault === 1'b0, "fault during the rises");
 endtask
 
+// A second rise soon after the STEP of the first
+// From +LOW the load rises to +MID at 400 A/us, and once the STEP of that rise
+// has ended it rises again to +HIGH at 400 A/us, the given number of clocks
+// after the STEP exit, once for each entry of +DELAYS. The load returns to
+// +LOW slowly and the output settles between the cases. The first rise of
+// each case starts +OFFSET clocks after a conversion, plus one clock more at
+// every case, so the exits fall at several places against the samples.
+task automatic test_rise_after_step();
+  /*verilator no_inline_task*/
+  bit ok;
+  int vid;
+  int offset;
+  real low_amps;
+  real mid_amps;
+  real high_amps;
+  string delays_text;
+  real delays[$];
+  rise_result_t result;
+  rise_result_t rises[$];
+  longint unsigned steps;
+  longint unsigned since_exit;
+  bit step_seen;
+  bit exit_seen;
+  longint unsigned exit_clock;
+  string what;
+
+  if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
+  if (!$value$plusargs("LOW=%f", low_amps)) low_amps = 20.0;
+  if (!$value$plusargs("MID=%f", mid_amps)) mid_amps = 60.0;
+  if (!$value$plusargs("HIGH=%f", high_amps)) high_amps = 100.0;
+  if (!$value$plusargs("OFFSET=%d", offset)) offset = 0;
+  if (!$value$plusargs("DELAYS=%s", delays_text)) delays_text = "100,110,120,130,140,150";
+  parse_amps(delays_text, delays);
+  check(delays.size() > 0, $sformatf("bad delay list: +DELAYS=%s", delays_text));
+
+  begin_test(SoftStartClocks + (600 + 300 * longint'(delays.size())) * ClocksPerUs);
+  u_plant.set_load(5.0);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (!ok) return;
+  if (vid != BootVid) move_vid(vid);
+
+  foreach (delays[i]) begin
+    what = $sformatf("rise %0d clocks after a STEP exit", int'(delays[i]));
+    rise_up_to(low_amps, what);
+    align_to_sample((offset + i) % SampleSpacing);
+
+    // First rise and the end of its STEP
+    step_seen = 1'b0;
+    exit_seen = 1'b0;
+    u_plant.step_load(mid_amps, StepSlew);
+    repeat (RiseWatchClocks) begin
+      @(negedge clk);
+      if (fast_mode == MODE_STEP) begin
+        step_seen = 1'b1;
+      end else if (step_seen) begin
+        exit_seen = 1'b1;
+        exit_clock = clock_count;
+        break;
+      end
+    end
+    check(exit_seen, $sformatf("%s: the first rise got no STEP that ended within %0d clocks",
+                               what, RiseWatchClocks));
+    if (!exit_seen) continue;
+
+    // Second rise
+    since_exit = clock_count - exit_clock;
+    if (since_exit < longint'(delays[i])) repeat (int'(longint'(delays[i]) - since_exit)) @(negedge clk);
+    result.index = i;
+    result.delay = int'(delays[i]);
+    result.released = 1'b0;
+    steps = step_entries;
+    watch_rise(high_amps, RiseWatchClocks, result);
+    rises.push_back(result);
+    note($sformatf("%s: lockout %0d at the rise, %0d STEP entries, fast mode at the pins after %0d clocks",
+                   what, result.lockout, step_entries - steps, result.clocks));
+  end
+  rise_up_to(low_amps, "after the last rise");
+
+  report_rises(rises, high_amps - mid_amps >= RiseJudgedAmps,
+               $sformatf("%.0f A rise after a STEP at VID %0d", high_amps - mid_amps, vid));
+  check(rises.size() == delays.size(), $sformatf("%0d of %0d cases reached the second rise",
+                                                 rises.size(), delays.size()));
+  check(fault === 1'b0, "fault during the rises");
+endtask
+
 task automatic run_rise_test(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
   case (name)
     "rise_in_recovery": test_rise_in_recovery();
     "rise_after_release": test_rise_after_release();
+    "rise_after_step": test_rise_after_step();
     default: found = 1'b0;
   endcase
 endtask
