@@ -41,13 +41,14 @@ column is read from the log of the test named with it.
        stable with the default compensator because of the gain shift of
        row J
    * - R2
-     - The exit preload I = u_hold - P - D absorbs the derivative of the
-       recovery, so u climbs by about Kd times the error change (160 LSB
-       at Kd = 8) as D decays, adding current while RELEASE is locked
-       out. Taking u_hold from the output also keeps the load ramp's
-       derivative kick.
+     - An exit preload I = u_out - P - D from the output held at entry
+       absorbs the derivative of the recovery, so u climbs by about Kd
+       times the error change (160 LSB at Kd = 8) as D decays, adding
+       current while RELEASE is locked out. Taking the held value from the
+       output also keeps the load ramp's derivative kick.
      - high
-     - u_hold is the integrator value at entry. A preload update clears
+     - A held update outputs sat(I - O + max(P, 0)) with the P of its own
+       sample, and the exit hands back at that u. A preload update clears
        the derivative path (D = 0) and loads I = u_target - P.
      - compensator/deriv_pending, compensator/exit_held,
        compensator/exit_between, compensator/limit_change_exit,
@@ -352,8 +353,9 @@ column is read from the log of the test named with it.
      - compensator/default_design (every active and populated count),
        compensator/count_change
    * - K
-     - u_max is written from 820 down to 700 during a STEP with u_hold =
-       820. The exit preloads I = 820 - P, so S stays above 700 and u sits
+     - u_max is written from 820 down to 700 during a STEP with a held
+       value of 820. The exit preloads I = 820 - P, so S stays above 700
+       and u sits
        at the limit until the integrator has integrated 120 duty LSB away,
        whatever the offset rule does.
      - low
@@ -551,13 +553,15 @@ column is read from the log of the test named with it.
        and 120 A steps at the top level meet target 3.
      - fast_seq/ramp_82a (known issue, the STEP delivers 38.9 A of 80 A)
    * - AA
-     - u_hold = 820 and u_max is lowered to 700 during a STEP. The exit
-       target is sat(820) = 700, so the exit moves u by 120 LSB, against
+     - The held value is 820 and u_max is lowered to 700 during a STEP.
+       The exit target is sat(820) = 700, so the exit moves u by 120 LSB,
+       against
        the invariant that u steps by at most 1 LSB when fast mode exits.
      - low
-     - Every held update outputs sat(u_hold, u_min, u_max) with the limits
-       of its own entry clock, so u reaches 700 inside the hold, where the
-       DPWM ignores it, and the exit moves u by 0. Rows F and K stand.
+     - Every held update outputs sat(I - O + max(P, 0)) clamped to the
+       limits of its own entry clock, so u reaches 700 inside the hold,
+       where the DPWM ignores it, and the exit moves u by 0. Rows F and K
+       stand.
      - compensator/limit_write_step, compensator/limit_write_release,
        assertion ``a_exit_step``
    * - AB

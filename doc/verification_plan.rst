@@ -59,18 +59,24 @@ Built units
    * - Output limits, conditional integration, derivative clamp
      - compensator/limits, compensator/saturation,
        compensator/integ_extreme, model/saturation
-   * - Start, exit and swap preloads, held updates
+   * - Start, exit and swap preloads, held updates at sat(I - O +
+       max(P, 0)) with the P of their own x
      - compensator/start_preload, compensator/exit_held,
-       compensator/exit_between, compensator/swap_preload,
+       compensator/exit_between, compensator/exit_spacing,
+       compensator/swap_preload,
        compensator/swap_exit, compensator/deriv_pending,
        compensator/limit_change_exit, compensator/hold_negative,
        model/update_kinds
    * - Hand-back offset of exit preloads bled out a quarter per update,
        also under conditional integration, kept by held updates and swap
        preloads and counted from the integrator before the fast mode, so
-       thirty exits with a large error leave the integrator where it was
+       thirty exits with a large error leave the integrator where it was.
+       Exits five updates apart leave max(P_h, 0) - P_exit after a held
+       update and carry the rest of the last offset over when the hold
+       fell between two entries
      - compensator/handback_bleed, compensator/swap_handback,
-       compensator/random, compensator/random_seed2, model/update_kinds
+       compensator/exit_spacing, compensator/random,
+       compensator/random_seed2, model/update_kinds
    * - Gain shift loaded at every cycle start, in every hold clock and in
        the clock after a rise of the active count (the previous count 8
        after reset). The first update under a new gain shift is a normal
@@ -332,9 +338,10 @@ Built units
        clock, every count from 0 to 15
      - fast_seq/step_populated, model/fast_seq_populated, random
        populated counts in fast_seq/random
-   * - STEP minimum, maximum, 4-clock floor, RELEASE maximum
+   * - STEP minimum, maximum, 4-clock floor, RELEASE maximum, with STEPs
+       chained by confirmed steps at ``lockout_clocks`` 0
      - fast_seq/step_times
-   * - STEP exits by return, sized time and maximum
+   * - STEP exits by return, sized time and maximum, chained as above
      - fast_seq/step_exits
    * - A 120 A ramp at 400 A/us served by the STEP and its follow-on
        (two entries, 68 clocks of STEP, inductors peak at 136.9 A)
@@ -343,7 +350,9 @@ Built units
      - fast_seq/step_reentry
    * - RELEASE, its exits, releases ignored in STEP and RELEASE
      - fast_seq/release
-   * - Lockouts both ways, their lengths, 0 and 1023 clocks
+   * - Lockouts both ways, their lengths, 0 and 1023 clocks, a release
+       and a confirmed step ignored in the RELEASE lockout and a relock
+       sample accepted there
      - fast_seq/lockout
    * - Relock during RELEASE and during the STEP lockout, blocked by the
        re-entry block
@@ -368,6 +377,10 @@ Built units
    * - Relock samples with ``step_return`` (relock level below the exit
        level) start nothing in either lockout or in RELEASE
      - fast_seq/relock_on_return
+   * - A rise of d = 10, 18, 22, 22, 20 after a STEP exit, confirmed in
+       the RELEASE lockout and going on past its end below
+       ``relock_step_level``, gets no STEP
+     - fast_seq/rise_in_release_lockout
    * - Run-time disable (counts go on, mode stays LINEAR), disarm in
        mid-STEP and mid-RELEASE
      - fast_seq/disable, fast_seq/disarm
@@ -612,6 +625,12 @@ any fault fails the test.
        420 at 1.0 V. The output settles at 73 A before each release
      - top/rise_after_release_1v0, top/rise_after_release_0v6,
        top/rise_after_release_sweep_1v0
+   * - The same limit for rises from 60 to 100 A that start 100 to 150
+       clocks after the exit of the STEP of a rise from 20 to 60 A, in
+       the RELEASE lockout of that STEP, at 0.6 and 1.2 V, with the first
+       rise moved one clock against the conversions at every case
+     - top/rise_after_step_0v6, top/rise_after_step_1v2,
+       top/rise_after_step_0v6_offset8, top/rise_after_step_1v2_offset8
    * - Repetitive 40 A steps at 1 MHz for 50 periods: a STEP on every
        step, no chatter, no fault, output inside the OV and UV levels, no
        growth of the surplus current
@@ -740,6 +759,11 @@ here.
        sweep from 240 to 420 clocks
      - top/rise_after_release_1v0, top/rise_after_release_0v6,
        top/rise_after_release_sweep_1v0
+   * - Fast mode at the pins after a 40 A rise 100 to 150 clocks after
+       a STEP exit, worst of 22 rises
+     - 96 clocks (250 ns)
+     - 86 clocks (223.9 ns) at 0.6 V and 76 clocks (197.9 ns) at 1.2 V
+     - top/rise_after_step_*
    * - Average output minus setpoint over 1,000 cycles at a quarter of
        rated and at rated load, and the spread of the per-cycle means
      - 1 LSB average, 16 LSB spread (the testbench's)
@@ -1674,10 +1698,12 @@ left to the unit tests. The environment assumptions are:
        ``fast.enable`` low, so no fast mode runs under a latched fault or
        outside ON.
    * -
-     - ``p_release_lockout``, ``p_step_lockout``, ``p_lockout_status``
+     - ``p_release_lockout``, ``p_step_lockout``,
+       ``p_release_lockout_step``, ``p_lockout_status``
      - The lockouts last exactly ``lockout_clocks`` after each exit, no
-       RELEASE starts in a RELEASE lockout, and no STEP starts in a STEP
-       lockout except on a relock sample.
+       RELEASE starts in a RELEASE lockout, and no STEP starts in either
+       lockout except on a relock sample or, in a RELEASE lockout, as a
+       follow-on.
    * -
      - ``p_step_max``, ``p_release_max``
      - Every STEP and RELEASE ends by its maximum.

@@ -139,9 +139,17 @@ and its multiplier. The widest is 17 x 16 bits for Kf D_prev, as before.
 
 With the formats of the specification every sum fits in 32 bits (P below
 2^28, I up to 2^30 and D << 12 up to 2^27 in magnitude). The datapath is
-therefore 32 bits wide, except the two sums that feed the integrator clamp,
-and assertions recompute every other sum two bits wider to show that
-nothing wraps.
+therefore 32 bits wide, except the two sums that feed the integrator clamp
+and the held sum, and assertions recompute every other sum two bits wider
+to show that nothing wraps.
+
+The held sum I - O + max(P, 0) is formed in 34 bits (``wide_t``, stage
+4). I and O both stay within -2^30 to 2^30 - 1, so I - O lies within
+plus or minus (2^31 - 1), and P is below 2^28 in magnitude, so the sum
+lies between -2^31 + 1 and 2^31 - 1 + 2^28 and needs 33 bits. It can't
+wrap in 34, and stage 5 clamps it to -2^30 to 2^30 - 1 before the shift
+to a duty, as the specification's inner clamp asks. The reference model
+forms it in 64 bits and clamps it the same way.
 
 Update kinds and state
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -277,7 +285,20 @@ confirmed as the load fell, and at two phases the rail ran on the STEPs
 alone with u at 0 until the phase currents drifted apart and latched
 overcurrent. I - O is the stage 2 register that the drop test already
 uses, the sum is formed in stage 4 and the duty clamp is registered in
-stage 5, so stage 8 only selects it. A limit written during a hold shows
+stage 5, so stage 8 only selects it.
+
+Note that this keeps the rest of the last offset out only when the fast
+mode contains a held update. Updates enter every 64 clocks, so about
+L / 64 of the STEPs of L clocks contain one, and only 12.5% of the
+8-clock minimum STEPs do. For the others the exit hands back at the u of
+the last normal update, because the DPWM kept that u through the fast
+mode and any other target would make the exit bump. Its offset is then
+the rest of the previous one plus P_prev + D_prev - P_exit, as the
+specification works out for both cases, so close exits without a held
+update can still stack. The ``exit_spacing`` test checks both formulas
+with exits five updates apart.
+
+A limit written during a hold shows
 in u at the next held update, where the DPWM ignores it, and the exit
 starts from a u that already honors the limit. For example, with a held
 value of 1500 and u_max written to 1000 during a STEP, the held updates
@@ -372,6 +393,15 @@ starts, the exit preload and up to eight updates after it ran g = 3 on
 eight phases, eight times the design gain (18.1 dB) and past its 15.5 dB
 gain margin, with the largest error of the transient. Every update in a
 hold is held, so the new g reaches the exit preload with u exact.
+
+A held update that enters in the first two clocks of such a STEP still
+computes its P under the old g, because g takes the raised count only in
+the second clock. When it is the only held update of the STEP, the exit
+hands back at up to eight times the P of the new g (for example P = 240
+instead of 30 LSB at one active phase), and O carries the difference,
+which bleeds out a quarter per update. Only a STEP shorter than one
+update spacing whose update lands in those two clocks is affected, about
+1 in 32 of them, and only with a positive P, so we left the RTL as it is.
 
 A rising count reaches g in the next clock for a similar reason. The
 added phases start at their own first cycle starts under the new offsets,
@@ -914,6 +944,11 @@ assertion checks.
      - Start preload from vref and kff
    * - ``exit_held``, ``exit_between``
      - Exit after a hold over several updates and between two updates
+   * - ``exit_spacing``
+     - Exits five updates apart, with the hold between two entries and
+       with one held update each. O after every exit is checked against
+       O_rest + P_prev + D_prev - P_exit and max(P_h, 0) - P_exit, less
+       the floor of u
    * - ``swap_preload``, ``swap_exit``
      - Swap preloads, a swap before, on and after the exit update
    * - ``handback_bleed``, ``swap_handback``

@@ -134,11 +134,20 @@ RELEASE lockout of every STEP, without end.
 In the RELEASE lockout a confirmed step is refused, and only relock starts
 a new STEP. A STEP that ends at its minimum leaves the linear loop to
 carry the rest of the load step, so the output keeps sagging for a few
-hundred nanoseconds after the exit. With 5 to 45 A steps at 1 MHz, d then
-climbed past ``step_level`` once more (to about 17 to 19) and a confirmed
-step started a second STEP 130 to 170 clocks after the first, just as the
-load fell again. A real new step at 400 A/us reaches ``relock_step_level``
-within two or three samples, so it still gets its STEP in the lockout.
+hundred nanoseconds after the exit. With 5 to 45 A steps at 1 MHz
+(``top/repetitive_steps_rated_*_5a45a``), d then climbed past
+``step_level`` once more (to about 17 to 19), and when a confirmed step
+was still allowed there it started a second STEP 136 to 152 clocks after
+the exit of the first, just as the load fell again. The rule therefore
+relies on ``lockout_clocks`` of at least about 170 clocks, and the
+default is 192. A real new step at 400 A/us usually reaches
+``relock_step_level`` within two or three samples, so it still gets its
+STEP in the lockout. The ``top/rise_after_step_*`` rows start 40 A rises
+100 to 150 clocks after a STEP exit, and every one of them gets its STEP
+within 250 ns. A rise that starts from the trough of d after the exit
+(about -21 to -24) can peak below ``relock_step_level`` and get no STEP
+at all, which the specification states as a limit of target 3, and the
+``fast_seq/rise_in_release_lockout`` test keeps that behaviour.
 
 A step whose run is confirmed just before a STEP lockout ends would
 otherwise be lost. The detector raises ``step_event`` once per run, so if

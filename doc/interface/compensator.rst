@@ -150,8 +150,9 @@ in this order:
    does not count as held for rule 3.
 2. ``hold_i`` is 1 (held): u = sat(sat(I - O + max(P, 0), -2^30,
    2^30 - 1) >>> 16, u_min, u_max), with P = (Kp * x) <<< 2 from this
-   update's own x and the limits of its own entry clock. I, O, D_prev and
-   X[1] to X[4] are unchanged.
+   update's own x, where Kp is the bank's Kp scaled by the g of this
+   update as in a normal update, and the limits of its own entry clock.
+   I, O, D_prev and X[1] to X[4] are unchanged.
 3. The previous update was held, or ``hold_seen`` is true (exit): a preload
    with u_target = sat(u_prev, u_min, u_max), where u_prev is the previous
    update's u. That is the u of the last held update when the previous
@@ -178,19 +179,45 @@ would shift the integrator by -P for good, and with e far from zero at
 each exit, as under repeated load steps, the integrator would walk away.
 
 The held value starts from the loop's own integrator I - O, not I, so an
-offset left by one exit does not stack on the next. After a hold, O is
-the positive P of the last held update less the P of the exit, plus what
-the limits took off the held value. For example, with I at 730 LSB and
-O = 30 LSB left from an earlier exit, a last held update at P = 20 LSB
-gives u = 720, and an exit at P = 18 LSB preloads I = 702 and leaves
-O = 2 LSB. At P = -20 LSB the held update gives u = 700 instead. A held
-value of I would have given u = 730 and, at P = 18 LSB, O = 12 LSB, the
-30 LSB still to bleed plus the -18 LSB of this exit. Under rated load
-steps that repeat within a microsecond the rests of close exits then add
-up until the output swings into OV or UV. A negative P is left out
-because a STEP that ends early leaves part of the load step to the
-linear loop, and handing back below I - O there lets the output sag
-until a second STEP is confirmed.
+offset left by one exit does not stack on the next. This works only when
+the fast mode contains a held update, and the offset after the exit
+depends on which of two cases applies. With J the held sum I - O +
+max(P_h, 0) of the last held update, u_h its u and c = J - (u_h <<< 16)
+what the limits and the floor of the shift took off J, an exit at P_exit
+leaves
+
+.. code-block:: text
+
+   O = max(P_h, 0) - P_exit - c                    (held update in the hold)
+   O = O_rest + P_prev + (D_prev <<< 12) - P_exit - c
+                                                   (hold between two entries)
+
+In the second case no held update came before the exit, which hands back
+at the u of the normal update before it, so P_prev and D_prev are the
+terms of that update, O_rest is the offset it left and c is what the
+limits and the floor took off its S. The floor alone accounts for less
+than 1 LSB of c, so c is below 1 LSB whenever the held or previous u
+lies inside the limits. In the second case the rest of the previous
+offset carries over whole and bleeds out together with the new one.
+Updates enter every 64 clocks, so a STEP of L clocks contains an update
+entry with a probability of about L / 64. Only 12.5% of the STEPs that
+end at the 8-clock minimum have a held update, and for the others an
+exit that comes before the last offset has faded still adds its offset
+to the rest of the last one.
+
+For example, with I at 730 LSB and O = 30 LSB left from an earlier exit,
+a last held update at P = 20 LSB gives u = 720, and an exit at P = 18 LSB
+preloads I = 702 and leaves O = 2 LSB. At P = -20 LSB the held update
+gives u = 700 instead. A held value of I would have given u = 730 and,
+at P = 18 LSB, O = 12 LSB, the 30 LSB still to bleed plus the -18 LSB of
+this exit. With the limits in play, J = 820, u_max lowered to 700 during
+the STEP and P_exit = 25 leave O = 0 - 25 - 120 = -145 LSB. Under rated
+load steps that repeat within a microsecond the rests of close exits add
+up until the output swings into OV or UV, which is why the held update
+no longer starts from I. A negative P is left out because a STEP that
+ends early leaves part of the load step to the linear loop, and handing
+back below I - O there lets the output sag until a second STEP is
+confirmed.
 
 A swap preload leaves O unchanged. Its shift of I belongs to the P of the
 new bank or gain shift and happens once per swap, so it cannot walk, and
@@ -339,7 +366,16 @@ clock after the STEP begins, in the middle of a cycle, and the count stays
 there after the STEP until the phase manager drops phases again. g follows
 in the next clock, because ``hold_i`` is high through the STEP. Every
 update in a hold is held and leaves the state alone, so the exit preload
-runs under the new g with u exact. This also
+runs under the new g with u exact. A held update whose entry clock is
+the first or second clock of the STEP still uses the old g for its P,
+because g takes the new count only in the second clock and uses it from
+the third. When the count was shed before the STEP and that update is
+the last held one, the exit hands back at the larger P of the old g. For
+example, from one active phase (g = 3) a P of 30 LSB at g = 0 is held as
+240 LSB, so u after the exit lies 210 LSB above the value of the new g.
+With the exit at the same x, O = 240 - 30 = 210 LSB, which bleeds out a
+quarter per update. A STEP with a later held update, and a P at or below
+0, are not affected. The exit preload itself stays exact. This also
 holds for a short STEP that begins and ends between two cycle starts. For
 example, with one phase active and eight populated, a 40-clock STEP that
 begins 100 clocks after a cycle start ends with an exit preload under

@@ -407,6 +407,19 @@ RELEASE lockout of the STEP before it, so that it got no RELEASE and the
 surplus current is still in the inductors when the load rises again. How
 late such a rise can be is not bounded by this specification.
 
+A rise in the RELEASE lockout of a STEP has a limit of its own, because
+there a confirmed step is dropped and only a relock sample starts STEP.
+A rise that starts from a low d, as in the trough that follows the exit,
+can be confirmed without ever reaching ``relock_step_level``. It then
+gets no STEP at all, also after the lockout ends, because its run has
+already raised its event. For example, with the defaults, a 40 A rise at
+400 A/us from d = -21 to -24 peaks at d = 21 to 23, so it is confirmed in
+the lockout but never relocks. A rise that does relock gets its STEP
+one sample (41.7 ns) after its confirmation when noise keeps d below
+``relock_step_level`` at the confirming sample. Target 3 is therefore
+not guaranteed for a rise that is confirmed in a RELEASE lockout and
+stays below ``relock_step_level`` there.
+
 Follow-on STEP
 ~~~~~~~~~~~~~~
 

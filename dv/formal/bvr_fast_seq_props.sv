@@ -33,6 +33,7 @@ module bvr_fast_seq_props
   fast_mode_e mode_q;
   fast_cfg_t cfg_q;
   logic relock_q;
+  logic follow_prev_q;
   age_t mode_age;
   age_t mode_age_q;
   long_clocks_t lock_now;
@@ -65,6 +66,7 @@ module bvr_fast_seq_props
       mode_q <= MODE_LINEAR;
       cfg_q <= '0;
       relock_q <= 1'b0;
+      follow_prev_q <= 1'b0;
       mode_age_q <= '0;
       lock_left_q <= '0;
       lock_after_step_q <= 1'b0;
@@ -74,6 +76,7 @@ module bvr_fast_seq_props
       mode_q <= mode_o;
       cfg_q <= cfg_i;
       relock_q <= sample_valid_i && sample_i.relock;
+      follow_prev_q <= follow_q;
       mode_age_q <= mode_age;
       lock_left_q <= (!active || !lockout) ? '0 : lock_now - long_clocks_t'(1);
       lock_after_step_q <= lock_after_step;
@@ -111,6 +114,9 @@ module bvr_fast_seq_props
                                     lockout_q && lock_after_step_q));
       p_step_lockout : assert (!(mode_q == MODE_LINEAR && mode_o == MODE_STEP &&
                                  lockout_q && !lock_after_step_q && !relock_q));
+      p_release_lockout_step : assert (!(mode_q == MODE_LINEAR && mode_o == MODE_STEP &&
+                                         lockout_q && lock_after_step_q && !relock_q &&
+                                         !follow_prev_q));
       p_lockout_status : assert (status_o.lockout == lockout && status_o.mode == mode_o);
       p_outputs : assert (hold_o == (mode_o != MODE_LINEAR) && set_all_o == (mode_o == MODE_STEP) &&
                           freeze_o == (hold_o || lockout));
@@ -132,6 +138,8 @@ module bvr_fast_seq_props
   `BVR_ASSERT(p_release_lockout, lockout && lock_after_step |=> mode_o != MODE_RELEASE)
   `BVR_ASSERT(p_step_lockout, lockout && !lock_after_step && !(sample_valid_i && sample_i.relock)
               |=> mode_o != MODE_STEP)
+  `BVR_ASSERT(p_release_lockout_step, lockout && lock_after_step && !follow_q
+              && !(sample_valid_i && sample_i.relock) |=> mode_o != MODE_STEP)
   `BVR_ASSERT(p_lockout_status, status_o.lockout == lockout && status_o.mode == mode_o)
   `BVR_ASSERT(p_outputs, hold_o == (mode_o != MODE_LINEAR) && set_all_o == (mode_o == MODE_STEP)
               && freeze_o == (hold_o || lockout))
