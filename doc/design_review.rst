@@ -36,8 +36,9 @@ column is read from the log of the test named with it.
        top/step_from_shed (``phase.min_active`` written to 2), each a 40 A
        step at three positions. No phase driven in STEP may be tri-stated
        in the 20 us after it, and target 3 is measured from that state.
-       Fast mode comes within 203.1 ns in both, and the cut is at least
-       48.9 % from one phase and 61.5 % from two. One active phase is
+       Fast mode comes within 216.1 ns from one phase and 190.1 ns from
+       two, and the cut is at least 41.9 % from one phase and 60.7 % from
+       two. One active phase is
        stable with the default compensator because of the gain shift of
        row J
    * - R2
@@ -143,7 +144,7 @@ column is read from the log of the test named with it.
        D = 2, C = 1, step threshold 16 and release threshold 20.
      - top/step_positions_boot, top/step_grid_8ph_0v6 and _8ph_1v2 at
        each of the 16 clock positions. Fast mode reaches the pins within
-       250 ns in every case, 210.9 ns at worst (top/step_positions_boot,
+       250 ns in every case, 210.9 ns at worst (top/step_grid_8ph_0v6,
        position 8). The grids also judge the undershoot cut (see R10).
        At four phases top/step_grid_4ph_0v6 and _4ph_1v2 run positions 3,
        7, 11 and 15 only, so 12 of the 16 positions that the case asks for
@@ -167,7 +168,7 @@ column is read from the log of the test named with it.
        unchanged. The cut reaches 35 % in every case (40 A at 8 phases,
        40 and 60 A at 4 phases, and 80 and 120 A at 8 phases in
        top/step_grid_8ph_0v6_large and _8ph_1v2_large). The smallest is
-       53.2 % (top/step_grid_8ph_0v6, 40 A, position 12)
+       53.7 % (top/step_grid_8ph_0v6, 40 A, position 8)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -443,7 +444,7 @@ column is read from the log of the test named with it.
        phase must stay past the level for six switching cycles (8 us).
        The sample saturates at 255, which is still beyond 250.
      - top/step_grid_8ph_1v2_large (80 and 120 A steps at 1.2 V and 8
-       phases, no fault with fast mode on, largest sample 163),
+       phases, no fault with fast mode on, largest sample 154),
        protection/oc_phase
    * - S
      - A 120 A to 2 A release at 0.6 V with fast mode on. The phases ramp
@@ -589,7 +590,7 @@ column is read from the log of the test named with it.
        specification states the release peaks and the bound.
      - protection/ov (150 mV held without a fault), and the releases at
        400 A/us of top/release_rated_*, with no fault. The highest peak is
-       142.3 mV with fast mode on and 147.3 mV with it off, at 0.6 V and
+       143.4 mV with fast mode on and 146.8 mV with it off, at 0.6 V and
        eight phases (top/release_rated_8ph_0v6)
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
@@ -669,8 +670,7 @@ column is read from the log of the test named with it.
        judged in the band, largest deviation 3.61 A). In top/step_grid_*
        and top/repetitive_steps_* the steady band judges no cycle, because
        each falls in a window or in a state that the band leaves out, so
-       only its overcurrent rule applies there. Three of the repetitive
-       runs are known issues for another check (row BN)
+       only its overcurrent rule applies there
    * - AI
      - The band's reasoning was wrong in three places: 512 cycles are not
        three balance time constants at N = 3, a one-phase offset at N = 3
@@ -765,8 +765,7 @@ column is read from the log of the test named with it.
      - top/step_grid_*, top/repetitive_steps_* and top/step_from_shed,
        with no band error and no undeclared overcurrent latch. The steady
        band judges none of their cycles, because each falls in a window or
-       in a state that the band leaves out. Three of the repetitive runs
-       are known issues for another check (row BN)
+       in a state that the band leaves out
    * - AP
      - At one phase a phase takes u once in eight updates, so derivative
        noise folds down from every multiple of 750 kHz, and a span of four
@@ -820,7 +819,8 @@ column is read from the log of the test named with it.
        strobe of delay, 2.55 degrees at 85 kHz, and the design script
        includes it in the margins at four phases.
      - top/balance_share_30a and top/loop_gain_4ph_1v2 (largest band
-       deviation 3.42 A and 3.15 A at four phases), model/pair_average,
+       deviation 2.65 A over the run and 2.82 A at four phases),
+       model/pair_average,
        dpwm/average_example, average_count, average_fast,
        average_switching, average_bounds and average_random
    * - AT
@@ -908,8 +908,8 @@ column is read from the log of the test named with it.
        about 1/sqrt(2) and leaves the one-LSB toggling of the trims, so
        the distance might stay above the band.
      - medium
-     - With the average, the band's largest deviation at four phases is
-       3.42 A at 30 A (top/balance_share_30a) and 3.15 A in
+     - With the average, the band's largest deviation is 2.65 A over the
+       run of top/balance_share_30a and 2.82 A at four phases in
        top/loop_gain_4ph_1v2, inside the 10 A band.
      - top/balance_share_30a, top/loop_gain_4ph_1v2
    * - BA
@@ -995,8 +995,10 @@ column is read from the log of the test named with it.
        latched duties would cut the lag, and it needs its own rule and
        review.
      - top/vid_rise_shed (known issue). The output lags ``vref_o`` by
-       46.0 mV against the test's limit of 40 mV, and by 35 to 53 mV over
-       noise seeds 1 to 16 and strobe positions 0 to 15. No test runs the
+       45.25 mV against the test's limit of 40 mV. Run again with noise
+       seeds 1 to 16 and strobe positions 0 to 15, it stays within the
+       limit at one seed and six positions and lags by 40.5 to 51.0 mV at
+       the others. No test runs the
        rise at eight fixed phases
    * - BK
      - A controller at exactly the limits of the I2C timing table at 1 MHz
@@ -1059,12 +1061,8 @@ column is read from the log of the test named with it.
        LINEAR pulses, clamped like any pulse, so the repayment sums to zero
        over the phases.
      - top/repetitive_steps_rated_*, dpwm/credit_example,
-       dpwm/credit_repay, dpwm/credit_zero_sum. Three of the six rated
-       runs are known issues (0.6 V with both load pairs, 1.2 V with
-       20 and 60 A). The two with 20 and 60 A each have one period in 100
-       with a second STEP, which the test's check of one STEP or RELEASE
-       per period counts, and 0.6 V with 5 and 45 A passes. No
-       rated run latches a fault
+       dpwm/credit_repay, dpwm/credit_zero_sum. All six rated runs pass,
+       including the test's check of one STEP or RELEASE per period
    * - BO
      - One active phase of eight at 3 A, the load ramps to 120 A at
        15 A/us, too slow for the detector. The add waited for a snapshot
@@ -1370,13 +1368,11 @@ column is read from the log of the test named with it.
        and voltage, and the text read as if the clamp still bound.
      - medium
      - The testbench's canceller model reports its largest correction.
-       The largest in the locked-load rows is 420 at four phases (1.0 V,
-       fast mode on, before UV latches) and 693 over every 750 kHz row
-       (three phases before OV latches). The clamp now only keeps c in 11
+       The largest over every 750 kHz row is 372, at four phases and
+       0.6 V with fast mode off. The clamp now only keeps c in 11
        bits and bounds how far d can stray from u.
-     - top/repetitive_load_750k_0v6_2ph_10a30a_no_fast, _1v2_ and
-       _1v0_2ph_10a30a_no_fast, the same three at four phases, and
-       _1v0_4ph_20a60a (the largest correction in each log)
+     - top/repetitive_load_750k_* at two and four phases (the largest
+       correction in each log)
    * - CO
      - The closed-loop crossover and margin figures of the compensator
        description were measured at the old rate.
