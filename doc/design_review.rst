@@ -1449,3 +1449,73 @@ column is read from the log of the test named with it.
      - Not taken. The balance keeps its share term to the 32 passes after
        the count rises.
      - top/repetitive_load_750k_1v0_20a60a_no_fast (known issue)
+   * - CV
+     - The held duty from I - O stops the stacking only when an update
+       falls inside the fast mode. A STEP between two update entries has
+       no held update, and its exit preload starts from the previous u,
+       so the rest of the previous offset carries over whole. About L/64
+       of the STEPs of L clocks hold an update (one in eight of the
+       8-clock STEPs).
+     - medium
+     - The specification gives O after an exit in both cases and the share
+       of STEPs that hold an update.
+     - compensator/exit_spacing (exits five updates apart with and
+       without a held update, O checked against both formulas)
+   * - CW
+     - A confirmed step in the RELEASE lockout now starts nothing. A rise
+       that starts from d of about -21 to -24 peaks near 22, is confirmed
+       and never reaches the relock level of 24, so it gets no STEP at
+       all, and with noise a relock can come one sample after the
+       confirmation (41.7 ns later).
+     - medium
+     - The specification states this limit of target 3 beside the late
+       rise after a release. Rises of 40 A 100 to 150 clocks after a STEP's
+       exit reach the pins within 223.9 ns at 0.6 V and 197.9 ns at 1.2 V,
+       and start from d of -8 to 14, so no project test reproduces the
+       deep start.
+     - fast_seq/rise_in_release_lockout, top/rise_after_step_0v6, _1v2,
+       _0v6_offset8 and _1v2_offset8
+   * - CX
+     - The sentence on O after a hold gave what the limits took off with
+       the wrong sign (u_max lowered from 820 to 700 with P = 25 at the
+       exit gives O = -145).
+     - low
+     - Corrected, with the floor of up to 1 LSB.
+     - compensator/limit_write_step
+   * - CY
+     - The held P takes the gain shift of its entry clock, and the shift
+       follows the count two clocks after a STEP begins, so a held update
+       in the first two clocks of a STEP from one active phase takes
+       P = 240 instead of 30.
+     - low
+     - The specification states it. The exit then carries about 210 LSB
+       in O, which bleeds out over the next updates. Listed as a known
+       issue.
+     - None. No test places an update in the first two clocks of a STEP
+       from a shed count
+   * - CZ
+     - Four review rows and the verification plan still described the
+       captured held value, and no property covered a STEP started in a
+       RELEASE lockout.
+     - low
+     - The text was corrected. The property p_release_lockout_step allows
+       a STEP in a RELEASE lockout only on a relock sample or as a
+       follow-on.
+     - ``make formal`` (fast_seq)
+   * - DA
+     - The reason given for ignoring a confirmed step in the RELEASE
+       lockout named no test and gave two figures.
+     - low
+     - The specification gives one figure, the second STEP confirmed 136
+       to 152 clocks after the first one's exit in
+       top/repetitive_steps_rated_0v6_5a45a and _1v2_5a45a, and states
+       that the rule needs ``lockout_clocks`` of at least about 170 (192
+       at reset). The figure was taken by hand with the earlier rule.
+     - top/repetitive_steps_rated_0v6_5a45a and _1v2_5a45a (pass)
+   * - DB
+     - The held sum I - O + max(P, 0) can reach 2^31 - 1 + 2^28, outside
+       the 32 bits that the design stated for every sum.
+     - low
+     - The sum is formed in 34 bits and clamped to plus or minus 2^30
+       before the shift. The design description states both.
+     - compensator/random, compensator/exit_spacing
