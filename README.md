@@ -48,7 +48,10 @@ missing feature, a data corruption or a hang.
   arithmetic throughout, an integrator clamp with conditional integration,
   output limits, and two coefficient banks swapped at a switching-cycle
   boundary. Preloads at start, fast-mode exit and bank swap hand the loop
-  over without a bump. u follows its sample by 9 clocks, and two shared
+  over without a bump. While a fast mode holds the loop, u is the loop's
+  own integrator (without what the last exit handed back) plus any
+  positive P, so the hand-back of one exit does not carry into the next.
+  u follows its sample by 9 clocks, and two shared
   multipliers serve the five products of an update.
 - Loop gain scaled with the active phase count by a power of two (times
   8, 4, 2 or 1 for one, two, three or four, and five to eight phases).
@@ -69,9 +72,10 @@ missing feature, a data corruption or a hang.
   STEP sized at entry from the deficit estimate and resized on every
   sample, a follow-on STEP when a sized STEP ends while the deficit still
   grows (margin in `FAST_FOLLOW`), minimum and maximum times, lockouts both
-  ways, relock into STEP during RELEASE and either lockout, a deferred STEP
-  for a step confirmed inside a STEP lockout or on the sample that ends a
-  RELEASE, and step and release counters.
+  ways in which a confirmed step starts nothing, relock into STEP during
+  RELEASE and either lockout, a deferred STEP for a step confirmed inside
+  a STEP lockout or on the sample that ends a RELEASE, and step and
+  release counters.
 - Current balance with exact zero-sum share errors N I_k - sum(I), mean
   removal, rounded trims and a trim limit, computed by one datapath shared
   over the phases once per switching cycle and held only while STEP or
@@ -103,8 +107,9 @@ missing feature, a data corruption or a hang.
   phases, 4-bit dither over 16 cycles for 13-bit duty, clamping after the
   dither, minimum on and off times on every pulse, offset changes without a
   skipped or doubled pulse, and fault and fast-mode overrides. A ripple
-  canceller keeps a slow estimate of u for each of the eight update slots
-  of the carrier, learnt from every strobe in every mode, and removes each
+  canceller keeps an estimate of u for each of the eight update slots
+  of the carrier, learnt from every strobe in every mode (by 1/16 of its
+  error per carrier cycle at eight phases and by 1/4 below), and removes each
   slot's deviation from their mean at two to eight phases. The phases sample u in different slots, so a pattern
   that repeats with the carrier (the aliased output ripple, or a load
   stepping at 1 MHz) would otherwise give each phase its own average duty.
@@ -192,9 +197,11 @@ without a marked test come from reviews or probes and say so.
   slew rate, 5 A) lags the reference by 45.25 mV against the test's
   limit of 40 mV, with the testbench's ADC converting in every 16th clock
   and sending each code 16 clocks after its conversion. At one phase the
-  lag depends on where the ADC samples the output ripple, so other noise
-  seeds and conversion delays give other figures, and those have not been
-  measured on the present RTL.
+  lag depends on where the ADC samples the output ripple. Run again with
+  `+SEED=1` to `16` at strobe position 0 it lags by 42.4 to 51.0 mV at 15
+  seeds and stays within the limit at one, and with `+ADC_PHASE=0` to
+  `15` at seed 1 by 40.5 to 48.4 mV at 10 positions and within the limit
+  at six.
   Every populated phase is active from four clocks into the rise, and no
   fault or fast mode occurs. At one phase, phase 0 latches u where the
   aliased output ripple holds D near its peak, so the integrator settles
@@ -235,6 +242,29 @@ without a marked test come from reviews or probes and say so.
   250 ns. The specification states that target 3 is not guaranteed for
   such a rise (design review row BX). No project test places a rise
   there, and the rise tests above do not meet it.
+- A 40 A rise that comes in the lockout after a STEP, while d still sits
+  below zero, starts STEP only on a relock sample. From d of about -21 to
+  -24 the rise peaks near 22, below the relock level of 24, and gets no
+  STEP at all, and with noise the relock can come one sample after the
+  confirmation. The specification states that target 3 is not
+  guaranteed there (design review row CW). The project's rises 100 to
+  150 clocks after a STEP's exit start from d of -8 to 14 and reach the
+  pins within 223.9 ns (top/rise_after_step_*), so no test shows the
+  deep start.
+- The repetitive load rows pass or fail with the random initial state of
+  the flip-flops, which the test runner fixes from each row's name. Run
+  by hand with other seeds, rows that pass at the runner's seed failed
+  at some others (top/repetitive_load_swing_501clk at four of five, and
+  on the RTL before the held duty from I - O also
+  top/repetitive_load_750k_1v0_2ph_10a30a, _20a60a_at192 and
+  top/repetitive_steps_rated_0v6_5a45a and _1v2_5a45a). A passing row
+  shows the block under one start (design review row CT, found by
+  probe, no row runs several seeds).
+- A held update in the first two clocks of a STEP from a shed count takes
+  P at the gain shift of the old count (240 instead of 30 duty LSB from
+  one active phase), so that exit hands back about 210 LSB more, which
+  bleeds out over the next updates (design review row CY, found by
+  review, no test).
 - With the load line on, every fall of the reference by an AVP code
   holds the phase manager's demand add off for 4096 clocks, so a ramp
   from shed phases during which the AVP code moves is added by the
