@@ -800,11 +800,11 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 60,170-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +971.8 ps at the
+The last ``make gate`` ran on the 60,621-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +951.6 ps at the
 slow corner), from an empty ``build/gate/``, on an 8-core machine beside
-test runs. Both tests passed. The times are those that the target
-printed.
+a layout and test runs. Both tests passed. The times are those that the
+target printed.
 
 .. list-table::
    :header-rows: 1
@@ -817,23 +817,23 @@ printed.
    * - Icarus compile
      -
      - 4 s
-     - 7 s
+     - 5 s
    * - ``reset_x``
      - 1,550
      - 79 s
-     - 291 s
+     - 79 s
    * - cell models (Yosys)
      -
      - 6 s
-     - 29 s
+     - 7 s
    * - Verilator build
      -
      - 157 s
-     - 194 s
+     - 144 s
    * - ``soft_start_step``
      - 212,170
-     - 24 s
-     - 24 s
+     - 28 s
+     - 28 s
 
 In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
 1280, the output stayed within 32.1 mV of it while switching and within
@@ -842,14 +842,14 @@ high at the pins 179.7 ns after the step began, the undershoot was
 15.6 mV, and the output was within 1.4 mV of the reference after it. The
 shortest pulse was 8 clocks and the shortest gap 36.
 
-On the RTL before those three changes, both tests also
-passed on the netlist of the last ``make pnr``, with its clock tree and
+On an earlier RTL, before the phase manager's demand add, both tests also
+passed on the netlist of that RTL's ``make pnr``, with its clock tree and
 repair buffers (``make gate
 GATE_NETLIST=build/pnr/results/asap7/bvr_top/base/6_final.v
 GATE_BUILD=build/gate_layout``), with the same figures as above.
 There ``soft_start_step`` took 1,243 CPU seconds against 33 on the
 synthesis netlist, and ``reset_x`` 105. We have not analysed the
-slowdown.
+slowdown. The netlist of a layout of the present RTL has not been run.
 
 Formal proofs
 -------------
