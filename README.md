@@ -183,9 +183,9 @@ below. `doc/build.rst` gives the breakdown.
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.24 % and 0.31 degree of that model. Lowest phase margin 56.68 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,504 of 2,506 (99.9 %), branches 2,898 of 2,910 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
-| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +971.8 ps, 60,170 cells | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +951.6 ps, 60,621 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the RTL before the demand add, the deferred step and the balance, canceller and credit change (not run on the present RTL): 65,604 cells, 8,572 um2 of cells in a 20,200 um2 core (42.4 % utilization), worst setup slack +463.6 ps at WC and +1618.7 ps at BC, worst hold slack +50.1 ps at WC and +18.0 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 60,170-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 60,621-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
 
 ## Known issues
 
