@@ -86,12 +86,11 @@ kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 ``make synth`` optimizes across the unit boundaries, so its total is
 smaller than the sum of the units. Note that the synthesis of the whole
 design is not fully repeatable, so a unit that did not change can move by
-a few cells between runs. The last ``make synth-units`` ran on the RTL
-before the phase manager's demand add, the sequencer's deferred step
-and the change of the balance passes, ripple canceller and on-time credit,
-and gave the counts below, 68,681 in all against 59,045 cells for the
-flat netlist of ``make synth`` of the same RTL. The DPWM is the largest unit, because each of
-its eight channels holds its own on-time credit and pulse counters.
+a few cells between runs. The last ``make synth-units`` ran on the
+present RTL and gave the counts below, 69,551 in all against 60,621
+cells for the flat netlist of ``make synth``. The DPWM is the largest unit,
+because each of its eight channels holds its own on-time credit and pulse
+counters.
 
 .. list-table::
    :header-rows: 1
@@ -100,19 +99,19 @@ its eight channels holds its own on-time credit and pulse counters.
    * - Unit
      - Cells
    * - ``u_dpwm``
-     - 19,908
+     - 19,349
    * - ``u_compensator``
-     - 10,394
+     - 10,619
    * - ``u_current_balance``
-     - 9,625
+     - 9,563
    * - ``u_fast_seq``
-     - 5,267
+     - 5,451
    * - ``u_phase_mgr``
-     - 4,240
+     - 5,253
    * - ``u_step_detector``
-     - 4,144
+     - 4,215
    * - ``u_telemetry``
-     - 3,830
+     - 3,828
    * - ``u_regfile``
      - 3,562
    * - ``u_load_line``
@@ -132,7 +131,7 @@ its eight channels holds its own on-time credit and pulse counters.
    * - ``bvr_top`` and the synchronizers
      - 42
    * - Total
-     - 68,681
+     - 69,551
 
 Units
 -----
