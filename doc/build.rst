@@ -150,16 +150,16 @@ CI must finish on a machine with as few as two cores within its limit of
 120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
 system time of every process). The last ``make ci``, run through
 ``.ci/run`` from a fresh clone with an empty home folder and an empty
-ccache, used 5,145 CPU seconds (4,941 user and 204 system, timed around
-``.ci/run``). It ran on an otherwise idle 8-core machine, with the
-runners taking eight jobs, and took 11 minutes 36 seconds of wall-clock
-time for lint, elaboration, the 10 formal proofs, 481 tests (18 of them
-in coverage builds of the top level), 53 mutants in their own copies and
-the coverage report. The runner counted 1,197 CPU seconds of Verilator
-runs, compiles and links and 3,872 of tests and mutant runs. The 193
-top-level tests took 2,894 of those by the CPU times in their logs.
-Spread over two fully used cores the run would take about 43 minutes,
-which has not been measured.
+ccache, used 5,472 CPU seconds (5,255 user and 217 system, timed around
+``.ci/run``). It ran on an 8-core machine beside a layout on four
+threads, with the runners taking four jobs (``JOBS=4``), and took 23
+minutes 15 seconds of wall-clock time for lint, elaboration, the 10
+formal proofs, 509 tests (18 of them in coverage builds of the top
+level), 53 mutants in their own copies and the coverage report. The
+runner counted 1,285 CPU seconds of Verilator runs, compiles and links and
+4,111 of tests and mutant runs. The 216 top-level tests took 3,129 of
+those by the CPU times in their logs. Spread over two fully used cores
+the run would take about 46 minutes, which has not been measured.
 
 The savings come from the compile options (unit and model testbenches at
 ``-O0``, the top level and the I2C target at ``-O1``, the small files of a
@@ -518,8 +518,8 @@ its data was left out. The one row of ``exclusions.txt`` removed 2 points.
      - Lines
      - Branches
    * - ``bvr_compensator.sv``
-     - 107 of 108 (99.1 %)
-     - 121 of 123 (98.4 %)
+     - 105 of 106 (99.1 %)
+     - 119 of 121 (98.3 %)
    * - ``bvr_dpwm_channel.sv``
      - 259 of 260 (99.6 %)
      - 297 of 299 (99.3 %)
@@ -536,8 +536,8 @@ its data was left out. The one row of ``exclusions.txt`` removed 2 points.
      - every line
      - every branch
    * - total
-     - 2,504 of 2,506 (99.9 %)
-     - 2,898 of 2,910 (99.6 %)
+     - 2,512 of 2,514 (99.9 %)
+     - 2,906 of 2,918 (99.6 %)
 
 All 325 cover points were hit. The misses sit in small saturating
 functions: the clamp of a coefficient scaled by the gain shift (no test
@@ -551,11 +551,11 @@ Run time
 
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. At
-the top level ``soft_start`` took 8.1 CPU seconds in its coverage build
+the top level ``soft_start`` took 8.9 CPU seconds in its coverage build
 in the last ``make ci``, against 1.7 in a plain build
 (``python3 dv/run_tests.py 'top/soft_start$' --no-coverage``). The
-longest test of that run was ``random_whole_seed11`` at 94 CPU seconds,
-and the four other ``random`` tests of the top level took 39 to 43 s
+longest test of that run was ``random_whole_seed11`` at 92 CPU seconds,
+and the four other ``random`` tests of the top level took 33 to 40 s
 each.
 
 Synthesis

@@ -152,13 +152,14 @@ are never part of the product. Every row runs in CI through `make
 test-mutants` (`make mutants` runs them alone).
 
 The last `make ci`, run through `.ci/run` from a clean clone with an
-empty home folder on an 8-core machine, used 5,145 CPU seconds (4,941
-user and 204 system), within the budget of 8,000, and took 11 minutes
-36 seconds of wall-clock time. It gave 462 tests passed and 0 failed,
-and the 19 known-issue tests below ran and failed as listed. Lint and elaboration were clean in every build, all
-10 formal proofs passed, 52 mutants were killed and 1 was proved
-equivalent to the original design by eqy, and coverage gave the figures
-below. `doc/build.rst` gives the breakdown.
+empty home folder on an 8-core machine, used 5,472 CPU seconds (5,255
+user and 217 system), within the budget of 8,000, and took 23 minutes 15
+seconds of wall-clock time with four jobs beside a layout. It gave 496
+tests passed and 0 failed, and the 13 known-issue tests below ran and
+failed as listed. Lint and elaboration were clean in every build, all 10
+formal proofs passed, 52 mutants were killed and 1 was proved equivalent
+to the original design by eqy, and coverage gave the figures below.
+`doc/build.rst` gives the breakdown.
 
 ## Measured results
 
@@ -181,7 +182,7 @@ below. `doc/build.rst` gives the breakdown.
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 11.4 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.24 % and 0.31 degree of that model. Lowest phase margin 56.68 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
-| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,504 of 2,506 (99.9 %), branches 2,898 of 2,910 (99.6 %), 325 of 325 cover points hit | `make coverage` |
+| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,512 of 2,514 (99.9 %), branches 2,906 of 2,918 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +951.6 ps, 60,621 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the RTL before the demand add, the deferred step and the balance, canceller and credit change (not run on the present RTL): 65,604 cells, 8,572 um2 of cells in a 20,200 um2 core (42.4 % utilization), worst setup slack +463.6 ps at WC and +1618.7 ps at BC, worst hold slack +50.1 ps at WC and +18.0 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
