@@ -552,7 +552,7 @@ Run time
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. At
 the top level ``soft_start`` took 8.9 CPU seconds in its coverage build
-in the last ``make ci``, against 1.7 in a plain build
+in the last ``make ci``, against 1.9 in a plain build
 (``python3 dv/run_tests.py 'top/soft_start$' --no-coverage``). The
 longest test of that run was ``random_whole_seed11`` at 92 CPU seconds,
 and the four other ``random`` tests of the top level took 33 to 40 s
