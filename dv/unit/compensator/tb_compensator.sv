@@ -527,6 +527,19 @@ module tb_compensator;
     end
   endfunction
 
+  // Start with both limits at u, so the start preload lands there, then open the limits to top
+  task automatic start_at(input duty_t u, input duty_t top = 13'd8191);
+    cfg = CfgDefault.comp;
+    cfg.u_min = u;
+    cfg.u_max = u;
+    run = 1'b0;
+    send(0);
+    run = 1'b1;
+    send(0);
+    cfg.u_min = 13'd0;
+    cfg.u_max = top;
+  endtask
+
   // Exit after a hold over several updates
   task automatic test_exit_held();
     tb_coef[0] = PidCoefDefault;
@@ -645,15 +658,7 @@ module tb_compensator;
       int carried = 0;
 
       // Start at u = 2000, well inside both limits
-      cfg = CfgDefault.comp;
-      cfg.u_min = 13'd2000;
-      cfg.u_max = 13'd2000;
-      run = 1'b0;
-      send(0);
-      run = 1'b1;
-      send(0);
-      cfg.u_min = 13'd0;
-      cfg.u_max = 13'd8191;
+      start_at(13'd2000);
       settle_random(20, 40);
       for (int event_count = 0; event_count < 12; event_count++) begin
         int x_prev;
@@ -774,15 +779,7 @@ module tb_compensator;
     tb_coef[1] = '{kp: 16'd2560, ki: 16'd1475, kd: 16'd3328, kf: 16'd39322};
 
     // Start at mid-scale, so that no limit drops the offset
-    cfg = CfgDefault.comp;
-    cfg.u_min = 13'd4096;
-    cfg.u_max = 13'd4096;
-    run = 1'b0;
-    send(0);
-    run = 1'b1;
-    send(0);
-    cfg.u_min = 13'd0;
-    cfg.u_max = 13'd8191;
+    start_at(13'd4096);
 
     for (int trial = 0; trial < 20; trial++) begin
       settle_random(20, 300);
@@ -1094,15 +1091,7 @@ module tb_compensator;
 
   // Start preload to u = 820 with I = 820 and O = 0, then x = 0 keeps it there
   task automatic start_at_820();
-    cfg = CfgDefault.comp;
-    cfg.u_min = 13'd820;
-    cfg.u_max = 13'd820;
-    run = 1'b0;
-    send(0);
-    run = 1'b1;
-    send(0);
-    cfg.u_min = 13'd0;
-    cfg.u_max = 13'd2047;
+    start_at(13'd820, 13'd2047);
     repeat (3) send(0);
   endtask
 
