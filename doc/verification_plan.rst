@@ -1439,7 +1439,7 @@ The table gives, from the logs of ``make test``, the largest deviation of a
 phase from the mean of the active phases in one carrier cycle, with the
 count and the number of cycles judged, under the band (10 A, 14 A at two
 phases) and under the 20 A bound of the windows and soft start. Every one
-of the 212 top-level tests, which between them cover the four builds,
+of the 216 top-level tests, which between them cover the four builds,
 reports its band verdicts.
 Outside the repetitive load tests that are known issues, none has a cycle
 past its limit or an overcurrent latch that it did not set out to cause,
