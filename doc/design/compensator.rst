@@ -355,13 +355,13 @@ cost 14 degrees of phase margin (40.7 degrees), and 4 costs 5.6. The span
 needs a four-deep sample history and a three-way mux in front of the dx
 subtract in the entry clock, with the latency unchanged. With the span the
 per-cycle means spread over 8.69 LSB at 3.75 A and 7.89 LSB at 15 A at one
-phase (top/rated_step_1ph), and over 2.26 and 2.59 LSB at two
+phase (top/rated_step_1ph), and over 2.26 and 2.11 LSB at two
 (top/rated_step_2ph), against 3.73 and 3.65 LSB at eight
 (top/rated_step_8ph). At g = 1 (three and four phases) we keep the plain
 difference with Kd x 2, because a span there changes the recovery from
 fast mode and drives one phase toward the per-phase level after a 60 A
 step at four phases. Three phases give the largest spread of all counts,
-9.16 LSB at 11.25 A and 7.83 LSB at 45 A (top/rated_step_3ph), inside the
+9.16 LSB at 11.25 A and 8.24 LSB at 45 A (top/rated_step_3ph), inside the
 16 LSB that the test allows.
 
 ``gain_shift_q`` loads from the active count at every cycle start, like

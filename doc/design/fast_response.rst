@@ -246,10 +246,9 @@ at or below the minimum means the inductors already carry surplus, and in
 repetitive steps the samples after such a STEP size it longer than its
 8 clocks. And the probe needs the relock level, so it only fires while the
 output is still falling fast. Repetitive 40 A steps at 1 MHz get exactly
-one STEP a period (top/repetitive_steps_0v6 and top/repetitive_steps_1v2).
-Between rated loads of eight phases, one period in 100 still gets a second
-STEP with the 20 and 60 A pair at 0.6 and 1.2 V
-(top/repetitive_steps_rated_*, known issues).
+one STEP a period (top/repetitive_steps_0v6 and top/repetitive_steps_1v2),
+and so do rated loads of eight phases at 0.6, 1.0 and 1.2 V
+(top/repetitive_steps_rated_*).
 
 The follow-on is an ordinary entry for the rest of the sequencer, except
 that it keeps the reference of the STEP that started the chain. Its first
@@ -360,8 +359,8 @@ them, and the full measurement of target 3 is in the verification plan.
    * - ``step_gain``, ``slope_gain``
      - 21, 14
      - The physical values worked out above. With them a 40 A step at
-       eight phases dips at most 16.6 mV at 0.6 V and 16.2 mV at 1.2 V,
-       against 35.4 and 36.3 mV at the same positions with fast mode off
+       eight phases dips at most 16.2 mV at 0.6 V and 16.4 mV at 1.2 V,
+       against 35.8 and 35.5 mV at the same positions with fast mode off
        (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2). Larger step gains
        make the resized STEPs overshoot
    * - ``step_min_clocks``, ``step_max_clocks``
