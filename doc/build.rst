@@ -649,15 +649,11 @@ at either corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the RTL before the phase manager's demand
-add, the sequencer's deferred step and the change of the balance passes,
-ripple canceller and on-time credit (59,045 cells after synthesis), on
-an 8-core machine beside other builds, with four threads. The present RTL
-has not been laid out.
-The flow took 2 hours 36 minutes of wall-clock time, 1 hour 39 minutes
-of them in detailed routing, which peaked at 19.1 GB of memory and took
-four optimization passes after the first to clear its 14,717 violations.
-The target passed.
+The last ``make pnr`` ran on the present RTL, on an 8-core machine
+beside other builds, with four threads. The flow took 1 hour 10 minutes
+of wall-clock time, 43 minutes of them in detailed routing, which peaked
+at 19.5 GB of memory and took four optimization passes after the first
+to clear its 14,529 violations. The target passed.
 
 .. list-table::
    :header-rows: 1
@@ -666,21 +662,21 @@ The target passed.
    * - Figure
      - Value
    * - Cells without fill and tap cells
-     - 65,604
+     - 66,969
    * - Standard-cell area
-     - 8,572.4 um2
+     - 8,724.2 um2
    * - Core area
-     - 20,200.4 um2
+     - 20,593.7 um2
    * - Utilization
      - 42.4 %
    * - Worst setup slack, WC
-     - +463.6 ps
+     - +462.5 ps
    * - Worst hold slack, WC
-     - +50.1 ps
+     - +50.9 ps
    * - Worst setup slack, BC
-     - +1618.7 ps
+     - +1609.4 ps
    * - Worst hold slack, BC
-     - +18.0 ps
+     - +19.2 ps
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -688,7 +684,7 @@ The target passed.
 
 The worst setup path at WC is the accumulator add of the current balance
 (from ``step_q`` to ``acc_q``), and the reset's worst recovery check at
-WC keeps 1511.6 ps.
+WC keeps 1550.3 ps.
 
 Gate-level simulation
 ---------------------

@@ -27,16 +27,13 @@ rst_ni      ->|                                                              |
 ## Release 1.0
 
 This is release 1.0 of the block. Every feature of the requirements is in
-the RTL, and every result below was measured on the present RTL except
-the layout. Every CI check passes (the known-issue tests below run in it
-and are reported), the RTL meets timing at 384 MHz after synthesis
-(`make synth`, 60,170 cells), and its netlist passes the gate-level
-checks (`make gate`). The layout (`make pnr`) was run on the RTL before
-the phase manager's demand add, the sequencer's deferred step and the
-change of the balance passes, ripple canceller and on-time credit, where
-the whole block, 59,045 cells after synthesis, was laid out flat from one
-config and SDC to a routed layout with no DRC violation and no negative
-slack at either corner. The present RTL has not been laid out. The known
+the RTL, and every result below was measured on the present RTL. Every
+CI check passes (the known-issue tests below run in it and are
+reported), the RTL meets timing at 384 MHz after synthesis (`make
+synth`, 60,621 cells), its netlist passes the gate-level checks (`make
+gate`), and the whole block, 66,969 cells after placement and routing,
+was laid out flat from one config and SDC to a routed layout with no DRC
+violation and no negative slack at either corner (`make pnr`). The known
 issues at the end are corner cases and missed sub-targets, none of them a
 missing feature, a data corruption or a hang.
 
@@ -185,7 +182,7 @@ to the original design by eqy, and coverage gave the figures below.
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,512 of 2,514 (99.9 %), branches 2,906 of 2,918 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +951.6 ps, 60,621 cells | `make synth` |
-| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | met on the RTL before the demand add, the deferred step and the balance, canceller and credit change (not run on the present RTL): 65,604 cells, 8,572 um2 of cells in a 20,200 um2 core (42.4 % utilization), worst setup slack +463.6 ps at WC and +1618.7 ps at BC, worst hold slack +50.1 ps at WC and +18.0 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
+| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | 66,969 cells, 8,724 um2 of cells in a 20,594 um2 core (42.4 % utilization), worst setup slack +462.5 ps at WC and +1609.4 ps at BC, worst hold slack +50.9 ps at WC and +19.2 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
 | Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 60,621-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
 
 ## Known issues
