@@ -150,16 +150,16 @@ CI must finish on a machine with as few as two cores within its limit of
 120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
 system time of every process). The last ``make ci``, run through
 ``.ci/run`` from a fresh clone with an empty home folder and an empty
-ccache, used 5,472 CPU seconds (5,255 user and 217 system, timed around
-``.ci/run``). It ran on an 8-core machine beside a layout on four
-threads, with the runners taking four jobs (``JOBS=4``), and took 23
-minutes 15 seconds of wall-clock time for lint, elaboration, the 10
-formal proofs, 509 tests (18 of them in coverage builds of the top
-level), 53 mutants in their own copies and the coverage report. The
-runner counted 1,285 CPU seconds of Verilator runs, compiles and links and
-4,111 of tests and mutant runs. The 216 top-level tests took 3,129 of
-those by the CPU times in their logs. Spread over two fully used cores
-the run would take about 46 minutes, which has not been measured.
+ccache, used 5,363 CPU seconds (5,163 user and 200 system, timed around
+``.ci/run``). It ran on an otherwise idle 8-core machine, with the
+runners taking eight jobs, and took 12 minutes 1 second of wall-clock
+time for lint, elaboration, the 10 formal proofs, 509 tests (18 of them
+in coverage builds of the top level), 53 mutants in their own copies and
+the coverage report. The runner counted 1,114 CPU seconds of Verilator
+runs, compiles and links and 4,171 of tests and mutant runs. The 216
+top-level tests took 3,196 of those by the CPU times in their logs.
+Spread over two fully used cores the run would take about 45 minutes,
+which has not been measured.
 
 The savings come from the compile options (unit and model testbenches at
 ``-O0``, the top level and the I2C target at ``-O1``, the small files of a
@@ -551,11 +551,11 @@ Run time
 
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. At
-the top level ``soft_start`` took 8.9 CPU seconds in its coverage build
+the top level ``soft_start`` took 7.8 CPU seconds in its coverage build
 in the last ``make ci``, against 1.9 in a plain build
 (``python3 dv/run_tests.py 'top/soft_start$' --no-coverage``). The
-longest test of that run was ``random_whole_seed11`` at 92 CPU seconds,
-and the four other ``random`` tests of the top level took 33 to 40 s
+longest test of that run was ``random_whole_seed11`` at 97 CPU seconds,
+and the four other ``random`` tests of the top level took 39 to 43 s
 each.
 
 Synthesis

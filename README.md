@@ -149,9 +149,9 @@ are never part of the product. Every row runs in CI through `make
 test-mutants` (`make mutants` runs them alone).
 
 The last `make ci`, run through `.ci/run` from a clean clone with an
-empty home folder on an 8-core machine, used 5,472 CPU seconds (5,255
-user and 217 system), within the budget of 8,000, and took 23 minutes 15
-seconds of wall-clock time with four jobs beside a layout. It gave 496
+empty home folder on an otherwise idle 8-core machine, used 5,363 CPU
+seconds (5,163 user and 200 system), within the budget of 8,000, and took
+12 minutes 1 second of wall-clock time. It gave 496
 tests passed and 0 failed, and the 13 known-issue tests below ran and
 failed as listed. Lint and elaboration were clean in every build, all 10
 formal proofs passed, 52 mutants were killed and 1 was proved equivalent
