@@ -18,6 +18,7 @@ typedef struct {
   bit lockout;
   longint since_release;
   bit released;
+  int start_d;
   string samples;
 } rise_result_t;
 
@@ -49,19 +50,27 @@ endfunction
 // phase high at the pins, -1 when that does not come within the window
 // The pins read at the negedge in which the load is set are those of the
 // first clock that carries the new load, so a STEP already on gives 0. The
-// detector samples of the window are kept for the log of a late rise.
-task automatic watch_rise(input real amps, input int window, inout rise_result_t result);
+// detector samples of the window are kept for the log of a late rise. With
+// fresh set, the pins count only after they have left all-high once, because
+// the pins trail mode_o by a clock and would otherwise time a rise started in
+// the first clock after a STEP exit at 0.
+task automatic watch_rise(input real amps, input int window, inout rise_result_t result,
+                          input bit fresh = 1'b0);
   /*verilator no_inline_task*/
+  bit counting;
+  counting = !fresh;
   result.clocks = -1;
   result.mode = fast_mode;
   result.lockout = fast_status.lockout;
+  result.start_d = int'($signed(u_dut.u_step_detector.status_o.d));
   result.since_release = -1;
   if (rise_release_seen && fast_mode != MODE_RELEASE)
     result.since_release = longint'(clock_count - rise_release_exit_clock);
   result.samples = "";
   u_plant.step_load(amps, StepSlew);
   for (int k = 0; k < window; k++) begin
-    if (result.clocks < 0 && pins_all_high()) result.clocks = k;
+    if (!pins_all_high()) counting = 1'b1;
+    if (counting && result.clocks < 0 && pins_all_high()) result.clocks = k;
     if (detect_sample_valid === 1'b1)
       result.samples = {result.samples, $sformatf(
                         " %0d:%0d", k, $signed(u_dut.u_step_detector.status_o.d)),
@@ -123,25 +132,27 @@ task automatic report_rises(input rise_result_t rises[$], input bit judged, inpu
   foreach (histogram[b])
     note($sformatf("  %3d to %3d clocks: %0d", b * RiseBinClocks, b * RiseBinClocks + RiseBinClocks - 1,
                    histogram[b]));
-  note($sformatf("worst: rise %0d, %0d clocks (%.1f ns), mode %s and lockout %0d at its start, %0d clocks after the last RELEASE exit",
+  note($sformatf("worst: rise %0d, %0d clocks (%.1f ns), mode %s, lockout %0d and d %0d at its start, %0d clocks after the last RELEASE exit",
                  rises[worst].index, rises[worst].clocks, rises[worst].clocks * ClockNs,
-                 rises[worst].mode.name(), rises[worst].lockout, rises[worst].since_release));
+                 rises[worst].mode.name(), rises[worst].lockout, rises[worst].start_d,
+                 rises[worst].since_release));
 
   file = $fopen({out_dir, "/rises.txt"}, "w");
   if (file != 0) begin
     $fdisplay(file, "# %s", what);
-    $fdisplay(file, "# rise delay clocks mode lockout since_release_exit released");
+    $fdisplay(file, "# rise delay clocks mode lockout since_release_exit released start_d");
     foreach (rises[i])
-      $fdisplay(file, "%0d %0d %0d %s %0d %0d %0d", rises[i].index, rises[i].delay, rises[i].clocks,
-                rises[i].mode.name(), rises[i].lockout, rises[i].since_release, rises[i].released);
+      $fdisplay(file, "%0d %0d %0d %s %0d %0d %0d %0d", rises[i].index, rises[i].delay,
+                rises[i].clocks, rises[i].mode.name(), rises[i].lockout, rises[i].since_release,
+                rises[i].released, rises[i].start_d);
     $fclose(file);
   end
 
   if (!judged) return;
   foreach (rises[i]) begin
     if (rises[i].clocks < 0 || rises[i].clocks > DetectLimitClocks)
-      note($sformatf("rise %0d, samples as clock:d and flags (S step event, R relock, L lockout):%s",
-                     rises[i].index, rises[i].samples));
+      note($sformatf("rise %0d, delay %0d, d %0d at its start, samples as clock:d and flags (S step event, R relock, L lockout):%s",
+                     rises[i].index, rises[i].delay, rises[i].start_d, rises[i].samples));
     if (rises[i].clocks < 0)
       fail($sformatf("%s: rise %0d gets no fast mode within %0d clocks", what, rises[i].index,
                      rises[i].delay < 0 ? RiseHighClocks : RiseWatchClocks));
@@ -364,6 +375,148 @@ task automatic test_rise_after_step();
   check(fault === 1'b0, "fault during the rises");
 endtask
 
+// Clocks after a load change until the mode at the DPWM input leaves a mode
+// it has entered, with exit_clock the first clock shown in the next mode
+task automatic wait_mode_exit(input fast_mode_e mode, input int window, output bit seen,
+                              output fast_mode_e next_mode, output longint unsigned exit_clock);
+  /*verilator no_inline_task*/
+  bit entered;
+  seen = 1'b0;
+  entered = 1'b0;
+  next_mode = MODE_LINEAR;
+  exit_clock = 0;
+  repeat (window) begin
+    @(negedge clk);
+    if (fast_mode == mode) begin
+      entered = 1'b1;
+    end else if (entered) begin
+      seen = 1'b1;
+      next_mode = fast_mode;
+      exit_clock = clock_count;
+      break;
+    end
+  end
+endtask
+
+// Rises placed in the lockout that follows an exit
+// With +EXIT=release the load falls from +HIGH to +LOW and rises back to
+// +HIGH the given number of clocks after the RELEASE exit, so inside the STEP
+// lockout. With +EXIT=step it rises from +LOW to +MID and on to +HIGH the
+// given number of clocks after the STEP exit, inside the RELEASE lockout.
+// Every load change runs at 400 A/us, once for each entry of +DELAYS, at
+// +PHASES populated phases and +VID with every other setting at reset. The
+// first load change of case i starts +OFFSET + i clocks after a conversion.
+task automatic test_rise_in_lockout();
+  /*verilator no_inline_task*/
+  bit ok;
+  bit from_release;
+  bit exit_seen;
+  int vid;
+  int phases;
+  int offset;
+  int in_lockout;
+  real low_amps;
+  real mid_amps;
+  real high_amps;
+  real start_amps;
+  real first_amps;
+  real judged_amps;
+  real mean;
+  string exit_text;
+  string kind;
+  string delays_text;
+  real delays[$];
+  fast_mode_e first_mode;
+  fast_mode_e next_mode;
+  rise_result_t result;
+  rise_result_t rises[$];
+  longint unsigned steps;
+  longint unsigned since_exit;
+  longint unsigned exit_clock;
+  string what;
+
+  if (!$value$plusargs("EXIT=%s", exit_text)) exit_text = "release";
+  if (!$value$plusargs("VID=%d", vid)) vid = BootVid;
+  if (!$value$plusargs("PHASES=%d", phases)) phases = CfgDefault.dpwm.populated;
+  if (!$value$plusargs("LOW=%f", low_amps)) low_amps = 20.0;
+  if (!$value$plusargs("MID=%f", mid_amps)) mid_amps = 60.0;
+  if (!$value$plusargs("HIGH=%f", high_amps)) high_amps = 60.0;
+  if (!$value$plusargs("OFFSET=%d", offset)) offset = 0;
+  if (!$value$plusargs("DELAYS=%s", delays_text)) delays_text = "0,48,96,144,192";
+  parse_amps(delays_text, delays);
+  check(delays.size() > 0, $sformatf("bad delay list: +DELAYS=%s", delays_text));
+  check(exit_text == "release" || exit_text == "step", $sformatf("bad exit: +EXIT=%s", exit_text));
+  check(high_amps <= RatedPerPhase * phases, $sformatf(
+        "+HIGH=%.0f is past the rated current of %0d phases", high_amps, phases));
+
+  from_release = exit_text == "release";
+  if (from_release) begin
+    start_amps = high_amps;
+    first_amps = low_amps;
+    first_mode = MODE_RELEASE;
+    kind = "RELEASE";
+    judged_amps = high_amps - low_amps;
+  end else begin
+    start_amps = low_amps;
+    first_amps = mid_amps;
+    first_mode = MODE_STEP;
+    kind = "STEP";
+    judged_amps = high_amps - mid_amps;
+  end
+
+  begin_test(SoftStartClocks + (600 + 300 * longint'(delays.size())) * ClocksPerUs);
+  if (phases != CfgDefault.dpwm.populated) set_populated(phases);
+  u_plant.set_load(5.0);
+  start_rail(ok);
+  check(ok, "rail did not reach ON");
+  if (!ok) return;
+  if (vid != BootVid) move_vid(vid);
+  rise_up_to(start_amps, "before the rises");
+  note($sformatf("%0d phases at VID %0d, %0d cases of %.0f to %.0f to %.0f A, rise timed from the %s exit",
+                 phases, vid, delays.size(), start_amps, first_amps, high_amps, kind));
+
+  foreach (delays[i]) begin
+    what = $sformatf("rise %0d clocks after the %s exit", int'(delays[i]), kind);
+    if (from_release) settle_output(200, what, mean);
+    else rise_up_to(start_amps, what);
+    align_to_sample((offset + i) % SampleSpacing);
+
+    // First load change and the end of its mode
+    u_plant.step_load(first_amps, StepSlew);
+    wait_mode_exit(first_mode, RiseWatchClocks + int'(CfgDefault.fast.release_max_clocks),
+                   exit_seen, next_mode, exit_clock);
+    check(exit_seen && next_mode == MODE_LINEAR, $sformatf(
+          "%s: the first load change got no %s that ended in LINEAR (next mode %s)", what, kind,
+          next_mode.name()));
+    if (!exit_seen || next_mode != MODE_LINEAR) continue;
+
+    // Judged rise
+    since_exit = clock_count - exit_clock;
+    if (since_exit < longint'(delays[i])) repeat (int'(longint'(delays[i]) - since_exit)) @(negedge clk);
+    result.index = i;
+    result.delay = int'(delays[i]);
+    result.released = from_release;
+    steps = step_entries;
+    watch_rise(high_amps, RiseWatchClocks, result, 1'b1);
+    rises.push_back(result);
+    note($sformatf("%s: mode %s, lockout %0d and d %0d at the rise, %0d STEP entries, fast mode at the pins after %0d clocks",
+                   what, result.mode.name(), result.lockout, result.start_d, step_entries - steps,
+                   result.clocks));
+  end
+  if (from_release) settle_output(200, "after the last rise", mean);
+  else rise_up_to(start_amps, "after the last rise");
+
+  in_lockout = 0;
+  foreach (rises[i]) in_lockout += rises[i].lockout;
+  note($sformatf("%0d of %0d rises start in a lockout", in_lockout, rises.size()));
+  report_rises(rises, judged_amps >= RiseJudgedAmps, $sformatf(
+               "%.0f A rise after a %s exit, %0d phases at VID %0d", judged_amps, kind, phases,
+               vid));
+  check(rises.size() == delays.size(), $sformatf("%0d of %0d cases reached the judged rise",
+                                                 rises.size(), delays.size()));
+  check(fault === 1'b0, "fault during the rises");
+endtask
+
 task automatic run_rise_test(input string name, output bit found);
   /*verilator no_inline_task*/
   found = 1'b1;
@@ -371,6 +524,7 @@ task automatic run_rise_test(input string name, output bit found);
     "rise_in_recovery": test_rise_in_recovery();
     "rise_after_release": test_rise_after_release();
     "rise_after_step": test_rise_after_step();
+    "rise_in_lockout": test_rise_in_lockout();
     default: found = 1'b0;
   endcase
 endtask
