@@ -212,10 +212,12 @@ module bvr_fast_seq
       lock_count_d = lock_count_q - long_clocks_t'(1);
     end
 
+    // The reference is clamped at the setpoint, because a past below it would count the surplus
+    // already in the output as deficit. The entering sample still sizes from its own past.
     if (active && enter_step) begin
       block_d = 1'b1;
       if (!enter_follow) begin
-        ref_sum_d   = sample_i.past;
+        ref_sum_d   = sample_i.past < 0 ? '0 : sample_i.past;
         ref_slope_d = sample_i.slope;
       end
     end else if (active && sample_valid_i && sample_i.step_return) begin

@@ -898,7 +898,7 @@ package bvr_ref_model_pkg;
               scaled_gain(int'(cfg.slope_gain)) * longint'(slope_ref) + 32) >>> 6;
     endfunction
 
-    // A probe sizes against the reference held for the chain, unclamped
+    // A probe sizes against the reference held for the chain, before the length limits
     function void start_probe(detect_flags_t flags);
       probe_t probe;
 
@@ -1028,10 +1028,11 @@ package bvr_ref_model_pkg;
         length_ends = 1'b0;
         start_size(latest_probe.sum, 1'b0);
       end else if (enter_step) begin
-        sum_ref = flags.past;
+        sum_ref = flags.past < 0 ? 0 : flags.past;
         slope_ref = flags.slope;
         length_ends = 1'b0;
-        start_size(flags.sum, 1'b1);
+        // The entering sample sizes from sum - past, so whether it ends the STEP is unchanged
+        start_size(flags.sum - flags.past + sum_ref, 1'b1);
       end else if (keep_step && valid) begin
         start_size(flags.sum, 1'b0);
       end
