@@ -649,7 +649,9 @@ at either corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the present RTL, on an 8-core machine
+The last ``make pnr`` ran on the RTL before the last change to STEP
+sizing, which changed only the sequencer's reference for later lengths.
+The present RTL has not been laid out. That run was on an 8-core machine
 beside other builds, with four threads. The flow took 1 hour 10 minutes
 of wall-clock time, 43 minutes of them in detailed routing, which peaked
 at 19.5 GB of memory and took four optimization passes after the first

@@ -1519,3 +1519,81 @@ column is read from the log of the test named with it.
      - The sum is formed in 34 bits and clamped to plus or minus 2^30
        before the shift. The design description states both.
      - compensator/random, compensator/exit_spacing
+   * - DC
+     - Short rated load pulses at two populated phases (4 A, then 26 A
+       for 96 clocks and 4 A for 439 clocks, 1.0 V). Each rise got a
+       STEP sized from the detector's ``past``, which sat below zero
+       because the output was still above the setpoint from the period
+       before, so the STEP was sized for the surplus as well. Two phases
+       cannot take that current out within a period, and OV latched after
+       13 to 19 periods with fast mode on.
+     - high
+     - At entry S_ref = max(``past``, 0), and every later sample, probe
+       and follow-on sizes against it, so the deficit is measured from the
+       setpoint. The same change lets the locked 750 kHz load at two
+       phases and 1.2 V, at four phases and 0.6 V and at three phases
+       pass.
+     - top/repetitive_load_pulse_1v0_2ph_4a26a,
+       _pulse_1v0_4ph_20a60a, _97_189clk_0v8_3ph_3a43a,
+       _151_348clk_0v7_30a70a, _750k_1v2_2ph_10a30a,
+       _750k_0v6_4ph_20a60a, _750k_1v0_3ph_15a45a,
+       fast_seq/step_reference, fast_seq/follow_on_reference
+   * - DD
+     - With the entering sample also sized against the clamped S_ref, a
+       rise that starts 10 mV above the setpoint sizes at or below
+       ``step_min_clocks`` and its STEP ends after max(L, 4) clocks, which
+       can cost the 35 % cut of target 3.
+     - high
+     - The entering sample keeps jump = ``sum`` - ``past`` (d before
+       saturation), so whether its L can end the STEP is decided as
+       before. Only the later samples, probes and follow-ons use the
+       clamped S_ref.
+     - fast_seq/step_reference (an entry at ``past`` below zero whose
+       entering size is large and whose later samples size small)
+   * - DE
+     - During a VID rise with prediction on, the prediction can remove
+       more than the loop lags, so x and ``past`` sit below zero while the
+       output is below the setpoint. A step then gets later lengths
+       measured from zero rather than from ``past``, that is shorter ones.
+     - medium
+     - Open. Listed as a known issue.
+     - None. top/step_during_slew_* pass, but no test measures the cut
+       of a step whose ``past`` is below zero during a slew
+   * - DF
+     - With fast mode off, a load locked to the carrier at eight phases
+       (20 to 60 A at 750 kHz from every start position, 45 to 85 A at
+       periods within a few clocks of 256 and 512 clocks) walks the phase
+       currents apart until a per-phase overcurrent latches. The canceller
+       learns at 1/16 there, and the trims, within plus or minus 1 LSB,
+       are far too slow to hold the walk.
+     - high
+     - Open. A proportional share term written on every pass whose last
+       cycle had no fast mode passed every fast-mode-off row and several
+       fast-mode rows, but made four passing tests fail
+       (top/repetitive_load_750k_1v0_20a60a_at128 at 10.0 A from the
+       mean, _swing_501clk with one late rise, top/prot_oc_phase, whose
+       sense offset the term answers within one pass, and
+       top/limit_in_fast_mode, OV at 5 A with the lowered levels). Written
+       on every pass, it drove one phase to the sense limit at four
+       phases. The canceller at 1/4 also at eight phases made most
+       repetitive rows fail. Neither was taken. Its review also found that
+       the term is off for the whole of a drop, that the rounded terms do
+       not sum to zero (the trim mean can reach 1.125 LSB), and that it
+       acts on a stuck sense beyond the trim limit.
+     - top/repetitive_load_750k_1v0_20a60a_no_fast and _at64, _at128,
+       _at192, the eight 45 to 85 A rows, _264_247clk_0v8_61a101a (known
+       issues)
+   * - DG
+     - Under some periodic loads a second STEP in a period starts from the
+       recovery just before the next rise, so that rise falls in its
+       RELEASE lockout with the re-entry block set and gets no STEP of
+       its own (one to ten rises in 300).
+     - high
+     - Open. Letting a confirmed step start STEP in either lockout, and a
+       confirmed release start RELEASE in the RELEASE lockout, did not
+       remove these misses and made the 1 MHz rows chatter. Single rises
+       placed every 9 clocks through either lockout all reach the pins
+       within 231.8 ns.
+     - top/repetitive_load_325_176clk_1v0_41a81a,
+       _296_194clk_1v0_20a60a, _pulse_1v0_8ph_20a60a (known issues),
+       top/rise_in_step_lockout_*, top/rise_in_release_lockout_*

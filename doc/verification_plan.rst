@@ -630,6 +630,18 @@ any fault fails the test.
        rise moved one clock against the conversions at every case
      - top/rise_after_step_0v6, top/rise_after_step_1v2,
        top/rise_after_step_0v6_offset8, top/rise_after_step_1v2_offset8
+   * - The same limit for a 40 A rise placed 0 to 198 clocks after the
+       exit of a RELEASE (60 to 20 A, then back to 60 A, in the STEP
+       lockout) or after the exit of a STEP (20 to 60 A, then 60 to 100 A,
+       in the RELEASE lockout), every 9 clocks, so the rises meet every
+       sample position, at eight phases at 0.6 and 1.2 V and four phases
+       at 1.0 V (0 to 20 to 60 A in the RELEASE lockout). The log gives d
+       when each rise starts
+     - top/rise_in_step_lockout_8ph_0v6, top/rise_in_step_lockout_8ph_1v2,
+       top/rise_in_step_lockout_4ph_1v0,
+       top/rise_in_release_lockout_8ph_0v6,
+       top/rise_in_release_lockout_8ph_1v2,
+       top/rise_in_release_lockout_4ph_1v0
    * - Repetitive 40 A steps at 1 MHz for 50 periods: a STEP on every
        step, no chatter, no fault, output inside the OV and UV levels, no
        growth of the surplus current
@@ -659,7 +671,16 @@ any fault fails the test.
        Fast mode off at 1 MHz (0.6, 1.0 and 1.2 V), at 750 kHz and for the
        232/101 swing. Four populated phases at 1 MHz with fast mode on and
        off, 5 to 45 A at 1 MHz and at 750 kHz locked to the carrier, and
-       the locked 750 kHz load at 0.6 and 1.2 V
+       the locked 750 kHz load at 0.6 and 1.2 V. With fast mode off, the
+       locked 750 kHz load from the other three start positions and at
+       three and five to seven populated phases, and 45 to 85 A at 0.9 V
+       at high and low times within a few clocks of 256 and of 128 clocks.
+       With fast mode on, 30 to 70 A at 151/348 clocks, 80 to 120 A at
+       141/115, 61 to 101 A at 264/247, 3 to 43 A at three phases at
+       97/189, and rises into the STEP lockout of a RELEASE (20 to 60 A at
+       327/164 and 296/194, 41 to 81 A at 325/176). Short rated pulses, 96
+       clocks high and 439 low, at two (4 to 26 A), four and eight phases
+       (20 to 60 A)
      - top/repetitive_load_* (see Repetitive load results)
    * - Period sweep of the 20 to 60 A swing from 0.5 to 2.7 us in steps of
        0.1 us, 60 periods each, at 0.6 and 1.2 V: no cause latches and no
