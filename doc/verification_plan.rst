@@ -335,6 +335,11 @@ Built units
    * - STEP sizing at entry and its update during STEP, default gains,
        deficit at or below zero
      - fast_seq/step_sizing, model/fast_seq_modes, model/fast_seq_limits
+   * - S_ref clamped at zero: entries at ``past`` -96, -1 and -16384 sized
+       from the setpoint (an entering jump at the minimum ends the STEP),
+       entries at ``past`` 0 and 10 sized from ``past``, and the later
+       samples of each STEP
+     - fast_seq/step_reference
    * - Sizing gains scaled by the populated count, read in the decision
        clock, every count from 0 to 15
      - fast_seq/step_populated, model/fast_seq_populated, random
@@ -347,6 +352,18 @@ Built units
    * - A 120 A ramp at 400 A/us served by the STEP and its follow-on
        (two entries, 68 clocks of STEP, inductors peak at 136.9 A)
      - fast_seq/step_slow_ramp
+   * - Follow-on STEP: probes at and above Q + margin, entry four clocks
+       after the probe, sizing against the reference of the first STEP,
+       nothing after an exit by the return, the maximum or the entering
+       size, nothing across a disarm, and a chain of one follow-on
+     - fast_seq/follow_on, fast_seq/follow_on_chain
+   * - A chain entered at ``past`` -50 whose later samples, probes and two
+       follow-ons all size against S_ref = 0
+     - fast_seq/follow_on_reference
+   * - Ramps of 2 to 122 A and 2 to 82 A, of which the STEP chain must
+       deliver at least 75 % (the 82 A ramp falls short and is a known
+       issue)
+     - fast_seq/ramp_122a, fast_seq/ramp_82a
    * - Re-entry only after a return below ``step_exit_level``
      - fast_seq/step_reentry
    * - RELEASE, its exits, releases ignored in STEP and RELEASE

@@ -190,16 +190,17 @@ STEP sizing
 ^^^^^^^^^^^
 
 At entry we capture the ``past`` sum of the entering sample (S_M[n - D],
-the level of e before the step) and its slope estimate g. From then on the
-jump is the present sum minus that captured level, so it keeps growing
-while e rises through a slow load ramp, and the STEP grows with it. A
-sample that keeps the STEP going is sized again. The decision clock scales
-both gains by the populated count (an 8 x 9 multiply by a table entry,
-beside the mode logic), and sizing then takes three stages (one 16 x 12
-multiply, one three-input add with the rounding constant, and the clamp),
-so the new length lands four clocks after the sample acts.
-The first length of a STEP lands in its fourth clock, which is why a STEP
-lasts at least four clocks whatever the settings.
+the level of e before the step), clamped at zero, and its slope estimate
+g. From then on the jump is the present sum minus that captured level, so
+it keeps growing while e rises through a slow load ramp, and the STEP
+grows with it. A sample that keeps the STEP going is sized again. The
+decision clock scales both gains by the populated count (an 8 x 9 multiply
+by a table entry, beside the mode logic), and sizing then takes three
+stages (one 16 x 12 multiply, one three-input add with the rounding
+constant, and the length limits), so the new length lands four clocks
+after the sample acts. The first length of a STEP lands in its fourth
+clock, which is why a STEP lasts at least four clocks whatever the
+settings.
 
 The entering sample is a poor judge of the deficit. A 40 A step at
 400 A/us is confirmed about 190 ns after it starts, but the sample that
@@ -207,11 +208,28 @@ confirms it was converted one sample period earlier, in the middle of the
 ramp, so its jump is only part of the final one. If the length from that
 sample could end the STEP, a 40 A step would be over before the next
 sample could resize it, the re-entry block would keep it from starting
-again, and a second dip would follow. So a positive deficit from the entering sample only records a length, and the
-STEP waits for the next sample. A deficit at or below the minimum still
-ends it at the minimum, because that is the case of inductors that
-already carry surplus current (repetitive steps), where a long STEP would
-ratchet the surplus up.
+again, and a second dip would follow. So a positive deficit from the
+entering sample only records a length, and the STEP waits for the next
+sample. A deficit at or below the minimum still ends it at the minimum,
+because that is the case of inductors that already carry surplus current
+(repetitive steps), where a long STEP would ratchet the surplus up.
+
+The clamp at zero matters when a step comes while the output still sits
+above the setpoint, so that ``past`` is below zero. The surplus charge in
+the output capacitors already covers part of the step, and a jump measured
+from below zero would size the STEP for a deficit that is not there. Take
+``past`` = -96 and ``sum`` = 20 at entry. We size from jump = 20, not 116,
+which at the default gains gives 7 clocks, so the STEP ends at the minimum
+of 8. From 116 it would size 38 clocks and wait for the next sample. Short
+rated pulses at two populated phases (4 A, then 26 A for 96 clocks and 4 A
+for 439 clocks, repeating) are the case that needs it. Sized from below
+zero, each pulse would get a STEP for its whole rise, the surplus could
+not be taken out within a period, and OV would latch after 13 to 19
+periods. Sized from the setpoint, the row passes
+(top/repetitive_load_pulse_1v0_2ph_4a26a). The clamp is one compare and a
+mux in front of the reference register and the entry jump. The later
+samples, the probes and the follow-ons of a chain all use the clamped
+reference (fast_seq/step_reference, fast_seq/follow_on_reference).
 
 A long ramp is the hard case for this scheme. The samples lag the pins by
 the ADC conversion, the pipeline and half the moving-sum window, so the L

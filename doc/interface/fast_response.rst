@@ -487,30 +487,45 @@ STEP sizing
 The length of a STEP is estimated from the current deficit, in clocks of
 all-on slew. The estimate is made at entry and again for every later
 sample whose decision clock keeps the STEP going. At entry the sequencer
-captures S_ref = ``past`` and g_ref = ``slope`` of the entering sample
-(a follow-on entry keeps them, see Follow-on STEP).
-For the entering or later sample m, with N the value of ``populated_i``:
+captures S_ref and g_ref from the entering sample e (a follow-on entry
+keeps them, see Follow-on STEP). For the entering or later sample m, with
+N the value of ``populated_i``:
 
 .. code-block:: text
 
-   F    = 256, 256, 128, 85, 64, 51, 43, 37, 32      for N = 0, 1, ..., 8
-        = 32                                         for N = 9 to 15
-   Gs   = (step_gain * F) >> 5
-   Gg   = (slope_gain * F) >> 5
-   jump = sum[m] - S_ref                                     (signed 16)
-   size = (Gs * jump + Gg * g_ref + 32) >>> 6
-   L    = min(max(size, step_min_clocks), step_max_clocks)
+   S_ref = max(past[e], 0)
+   g_ref = slope[e]
+   F     = 256, 256, 128, 85, 64, 51, 43, 37, 32     for N = 0, 1, ..., 8
+         = 32                                        for N = 9 to 15
+   Gs    = (step_gain * F) >> 5
+   Gg    = (slope_gain * F) >> 5
+   jump  = sum[m] - S_ref                                    (signed 16)
+   size  = (Gs * jump + Gg * g_ref + 32) >>> 6
+   L     = min(max(size, step_min_clocks), step_max_clocks)
 
-so at entry jump equals d before saturation. The gains are unsigned 8-bit
-with 6 fraction bits, set for eight populated phases. F is 8 / N rounded to
-5 fraction bits, and Gs and Gg are the gains scaled by it (truncated, at
-most 2040), so at N = 8 they equal the gains. The products and the sum are
-exact, and a size at or below ``step_min_clocks`` (including any deficit at
-or below zero) gives ``step_min_clocks``. With the decision clock of sample
-m in T_m + 6, its L is computed from ``populated_i``, ``step_gain``,
-``slope_gain``, ``step_min_clocks`` and ``step_max_clocks`` of that same
-clock and takes part in the exit test from clock T_m + 10 on. It replaces
-the earlier L of the same STEP.
+The gains are unsigned 8-bit with 6 fraction bits, set for eight populated
+phases. F is 8 / N rounded to 5 fraction bits, and Gs and Gg are the gains
+scaled by it (truncated, at most 2040), so at N = 8 they equal the gains.
+The products and the sum are exact, and a size at or below
+``step_min_clocks`` (including any deficit at or below zero) gives
+``step_min_clocks``. With the decision clock of sample m in T_m + 6, its L
+is computed from ``populated_i``, ``step_gain``, ``slope_gain``,
+``step_min_clocks`` and ``step_max_clocks`` of that same clock and takes
+part in the exit test from clock T_m + 10 on. It replaces the earlier L of
+the same STEP.
+
+With ``past`` at or above zero, the jump of the entering sample equals d
+before saturation. A ``past`` below zero means that the output sat above
+the setpoint before the step. The surplus charge in the output capacitors
+then covers part of the step, so S_ref is clamped to zero and the deficit
+is measured from the setpoint. The entering sample, the later samples,
+the probes and the follow-ons of the chain all use the clamped S_ref. For
+example, an entering sample with ``past`` = -96 and ``sum`` = 20 gives
+S_ref = 0 and jump = 20, not 116. At the default gains and eight phases,
+with g_ref = 0, it sizes (21 x 20 + 32) >>> 6 = 7, so the STEP ends at
+``step_min_clocks``. With ``step_gain`` 64 and ``slope_gain`` 0 it sizes
+20 instead, and a later sample with ``sum`` = 40 then gives a STEP of 40
+clocks.
 
 The scale uses the populated count, not the active count. STEP drives every
 populated phase high whatever the phase manager's active count (which STEP

@@ -1165,6 +1165,109 @@ module tb_fast_seq;
     check(entries[MODE_STEP] == 2 && model.step_count == 1, "chain did not end after one follow-on");
   endtask
 
+  // S_ref is past clamped at zero. A past below zero means the output sat above the setpoint,
+  // and that surplus must not be sized as deficit.
+  task automatic test_step_reference();
+    cfg = plain_cfg();
+
+    // past < 0: jump 20 at entry (not 116), then 40 from the next sample (not 136)
+    send(make_sample(.step(1), .sum(20), .past(-96)), 1);
+    check(model.last_size == 20, $sformatf("entry at past -96 sized %0d, expected 20",
+                                           model.last_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(40), .past(-99)));
+    send_quiet(3, 40);
+    check(last_step() == 40, $sformatf("STEP from past -96 lasted %0d, expected 40", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // Entering jumps of 8 and 5 from the setpoint are at the minimum and end the STEP, at
+    // past -1 and at the most negative past
+    send(make_sample(.step(1), .sum(8), .past(-1)));
+    send_quiet(2, 30);
+    check(last_step() == 8, $sformatf("entry at past -1 and sum 8 lasted %0d, expected 8",
+                                      last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+    send(make_sample(.step(1), .sum(5), .past(-16384)));
+    send_quiet(2, 30);
+    check(last_step() == 8, $sformatf("entry at past -16384 and sum 5 lasted %0d, expected 8",
+                                      last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // past = 0: 20 at entry, then 35
+    send(make_sample(.step(1), .sum(20), .past(0)), 1);
+    check(model.last_size == 20, $sformatf("entry at past 0 sized %0d, expected 20",
+                                           model.last_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(35), .past(-99)));
+    send_quiet(3, 35);
+    check(last_step() == 35, $sformatf("STEP from past 0 lasted %0d, expected 35", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // past > 0 is taken as it is: 40 - 10 = 30 at entry, then 55 - 10 = 45
+    send(make_sample(.step(1), .sum(40), .past(10)), 1);
+    check(model.last_size == 30, $sformatf("entry at past 10 sized %0d, expected 30",
+                                           model.last_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(55), .past(-99)));
+    send_quiet(3, 55);
+    check(last_step() == 45, $sformatf("STEP from past 10 lasted %0d, expected 45", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // Default gains at past -96 and sum 20: (21 x 20 + 32) >>> 6 = 7, so the STEP ends at the
+    // minimum. A jump of 116 would have sized 38 and waited for the next sample.
+    cfg = CfgDefault.fast;
+    send(make_sample(.step(1), .sum(20), .past(-96)), 1);
+    check(model.last_size == 7, $sformatf("default gains sized %0d, expected 7", model.last_size));
+    tick(Spacing - 1);
+    send_quiet(2, 40);
+    check(last_step() == 8, $sformatf("default gains at past -96 gave %0d clocks, expected 8",
+                                      last_step()));
+    check(exits[EXIT_SIZE] == 6, $sformatf("%0d exits by size, expected 6", exits[EXIT_SIZE]));
+  endtask
+
+  // A chain that starts at past -50 sizes its later samples, its probes and its follow-ons
+  // against S_ref = 0
+  task automatic test_follow_on_reference();
+    cfg = plain_cfg();
+    cfg.lockout_clocks = 10'd0;
+
+    // First STEP: 20 at entry, 30 from the next sample
+    send(make_sample(.step(1), .sum(20), .past(-50)));
+    send(make_sample(.sum(30), .past(-99)));
+    send_quiet(1, 30);
+    check(last_step() == 30 && exits[EXIT_SIZE] == 1, $sformatf(
+          "first STEP lasted %0d, expected 30", last_step()));
+
+    // A probe at 42 = Q + margin does not qualify, one at 43 does
+    send(make_sample(.relock(1), .sum(42), .past(0)));
+    check(entries[MODE_STEP] == 1, "probe at Q + margin started a follow-on");
+    send(make_sample(.relock(1), .sum(43), .past(33)), 3);
+    tick();
+    check(mode == MODE_STEP && entries[MODE_STEP] == 2, "first follow-on not entered");
+
+    // Its later samples size 50
+    tick(Spacing - 4);
+    send(make_sample(.sum(50), .past(-99)));
+    send_quiet(2, 50);
+    check(last_step() == 50, $sformatf("first follow-on lasted %0d, expected 50", last_step()));
+
+    // The next follow-on needs more than 62, and with no sample in it its entering size of 63
+    // ends it
+    send(make_sample(.relock(1), .sum(62), .past(0)));
+    check(entries[MODE_STEP] == 2, "probe at the new Q + margin started a follow-on");
+    send(make_sample(.relock(1), .sum(63), .past(50)), 3);
+    tick();
+    check(mode == MODE_STEP && entries[MODE_STEP] == 3, "second follow-on not entered");
+    tick(70);
+    check(last_step() == 63, $sformatf("second follow-on lasted %0d, expected 63", last_step()));
+    check(model.step_count == 1, $sformatf("%0d steps counted, expected 1", model.step_count));
+  endtask
+
   // Random flags, settings, arming and resets
   task automatic test_random(int samples);
     cfg = CfgDefault.fast;
@@ -1245,6 +1348,8 @@ module tb_fast_seq;
       "slow_ramp":    test_slow_ramp();
       "follow_on":    test_follow_on();
       "follow_on_chain": test_follow_on_chain();
+      "follow_on_reference": test_follow_on_reference();
+      "step_reference": test_step_reference();
       "ramp_122a":    ramp_served(120.0);
       "ramp_82a":     ramp_served(80.0);
       "random":       test_random(3000);
