@@ -335,10 +335,11 @@ Built units
    * - STEP sizing at entry and its update during STEP, default gains,
        deficit at or below zero
      - fast_seq/step_sizing, model/fast_seq_modes, model/fast_seq_limits
-   * - S_ref clamped at zero: entries at ``past`` -96, -1 and -16384 sized
-       from the setpoint (an entering jump at the minimum ends the STEP),
-       entries at ``past`` 0 and 10 sized from ``past``, and the later
-       samples of each STEP
+   * - S_ref clamped at zero: entering samples at ``past`` -96, -1,
+       -16384, 0 and 10 sized from d (at ``past`` -1 a d of 8 ends the
+       STEP at the minimum and a d of 9 waits), later samples sized from
+       S_ref, and at the default gains an entry of 38 whose next sample
+       sizes 7
      - fast_seq/step_reference
    * - Sizing gains scaled by the populated count, read in the decision
        clock, every count from 0 to 15
@@ -357,8 +358,8 @@ Built units
        nothing after an exit by the return, the maximum or the entering
        size, nothing across a disarm, and a chain of one follow-on
      - fast_seq/follow_on, fast_seq/follow_on_chain
-   * - A chain entered at ``past`` -50 whose later samples, probes and two
-       follow-ons all size against S_ref = 0
+   * - A chain entered at ``past`` -50 with d = 55, whose later samples,
+       probes and two follow-ons all size against S_ref = 0
      - fast_seq/follow_on_reference
    * - Ramps of 2 to 122 A and 2 to 82 A, of which the STEP chain must
        deliver at least 75 % (the 82 A ramp falls short and is a known

@@ -191,16 +191,17 @@ STEP sizing
 
 At entry we capture the ``past`` sum of the entering sample (S_M[n - D],
 the level of e before the step), clamped at zero, and its slope estimate
-g. From then on the jump is the present sum minus that captured level, so
-it keeps growing while e rises through a slow load ramp, and the STEP
-grows with it. A sample that keeps the STEP going is sized again. The
-decision clock scales both gains by the populated count (an 8 x 9 multiply
-by a table entry, beside the mode logic), and sizing then takes three
-stages (one 16 x 12 multiply, one three-input add with the rounding
-constant, and the length limits), so the new length lands four clocks
-after the sample acts. The first length of a STEP lands in its fourth
-clock, which is why a STEP lasts at least four clocks whatever the
-settings.
+g. The entering sample itself is sized from its own ``sum`` minus its own
+``past``, which is d before saturation. From then on the jump is the
+present sum minus the captured level, so it keeps growing while e rises
+through a slow load ramp, and the STEP grows with it. A sample that keeps
+the STEP going is sized again. The decision clock scales both gains by the
+populated count (an 8 x 9 multiply by a table entry, beside the mode
+logic), and sizing then takes three stages (one 16 x 12 multiply, one
+three-input add with the rounding constant, and the length limits), so the
+new length lands four clocks after the sample acts. The first length of a
+STEP lands in its fourth clock, which is why a STEP lasts at least four
+clocks whatever the settings.
 
 The entering sample is a poor judge of the deficit. A 40 A step at
 400 A/us is confirmed about 190 ns after it starts, but the sample that
@@ -217,19 +218,26 @@ because that is the case of inductors that already carry surplus current
 The clamp at zero matters when a step comes while the output still sits
 above the setpoint, so that ``past`` is below zero. The surplus charge in
 the output capacitors already covers part of the step, and a jump measured
-from below zero would size the STEP for a deficit that is not there. Take
-``past`` = -96 and ``sum`` = 20 at entry. We size from jump = 20, not 116,
-which at the default gains gives 7 clocks, so the STEP ends at the minimum
-of 8. From 116 it would size 38 clocks and wait for the next sample. Short
-rated pulses at two populated phases (4 A, then 26 A for 96 clocks and 4 A
-for 439 clocks, repeating) are the case that needs it. Sized from below
-zero, each pulse would get a STEP for its whole rise, the surplus could
-not be taken out within a period, and OV would latch after 13 to 19
-periods. Sized from the setpoint, the row passes
+from below zero would size the STEP for a deficit that is not there. We
+clamp the captured reference but not the jump of the entering sample.
+That sample decides whether the STEP may end at the minimum, and sized
+from zero a real rise that comes while the output is high can fall to the
+minimum. Its STEP would then end after max(L, 4) clocks, before the next
+sample could resize it, and the undershoot cut of target 3 can be lost.
+
+Take ``past`` = -96 and ``sum`` = 20 at entry. The entering sample sizes
+from 116, which at the default gains gives 38 clocks, so the STEP waits
+for the next sample. If that sample has ``sum`` = 40, it sizes from 40
+(not 136) and gives 13 clocks, so the STEP ends when that length lands.
+Short rated pulses at two populated phases (4 A, then 26 A for 96 clocks
+and 4 A for 439 clocks, repeating) are the case that needs the clamp. With
+the later samples sized from below zero, each pulse gets a STEP for its
+whole rise, the surplus cannot be taken out within a period, and OV
+latches partway through the row. Sized from the setpoint, the row passes
 (top/repetitive_load_pulse_1v0_2ph_4a26a). The clamp is one compare and a
-mux in front of the reference register and the entry jump. The later
-samples, the probes and the follow-ons of a chain all use the clamped
-reference (fast_seq/step_reference, fast_seq/follow_on_reference).
+mux in front of the reference register. The probes and the follow-ons of a
+chain size against the clamped reference too (fast_seq/step_reference,
+fast_seq/follow_on_reference).
 
 A long ramp is the hard case for this scheme. The samples lag the pins by
 the ADC conversion, the pipeline and half the moving-sum window, so the L

@@ -488,8 +488,7 @@ The length of a STEP is estimated from the current deficit, in clocks of
 all-on slew. The estimate is made at entry and again for every later
 sample whose decision clock keeps the STEP going. At entry the sequencer
 captures S_ref and g_ref from the entering sample e (a follow-on entry
-keeps them, see Follow-on STEP). For the entering or later sample m, with
-N the value of ``populated_i``:
+keeps them, see Follow-on STEP). With N the value of ``populated_i``:
 
 .. code-block:: text
 
@@ -499,7 +498,8 @@ N the value of ``populated_i``:
          = 32                                        for N = 9 to 15
    Gs    = (step_gain * F) >> 5
    Gg    = (slope_gain * F) >> 5
-   jump  = sum[m] - S_ref                                    (signed 16)
+   jump  = sum[e] - past[e]          entering sample e        (signed 16)
+         = sum[m] - S_ref            later sample m
    size  = (Gs * jump + Gg * g_ref + 32) >>> 6
    L     = min(max(size, step_min_clocks), step_max_clocks)
 
@@ -514,18 +514,18 @@ is computed from ``populated_i``, ``step_gain``, ``slope_gain``,
 part in the exit test from clock T_m + 10 on. It replaces the earlier L of
 the same STEP.
 
-With ``past`` at or above zero, the jump of the entering sample equals d
-before saturation. A ``past`` below zero means that the output sat above
-the setpoint before the step. The surplus charge in the output capacitors
-then covers part of the step, so S_ref is clamped to zero and the deficit
-is measured from the setpoint. The entering sample, the later samples,
-the probes and the follow-ons of the chain all use the clamped S_ref. For
-example, an entering sample with ``past`` = -96 and ``sum`` = 20 gives
-S_ref = 0 and jump = 20, not 116. At the default gains and eight phases,
-with g_ref = 0, it sizes (21 x 20 + 32) >>> 6 = 7, so the STEP ends at
-``step_min_clocks``. With ``step_gain`` 64 and ``slope_gain`` 0 it sizes
-20 instead, and a later sample with ``sum`` = 40 then gives a STEP of 40
-clocks.
+The jump of the entering sample is d before saturation, whatever the sign
+of its ``past``, so whether its L may end the STEP (see below) does not
+depend on S_ref. A ``past`` below zero means that the output sat above the
+setpoint before the step. The surplus charge in the output capacitors then
+covers part of the step, so S_ref is clamped to zero and every later
+deficit is measured from the setpoint. Every later sample of the STEP,
+every probe and every follow-on entry of the chain sizes against the
+clamped S_ref. For example, take an entering sample with ``past`` = -96
+and ``sum`` = 20, at the default gains, eight phases and g_ref = 0. It
+sizes from jump = 116 to (21 x 116 + 32) >>> 6 = 38, so it cannot end the
+STEP. A later sample with ``sum`` = 40 sizes from jump = 40, not 136, to
+(21 x 40 + 32) >>> 6 = 13.
 
 The scale uses the populated count, not the active count. STEP drives every
 populated phase high whatever the phase manager's active count (which STEP

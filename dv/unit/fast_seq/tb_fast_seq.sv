@@ -1165,34 +1165,53 @@ module tb_fast_seq;
     check(entries[MODE_STEP] == 2 && model.step_count == 1, "chain did not end after one follow-on");
   endtask
 
-  // S_ref is past clamped at zero. A past below zero means the output sat above the setpoint,
-  // and that surplus must not be sized as deficit.
+  // S_ref is past clamped at zero, because a past below zero means the output sat above the
+  // setpoint and that surplus must not be sized as deficit. The entering sample still sizes
+  // from d = sum - past, so whether its length can end the STEP does not depend on the clamp.
   task automatic test_step_reference();
     cfg = plain_cfg();
 
-    // past < 0: jump 20 at entry (not 116), then 40 from the next sample (not 136)
+    // past < 0: 116 at entry, then 40 from the next sample (not 136)
     send(make_sample(.step(1), .sum(20), .past(-96)), 1);
-    check(model.last_size == 20, $sformatf("entry at past -96 sized %0d, expected 20",
-                                           model.last_size));
+    check(model.last_size == 116, $sformatf("entry at past -96 sized %0d, expected 116",
+                                            model.last_size));
     tick(Spacing - 1);
     send(make_sample(.sum(40), .past(-99)));
+    check(model.last_size == 40, $sformatf("sample after past -96 sized %0d, expected 40",
+                                           model.last_size));
     send_quiet(3, 40);
     check(last_step() == 40, $sformatf("STEP from past -96 lasted %0d, expected 40", last_step()));
     send(make_sample(.step_return(1)));
     send_quiet(14);
 
-    // Entering jumps of 8 and 5 from the setpoint are at the minimum and end the STEP, at
-    // past -1 and at the most negative past
-    send(make_sample(.step(1), .sum(8), .past(-1)));
+    // At past -1 an entering d of 8 is at the minimum and ends the STEP
+    send(make_sample(.step(1), .sum(7), .past(-1)));
     send_quiet(2, 30);
-    check(last_step() == 8, $sformatf("entry at past -1 and sum 8 lasted %0d, expected 8",
+    check(last_step() == 8, $sformatf("entry at past -1 and sum 7 lasted %0d, expected 8",
                                       last_step()));
     send(make_sample(.step_return(1)));
     send_quiet(14);
-    send(make_sample(.step(1), .sum(5), .past(-16384)));
+
+    // An entering d of 9 waits, and the next sample sizes 30 (not 31)
+    send(make_sample(.step(1), .sum(8), .past(-1)), 1);
+    check(model.last_size == 9, $sformatf("entry at past -1 and sum 8 sized %0d, expected 9",
+                                          model.last_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(30), .past(-99)));
     send_quiet(2, 30);
-    check(last_step() == 8, $sformatf("entry at past -16384 and sum 5 lasted %0d, expected 8",
-                                      last_step()));
+    check(last_step() == 30, $sformatf("STEP from past -1 lasted %0d, expected 30", last_step()));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+
+    // The most negative past: d = 16389 at entry, then 40 from the next sample
+    send(make_sample(.step(1), .sum(5), .past(-16384)), 1);
+    check(model.last_size == 16389, $sformatf("entry at past -16384 sized %0d, expected 16389",
+                                              model.last_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(40), .past(-99)));
+    send_quiet(3, 40);
+    check(last_step() == 40, $sformatf("STEP from past -16384 lasted %0d, expected 40",
+                                       last_step()));
     send(make_sample(.step_return(1)));
     send_quiet(14);
 
@@ -1218,26 +1237,35 @@ module tb_fast_seq;
     send(make_sample(.step_return(1)));
     send_quiet(14);
 
-    // Default gains at past -96 and sum 20: (21 x 20 + 32) >>> 6 = 7, so the STEP ends at the
-    // minimum. A jump of 116 would have sized 38 and waited for the next sample.
+    // Default gains at past -96 and sum 20. The entry sizes (21 x 116 + 32) >>> 6 = 38, so it
+    // cannot end the STEP. The next sample at sum 20 sizes 7 against zero, and its length of 8
+    // lands at t = 20 and ends the STEP there.
     cfg = CfgDefault.fast;
     send(make_sample(.step(1), .sum(20), .past(-96)), 1);
-    check(model.last_size == 7, $sformatf("default gains sized %0d, expected 7", model.last_size));
+    check(model.last_size == 38, $sformatf("default gains sized %0d at entry, expected 38",
+                                           model.last_size));
     tick(Spacing - 1);
-    send_quiet(2, 40);
-    check(last_step() == 8, $sformatf("default gains at past -96 gave %0d clocks, expected 8",
-                                      last_step()));
-    check(exits[EXIT_SIZE] == 6, $sformatf("%0d exits by size, expected 6", exits[EXIT_SIZE]));
+    send(make_sample(.sum(20), .past(-99)));
+    check(model.last_size == 7, $sformatf("default gains sized %0d after entry, expected 7",
+                                          model.last_size));
+    send_quiet(2, 20);
+    check(last_step() == 20, $sformatf("default gains at past -96 gave %0d clocks, expected 20",
+                                       last_step()));
+    check(exits[EXIT_SIZE] == 7, $sformatf("%0d exits by size, expected 7", exits[EXIT_SIZE]));
   endtask
 
-  // A chain that starts at past -50 sizes its later samples, its probes and its follow-ons
-  // against S_ref = 0
+  // A chain that starts at past -50 sizes its entering sample from d = 55, and its later
+  // samples, its probes and its follow-ons against S_ref = 0
   task automatic test_follow_on_reference();
     cfg = plain_cfg();
     cfg.lockout_clocks = 10'd0;
 
-    // First STEP: 20 at entry, 30 from the next sample
-    send(make_sample(.step(1), .sum(20), .past(-50)));
+    // First STEP: 55 at entry, which waits (5 from zero would have ended it), then 30 from the
+    // next sample
+    send(make_sample(.step(1), .sum(5), .past(-50)), 1);
+    check(model.last_size == 55, $sformatf("entry at past -50 sized %0d, expected 55",
+                                           model.last_size));
+    tick(Spacing - 1);
     send(make_sample(.sum(30), .past(-99)));
     send_quiet(1, 30);
     check(last_step() == 30 && exits[EXIT_SIZE] == 1, $sformatf(
