@@ -798,11 +798,11 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 60,621-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +951.6 ps at the
+The last ``make gate`` ran on the 60,214-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +861.9 ps at the
 slow corner), from an empty ``build/gate/``, on an 8-core machine beside
-a layout and test runs. Both tests passed. The times are those that the
-target printed.
+test runs. Both tests passed. The times are those that the target
+printed.
 
 .. list-table::
    :header-rows: 1
@@ -815,23 +815,23 @@ target printed.
    * - Icarus compile
      -
      - 4 s
-     - 5 s
+     - 4 s
    * - ``reset_x``
      - 1,550
-     - 79 s
-     - 79 s
+     - 59 s
+     - 59 s
    * - cell models (Yosys)
      -
-     - 6 s
-     - 7 s
+     - 5 s
+     - 5 s
    * - Verilator build
      -
-     - 157 s
-     - 144 s
+     - 108 s
+     - 88 s
    * - ``soft_start_step``
      - 212,170
-     - 28 s
-     - 28 s
+     - 20 s
+     - 20 s
 
 In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
 1280, the output stayed within 32.1 mV of it while switching and within
