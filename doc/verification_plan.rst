@@ -996,8 +996,8 @@ Fast mode is on unless stated.
    * - ``1mhz_1v2_20a60a``
      - 300
      - -34.1 to 47.7
-     - 3.25
-     - 107
+     - 2.47
+     - 124
      - Passes
    * - ``1mhz_1v0_57a97a``
      - 300
@@ -1031,34 +1031,34 @@ Fast mode is on unless stated.
      - Passes
    * - ``750k_1v0_20a60a_at0``
      - 300
-     - -100.5 to 75.4
-     - 3.43
-     - 210
+     - -81.9 to 75.4
+     - 4.66
+     - 200
      - Passes
    * - ``750k_1v0_20a60a_at64``
      - 300
-     - -57.8 to 58.9
-     - 3.33
-     - 210
+     - -77.9 to 58.9
+     - 4.41
+     - 206
      - Passes
    * - ``750k_1v0_20a60a_at128``
      - 300
-     - -54.5 to 75.3
-     - 8.19
-     - 175
+     - -101.1 to 76.7
+     - 6.78
+     - 217
      - Passes
    * - ``750k_1v0_20a60a_at192``
      - 300
-     - -65.3 to 67.2
-     - 5.52
-     - 199
+     - -62.0 to 66.6
+     - 5.15
+     - 186
      - Passes
    * - ``750k_1v0_60a100a``
      - 300
      - -49.6 to 68.0
-     - 3.90
+     - 4.37
      - 202
-     - Per-phase OC latched after the last period
+     - Per-phase overcurrent after the last period
    * - ``511clk_1v0_20a60a``
      - 300
      - -77.8 to 78.5
@@ -1098,9 +1098,9 @@ Fast mode is on unless stated.
    * - ``swing_554clk``
      - 100
      - -123.4 to 90.2
-     - 2.23
+     - 2.50
      - 139
-     - 1 of 100 rises late
+     - 2 of 100 rises late
    * - ``swing_333clk_no_fast``
      - 100
      - -20.5 to 30.7
@@ -1115,21 +1115,9 @@ Fast mode is on unless stated.
      - Passes
    * - ``750k_1v0_4ph_20a60a``
      - 300
-     - -54.8 to 52.0
-     - 1.76
+     - -43.5 to 33.1
+     - 3.00
      - 214
-     - Passes
-   * - ``750k_0v6_4ph_20a60a``
-     - 300
-     - -53.6 to 42.9
-     - 2.65
-     - 197
-     - 1 of 300 rises late
-   * - ``750k_1v2_4ph_20a60a``
-     - 300
-     - -58.0 to 43.6
-     - 1.55
-     - 224
      - Passes
    * - ``750k_1v0_4ph_20a60a_no_fast``
      - 300
@@ -1139,22 +1127,34 @@ Fast mode is on unless stated.
      - Passes
    * - ``750k_1v0_2ph_10a30a``
      - 300
-     - -117.6 to 7.0
-     - 2.80
-     - 240
-     - Passes (54 of 300 rises late, not checked)
+     - -24.2 to 29.7
+     - 0.64
+     - 160
+     - Passes, 234 of 300 rises late, not checked
    * - ``750k_0v6_2ph_10a30a``
-     - 91 of 300
-     - -158.7 to 8.0
-     -
-     - 239
-     - OV latched, 40 rises late in the 91 periods run (not checked)
+     - 175 of 300
+     - -24.8 to 8.0
+     - 
+     - 255
+     - Per-phase overcurrent in period 176, a sample reaches the level, 51 of 176 rises late, not checked
    * - ``750k_1v2_2ph_10a30a``
      - 300
-     - -52.4 to 37.4
-     - 19.20
-     - 255
-     - A sample reaches the level, a phase average past the band, 96 of 300 rises late (not checked)
+     - -25.5 to 19.5
+     - 0.39
+     - 196
+     - Passes, 249 of 300 rises late, not checked
+   * - ``750k_0v6_4ph_20a60a``
+     - 300
+     - -72.0 to 35.6
+     - 6.17
+     - 190
+     - Passes
+   * - ``750k_1v2_4ph_20a60a``
+     - 300
+     - -49.4 to 39.5
+     - 2.22
+     - 211
+     - Passes
    * - ``750k_1v0_2ph_10a30a_no_fast``
      - 300
      - -7.4 to 16.6
@@ -1187,39 +1187,39 @@ Fast mode is on unless stated.
      - Passes
    * - ``750k_1v0_3ph_15a45a``
      - 300
-     - -98.7 to 24.8
-     - 15.53
-     - 225
-     - A phase average past the band, 1 of 300 rises late (not checked)
+     - -37.6 to 18.7
+     - 1.18
+     - 201
+     - Passes, 9 of 300 rises late, not checked
    * - ``750k_1v0_5ph_20a60a``
      - 300
-     - -51.7 to 40.2
-     - 1.78
-     - 157
+     - -47.7 to 31.1
+     - 1.38
+     - 166
      - Passes
    * - ``750k_1v0_6ph_20a60a``
-     - 300
-     - -77.8 to 79.8
-     - 1.37
+     - 44 of 300
+     - -17.7 to 64.4
+     - 
      - 255
-     - A sample reaches the level
+     - Per-phase overcurrent in period 45, a sample reaches the level
    * - ``750k_1v0_7ph_20a60a``
      - 300
-     - -68.1 to 46.0
-     - 2.02
-     - 217
+     - -47.0 to 46.0
+     - 1.97
+     - 158
      - Passes
    * - ``750k_1v0_20a60a_no_fast``
      - 26 of 300
      - -39.5 to 28.7
-     -
+     - 
      - 255
-     - Per-phase OC latched
+     - Per-phase overcurrent in period 27, a sample reaches the level
    * - ``1mhz_1v0_4ph_20a60a``
      - 300
-     - -29.5 to 17.0
-     - 0.88
-     - 148
+     - -29.7 to 15.7
+     - 1.10
+     - 144
      - Passes
    * - ``1mhz_1v0_4ph_20a60a_no_fast``
      - 300
@@ -1235,21 +1235,21 @@ Fast mode is on unless stated.
      - Passes
    * - ``750k_1v0_5a45a``
      - 300
-     - -89.8 to 78.5
-     - 4.87
-     - 191
+     - -69.5 to 78.5
+     - 3.45
+     - 180
      - Passes
    * - ``750k_0v6_20a60a_at0``
      - 300
      - -130.3 to 56.7
-     - 6.69
+     - 7.41
      - 158
      - Passes
    * - ``750k_1v2_20a60a_at0``
      - 300
      - -60.9 to 79.2
-     - 3.55
-     - 155
+     - 2.64
+     - 160
      - Passes
    * - ``1mhz_0v6_20a60a_no_fast``
      - 300
@@ -1263,36 +1263,188 @@ Fast mode is on unless stated.
      - 1.49
      - 105
      - Passes
+   * - ``750k_1v0_20a60a_no_fast_at64``
+     - 27 of 300
+     - -39.2 to 28.8
+     - 
+     - 255
+     - Per-phase overcurrent in period 28, a sample reaches the level
+   * - ``750k_1v0_20a60a_no_fast_at128``
+     - 26 of 300
+     - -38.5 to 28.9
+     - 
+     - 255
+     - Per-phase overcurrent in period 27, a sample reaches the level
+   * - ``750k_1v0_20a60a_no_fast_at192``
+     - 28 of 300
+     - -39.8 to 28.8
+     - 
+     - 255
+     - Per-phase overcurrent in period 29, a sample reaches the level
+   * - ``261_252clk_0v9_45a85a_no_fast``
+     - 21 of 300
+     - -27.4 to 28.9
+     - 
+     - 255
+     - Per-phase overcurrent in period 22, a sample reaches the level
+   * - ``259_258clk_0v9_45a85a_no_fast``
+     - 21 of 300
+     - -21.8 to 28.6
+     - 
+     - 255
+     - Per-phase overcurrent in period 22, a sample reaches the level
+   * - ``240_268clk_0v9_45a85a_no_fast``
+     - 20 of 300
+     - -27.3 to 27.6
+     - 
+     - 255
+     - Per-phase overcurrent in period 21, a sample reaches the level
+   * - ``118_137clk_0v9_45a85a_no_fast``
+     - 60 of 300
+     - -13.9 to 24.4
+     - 
+     - 255
+     - Per-phase overcurrent in period 61, a sample reaches the level
+   * - ``122_135clk_0v9_45a85a_no_fast``
+     - 42 of 300
+     - -20.2 to 25.3
+     - 
+     - 255
+     - Per-phase overcurrent in period 43, a sample reaches the level
+   * - ``129_125clk_0v9_45a85a_no_fast``
+     - 247 of 300
+     - -15.3 to 25.9
+     - 
+     - 255
+     - Per-phase overcurrent in period 248, a sample reaches the level
+   * - ``134_120clk_0v9_45a85a_no_fast``
+     - 251 of 300
+     - -15.6 to 26.4
+     - 
+     - 255
+     - Per-phase overcurrent in period 252, a sample reaches the level
+   * - ``128_130clk_0v9_45a85a_no_fast``
+     - 300
+     - -14.1 to 25.3
+     - 17.56
+     - 250
+     - A sample reaches the level, a phase average past the band
+   * - ``750k_1v0_3ph_15a45a_no_fast``
+     - 300
+     - -15.4 to 25.1
+     - 0.85
+     - 194
+     - Passes
+   * - ``750k_1v0_5ph_20a60a_no_fast``
+     - 300
+     - -20.4 to 31.0
+     - 2.28
+     - 132
+     - Passes
+   * - ``750k_1v0_6ph_20a60a_no_fast``
+     - 300
+     - -18.8 to 31.1
+     - 2.54
+     - 120
+     - Passes
+   * - ``750k_1v0_7ph_20a60a_no_fast``
+     - 300
+     - -17.9 to 32.1
+     - 3.09
+     - 125
+     - Passes
+   * - ``151_348clk_0v7_30a70a``
+     - 300
+     - -75.3 to 35.7
+     - 6.11
+     - 171
+     - Passes
+   * - ``141_115clk_0v64_80a120a``
+     - 300
+     - -27.3 to 44.7
+     - 5.85
+     - 214
+     - Passes
+   * - ``97_189clk_0v8_3ph_3a43a``
+     - 300
+     - -34.9 to 28.5
+     - 2.77
+     - 137
+     - Passes
+   * - ``264_247clk_0v8_61a101a``
+     - 300
+     - -67.1 to 56.7
+     - 13.15
+     - 242
+     - A phase average past the band
+   * - ``pulse_1v0_2ph_4a26a``
+     - 300
+     - -21.6 to 16.1
+     - 0.02
+     - 136
+     - Passes
+   * - ``pulse_1v0_8ph_20a60a``
+     - 300
+     - -74.1 to 55.3
+     - 2.40
+     - 142
+     - UV after the last period, 4 of 300 rises late
+   * - ``pulse_1v0_4ph_20a60a``
+     - 300
+     - -38.4 to 37.5
+     - 1.67
+     - 174
+     - Passes
+   * - ``327_164clk_1v04_20a60a``
+     - 300
+     - -44.9 to 39.5
+     - 1.86
+     - 121
+     - Passes
+   * - ``325_176clk_1v0_41a81a``
+     - 300
+     - -59.3 to 39.2
+     - 3.44
+     - 147
+     - 6 of 300 rises late
+   * - ``296_194clk_1v0_20a60a``
+     - 300
+     - -40.1 to 39.1
+     - 1.41
+     - 119
+     - 2 of 300 rises late
 
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
-every row passes, with fast mode on and off, at four and eight phases,
-and no phase average ends more than 5.8 A from the mean. A load locked to
-the carrier at 750 kHz passes at eight phases from every start position at
-1.0 V, from 0 clocks at 0.6 and 1.2 V and with 5 to 45 A. It still latches
-a per-phase overcurrent at 60 to 100 A (after the last period) and with
-fast mode off (in period 27). Below eight phases every row with fast mode
-off passes, and so do the rows at five and seven phases and at four phases
-at 1.0 and 1.2 V. At three phases one phase average ends past the band, at
-six a sample reaches the level, and at four phases and 0.6 V one rise is
-late. The two-phase rows do not check rise timing. At 1.0 V the row passes
-with 54 late rises of 300, at 1.2 V one phase average ends 19.20 A from
-the mean (band 14 A) and a sample reaches the level, and at 0.6 V OV
-latches in period 92. The periods of 511 and 519 clocks fail too, on the
-band and on late rises, and at 386/168 one rise of 100 is late.
+every row passes, with fast mode on and off, at four and eight phases. A
+load locked to the carrier at 750 kHz with fast mode on passes at eight
+phases from every start position at 1.0 V, from 0 clocks at 0.6 and 1.2 V
+and with 5 to 45 A, and at two, three, four, five and seven phases except
+at two phases and 0.6 V. It still latches a per-phase overcurrent at 60
+to 100 A (after the last period), at six phases and at two phases and
+0.6 V. With fast mode off every row below eight phases passes, while at
+eight phases the locked load latches a per-phase overcurrent from every
+start position, and so does 45 to 85 A at high and low times near 256 and
+128 clocks. The two-phase rows step by 20 A, below the 40 A of target 3,
+and do not check rise timing. Short pulses of 96 clocks pass at two and
+four phases, and at eight phases 4 rises of 300 are late and UV latches
+after the last period. The periods of 511 and 519 clocks, 264/247,
+325/176 and 296/194 fail on the band or on late rises, and at 386/168 two
+rises of 100 are late.
 
 The sweep gives the worst phase deviation and the largest current sample
 of each period. The plain rows check only that no cause latches and that
 no sample reaches the level, and both hold at 0.6 and at 1.2 V (largest
-samples 145 and 165). There the deviation and the rise timing are only
-reported. The worst deviation of each is at 2.0 us (9.05 A at 0.6 V and
-9.93 A at 1.2 V), and every rise finds a fast-mode start within 250 ns
-(latest 237.0 and 247.4 ns). Note that every row starts from its own
+samples 135 and 156). There the deviation and the rise timing are only
+reported. The worst deviation of each is at 2.0 us (8.78 A at 0.6 V and
+11.11 A at 1.2 V), and every rise finds a fast-mode start within 250 ns
+(latest 237.0 and 231.8 ns). Note that every row starts from its own
 random initial state, whose seed comes from the test name, so a checked
-row does not repeat the run of its plain row. The 1.2 V checked row ends
-10.44 A from the mean at 2.0 us and fails, with no late rise (latest start
-231.8 ns). The 0.6 V checked row passes (worst deviation 8.88 A, largest
-sample 156, latest start 237.0 ns), and so does the one with fast mode off
-at 1.0 V (worst deviation 7.09 A, largest sample 240 at 1.4 us).
+row does not repeat the run of its plain row. The 1.2 V checked row fails
+with one late rise at 1.4 us (latest start 247.4 ns) and a phase average
+10.94 A from the mean at 2.0 us. The 0.6 V checked row passes (worst
+deviation 8.88 A, largest sample 148, latest start 237.0 ns), and so does
+the one with fast mode off at 1.0 V (worst deviation 7.09 A, largest
+sample 240).
 
 .. list-table::
    :header-rows: 1
@@ -1341,83 +1493,83 @@ at 1.0 V (worst deviation 7.09 A, largest sample 240 at 1.4 us).
    * - 1.2
      - 4.05
      - 100
-     - 2.80
-     - 119
+     - 3.24
+     - 108
    * - 1.3
      - 3.11
      - 106
-     - 3.20
-     - 145
+     - 3.66
+     - 135
    * - 1.4
-     - 3.81
+     - 3.74
      - 114
-     - 2.06
-     - 137
+     - 2.35
+     - 143
    * - 1.5
-     - 2.87
-     - 124
-     - 3.88
-     - 130
-   * - 1.6
-     - 4.19
+     - 2.88
      - 117
-     - 4.11
-     - 134
-   * - 1.7
-     - 3.59
-     - 145
-     - 2.69
-     - 107
-   * - 1.8
-     - 4.48
-     - 92
-     - 2.36
-     - 111
-   * - 1.9
-     - 2.80
-     - 107
-     - 2.10
-     - 107
-   * - 2.0
-     - 9.05
+     - 2.51
      - 140
-     - 9.93
+   * - 1.6
+     - 3.90
+     - 124
+     - 4.14
+     - 133
+   * - 1.7
+     - 3.65
+     - 119
+     - 1.95
+     - 119
+   * - 1.8
+     - 3.07
+     - 99
+     - 1.52
+     - 109
+   * - 1.9
+     - 1.98
+     - 111
+     - 2.38
+     - 108
+   * - 2.0
+     - 8.78
+     - 129
+     - 11.11
      - 142
    * - 2.1
-     - 4.23
-     - 136
-     - 5.91
-     - 152
+     - 4.74
+     - 135
+     - 4.12
+     - 148
    * - 2.2
-     - 6.43
-     - 124
-     - 4.34
-     - 130
+     - 4.43
+     - 115
+     - 5.89
+     - 156
    * - 2.3
-     - 5.78
-     - 110
-     - 4.22
-     - 113
+     - 3.27
+     - 100
+     - 3.56
+     - 115
    * - 2.4
-     - 3.97
-     - 105
-     - 3.14
-     - 107
+     - 3.70
+     - 112
+     - 2.00
+     - 101
    * - 2.5
      - 2.47
-     - 105
-     - 2.06
-     - 98
+     - 94
+     - 2.96
+     - 100
    * - 2.6
-     - 3.11
-     - 108
-     - 2.13
-     - 111
+     - 3.18
+     - 103
+     - 3.10
+     - 114
    * - 2.7
-     - 3.54
-     - 134
-     - 2.60
-     - 165
+     - 1.80
+     - 105
+     - 2.82
+     - 136
 
 Whole block at the top level
 ----------------------------
