@@ -1165,6 +1165,23 @@ module tb_fast_seq;
     check(entries[MODE_STEP] == 2 && model.step_count == 1, "chain did not end after one follow-on");
   endtask
 
+  // One STEP of the reference tests: an entry at entry_sum and entry_past, then one later
+  // sample at later_sum, which sets the length, and a return
+  task automatic reference_step(input int entry_sum, input int entry_past, input int entry_size,
+                                input int later_sum, input int quiet, input int length);
+    send(make_sample(.step(1), .sum(entry_sum), .past(entry_past)), 1);
+    check(model.last_size == entry_size, $sformatf(
+          "entry at past %0d and sum %0d sized %0d, expected %0d", entry_past, entry_sum,
+          model.last_size, entry_size));
+    tick(Spacing - 1);
+    send(make_sample(.sum(later_sum), .past(-99)));
+    send_quiet(quiet, later_sum);
+    check(last_step() == length, $sformatf("STEP from past %0d lasted %0d, expected %0d",
+                                           entry_past, last_step(), length));
+    send(make_sample(.step_return(1)));
+    send_quiet(14);
+  endtask
+
   // S_ref is past clamped at zero, because a past below zero means the output sat above the
   // setpoint and that surplus must not be sized as deficit. The entering sample still sizes
   // from d = sum - past, so whether its length can end the STEP does not depend on the clamp.
@@ -1193,49 +1210,16 @@ module tb_fast_seq;
     send_quiet(14);
 
     // An entering d of 9 waits, and the next sample sizes 30 (not 31)
-    send(make_sample(.step(1), .sum(8), .past(-1)), 1);
-    check(model.last_size == 9, $sformatf("entry at past -1 and sum 8 sized %0d, expected 9",
-                                          model.last_size));
-    tick(Spacing - 1);
-    send(make_sample(.sum(30), .past(-99)));
-    send_quiet(2, 30);
-    check(last_step() == 30, $sformatf("STEP from past -1 lasted %0d, expected 30", last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    reference_step(8, -1, 9, 30, 2, 30);
 
     // The most negative past: d = 16389 at entry, then 40 from the next sample
-    send(make_sample(.step(1), .sum(5), .past(-16384)), 1);
-    check(model.last_size == 16389, $sformatf("entry at past -16384 sized %0d, expected 16389",
-                                              model.last_size));
-    tick(Spacing - 1);
-    send(make_sample(.sum(40), .past(-99)));
-    send_quiet(3, 40);
-    check(last_step() == 40, $sformatf("STEP from past -16384 lasted %0d, expected 40",
-                                       last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    reference_step(5, -16384, 16389, 40, 3, 40);
 
     // past = 0: 20 at entry, then 35
-    send(make_sample(.step(1), .sum(20), .past(0)), 1);
-    check(model.last_size == 20, $sformatf("entry at past 0 sized %0d, expected 20",
-                                           model.last_size));
-    tick(Spacing - 1);
-    send(make_sample(.sum(35), .past(-99)));
-    send_quiet(3, 35);
-    check(last_step() == 35, $sformatf("STEP from past 0 lasted %0d, expected 35", last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    reference_step(20, 0, 20, 35, 3, 35);
 
     // past > 0 is taken as it is: 40 - 10 = 30 at entry, then 55 - 10 = 45
-    send(make_sample(.step(1), .sum(40), .past(10)), 1);
-    check(model.last_size == 30, $sformatf("entry at past 10 sized %0d, expected 30",
-                                           model.last_size));
-    tick(Spacing - 1);
-    send(make_sample(.sum(55), .past(-99)));
-    send_quiet(3, 55);
-    check(last_step() == 45, $sformatf("STEP from past 10 lasted %0d, expected 45", last_step()));
-    send(make_sample(.step_return(1)));
-    send_quiet(14);
+    reference_step(40, 10, 30, 55, 3, 45);
 
     // Default gains at past -96 and sum 20. The entry sizes (21 x 116 + 32) >>> 6 = 38, so it
     // cannot end the STEP. The next sample at sum 20 sizes 7 against zero, and its length of 8
