@@ -1584,16 +1584,28 @@ column is read from the log of the test named with it.
        _at192, the eight 45 to 85 A rows, _264_247clk_0v8_61a101a (known
        issues)
    * - DG
-     - Under some periodic loads a second STEP in a period starts from the
-       recovery just before the next rise, so that rise falls in its
-       RELEASE lockout with the re-entry block set and gets no STEP of
-       its own (one to ten rises in 300).
+     - Under some periodic loads rises get no STEP within 250 ns (one to
+       eleven in 300), in three ways. A relock STEP that starts while the
+       output is still above the setpoint after a RELEASE sizes at the
+       minimum from its entering sample and ends after 8 clocks, the
+       re-entry block then keeps the rest of the rise out, and the
+       shortfall gives a second STEP at the fall, whose release lands in
+       that STEP's RELEASE lockout, so the next rise starts from d of -30
+       to -45. A rise in the STEP lockout of a RELEASE that ended early
+       peaks at d of 17 to 23, below the relock level, and its deferred
+       step is cleared before the lockout ends. With pulses of 96 clocks
+       at eight phases every fall lands in the RELEASE lockout of the
+       rise's STEP, so no RELEASE comes at all.
      - high
-     - Open. Letting a confirmed step start STEP in either lockout, and a
-       confirmed release start RELEASE in the RELEASE lockout, did not
-       remove these misses and made the 1 MHz rows chatter. Single rises
-       placed every 9 clocks through either lockout all reach the pins
-       within 231.8 ns.
+     - Open. Tried and not taken: a confirmed step that starts STEP at
+       once in a STEP lockout (fewer misses, one new miss at four phases
+       and 1.2 V), an entering length that can never end a relock STEP
+       (OV at 0.6 V in five rows), a follow-on armed also by an exit on
+       the entering sample's length (a second STEP per period in seven
+       1 MHz rows), and a confirmed release that starts RELEASE in the
+       RELEASE lockout (chatter at 1 MHz). Single rises placed every 9
+       clocks through either lockout all reach the pins within 231.8 ns.
      - top/repetitive_load_325_176clk_1v0_41a81a,
-       _296_194clk_1v0_20a60a, _pulse_1v0_8ph_20a60a (known issues),
-       top/rise_in_step_lockout_*, top/rise_in_release_lockout_*
+       _296_194clk_1v0_20a60a, _519clk_1v0_20a60a, _swing_554clk,
+       _pulse_1v0_8ph_20a60a, top/repetitive_sweep_1v2_checked (known
+       issues), top/rise_in_step_lockout_*, top/rise_in_release_lockout_*
