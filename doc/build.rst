@@ -150,15 +150,15 @@ CI must finish on a machine with as few as two cores within its limit of
 120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
 system time of every process). The last ``make ci``, run through
 ``.ci/run`` from a fresh clone with an empty home folder and an empty
-ccache, used 5,363 CPU seconds (5,163 user and 200 system, timed around
-``.ci/run``). It ran on an otherwise idle 8-core machine, with the
-runners taking eight jobs, and took 12 minutes 1 second of wall-clock
-time for lint, elaboration, the 10 formal proofs, 509 tests (18 of them
-in coverage builds of the top level), 53 mutants in their own copies and
-the coverage report. The runner counted 1,114 CPU seconds of Verilator
-runs, compiles and links and 4,171 of tests and mutant runs. The 216
-top-level tests took 3,196 of those by the CPU times in their logs.
-Spread over two fully used cores the run would take about 45 minutes,
+ccache, used 4,934 CPU seconds (4,751 user and 183 system, timed around
+``.ci/run``). It ran on an 8-core machine with other jobs running beside
+it, with the runners taking eight jobs, and took 12 minutes 22 seconds of
+wall-clock time for lint, elaboration, the 10 formal proofs, 542 tests
+(18 of them in coverage builds of the top level), 53 mutants in their own
+copies and the coverage report. The runner counted 1,028 CPU seconds of
+Verilator runs, compiles and links and 3,843 of tests and mutant runs.
+The 247 top-level tests took 2,896 of those by the CPU times in their
+logs. Spread over two fully used cores the run would take about 41 minutes,
 which has not been measured.
 
 The savings come from the compile options (unit and model testbenches at
@@ -250,9 +250,9 @@ task there carries ``/*verilator no_inline_task*/`` and is compiled once.
 Verilator reports such a task as ``IMPURE`` when it uses module
 variables, and warns that the simulation may then differ from other
 simulators, so ``tb_top.sv`` and ``bvr_tb_i2c_ctrl.sv`` waive the warning
-for their tasks. We accept the waiver because the last ``make ci`` gave
-the same test logs as a run with the tasks inlined, line for line apart
-from times, command lines and source line numbers, in 405 of the 406
+for their tasks. We accept the waiver because a ``make ci`` of an earlier
+RTL gave the same test logs as a run with the tasks inlined, line for line
+apart from times, command lines and source line numbers, in 405 of the 406
 tests. In the other, ``top/detector_scipy``, the simulation lines agree
 and the post-processing script's fitted taps differ by round-off of
 1e-15. In the unit testbenches only the functions that read nothing but
@@ -505,7 +505,7 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of the last
-``make ci`` (above). It merged 293 data files: every unit and model test
+``make ci`` (above). It merged 312 data files: every unit and model test
 that passed, and the 18 tagged top-level tests in the coverage builds of
 the four shipped builds. The known issue ``fast_seq/ramp_82a`` failed and
 its data was left out. The one row of ``exclusions.txt`` removed 2 points.
@@ -537,7 +537,7 @@ its data was left out. The one row of ``exclusions.txt`` removed 2 points.
      - every branch
    * - total
      - 2,512 of 2,514 (99.9 %)
-     - 2,906 of 2,918 (99.6 %)
+     - 2,908 of 2,920 (99.6 %)
 
 All 325 cover points were hit. The misses sit in small saturating
 functions: the clamp of a coefficient scaled by the gain shift (no test
@@ -551,12 +551,12 @@ Run time
 
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. At
-the top level ``soft_start`` took 7.8 CPU seconds in its coverage build
-in the last ``make ci``, against 1.9 in a plain build
+the top level ``soft_start`` took 9.1 CPU seconds in its coverage build
+in the last ``make ci``, against 1.9 in a plain build run by hand
 (``python3 dv/run_tests.py 'top/soft_start$' --no-coverage``). The
-longest test of that run was ``random_whole_seed11`` at 97 CPU seconds,
-and the four other ``random`` tests of the top level took 39 to 43 s
-each.
+longest test of that run was ``random_whole_seed11`` at 89 CPU seconds,
+and the four other ``random`` tests of the top level in coverage builds
+took 36 to 39 s each.
 
 Synthesis
 ---------
@@ -890,52 +890,52 @@ SymbiYosys reports for each proof.
      - ``bvr_i2c_filter``
      - k-induction
      - 26
-     - 1 s
+     - below 1 s
    * - ``i2c_target``
      - ``bvr_i2c_target``
      - k-induction
      - 30
-     - 2 s
+     - below 1 s
    * - ``regfile``
      - ``bvr_regfile``
      - k-induction
      - 8
-     - 2 s
+     - 1 s
    * - ``dpwm_channel.pulse``
      - ``bvr_dpwm_channel``
      - k-induction
      - 4
-     - 1 s
+     - below 1 s
    * - ``dpwm_channel.cycle``
      - ``bvr_dpwm_channel``
      - k-induction
      - 8
-     - 17 s
+     - 1 s
    * - ``fast_seq``
      - ``bvr_fast_seq``
      - k-induction
      - 4
-     - 4 s
+     - below 1 s
    * - ``phase_mgr``
      - ``bvr_phase_mgr``
      - k-induction
      - 3
-     - 6 s
+     - 1 s
    * - ``compensator``
      - ``bvr_compensator``
      - k-induction
      - 12
-     - 7 s
+     - 4 s
    * - ``step_detector.sum``
      - ``bvr_step_detector``
      - bounded
      - 40
-     - 15 s
+     - 8 s
    * - ``step_detector.range``
      - ``bvr_step_detector``
      - k-induction
      - 8
-     - 4 s
+     - 1 s
 
 Some wide products are replaced by free values (Yosys ``cutpoint``) to
 keep multipliers out of the solver. A free value of the full width covers

@@ -130,8 +130,8 @@ column is read from the log of the test named with it.
        update), compensator/swap_preload, compensator/bank_link,
        compensator/limit_change_exit, model/update_kinds, with u predicted
        by the reference model and the 1 LSB step checked at every swap.
-       top/swap_at_exit sends bank swaps over I2C that land before (5),
-       on (2) and after (4) a STEP exit update. At the top level every
+       top/swap_at_exit sends bank swaps over I2C that land before (6),
+       on (1) and after (4) a STEP exit update. At the top level every
        fast-mode exit is checked to move u by at most 1 LSB in every test
        with the fast response wired in
    * - R9
@@ -201,8 +201,8 @@ column is read from the log of the test named with it.
        and eight phases, no fast-mode entry, no skipped or doubled pulse,
        no phase tri-stated carrying current. top/release_at_drop.
        top/false_trigger_8ph, _4ph and _1ph add and drop phases under
-       load with a short dwell and see no false trigger in 129,477,
-       102,437 and 123,855 armed samples
+       load with a short dwell and see no false trigger in 129,473,
+       102,436 and 123,855 armed samples
    * - R13
      - 40 A steps at 1 MHz and 0.6 V. All-on current rises at about
        600 A/us while the error path lags 100 ns or more, so each STEP
@@ -401,7 +401,7 @@ column is read from the log of the test named with it.
        that no cause latches in a rated step with fast mode on are in the
        specification.
      - top/step_grid_8ph_1v2_large (120 A from 2 A at 1.2 V, no fault
-       with fast mode on, total peak 136.3 A), protection/oc_total
+       with fast mode on, total peak 142.0 A), protection/oc_total
    * - O
      - The floor is raised to 4 while a drop from 4 is in progress and
        the leaving phase has already shown a low sample. If the end of the
@@ -491,7 +491,7 @@ column is read from the log of the test named with it.
        ``step_exit_level``, and the next probe (46) starts it. A lower
        margin would start a second STEP on 40 A steps (row U).
      - top/step_grid_8ph_1v2_large (80 and 120 A cases). At 120 A and
-       position 7 it enters STEP twice and cuts the undershoot by 69.4 %
+       position 7 it enters STEP twice and cuts the undershoot by 68.9 %
        against the 35 % target
    * - W
      - A step far above the rating, or an ADC pinned high. A STEP whose L
@@ -590,7 +590,7 @@ column is read from the log of the test named with it.
        specification states the release peaks and the bound.
      - protection/ov (150 mV held without a fault), and the releases at
        400 A/us of top/release_rated_*, with no fault. The highest peak is
-       143.4 mV with fast mode on and 146.8 mV with it off, at 0.6 V and
+       141.8 mV with fast mode on and 148.0 mV with it off, at 0.6 V and
        eight phases (top/release_rated_8ph_0v6)
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
@@ -666,8 +666,8 @@ column is read from the log of the test named with it.
      - medium
      - The window after the later of a fast-mode end and its lockout end
        is 384 cycles, in which 7.1 A decays to 1.3 A.
-     - top/rated_step_3ph (one STEP at three phases, then 1,550 cycles
-       judged in the band, largest deviation 3.61 A). In top/step_grid_*
+     - top/rated_step_3ph (one STEP at three phases, then 1,547 cycles
+       judged in the band, largest deviation 2.45 A). In top/step_grid_*
        and top/repetitive_steps_* the steady band judges no cycle, because
        each falls in a window or in a state that the band leaves out, so
        only its overcurrent rule applies there
@@ -902,7 +902,8 @@ column is read from the log of the test named with it.
      - The row AT fix (no preload at a change of g alone, and a rising
        count reaching g in the next clock).
      - top/vid_rise_shed, a known issue for its lag (row BJ). The output
-       stays within 0.38 mV above ``vref_o`` during the rise
+       goes 0.00 mV above ``vref_o`` from the write to the end of the
+       dwell
    * - AZ
      - By the figures of row AS, averaging two updates cuts the walk by
        about 1/sqrt(2) and leaves the one-LSB toggling of the trims, so
@@ -920,7 +921,7 @@ column is read from the log of the test named with it.
      - The average is used at four phases only. The tests with
        resistances spread by plus or minus 20 % pass the band at three,
        five, six and seven phases (with the canceller) and at eight, with
-       a largest deviation of 3.71 A (top/balance_long_run_n3). Two phases
+       a largest deviation of 3.48 A (top/balance_long_run_n3). Two phases
        run with the spread in top/balance_long_run_n2.
      - top/balance_long_run_n3, _n5, _n6, _n7, top/balance_share_120a,
        top/balance_long_run_n2
@@ -1093,7 +1094,7 @@ column is read from the log of the test named with it.
        enabled and waits 4096 clocks after a fall of the reference, whose
        recovery asks for the same rise without a load behind it.
      - top/ramp_from_shed_1ph_sweep (16 start positions 32 clocks apart,
-       largest sample 108), top/ramp_from_shed_1ph_120a (194),
+       largest sample 96), top/ramp_from_shed_1ph_120a (191),
        top/vid_fall_shed, phase_mgr/demand_add, phase_mgr/demand_hold,
        phase_mgr/demand_drop, phase_mgr/demand_fall
    * - BQ
@@ -1161,7 +1162,7 @@ column is read from the log of the test named with it.
        the first sample without ``step_return`` after the lockout starts
        STEP. A relock sample starts STEP in either lockout.
      - top/rise_in_recovery_1v0, _0v6, _1v2, _1v2_offset11 and
-       _long_1v0 (worst rise 84 clocks against 96),
+       _long_1v0 (worst rise 86 clocks against 96),
        top/rise_after_release_1v0, _0v6 and _sweep_1v0, fast_seq/deferred_step,
        fast_seq/relock_in_lockouts, fast_seq/release_recovery
    * - BW
@@ -1244,8 +1245,8 @@ column is read from the log of the test named with it.
        LINEAR, lockouts included. The canceller learns from every strobe
        in every mode. The credit repays at every sampling point with the
        pending flag of row BQ.
-     - top/repetitive_load_1mhz_* (all nine pass, worst phase average
-       4.27 A from the mean), top/repetitive_sweep_0v6 and _1v2,
+     - top/repetitive_load_1mhz_* (all 14 pass, worst phase average
+       5.72 A from the mean), top/repetitive_sweep_0v6 and _1v2,
        top/repetitive_load_750k_* (known issues where they fail),
        dpwm/ripple_freeze, dpwm/average_fast
    * - CE
@@ -1274,7 +1275,7 @@ column is read from the log of the test named with it.
      - The specification no longer claims that the bias averages out at
        1 MHz and states the bound of a locked load (the load swing divided
        by N between phase averages).
-     - top/repetitive_load_1mhz_* (worst phase average 4.27 A from the
+     - top/repetitive_load_1mhz_* (worst phase average 5.72 A from the
        mean)
    * - CG
      - Under a periodic load the phase current band never applies, because
@@ -1304,13 +1305,13 @@ column is read from the log of the test named with it.
        of their slot, and the correction clamp is -1024 to 1023. Eight
        phases keep 1/16, since a faster rate there made
        top/limit_in_fast_mode latch OV. The rows with fast mode off at two
-       and four phases and those at five and seven phases now pass. At
-       three and six phases with fast mode on the output swings until OV
-       or UV latches (known issues).
+       and four phases and those at three, five and seven phases now pass.
+       At six phases with fast mode on a per-phase overcurrent latches in
+       period 45 (known issue).
      - top/repetitive_load_750k_1v0_2ph_10a30a, _2ph_10a30a_no_fast,
-       _4ph_20a60a_no_fast, _5ph_20a60a, _7ph_20a60a, the same at 0.6 and
-       1.2 V with fast mode off, _3ph_15a45a and _6ph_20a60a (known
-       issues), dpwm/ripple_rate
+       _4ph_20a60a_no_fast, _3ph_15a45a, _5ph_20a60a, _7ph_20a60a, the
+       same at 0.6 and 1.2 V with fast mode off, _6ph_20a60a (known
+       issue), dpwm/ripple_rate
    * - CJ
      - Every count change restarts the canceller estimates, so under a load
        locked to the carrier the whole pattern reaches the phases again
@@ -1335,7 +1336,7 @@ column is read from the log of the test named with it.
        lockout now starts nothing, as in the STEP lockout, and only a
        relock sample starts STEP there, because a step confirmed after a
        short STEP's exit started a second STEP in the same period. The
-       232/101 swing now passes. With 386/168 one rise in 100 finds no
+       232/101 swing now passes. With 386/168 two rises in 100 find no
        fast-mode start within 250 ns.
      - top/repetitive_load_swing_333clk (passes), _554clk (known issue),
        top/repetitive_load_swing_333clk_no_fast,
@@ -1417,11 +1418,10 @@ column is read from the log of the test named with it.
      - The locked 750 kHz load with fast mode on at two phases (10 to 30 A)
        and four phases (20 to 60 A), at 0.6 and 1.2 V, found by probe.
      - high
-     - Open. At two phases OV latches at 0.6 V and a current sample
-       reaches 255 at 1.2 V. At four phases one rise in 300 finds no
-       fast-mode start within 250 ns at 0.6 V, and 1.2 V passes.
-     - top/repetitive_load_750k_0v6_2ph_10a30a, _1v2_2ph_10a30a and
-       _0v6_4ph_20a60a (known issues), _1v2_4ph_20a60a
+     - Open. At two phases and 0.6 V a per-phase overcurrent latches in
+       period 176, and 1.2 V passes. At four phases both voltages pass.
+     - top/repetitive_load_750k_0v6_2ph_10a30a (known issue),
+       _1v2_2ph_10a30a, _0v6_4ph_20a60a and _1v2_4ph_20a60a
    * - CT
      - The repetitive load rows pass or fail with the random initial state
        of the flip-flops. Run by hand with four other seeds, 28 of those
@@ -1471,7 +1471,7 @@ column is read from the log of the test named with it.
      - The specification states this limit of target 3 beside the late
        rise after a release. Rises of 40 A 100 to 150 clocks after a STEP's
        exit reach the pins within 223.9 ns at 0.6 V and 197.9 ns at 1.2 V,
-       and start from d of -8 to 14, so no project test reproduces the
+       and start from d of -19 to 11, so no project test reproduces the
        deep start.
      - fast_seq/rise_in_release_lockout, top/rise_after_step_0v6, _1v2,
        _0v6_offset8 and _1v2_offset8
@@ -1587,7 +1587,7 @@ column is read from the log of the test named with it.
      - Under some periodic loads a second STEP in a period starts from the
        recovery just before the next rise, so that rise falls in its
        RELEASE lockout with the re-entry block set and gets no STEP of
-       its own (one to ten rises in 300).
+       its own (two to six rises in 300).
      - high
      - Open. Letting a confirmed step start STEP in either lockout, and a
        confirmed release start RELEASE in the RELEASE lockout, did not

@@ -749,13 +749,13 @@ here.
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 58.3 % or more at 80 A and 68.3 % or more at 120 A at 0.6 V,
-       58.4 % and 67.3 % at 1.2 V, two STEPs (entry and follow-on) in
+     - 58.5 % or more at 80 A and 68.2 % or more at 120 A at 0.6 V,
+       58.6 % and 67.0 % at 1.2 V, two STEPs (entry and follow-on) in
        every case but 80 A at position 7 and 1.2 V, which has one
      - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 54.7 % or more at 0.6 V and 54.2 % or more at 1.2 V, one STEP in
+     - 53.8 % or more at 0.6 V and 54.2 % or more at 1.2 V, one STEP in
        every case
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8, at
@@ -768,8 +768,8 @@ here.
    * - Largest current sample of any phase in a rated step and its
        recovery, fast mode on (off in parentheses)
      - below 250
-     - 154 (189) at 8 phases, 1.2 V, 80 and 120 A. 145 (197) at 8
-       phases, 0.6 V, 80 and 120 A. 147 (180) and 151 (177) at 4 phases,
+     - 154 (186) at 8 phases, 1.2 V, 80 and 120 A. 150 (204) at 8
+       phases, 0.6 V, 80 and 120 A. 147 (180) and 145 (173) at 4 phases,
        1.2 and 0.6 V. 71 (75) and 67 (75) at 8 phases, 40 A, 1.2 and
        0.6 V. 125 with the reset settings. 73 (177) from two active
        phases and 82 (189) from one
@@ -788,8 +788,8 @@ here.
    * - Largest current sample in the ramps at 16 start positions, the
        118 A ramp from carrier 173 and the random ramps
      - below 250
-     - 237 from one phase to 120 A at 40 A/us, 170 or less at 5 to
-       20 A/us. 154 in the random ramps (120 A at 19.0 A/us, VID 1517)
+     - 237 from one phase to 120 A at 40 A/us, 159 or less at 5 to
+       20 A/us. 161 in the random ramps (107.8 A at 18.8 A/us, VID 1821)
        and 152 in the ramp from carrier 173. The table below gives every
        row
      - top/ramp_from_shed_*_*aus, top/ramp_from_shed_1ph_118a_vid970,
@@ -799,7 +799,7 @@ here.
      - 96 clocks (250 ns)
      - 83 clocks (216.1 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
        (213.5 ns) at 1.2 V, 83 (216.1 ns) at 1.2 V with the pattern 11
-       clocks later (seed 2), and 87 (226.5 ns) over 400 rises at 1.0 V
+       clocks later (seed 2), and 86 (223.9 ns) over 400 rises at 1.0 V
        (seed 3)
      - top/rise_in_recovery_*
    * - Fast mode at the pins after a 40 A rise that follows a 40 A release
@@ -859,26 +859,26 @@ here.
    * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 143.4 mV (229.5 LSB) on and 146.8 mV (234.9 LSB) off at 0.6 V.
-       89.8 mV (143.7 LSB) on and 110.5 mV (176.9 LSB) off at 1.2 V
+     - 141.8 mV (226.8 LSB) on and 148.0 mV (236.8 LSB) off at 0.6 V.
+       89.8 mV (143.7 LSB) on and 110.4 mV (176.7 LSB) off at 1.2 V
      - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2
    * - Release overshoot above the setpoint, 60 A at 4 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 85.4 mV (136.7 LSB) on and 82.3 mV (131.7 LSB) off at 0.6 V.
+     - 85.4 mV (136.7 LSB) on and 82.5 mV (132.1 LSB) off at 0.6 V.
        57.7 mV (92.3 LSB) on and 58.0 mV (92.9 LSB) off at 1.2 V
      - top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
    * - Cut of the release overshoot by fast mode, range over the four
        positions
      - none
-     - 1.7 % to 3.7 % at 8 phases, 0.6 V. 18.2 % to 25.1 % at 8 phases,
-       1.2 V. -5.8 % to 3.6 % at 4 phases, 0.6 V. -2.4 % to 30.2 % at
+     - 2.2 % to 6.1 % at 8 phases, 0.6 V. 18.5 % to 25.8 % at 8 phases,
+       1.2 V. -3.5 % to 5.7 % at 4 phases, 0.6 V. -2.4 % to 30.2 % at
        4 phases, 1.2 V. A negative cut is a higher peak with fast mode on
      - top/release_rated_*
    * - Lowest phase current in a rated release, fast mode on and off
      - none
-     - -9.0 A and -11.6 A at 8 phases, 0.6 V. -11.3 A and -13.0 A at 8
-       phases, 1.2 V. -11.2 A and -10.4 A at 4 phases, 0.6 V. -12.6 A
+     - -9.3 A and -11.1 A at 8 phases, 0.6 V. -11.1 A and -13.3 A at 8
+       phases, 1.2 V. -11.2 A and -12.2 A at 4 phases, 0.6 V. -12.6 A
        and -11.8 A at 4 phases, 1.2 V
      - top/release_rated_*
 
@@ -886,7 +886,7 @@ No release case latched a fault, with fast mode on or off. At 0.6 V
 RELEASE ran for 928 to 1023 clocks, at or near ``fast.release_max_clocks``
 (1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
 inductor total of eight phases needs to fall by 120 A at 0.6 V. At eight
-phases and 0.6 V, 6 to 9 STEP entries followed in the recovery of each
+phases and 0.6 V, 3 to 6 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
@@ -911,7 +911,7 @@ largest of its 16 ramps, against the per-phase level of 250:
      - 125
      - 167
    * - 1, 120 A
-     - 135
+     - 139
      - 150
      - 156
      - 158
@@ -926,11 +926,11 @@ largest of its 16 ramps, against the per-phase level of 250:
      - 139
      - 148
      - 154
-     - 170
-     - 207
+     - 159
+     - 196
 
 No cause latched in any ramp. The random row
-(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 154 and the ramp at
+(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 161 and the ramp at
 VID 970 (top/ramp_from_shed_1ph_118a_vid970) at 152. The largest sample
 moves between neighbouring start positions and with the way the rail was
 shed, so 16 positions sample the spread and do not bound it.
@@ -943,7 +943,7 @@ the last sample inside the lockout (d at 17 and 21, below the relock
 level of 24), and got no STEP before the deferred step existed. With the
 deferred step they reached the pins after 52 and 64 clocks. On the
 present RTL the load falls differently against the lockouts, and both
-rows run without a late rise (worst 83 and 87 clocks).
+rows run without a late rise (worst 83 and 86 clocks).
 
 Repetitive load results
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1630,7 +1630,7 @@ The table gives, from the logs of ``make test``, the largest deviation of a
 phase from the mean of the active phases in one carrier cycle, with the
 count and the number of cycles judged, under the band (10 A, 14 A at two
 phases) and under the 20 A bound of the windows and soft start. Every one
-of the 216 top-level tests, which between them cover the four builds,
+of the 247 top-level tests, which between them cover the four builds,
 reports its band verdicts.
 Outside the repetitive load tests that are known issues, none has a cycle
 past its limit or an overcurrent latch that it did not set out to cause,

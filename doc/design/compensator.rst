@@ -230,7 +230,7 @@ point, by well over 100 LSB with the error pinned at full scale.
 Stage 2 forms I - B and I - O from the state, beside the rounding, so
 stage 3 still has one add for I - B + dI, and stage 6 forms the new offset
 of a preload. With a quarter per update, repetitive 40 A steps at 1 MHz
-keep the error within -59.6 to +51.2 mV at 0.6 V and -34.1 to +19.0 mV
+keep the error within -56.6 to +33.8 mV at 0.6 V and -34.1 to +39.3 mV
 at 1.2 V (top/repetitive_steps_0v6 and top/repetitive_steps_1v2).
 
 The first normal update under a new gain shift takes the whole offset out

@@ -303,8 +303,8 @@ follow-ons that overshoot, because the follow-on itself is sized against
 the sagged reference.
 
 In the step grids at eight phases the two STEPs of an 80 A or 120 A step
-last 54 to 90 clocks in all, and every 40 A step keeps one STEP of 20 to
-27 clocks. The inductors peak at up to 138.6 A on the 120 A steps
+last 54 to 93 clocks in all, and every 40 A step keeps one STEP of 20 to
+27 clocks. The inductors peak at up to 143.1 A on the 120 A steps
 (top/step_grid_8ph_0v6_large), because the later samples of a follow-on
 still see the sag since the first reference. The undershoot cuts are
 tabled in the verification plan. A plain restart on any relock sample

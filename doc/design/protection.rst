@@ -113,16 +113,16 @@ The levels have to clear the current that a rated step leaves behind, not
 just the rated current. After a step the inductors must carry the load and
 recharge the output capacitors as well, so the total overshoots the new
 load for a few microseconds. A 0 to 120 A step at eight phases peaks at a
-total of 142.0 A with fast mode on and 160.0 A without
+total of 142.0 A with fast mode on and 159.5 A without
 (top/step_grid_8ph_1v2_large). The total level is 1440
-(180 A), 1.5 times the rated current of eight phases, which leaves 20 A
+(180 A), 1.5 times the rated current of eight phases, which leaves 20.5 A
 over the higher of the two. The measured peaks and their headroom are
 tabled in the specification (Protection, Recovery currents).
 
 STEP does not split the surplus evenly. The phases sit at different points
 of their carriers when STEP starts and ends, so one phase can carry well
 above its share. In the step grids the inductor current of one phase peaks
-at 23.4 A with fast mode on and 28.5 A without, against 15 A a phase at
+at 23.4 A with fast mode on and 28.1 A without, against 15 A a phase at
 the rated 120 A.
 
 The per-phase level cannot move far, because the 8-bit sample saturates at
@@ -143,8 +143,8 @@ put the worst rated release above 130 mV. The OV level is therefore 250
 (156.25 mV), above that physical bound. The window of the error ADC ends
 at 160 mV, so OV acts mostly on a rail that is driven high from outside or
 an ADC pinned at -256, which is still beyond the level. The worst measured
-release, 143.4 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
-stays 12.8 mV under it.
+release, 141.8 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
+stays 14.5 mV under it.
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The

@@ -200,27 +200,27 @@ the one at 1/16 from the same tests on the RTL before the rate changed.
    * - top/repetitive_load_750k_1v0_2ph_10a30a
      - on
      - 4.74 A
-     - 2.80 A
+     - 0.64 A
    * - top/repetitive_load_750k_1v0_5ph_20a60a
      - on
      - oc_phase after 184 periods
-     - 1.78 A
+     - 1.38 A
    * - top/repetitive_load_750k_1v0_7ph_20a60a
      - on
      - oc_phase in the last period
-     - 2.02 A
+     - 1.97 A
    * - top/repetitive_load_750k_1v0_3ph_15a45a
      - on
      - oc_phase after 14 periods
-     - 15.53 A, past the band
+     - 1.18 A
    * - top/repetitive_load_750k_1v0_4ph_20a60a
      - on
      - oc_phase after 38 periods
-     - 1.76 A
+     - 3.00 A
    * - top/repetitive_load_750k_1v0_6ph_20a60a
      - on
      - oc_phase after 51 periods
-     - 1.37 A, a sample at 255
+     - oc_phase in period 45
 
 Note that 1/4 is the rate that passed these runs, not a rate shown to be
 enough for every load. On another initial state, a rate of 1/8 still
@@ -232,8 +232,8 @@ than it did at 1/16. Nothing removes the pattern
 while the estimates settle, about four carrier cycles. A count change
 and the start of switching reseed flat estimates, so the pattern reaches
 the phases uncorrected, and at the end of a locked load the learnt
-corrections act on a flat u. The rows with fast mode on at three and six
-phases still fail and are known issues.
+corrections act on a flat u. The row with fast mode on at six phases
+still fails and is a known issue.
 
 The learning also runs while a fast mode holds u. A phase whose sampling
 point falls in STEP or RELEASE takes the held value for its whole next
@@ -272,12 +272,12 @@ off.
      - 338
    * - top/repetitive_load_750k_1v2_2ph_10a30a_no_fast
      - 338
-   * - top/repetitive_load_750k_0v6_2ph_10a30a (until OV latches)
-     - 157
+   * - top/repetitive_load_750k_0v6_2ph_10a30a (until oc_phase latches)
+     - 192
    * - top/repetitive_load_750k_1v0_2ph_10a30a
-     - 200
+     - 272
    * - top/repetitive_load_750k_1v2_2ph_10a30a
-     - 237
+     - 259
    * - top/repetitive_load_750k_0v6_4ph_20a60a_no_fast
      - 372
    * - top/repetitive_load_750k_1v0_4ph_20a60a_no_fast
@@ -285,11 +285,11 @@ off.
    * - top/repetitive_load_750k_1v2_4ph_20a60a_no_fast
      - 365
    * - top/repetitive_load_750k_0v6_4ph_20a60a
-     - 301
+     - 307
    * - top/repetitive_load_750k_1v0_4ph_20a60a
-     - 288
+     - 295
    * - top/repetitive_load_750k_1v2_4ph_20a60a
-     - 306
+     - 283
 
 Note that ``comp.u_min`` and ``comp.u_max`` bound u, not d. Through the
 correction d can lie up to 1024 LSB above u_max and up to 1023 below

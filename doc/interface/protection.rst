@@ -143,18 +143,18 @@ samples at mid on-time.
    * - 0 to 120 A, 8 phases
      - 0.6
      - on
-     - 20.8
-     - 10.45
-     - 138.5
-     - 41.5
+     - 21.0
+     - 10.25
+     - 143.1
+     - 36.9
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 0.6
      - off
-     - 27.2
-     - 4.05
-     - 159.2
-     - 20.8
+     - 28.0
+     - 3.25
+     - 159.5
+     - 20.5
      - ``top/step_grid_8ph_0v6_large``
    * - 0 to 120 A, 8 phases
      - 1.2
@@ -167,24 +167,24 @@ samples at mid on-time.
    * - 0 to 120 A, 8 phases
      - 1.2
      - off
-     - 28.5
-     - 2.75
-     - 160.0
-     - 20.0
+     - 28.1
+     - 3.15
+     - 159.5
+     - 20.5
      - ``top/step_grid_8ph_1v2_large``
    * - 0 to 60 A, 4 phases
      - 0.6
      - on
-     - 21.2
-     - 10.05
-     - 67.6
-     - 112.4
+     - 20.7
+     - 10.55
+     - 68.1
+     - 111.9
      - ``top/step_grid_4ph_0v6``
    * - 0 to 60 A, 4 phases
      - 0.6
      - off
-     - 24.6
-     - 6.65
+     - 24.3
+     - 6.95
      - 79.8
      - 100.2
      - ``top/step_grid_4ph_0v6``
@@ -214,8 +214,8 @@ samples at mid on-time.
      - ``top/rated_step_8ph``
 
 No cause latched in any of these cases, with fast mode on or off. The
-total stays at least 38 A under its level with fast mode on and at least
-20 A under it with fast mode off. The per-phase peaks of the table include
+total stays at least 36.9 A under its level with fast mode on and at least
+20.5 A under it with fast mode off. The per-phase peaks of the table include
 the ripple of the inductor current. The sense does not see those peaks,
 because it takes each phase at mid on-time, where the current is at its
 cycle mean.
@@ -234,7 +234,7 @@ and 120 A). From phases that share equally that is at most about 25.5 A
 carries that excess on top, which the phase current band of the balance
 limits at steady load. The step tests assert the rule and print the
 largest sample of each test. The largest is 154 (19.25 A) in
-``top/step_grid_8ph_1v2_large``, and no other grid passes 151.
+``top/step_grid_8ph_1v2_large``, and no other grid passes 150.
 
 We cannot buy headroom with the level, because the sense saturates at 255
 (31.875 A) and a level of 255 would turn the check off. At 250 a saturated
@@ -242,10 +242,11 @@ sample is still beyond the level, and the margin comes from the debounce.
 A phase has to stay past 31.25 A at mid on-time for six switching cycles
 (8 us) to latch, which a recovery does not do and a real overload does.
 Anything faster than that is left to the cycle-by-cycle limit of the power
-stage. The total level of 1.5 times the rated current leaves 38 A over the
-highest total of a rated recovery with fast mode on (142.0 A in
-``top/step_grid_8ph_1v2_large``) and 20 A over the highest with it off
-(160.0 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
+stage. The total level of 1.5 times the rated current leaves 36.9 A over the
+highest total of a rated recovery with fast mode on (143.1 A in
+``top/step_grid_8ph_0v6_large``) and 20.5 A over the highest with it off
+(159.5 A in ``top/step_grid_8ph_0v6_large`` and
+``top/step_grid_8ph_1v2_large``), and it still latches a steady
 overload of that size after four evaluations. With six or fewer populated phases the
 total cannot pass 1440 unless a phase passes 250, so the per-phase level
 is the one that acts there. Software that wants a total limit at a lower
@@ -294,20 +295,20 @@ then off at run time (``top/release_rated_*``).
      - Lowest phase current, fast on (A)
    * - 120 to 0 A, 8 phases
      - 0.6
-     - 143.4
-     - 146.8
-     - 12.8
-     - -9.0
+     - 141.8
+     - 148.0
+     - 14.5
+     - -9.3
    * - 120 to 0 A, 8 phases
      - 1.2
      - 89.8
-     - 110.5
+     - 110.4
      - 66.4
-     - -11.3
+     - -11.1
    * - 60 to 0 A, 4 phases
      - 0.6
      - 85.4
-     - 82.3
+     - 82.5
      - 70.8
      - -11.2
    * - 60 to 0 A, 4 phases
@@ -318,14 +319,14 @@ then off at run time (``top/release_rated_*``).
      - -12.6
 
 No release latched a fault with fast mode on or off. The 0.6 V case at
-eight phases comes within 13 mV of the OV level. There RELEASE ends at its
+eight phases comes within 14.5 mV of the OV level. There RELEASE ends at its
 maximum time (1023 clocks, 2.66 us) while the inductors need about 3.75 us
 to lose 120 A at 32 A/us, and the linear loop carries the rest. At eight
-phases fast mode cuts the peak by 18 to 25 % at 1.2 V but only by 2 to
-4 % at 0.6 V. At four phases it cuts up to 30 % at 1.2 V and up to 4 % at
+phases fast mode cuts the peak by 18 to 26 % at 1.2 V but only by 2 to
+6 % at 0.6 V. At four phases it cuts up to 30 % at 1.2 V and up to 6 % at
 0.6 V, where the release falls at only 16 A/us per four phases and
 RELEASE adds little to what the linear loop already does. At one of the
-four positions it raises the peak instead, by 2.4 % at 1.2 V and 5.8 % at
+four positions it raises the peak instead, by 2.4 % at 1.2 V and 3.5 % at
 0.6 V.
 
 Latch and pins

@@ -615,8 +615,8 @@ and the VID afterwards.
 Results
 -------
 
-The figures below were read from the logs of ``make test``. Of the 130
-top-level tests, every one passed except the four that the test list marks
+The figures below were read from the logs of ``make test``. Of the 247
+top-level tests, every one passed except the 24 that the test list marks
 as known issues. The steady-state tests run without a load line, so the
 setpoint of target 2 is the DAC voltage there.
 
@@ -630,7 +630,7 @@ setpoint of target 2 is the DAC voltage there.
      - Target
    * - Average error at 5 A
      - ``steady_state_5a``
-     - -0.0057 mV (-0.009 LSB)
+     - -0.0090 mV (-0.014 LSB)
      - within 1 LSB
    * - Average error at 120 A
      - ``steady_state_120a``
