@@ -237,18 +237,23 @@ without a marked test come from reviews or probes and say so.
   top/repetitive_load_750k_1v0_60a100a, _1v0_6ph_20a60a and
   _0v6_2ph_10a30a, and top/repetitive_load_511clk_1v0_20a60a,
   _519clk_1v0_20a60a and _264_247clk_0v8_61a101a.
-- Under some periodic loads a second STEP in a period starts from the
-  recovery just before the next rise, so that rise meets the re-entry
-  block and the RELEASE lockout of that STEP and gets no STEP of its own
-  within 250 ns (design review row DG). This leaves 6 of 300 rises late
-  at 41 to 81 A with 325 clocks high and 176 low, 2 of 300 at 20 to 60 A
-  with 296 and 194 clocks, 2 of 100 with swings of 386 and 168 clocks,
-  one of 60 at a period of 1.4 us in the checked sweep at 1.2 V, and 4 of
-  300 short pulses of 96 clocks at eight phases, where UV also latches
-  after the last period. Single rises placed anywhere in either lockout
-  meet target 3 (top/rise_in_step_lockout_* and
-  top/rise_in_release_lockout_*). Tests:
-  top/repetitive_load_325_176clk_1v0_41a81a, _296_194clk_1v0_20a60a,
+- Under some periodic loads rises find no fast-mode start within 250 ns
+  (design review row DG). A relock STEP that starts while the output is
+  still above the setpoint after a RELEASE can size at the minimum and
+  end after 8 clocks, the re-entry block keeps the rest of that rise out,
+  and the shortfall gives a second STEP at the fall, whose release the
+  RELEASE lockout then ignores. A rise in the STEP lockout of a RELEASE
+  that ended early can peak just below the relock level, and its deferred
+  step is cleared before the lockout ends. With pulses of 96 clocks at
+  eight phases every fall lands in the RELEASE lockout of the rise's STEP,
+  so no RELEASE comes at all. This leaves 6 of 300 rises late at 41 to
+  81 A with 325 clocks high and 176 low, 2 of 300 at 20 to 60 A with 296
+  and 194 clocks, 2 of 100 with swings of 386 and 168 clocks, one of 60 at
+  a period of 1.4 us in the checked sweep at 1.2 V, and 4 of 300 short
+  pulses of 96 clocks at eight phases, where UV also latches after the
+  last period. Single rises placed anywhere in either lockout meet
+  target 3 (top/rise_in_step_lockout_* and top/rise_in_release_lockout_*).
+  Tests: top/repetitive_load_325_176clk_1v0_41a81a, _296_194clk_1v0_20a60a,
   _swing_554clk and _pulse_1v0_8ph_20a60a, and
   top/repetitive_sweep_1v2_checked.
 - During a VID rise with prediction on, the prediction can remove more
