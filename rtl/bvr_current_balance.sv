@@ -5,10 +5,11 @@
 // and writes each accumulator in place while the trim register holds, so all
 // trims still move together when the last phase is written. A clear or a
 // count change cancels the pass in flight, which keeps the accumulators
-// steady for the whole pass and lets the mean be summed serially too. For
-// some passes after the count rises, each trim also carries a proportional
-// share term, so the phases that were added take their share within a few
-// cycles instead of the hundreds that the integral step needs.
+// steady for the whole pass and lets the mean be summed serially too. Each
+// trim also carries a proportional share term, which holds the phases
+// together within a few cycles where the integral step needs hundreds. It is
+// written only by passes whose last cycle had no fast mode, because the
+// samples of such a cycle show what STEP or RELEASE did, not the balance.
 module bvr_current_balance
   import bvr_pkg::*;
 (
@@ -80,9 +81,7 @@ module bvr_current_balance
   localparam int unsigned DeltaW = TrimAccW + 4;
   localparam int unsigned SumW = DeltaW + 1;
 
-  // Share term after a rise, 2 (S / N - I_k) duty LSB for 32 passes
-  localparam int unsigned ShareWindow = 32;
-  localparam int unsigned ShareWindowW = $clog2(ShareWindow + 1);
+  // Share term, 2 (S / N - I_k) duty LSB
   localparam int unsigned ShareErrorW = IsenseSumW + 1;
   localparam int unsigned ShareProductW = ShareErrorW + RecipW + 1;
   localparam int unsigned ShareShift = 14;
@@ -105,7 +104,6 @@ module bvr_current_balance
   typedef logic signed [DeltaW-1:0] delta_t;
   typedef logic signed [SumW-1:0] trim_sum_t;
   typedef logic signed [TrimW:0] half_trim_t;
-  typedef logic [ShareWindowW-1:0] share_window_t;
   typedef logic signed [ShareErrorW-1:0] share_error_t;
   typedef logic signed [ShareProductW-1:0] share_product_t;
 
@@ -143,7 +141,7 @@ module bvr_current_balance
   trim_acc_t [NumPhases-1:0] acc_q, acc_d;
 
   // Share term
-  share_window_t window_q, window_d;
+  logic fast_seen_q, fast_seen_d;
   logic pass_share_q, pass_share_d;
   share_error_t share_error_q, share_error_d;
   share_product_t share_product_q, share_product_d;
@@ -211,13 +209,8 @@ module bvr_current_balance
     if (count_changed || !running) weight_d = weight_t'(FullWeight);
   end
 
-  // Share window, restarted by every rise of the count
-  always_comb begin
-    window_d = window_q;
-    if (pass_start && window_q != '0) window_d = window_q - 1'b1;
-    if (active_count_i > count_prev_q) window_d = share_window_t'(ShareWindow);
-    if (active_count_i < count_prev_q || clear_all) window_d = '0;
-  end
+  // Fast mode seen since the last cycle start
+  assign fast_seen_d = freeze_i || (fast_seen_q && !cycle_start_i);
 
   // Pass schedule
   always_comb begin
@@ -258,7 +251,7 @@ module bvr_current_balance
       pass_gain_d = cfg_i.gain_shift;
       pass_limit_d = cfg_i.trim_limit[TrimW-1] ? '0 : cfg_i.trim_limit[TrimLimitW-1:0];
       pass_boost_d = dropping_i;
-      pass_share_d = window_q != '0 && !dropping_i;
+      pass_share_d = !dropping_i && !fast_seen_q;
     end else if (step_q == step_t'(StepWriteLast)) begin
       pass_d = 1'b0;
     end
@@ -429,7 +422,7 @@ module bvr_current_balance
       share_leaving_q <= 1'b0;
       delta_q <= '0;
       acc_q <= '0;
-      window_q <= '0;
+      fast_seen_q <= 1'b0;
       pass_share_q <= 1'b0;
       share_error_q <= '0;
       share_product_q <= '0;
@@ -457,7 +450,7 @@ module bvr_current_balance
       share_leaving_q <= share_leaving_d;
       delta_q <= delta_d;
       acc_q <= acc_d;
-      window_q <= window_d;
+      fast_seen_q <= fast_seen_d;
       pass_share_q <= pass_share_d;
       share_error_q <= share_error_d;
       share_product_q <= share_product_d;
