@@ -162,6 +162,16 @@ Built units
        current_balance/trims_random_seed7, current_balance/drop_weight,
        current_balance/count_change, current_balance/reset_mid,
        model/balance_pass_clear, model/balance_count_change
+   * - Share term on every pass after a cycle without STEP or RELEASE,
+       against the model and worked by hand: 40 passes at a steady count,
+       the largest term, q_k = 0 after one clock of a fast mode at the
+       start, in the middle and at the end of the previous cycle and after
+       a fast mode across a cycle start, q_k = 0 while dropping, passes
+       after a rise and a fall of the count, and random fast-mode clocks
+     - current_balance/share_counts, current_balance/share_every_pass,
+       current_balance/share_after_fast, current_balance/share_dropping,
+       current_balance/share_after_rise, current_balance/share_random,
+       model/balance_share
    * - Load-line filter and AVP code bit-exact against the same model,
        hysteresis on the unrounded offset at both edges of the band
      - current_balance/load_line_random,

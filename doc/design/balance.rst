@@ -40,7 +40,7 @@ Ports
    * - ``freeze_i``
      - in
      - STEP or RELEASE in progress (``hold_o`` of the sequencer), no pass
-       starts
+       starts and the next pass writes no share term
    * - ``isense_latest_o``
      - out
      - Latest code per phase, for telemetry
@@ -169,26 +169,35 @@ LSB from the three-phase interleave, where two phases need about 0. One
 of the two phases would then sink current for hundreds of cycles, which
 the sense reads as 0 A, so the total would read high.
 
-The share term after a rise rides along the same serial datapath, with
-a 4 x 8 multiply for N I_k, a 12 x 17 multiply by R_N and the rounding
-and clamp in the write clock, so it costs one multiplier, a 6-bit window
-count and eight 10-bit registers. We chose a proportional term for a
-fixed window rather than a larger integral step because the trim to
-current path is already an integrator with one to two cycles of delay.
-An integral term fast enough to move 20 A within the overcurrent
-debounce rings, while the proportional term at 2 (S / N - I_k) gives a
-loop gain of 0.21 per cycle at every N, which keeps the poles within a
-radius of 0.73 for a delay of two cycles (0.70 for one). A higher gain
-cannot lower the peak phase current of the ramps from one phase, because
-that peak comes before the first pass after the add, so we keep the
-better damped value. Dividing by N through R_N keeps the gain the
-same at every count, where S - N I_k alone would give 0.10 at N = 2 and
-0.42 at N = 8. The term lasts 32 passes after each rise, which is twice
-what a difference needs to fall to 1 %, and then stops with a step of
-whatever residue the static offsets leave, a few duty LSB, which the
-integral takes over as it does after any count change. A pass that
-starts while dropping writes 0 for every q_k, so the term never fights
-the drop steering.
+The share term rides along the same serial datapath, with a 4 x 8
+multiply for N I_k, a 12 x 17 multiply by R_N and the rounding and clamp
+in the write clock, so it costs one multiplier, one flag and eight 10-bit
+registers. We chose a proportional term rather than a larger integral
+step because the trim to current path is already an integrator with one
+to two cycles of delay. An integral term fast enough to move 20 A within
+the overcurrent debounce rings, while the proportional term at
+2 (S / N - I_k) gives a loop gain of 0.21 per cycle at every N, which
+keeps the poles within a radius of 0.73 for a delay of two cycles (0.70
+for one). A higher gain cannot lower the peak phase current of the ramps
+from one phase, because that peak comes before the first pass after the
+add, so we keep the better damped value. Dividing by N through R_N keeps
+the gain the same at every count, where S - N I_k alone would give 0.10
+at N = 2 and 0.42 at N = 8.
+
+Adds are not the only reason for the term. A load locked to the carrier
+drives a walk of the phase currents through the duty of each interleave
+slot, and the integral alone is far too slow to hold it. With fast mode
+off at eight phases such a load latched a per-phase overcurrent. So every
+pass writes the term, with two exceptions. ``fast_seen_q`` is set in
+every clock with ``freeze_i`` high and cleared at each cycle start, and
+the pass captures ``!dropping_i && !fast_seen_q`` into ``pass_share_q``
+at its cycle start. A pass with ``pass_share_q`` low writes 0 into every
+q_k that it writes. We leave out the pass after a STEP or RELEASE because
+its samples show what the fast mode did to each phase. A full-gain answer
+to them drove single phases to the sense limit at four phases under
+locked loads, and the DPWM's on-time credit already pays back what a fast
+mode leaves. A pass that starts while dropping writes 0 too, so the term
+never fights the drop steering.
 
 The trim is the accumulator rounded to nearest, not its integer part. With
 a floor, two large samples on one phase push its accumulator a few
@@ -386,7 +395,10 @@ code, trim, total strobe and AVP offset at the ports on every clock. The
 testbench moves the write clock of each pass in the model to the latency
 of the specification and drops the model's passes in flight at a clear,
 as the specification says. Its cycles are at least 24 clocks long, so that
-one pass ends before the next cycle start.
+one pass ends before the next cycle start. The ``share_*`` tests after
+``share_counts`` run at gain shift 15, where a few dozen passes keep every
+accumulator within half a duty LSB, so the trims there show the share
+terms alone and are checked against the formula as well as the model.
 
 .. list-table::
    :header-rows: 1
@@ -410,9 +422,29 @@ one pass ends before the next cycle start.
        enable and by the state, cancels the pass
    * - ``share_counts``
      - Trims after one and two passes at N = 3, 5, 6 and 7 against the
-       share error worked by hand, and a jump from three phases to eight
-       and back that cancels the pass in flight, with the five new phases
-       still at 0 A in the first pass after the jump
+       share error and the share term worked by hand, and a jump from
+       three phases to eight and back that cancels the pass in flight,
+       with the five new phases still at 0 A in the first pass after the
+       jump
+   * - ``share_every_pass``
+     - The share term of 40 passes in a row at N = 4, and the largest
+       term (446 duty LSB) with one phase at 255 of eight
+   * - ``share_after_fast``
+     - One clock of STEP or RELEASE in clock 0, 1, 12 or 23 of the cycle
+       before a pass gives q_k = 0, a fast mode across a cycle start
+       holds the terms and zeroes the next pass, and the following clean
+       pass writes the term again
+   * - ``share_dropping``
+     - q_k = 0 while dropping, with ``dropping`` read in the cycle-start
+       clock alone
+   * - ``share_after_rise``
+     - Terms cleared at a rise, the first pass at the new count with the
+       added phases at 0 A, 40 passes after it, a fall, and a rise in a
+       cycle-start clock
+   * - ``share_random``
+     - Random clocks of STEP or RELEASE, drops, counts and gain shifts
+       against the model, with passes that write the term and passes
+       after a fast mode reached
    * - ``load_line_random``
      - Random totals, resistances, filter shifts and enables
    * - ``load_line_example``

@@ -35,12 +35,11 @@ Balance trims
 
 Every phase k has a signed 32-bit trim accumulator a_k with 22 fraction
 bits, in duty LSB, and a share term q_k (signed 10 bits, duty LSB, see
-Share after a rise). The trim that goes to the DPWM is the accumulator
+Share term). The trim that goes to the DPWM is the accumulator
 rounded to nearest with halves upward plus the share term,
 trim_k = sat(((a_k + 2^21) >>> 22) + q_k, -511, 511), a signed 10-bit
 value in duty LSB. It is registered, so ``trims_o`` shows in clock c + 1
-the trim formed from a_k and q_k of clock c. Outside a share window q_k
-is 0 and the trim is the rounded accumulator. Rounding
+the trim formed from a_k and q_k of clock c. Rounding
 matters here because one duty LSB moves several amperes (see Sharing
 accuracy), and a floor would turn the smallest negative accumulator into
 a full -1. The DPWM adds the trim to its duty register d (see Multiphase DPWM) at the phase's sampling point (see
@@ -159,45 +158,56 @@ are near 0. Trims kept from three phases can leave one of the two
 remaining phases sinking current for hundreds of cycles after a drop, and
 the sense shows that phase as 0 A, so the total reads high.
 
-Share after a rise
-~~~~~~~~~~~~~~~~~~
+Share term
+~~~~~~~~~~
 
-A phase that is added starts from 0 A with the same duty as the phases
-that already carry the load, so the difference stays until the balance
-moves it, and the inductor's own time constant (300 us) is far too slow
-to help. The integral step cannot move tens of amperes within the
-per-phase overcurrent debounce either. For a number of passes after the
-active count rises, each pass therefore also writes a proportional share
-term q_k that pulls every phase toward the mean at once.
+The integral step moves a trim by a small fraction of a duty LSB per pass
+and needs hundreds of cycles to move a phase by a few amperes. That is
+too slow in two cases. A phase that is added starts from 0 A with the same
+duty as the phases that already carry the load, and the inductor's own
+time constant (300 us) does not help. A load that repeats in step with
+the carrier drives a walk of the phase currents through the duty of each
+interleave slot, and the integral cannot hold it. So every pass also
+writes a proportional share term q_k that pulls every phase toward the
+mean at once.
 
-The balance keeps a window count c (0 to 32, reset 0). A pass that starts
-in clock t with c > 0 sets c to c - 1 from clock t + 1. In every clock in
-which N is above N of the previous clock, c is set to 32 instead. In every
-clock in which N is below N of the previous clock, and in every clock in
-which every accumulator is cleared by the state or ``balance.enable``, c
-is set to 0, and this overrides both. A pass that starts with c > 0
-writes, together with the accumulators,
+A pass that starts in cycle-start clock t writes, together with the
+accumulators,
 
 .. code-block:: text
 
    q_k = sat(((S - N I_k) * R_N + 2^13) >>> 14, -511, 511)   for k < N
 
-where S, I_k and N are those of the pass and R_N is the reciprocal table
-above. A pass that starts with c = 0, or with ``dropping`` high in clock
-t, writes q_k = 0 (and with c > 0 still counts c down). The new q_k hold
-from clock t + 19 like the accumulators, so they reach ``trims_o`` in
-clock t + 20 together with them, and a pass that writes nothing (a clear
-or a count change before its write clock) writes no q_k either. Every
-q_k is cleared in each clock in which its accumulator is cleared (the
-three clear rules of Balance trims). Between passes q_k holds.
+when ``dropping`` is low in clock t and ``freeze_i`` was low in every
+clock from the previous cycle-start clock to clock t (from the first
+clock after reset if there was no earlier cycle start). Otherwise it
+writes q_k = 0. S, I_k and N are those of the pass and R_N is the
+reciprocal table above. The new q_k hold from clock t + 19 like the
+accumulators, so they reach ``trims_o`` in clock t + 20 together with
+them, and a pass that writes nothing (a clear or a count change before
+its write clock) writes no q_k either. Every q_k is cleared in each clock
+in which its accumulator is cleared (the three clear rules of Balance
+trims). Between passes, and so through every STEP and RELEASE, q_k holds.
+
+For example, a RELEASE that ends in the middle of a cycle leaves the
+pass at the next cycle start with q_k = 0, and the pass one cycle later
+writes the term again. A pass whose previous cycle held a STEP or RELEASE
+is left out because its samples show what the fast mode did to each
+phase, not the balance, and a full-gain answer to them can drive a single
+phase to the sense limit (code 255). The on-time credit of the DPWM
+takes care of what a fast mode leaves behind. While dropping, the term
+is 0 so that it does not fight the drop steering.
 
 The product is 2 (S / N - I_k) to within the rounding of R_N, that is two
 duty LSB per current code (0.125 A) that phase k lies below the mean,
-and it is exact at N = 2, 4 and 8. The terms sum to zero unless one of
-them saturates. For example, at N = 2 with I_0 = 240 (30 A) and I_1 = 0,
-S - 2 I_0 = -240 and q_0 = -240, while q_1 = 240. Codes stop at 255, so the
-magnitude of q_k is at most 2 x 255 x (N - 1) / N, that is 446 at eight phases and
-255 at two, and the saturation of q_k at plus or minus 511 never acts.
+and it is exact at N = 2, 4 and 8. The terms sum to zero before rounding
+unless one of them saturates. For example, at N = 2 with I_0 = 240 (30 A)
+and I_1 = 0, S - 2 I_0 = -240 and q_0 = -240, while q_1 = 240. Codes stop
+at 255, so the magnitude of q_k is at most 2 x 255 x (N - 1) / N, that is
+446 at eight phases and 255 at two, and the saturation of q_k at plus or
+minus 511 never acts. The term follows the sense noise of each sample at
+the same two duty LSB per code, and the inductor averages that noise as
+it averages the toggling of the trims.
 
 A trim of one duty LSB changes a phase current by 1.465 mV / 150 nH over
 one switching cycle (1.333 us), 0.104 current codes per cycle on the
@@ -208,11 +218,11 @@ because R_N takes out the factor N of S - N I_k. The snapshot is up to
 one cycle old and the new trim reaches the phase at its next sampling
 point, so the loop has one to two cycles of delay. Its poles then lie
 inside a radius of 0.73, and a difference falls to 1 % within about 15
-passes, well inside the window of 32. The largest term, 446 duty LSB at
-eight phases, puts 0.65 V across 150 nH, so a large difference closes at
-no more than about 4.4 A/us. A phase above 31.875 A reads 255, and from
-there on its term no longer grows with its current, so the loop gain
-falls while its code is saturated.
+passes. The largest term, 446 duty LSB at eight phases, puts 0.65 V
+across 150 nH, so a large difference closes at no more than about
+4.4 A/us. A phase above 31.875 A reads 255, and from there on its term no
+longer grows with its current, so the loop gain falls while its code is
+saturated.
 
 Drop steering
 ~~~~~~~~~~~~~
@@ -257,7 +267,9 @@ the reference plant. Under rated load steps at 1 MHz the fast modes and
 their lockouts cover nearly every clock, so trims that held through
 lockouts would take almost no pass for as long as the steps go on. Passes
 therefore run in every cycle whose start is in LINEAR, lockouts included,
-and hold only where the cycle start falls inside a STEP or a RELEASE.
+and hold only where the cycle start falls inside a STEP or a RELEASE. A
+pass whose previous cycle held a STEP or RELEASE moves the accumulators
+only, with q_k = 0 (see Share term).
 
 The snapshot of such a pass may hold samples of pulses that a fast mode
 lengthened or cut, and a load that repeats in step with the carrier puts
@@ -272,9 +284,10 @@ cycle and the odd phases at three others, 64 clocks later, and a cycle
 start that falls in a STEP or RELEASE falls there in every pattern. Only a
 load whose period drifts against the carrier moves the sampling points
 through the load cycle, so that this bias averages out. Under periodic
-loads the criterion of Phase current band applies. The gain is the
-normal one (Sharing accuracy), so a bias that the DPWM leaves comes out
-with the time constant given there.
+loads the criterion of Phase current band applies. Where a STEP or
+RELEASE falls in nearly every cycle, most passes write q_k = 0 and the
+gain is the integral one (Sharing accuracy), so a bias that the DPWM
+leaves comes out with the time constant given there.
 
 Sharing accuracy
 ~~~~~~~~~~~~~~~~
@@ -296,14 +309,18 @@ of the same 2.93 A per LSB, and the inductor integrates them. With about
 10 duty LSB of noise in u (the default compensator at plus or minus 2 LSB
 of ADC noise), each phase current wanders around its share with a
 standard deviation near 0.138 A x 10 = 1.4 A, correlated over about 225
-cycles. That is faster than the balance loop and it cannot remove it. It
+cycles. The share term pulls a phase back by about a fifth of its
+distance from the mean on every pass after a cycle without a fast mode
+(see Share term), so between fast modes the wander stays well below that
+figure. Where a fast mode falls in nearly every cycle the term is mostly
+0, and the integral alone is too slow to remove the wander. It then
 averages down with the window, to about 0.46 A over 4096 cycles.
 
-The loop is an integrator around the first-order lag. Its gain per cycle
-is about 23.4 (N - 1) current codes per duty LSB times the step
-2^-(g + 4). At the reset value g = 10 and N = 8 the damping is about 0.33
-by calculation, and at N = 3 about 0.6 with a time constant near 450
-cycles. We accept the low damping at eight phases because the static
+Without the share term the loop is an integrator around the first-order
+lag. Its gain per cycle is about 23.4 (N - 1) current codes per duty LSB
+times the step 2^-(g + 4). At the reset value g = 10 and N = 8 the
+damping is about 0.33 by calculation, and at N = 3 about 0.6 with a time
+constant near 450 cycles. We accept the low damping at eight phases because the static
 offsets at two to four phases must be gone well within a dwell.
 
 Phase current band
@@ -751,9 +768,9 @@ populated phase, long before the next sample of the active phases. A
 slower ramp is added by the samples. The first sample whose predicted
 total is above 12 A per active phase adds as many phases as that total
 needs at 12 A each, and each further add follows in the same way as the
-next samples arrive. The added phases start from 0 A, and the share term of the balance (see Share after a
-rise) moves the surplus of the phases that were already active to them
-within a few cycles. A single phase must be stable with the
+next samples arrive. The added phases start from 0 A, and the share term
+of the balance (see Share term) moves the surplus of the phases that were
+already active to them within a few cycles. A single phase must be stable with the
 compensator in force (see Compensator). Software that runs a compensator
 which is not stable at low counts can raise ``phase.min_active``.
 

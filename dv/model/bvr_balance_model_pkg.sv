@@ -19,7 +19,6 @@ package bvr_balance_model_pkg;
   localparam int DemandFracW = 8;
   localparam int DemandLevel = 256;
   localparam int FallHoldMax = 4095;
-  localparam int ShareWindow = 32;
   localparam int ShareMax = 511;
   localparam int TrimMax = 511;
   localparam longint ReciprocalTable[NumPhases+1] = '{0, 32768, 16384, 10923, 8192, 6554, 5461, 4681, 4096};
@@ -300,7 +299,7 @@ package bvr_balance_model_pkg;
     int latest[NumPhases];
     longint acc[NumPhases];
     int share[NumPhases];
-    int window;
+    bit fast_seen;
     int trims[NumPhases];
     int weight;
     int previous_n;
@@ -327,7 +326,7 @@ package bvr_balance_model_pkg;
       foreach (latest[k]) latest[k] = 0;
       foreach (acc[k]) acc[k] = 0;
       foreach (share[k]) share[k] = 0;
-      window = 0;
+      fast_seen = 0;
       foreach (trims[k]) trims[k] = 0;
       weight = LeaveWeightMax;
       previous_n = NumPhases;
@@ -370,7 +369,6 @@ package bvr_balance_model_pkg;
       longint limit;
       longint next_acc[NumPhases];
       int next_share[NumPhases];
-      int next_window;
       int gain;
       int shift;
       bit clear_all;
@@ -428,7 +426,8 @@ package bvr_balance_model_pkg;
         pass.limit = limit;
         for (int k = 0; k < NumPhases; k++) pass.increment[k] = 0;
         for (int k = 0; k < NumPhases; k++) pass.share[k] = 0;
-        if (window > 0 && !in.dropping) begin
+        // A fast mode since the last cycle start leaves the share term at 0
+        if (!fast_seen && !in.dropping) begin
           for (int k = 0; k < in.n; k++) begin
             longint product;
             product = (longint'(sum) - longint'(in.n) * snapshot[k]) * ReciprocalTable[in.n];
@@ -484,14 +483,8 @@ package bvr_balance_model_pkg;
       foreach (acc[k]) acc[k] = next_acc[k];
       foreach (share[k]) share[k] = next_share[k];
 
-      // Share window: opened by a rise of N, closed by a fall or a clear by the state
-      next_window = window;
-      if (pass_now && window > 0) next_window = window - 1;
-      if (in.n > previous_n) next_window = ShareWindow;
-      if (in.n < previous_n || in.state == SEQ_OFF || in.state == SEQ_SOFT_START ||
-          in.state == SEQ_FAULT || !in.cfg.enable)
-        next_window = 0;
-      window = next_window;
+      // STEP or RELEASE in any clock from the latest cycle start on
+      fast_seen = in.fast || (fast_seen && !in.cycle_start);
 
       weight = w;
       previous_n = in.n;

@@ -44,6 +44,8 @@ module tb_current_balance;
   longint unsigned saturations_seen = 0;
   longint unsigned boosts_seen = 0;
   longint unsigned mean_passes = 0;
+  longint unsigned shares_written = 0;
+  longint unsigned shares_after_fast = 0;
 
   always #(HalfPeriod) clk = ~clk;
 
@@ -91,6 +93,7 @@ module tb_current_balance;
   always @(posedge clk) begin
     bvr_balance_model_pkg::balance_in_t in;
     int passes_before;
+    bit fast_before;
 
     if (!dut_rst_n) begin
       balance_ref.reset();
@@ -108,9 +111,12 @@ module tb_current_balance;
 
       line_ref.tick(balance_ref.total_valid, balance_ref.total, load_line_cfg);
       passes_before = balance_ref.passes_done;
+      fast_before = balance_ref.fast_seen;
       balance_ref.tick(in);
       if (balance_ref.passes_done != passes_before) begin
         passes_seen++;
+        if (!in.dropping && !fast_before) shares_written++;
+        if (!in.dropping && fast_before) shares_after_fast++;
         if (balance_ref.pass_saturated) saturations_seen++;
         if (balance_ref.pass_boosted && in.n > 0) boosts_seen++;
         if (balance_ref.last_mean != 0) mean_passes++;
@@ -152,9 +158,11 @@ module tb_current_balance;
     end
   endtask
 
-  // Runs cycles of the given length with random samples around a share pattern
+  // Runs cycles of the given length with random samples around a share pattern,
+  // and with a nonzero fast_percent also random clocks of STEP or RELEASE
   task automatic run_cycles(input int unsigned cycles, input int unsigned length,
-                            input int unsigned spread, input int unsigned base);
+                            input int unsigned spread, input int unsigned base,
+                            input int unsigned fast_percent = 0);
     if (length < CycleMin) length = CycleMin;
     for (int unsigned c = 0; c < cycles; c++) begin
       for (int unsigned i = 0; i < length; i++) begin
@@ -163,11 +171,13 @@ module tb_current_balance;
           isense_valid[k] = random_below(length) == 0;
           isense_data[k]  = isense_t'(base + k * spread + random_below(4));
         end
+        if (fast_percent != 0) freeze = random_below(100) < fast_percent;
         step();
       end
     end
     cycle_start  = 1'b0;
     isense_valid = '0;
+    if (fast_percent != 0) freeze = 1'b0;
   endtask
 
   task automatic start_on();
@@ -345,17 +355,27 @@ module tb_current_balance;
   // Hand-worked passes at g = 0 from cleared accumulators, so a pass adds e_k x 2^15 exactly
   typedef int code_list_t[NumPhases];
 
-  task automatic share_cycle(input code_list_t codes);
-    cycle_start  = 1'b1;
-    isense_valid = '1;
-    for (int k = 0; k < NumPhases; k++) isense_data[k] = isense_t'(codes[k]);
-    step();
+  // One cycle with every code strobed in its cycle-start clock, STEP or
+  // RELEASE in clocks fast_first to fast_last of the cycle, and dropping in
+  // the cycle-start clock and in the clocks after it as given
+  task automatic share_cycle(input code_list_t codes, input int fast_first = -1,
+                             input int fast_last = -1, input bit drop_first = 1'b0,
+                             input bit drop_rest = 1'b0);
+    for (int i = 0; i < int'(CycleMin); i++) begin
+      cycle_start  = i == 0;
+      isense_valid = (i == 0) ? '1 : '0;
+      freeze       = i >= fast_first && i <= fast_last;
+      dropping     = (i == 0) ? drop_first : drop_rest;
+      if (i == 0) for (int k = 0; k < NumPhases; k++) isense_data[k] = isense_t'(codes[k]);
+      step();
+    end
     cycle_start  = 1'b0;
     isense_valid = '0;
-    step(CycleMin - 1);
+    freeze       = 1'b0;
+    dropping     = 1'b0;
   endtask
 
-  // Share term of a pass in the window after a rise
+  // Share term q_k of a pass
   function automatic int share_term(input int count, input int sum, input int code);
     /*verilator no_inline_task*/
     longint product;
@@ -367,7 +387,7 @@ module tb_current_balance;
   endfunction
 
   task automatic check_share(input int count, input code_list_t codes, input int passes,
-                             input string what, input bit window = 1'b0);
+                             input string what);
     int sum;
     longint error;
     int expected;
@@ -376,7 +396,7 @@ module tb_current_balance;
     for (int k = 0; k < NumPhases; k++) begin
       error = (k < count) ? longint'(8 * sum - 8 * count * codes[k]) : 0;
       expected = int'((passes * error * 32768 + 2097152) >>> 22);
-      if (window && k < count) expected += share_term(count, sum, codes[k]);
+      if (k < count) expected += share_term(count, sum, codes[k]);
       if (expected > 511) expected = 511;
       if (expected < -511) expected = -511;
       if (int'(trims[k]) != expected) begin
@@ -385,16 +405,13 @@ module tb_current_balance;
     end
   endtask
 
-  // A rise of the count opens the share window, a fall closes it
   task automatic share_at(input int count, input code_list_t codes);
-    bit window;
-    window = count > int'(active_count);
     active_count = phase_count_t'(count);
     step(2);
     share_cycle(codes);
-    check_share(count, codes, 1, $sformatf("first pass at N = %0d", count), window);
+    check_share(count, codes, 1, $sformatf("first pass at N = %0d", count));
     share_cycle(codes);
-    check_share(count, codes, 2, $sformatf("second pass at N = %0d", count), window);
+    check_share(count, codes, 2, $sformatf("second pass at N = %0d", count));
   endtask
 
   task automatic test_share_counts();
@@ -424,7 +441,7 @@ module tb_current_balance;
 
     // The new phases still read 0 A at the first pass and rise
     share_cycle(three);
-    check_share(8, three, 1, "first pass after five phases joined", 1'b1);
+    check_share(8, three, 1, "first pass after five phases joined");
 
     // Five phases leave in the mean sum of a pass
     cycle_start = 1'b1;
@@ -438,6 +455,160 @@ module tb_current_balance;
     share_at(5, five);
     share_at(6, six);
     share_at(7, seven);
+  endtask
+
+  // Passes at gain shift 15 keep every accumulator within half a duty LSB for
+  // the few dozen passes of these tests, so the trims show q_k alone
+  task automatic check_terms(input int count, input code_list_t codes, input bit written,
+                             input string what);
+    int sum;
+    int expected;
+    sum = 0;
+    for (int k = 0; k < count; k++) sum += codes[k];
+    for (int k = 0; k < NumPhases; k++) begin
+      expected = (written && k < count) ? share_term(count, sum, codes[k]) : 0;
+      if (int'(trims[k]) != expected) begin
+        mismatch($sformatf("%s, trim of phase %0d", what, k), int'(trims[k]), expected);
+      end
+    end
+  endtask
+
+  function automatic code_list_t spread_codes(input int pass);
+    code_list_t codes = '{20, 40, 60, 80, 100, 120, 140, 160};
+    codes[0] = 20 + pass;
+    codes[3] = 80 - pass;
+    return codes;
+  endfunction
+
+  // Every clean pass at a steady count writes q_k
+  task automatic test_share_every_pass();
+    code_list_t single = '{255, 0, 0, 0, 0, 0, 0, 0};
+
+    balance_cfg.gain_shift = 4'd15;
+    active_count = 4'd4;
+    start_on();
+    for (int pass = 0; pass < 40; pass++) begin
+      share_cycle(spread_codes(pass));
+      check_terms(4, spread_codes(pass), 1'b1, $sformatf("pass %0d at N = 4", pass));
+    end
+
+    // Largest term, one phase at 255 of eight
+    active_count = 4'd8;
+    step(2);
+    for (int pass = 0; pass < 3; pass++) begin
+      share_cycle(single);
+      check_terms(8, single, 1'b1, $sformatf("pass %0d with one phase at 255", pass));
+    end
+    check(trims[0] == -trim_t'(446) && trims[7] == trim_t'(64), "largest term at N = 8");
+  endtask
+
+  // A pass writes 0 after one clock of STEP or RELEASE anywhere in its previous cycle
+  task automatic test_share_after_fast();
+    localparam int FastClocks[4] = '{0, 1, 12, CycleMin - 1};
+    code_list_t low_first = '{20, 40, 60, 80, 0, 0, 0, 0};
+    code_list_t high_first = '{90, 50, 30, 10, 0, 0, 0, 0};
+
+    balance_cfg.gain_shift = 4'd15;
+    active_count = 4'd4;
+    start_on();
+    foreach (FastClocks[i]) begin
+      string where;
+      where = $sformatf("fast mode in clock %0d of the cycle before", FastClocks[i]);
+      share_cycle(low_first);
+      check_terms(4, low_first, 1'b1, "clean pass");
+
+      // A fast mode in the cycle-start clock also holds that cycle's pass
+      share_cycle(high_first, FastClocks[i], FastClocks[i]);
+      if (FastClocks[i] == 0) check_terms(4, low_first, 1'b1, "no pass in a fast mode");
+      else check_terms(4, high_first, 1'b1, "pass with a fast mode after its cycle start");
+
+      share_cycle(low_first);
+      check_terms(4, low_first, 1'b0, where);
+      share_cycle(high_first);
+      check_terms(4, high_first, 1'b1, "first clean pass after a fast mode");
+    end
+
+    // A fast mode across a cycle start
+    freeze = 1'b1;
+    step(12);
+    share_cycle(low_first, 0, 12);
+    check_terms(4, high_first, 1'b1, "terms held through a fast mode");
+    share_cycle(low_first);
+    check_terms(4, low_first, 1'b0, "first pass after a long fast mode");
+    share_cycle(low_first);
+    check_terms(4, low_first, 1'b1, "second pass after a long fast mode");
+  endtask
+
+  // A pass writes 0 when dropping is high in its cycle-start clock
+  task automatic test_share_dropping();
+    code_list_t codes = '{20, 40, 60, 80, 0, 0, 0, 0};
+
+    balance_cfg.gain_shift = 4'd15;
+    active_count = 4'd4;
+    start_on();
+    share_cycle(codes);
+    check_terms(4, codes, 1'b1, "pass before the drop");
+    for (int pass = 0; pass < 3; pass++) begin
+      share_cycle(codes, -1, -1, 1'b1, 1'b1);
+      check_terms(4, codes, 1'b0, $sformatf("pass %0d while dropping", pass));
+    end
+    share_cycle(codes);
+    check_terms(4, codes, 1'b1, "pass after the drop");
+    share_cycle(codes, -1, -1, 1'b1, 1'b0);
+    check_terms(4, codes, 1'b0, "dropping in the cycle-start clock only");
+    share_cycle(codes, -1, -1, 1'b0, 1'b1);
+    check_terms(4, codes, 1'b1, "dropping in every clock but the cycle start");
+  endtask
+
+  // Passes after a rise of the count use the new N, the added phases at 0 A
+  task automatic test_share_after_rise();
+    code_list_t two = '{100, 110, 0, 0, 0, 0, 0, 0};
+    code_list_t three = '{70, 80, 40, 0, 0, 0, 0, 0};
+
+    balance_cfg.gain_shift = 4'd15;
+    active_count = 4'd2;
+    start_on();
+    share_cycle(two);
+    check_terms(2, two, 1'b1, "pass at N = 2");
+
+    // Rise between passes, terms cleared with the accumulators
+    active_count = 4'd4;
+    step(2);
+    check_terms(4, two, 1'b0, "terms cleared by the rise to 4");
+    share_cycle(two);
+    check_terms(4, two, 1'b1, "first pass after the rise to 4");
+    for (int pass = 0; pass < 40; pass++) begin
+      share_cycle(spread_codes(pass));
+      check_terms(4, spread_codes(pass), 1'b1, $sformatf("pass %0d after the rise to 4", pass));
+    end
+
+    // Fall, then a rise in a cycle-start clock, which starts no pass
+    active_count = 4'd3;
+    step(2);
+    share_cycle(three);
+    check_terms(3, three, 1'b1, "first pass after the fall to 3");
+    cycle_start  = 1'b1;
+    active_count = 4'd6;
+    step();
+    cycle_start = 1'b0;
+    step(PassLatency + 2);
+    check_terms(6, three, 1'b0, "no pass in the clock of the rise to 6");
+    share_cycle(three);
+    check_terms(6, three, 1'b1, "first pass after the rise to 6");
+  endtask
+
+  // Random fast-mode clocks, drops, counts and gains against the model
+  task automatic test_share_random();
+    start_on();
+    for (int round = 0; round < 500; round++) begin
+      if (random_below(10) == 0) active_count = phase_count_t'(random_below(NumPhases + 1));
+      if (random_below(4) == 0) dropping = !dropping && active_count > 1;
+      if (random_below(8) == 0) balance_cfg.gain_shift = shift_t'(random_below(16));
+      run_cycles(1 + random_below(4), CycleMin + random_below(24), random_below(20),
+                 random_below(100), (random_below(3) == 0) ? 3 : 0);
+    end
+    check(shares_written > 0, "no pass wrote a share term");
+    check(shares_after_fast > 0, "no pass followed a cycle with a fast mode");
   endtask
 
   // Hysteresis of the load line on the unrounded offset, f = 0 and R = 64
@@ -509,6 +680,11 @@ module tb_current_balance;
       "clear_in_pass": test_clear_in_pass();
       "load_line_hysteresis": test_load_line_hysteresis();
       "share_counts": test_share_counts();
+      "share_every_pass": test_share_every_pass();
+      "share_after_fast": test_share_after_fast();
+      "share_dropping": test_share_dropping();
+      "share_after_rise": test_share_after_rise();
+      "share_random": test_share_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
