@@ -2202,9 +2202,9 @@ module tb_model;
     expect_equal("pass written in a fast mode", model.acc[0], 5120);
   endtask
 
-  // Share after a rise: at N = 2 with I_0 = 240 and I_1 = 0 a pass in the
-  // window writes q_0 = -240 and q_1 = 240, and the pass that starts with the
-  // window at 0 writes 0
+  // Share term: at N = 2 with I_0 = 240 and I_1 = 0 every pass after a cycle
+  // without a fast mode writes q_0 = -240 and q_1 = 240, and the pass after a
+  // cycle with one writes 0
   task automatic test_balance_share();
     bvr_balance_model_pkg::balance_model model;
     bvr_balance_model_pkg::balance_in_t in;
@@ -2217,31 +2217,41 @@ module tb_model;
     in.isense[1] = 0;
     model.tick(in);
     in.isense_valid = '0;
-    expect_equal("window opened by the rise", model.window, 32);
 
-    for (int pass = 0; pass <= 32; pass++) begin
+    for (int pass = 0; pass < 40; pass++) begin
       longint start = 1 + 40 * pass;
       balance_until(model, start, in);
       in.cycle_start = 1'b1;
       model.tick(in);
       in.cycle_start = 1'b0;
       balance_until(model, start + 19, in);
-      if (pass < 32) begin
-        expect_equal($sformatf("share of phase 0, pass %0d", pass), model.share[0], -240);
-        expect_equal($sformatf("share of phase 1, pass %0d", pass), model.share[1], 240);
-      end else begin
-        expect_equal("share after the window", model.share[0], 0);
-        expect_equal("share after the window", model.share[1], 0);
-      end
+      expect_equal($sformatf("share of phase 0, pass %0d", pass), model.share[0], -240);
+      expect_equal($sformatf("share of phase 1, pass %0d", pass), model.share[1], 240);
       if (pass == 0) begin
         model.tick(in);
         expect_equal("trim of phase 0 with its share", model.trims[0],
                      int'((model.acc[0] + (longint'(1) <<< 21)) >>> 22) - 240);
       end
     end
-    expect_equal("window spent", model.window, 0);
 
-    // While dropping a pass in the window writes 0 and still counts down
+    // One clock of a fast mode in the cycle before a pass, here its last clock
+    balance_until(model, 1639, in);
+    in.fast = 1'b1;
+    model.tick(in);
+    in.fast = 1'b0;
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 1660, in);
+    expect_equal("no share after a fast mode", model.share[0], 0);
+    balance_until(model, 1681, in);
+    in.cycle_start = 1'b1;
+    model.tick(in);
+    in.cycle_start = 1'b0;
+    balance_until(model, 1701, in);
+    expect_equal("share again after a clean cycle", model.share[0], -240);
+
+    // While dropping a pass writes 0
     model = new();
     model.previous_n = 1;
     in = balance_idle(2);
@@ -2255,9 +2265,8 @@ module tb_model;
     in.cycle_start = 1'b0;
     balance_until(model, 21, in);
     expect_equal("no share while dropping", model.share[0], 0);
-    expect_equal("window counted down while dropping", model.window, 31);
 
-    // A clear by the state closes the window and clears the share
+    // A clear by the state clears the share
     in.dropping = 1'b0;
     in.cycle_start = 1'b1;
     model.tick(in);
@@ -2267,7 +2276,6 @@ module tb_model;
     in.state = SEQ_FAULT;
     model.tick(in);
     expect_equal("share cleared with the accumulators", model.share[1], 0);
-    expect_equal("window closed by the clear", model.window, 0);
 
     // The largest term: at N = 8 with one phase at 255 and the rest at 0,
     // q_0 = -446 and the others 64
@@ -2329,12 +2337,10 @@ module tb_model;
     expect_equal("phase 1 at N = 3", model.acc[1], 0);
     expect_equal("phase 2 at N = 3", model.acc[2], -7680);
 
-    // The rise to 3 opened the share window, so the pass of clock 40 also
-    // wrote q = ((60 - 3 I) x 10923 + 2^13) >>> 14, that is 20, 0 and -20
+    // The pass of clock 40 also wrote q = ((60 - 3 I) x 10923 + 2^13) >>> 14, that is 20, 0 and -20
     expect_equal("share of phase 0 at N = 3", model.share[0], 20);
     expect_equal("share of phase 1 at N = 3", model.share[1], 0);
     expect_equal("share of phase 2 at N = 3", model.share[2], -20);
-    expect_equal("window after one pass", model.window, 31);
 
     // Pass in clock 70, count change in clock 73: nothing is written in clock 88
     balance_until(model, 70, in);
@@ -2350,7 +2356,6 @@ module tb_model;
     expect_equal("cancelled pass, phase 1", model.acc[1], 0);
 
     expect_equal("share cleared by the fall to 2", model.share[0], 0);
-    expect_equal("window closed by the fall to 2", model.window, 0);
 
     // No pass starts in a count-change clock
     in.n = 3;
