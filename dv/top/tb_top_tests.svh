@@ -752,8 +752,11 @@ task automatic test_prot_oc_phase();
   int debounce;
   int offset;
 
+  // The share term of the balance answers the first high sample at once and
+  // pulls the phase far below 0 A, so the offset is twice the sense span. Every
+  // offset sample then reads 255 for any current above -31.875 A.
   debounce = CfgDefault.prot.oc_phase_debounce;
-  offset   = CfgDefault.prot.oc_phase_level + 5 - 20;
+  offset   = 2 * 255;
   begin_test(600_000);
   u_plant.set_load(20.0);
   start_rail(ok);
@@ -768,6 +771,8 @@ task automatic test_prot_oc_phase();
   check(shadow_phase_max_run[Phase] == debounce - 1, "stimulus did not give debounce - 1 samples");
   check(fault === 1'b0, "per-phase OC latched one sample below its debounce");
 
+  // Phase 3 back near its share before the second run
+  wait_us(40);
   clear_shadow_runs();
   fault_expected = 1'b1;
   overcurrent_expected = 1'b1;
