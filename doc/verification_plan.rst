@@ -164,7 +164,7 @@ Built units
        model/balance_pass_clear, model/balance_count_change
    * - Share term on every pass after a cycle without STEP or RELEASE,
        against the model and worked by hand: 40 passes at a steady count,
-       the largest term, q_k = 0 after one clock of a fast mode at the
+       terms that sum to zero, the largest term, q_k = 0 after one clock of a fast mode at the
        start, in the middle and at the end of the previous cycle and after
        a fast mode across a cycle start, q_k = 0 while dropping, passes
        after a rise and a fall of the count, and random fast-mode clocks

@@ -81,9 +81,10 @@ module bvr_current_balance
   localparam int unsigned DeltaW = TrimAccW + 4;
   localparam int unsigned SumW = DeltaW + 1;
 
-  // Share term, 2 (S / N - I_k) duty LSB
-  localparam int unsigned ShareErrorW = IsenseSumW + 1;
-  localparam int unsigned ShareProductW = ShareErrorW + RecipW + 1;
+  // Share term, 2 (S / N - I_k) duty LSB, rounded as a running sum. The sum
+  // over phases 0 to k of S - N I_j stays within 8 x 2040.
+  localparam int unsigned ShareSumW = IsenseSumW + 5;
+  localparam int unsigned ShareProductW = ShareSumW + RecipW + 1;
   localparam int unsigned ShareShift = 14;
   localparam int unsigned ShareMax = (1 << (TrimW - 1)) - 1;
 
@@ -104,7 +105,7 @@ module bvr_current_balance
   typedef logic signed [DeltaW-1:0] delta_t;
   typedef logic signed [SumW-1:0] trim_sum_t;
   typedef logic signed [TrimW:0] half_trim_t;
-  typedef logic signed [ShareErrorW-1:0] share_error_t;
+  typedef logic signed [ShareSumW-1:0] share_sum_t;
   typedef logic signed [ShareProductW-1:0] share_product_t;
 
   // Latest code per phase
@@ -143,8 +144,10 @@ module bvr_current_balance
   // Share term
   logic fast_seen_q, fast_seen_d;
   logic pass_share_q, pass_share_d;
-  share_error_t share_error_q, share_error_d;
+  share_sum_t share_sum_q, share_sum_d;
   share_product_t share_product_q, share_product_d;
+  share_product_t share_rounded;
+  share_product_t share_rounded_q, share_rounded_d;
   trim_t share_value;
   trim_array_t share_q, share_d;
   half_trim_t [NumPhases-1:0] trim_sum;
@@ -331,26 +334,33 @@ module bvr_current_balance
     end
   end
 
-  // Share term, S - N * I_k times round(2^15 / N), rounded at 2^14
+  // Share term. We round the running sum of S - N * I_j times round(2^15 / N)
+  // at 2^14 and write each phase the step of the rounded sum, so the terms of
+  // a pass add up to exactly zero, because the full sum S - N * S/N is zero.
   always_comb begin
-    share_error_d   = share_error_q;
+    share_sum_t sum_before;
+    sum_before = (error_index == '0) ? '0 : share_sum_q;
+    share_sum_d = share_sum_q;
     share_product_d = share_product_q;
     if (error_step) begin
-      share_error_d = share_error_t'({1'b0, total_q}) -
-          share_error_t'({1'b0, pass_count_q}) * share_error_t'({1'b0, snap_q[error_index]});
+      share_sum_d = sum_before + share_sum_t'({1'b0, total_q}) -
+          share_sum_t'({1'b0, pass_count_q}) * share_sum_t'({1'b0, snap_q[error_index]});
     end
     if (shift_step) begin
-      share_product_d = share_product_t'(share_error_q) *
+      share_product_d = share_product_t'(share_sum_q) *
           share_product_t'({1'b0, phase_reciprocal(pass_count_q)});
     end
   end
 
   always_comb begin
-    share_product_t rounded;
-    rounded = (share_product_q + share_product_t'(1 << (ShareShift - 1))) >>> ShareShift;
-    if (rounded > share_product_t'(ShareMax)) share_value = trim_t'(ShareMax);
-    else if (rounded < -share_product_t'(ShareMax)) share_value = -trim_t'(ShareMax);
-    else share_value = trim_t'(rounded);
+    share_product_t share_step;
+    share_rounded = (share_product_q >>> ShareShift) +
+        share_product_t'(share_product_q[ShareShift-1]);
+    share_step = share_rounded - ((write_index == '0) ? '0 : share_rounded_q);
+    share_rounded_d = write_step ? share_rounded : share_rounded_q;
+    if (share_step > share_product_t'(ShareMax)) share_value = trim_t'(ShareMax);
+    else if (share_step < -share_product_t'(ShareMax)) share_value = -trim_t'(ShareMax);
+    else share_value = trim_t'(share_step);
   end
 
   // Increment minus the mean
@@ -424,8 +434,9 @@ module bvr_current_balance
       acc_q <= '0;
       fast_seen_q <= 1'b0;
       pass_share_q <= 1'b0;
-      share_error_q <= '0;
+      share_sum_q <= '0;
       share_product_q <= '0;
+      share_rounded_q <= '0;
       share_q <= '0;
     end else begin
       latest_q <= latest_d;
@@ -452,8 +463,9 @@ module bvr_current_balance
       acc_q <= acc_d;
       fast_seen_q <= fast_seen_d;
       pass_share_q <= pass_share_d;
-      share_error_q <= share_error_d;
+      share_sum_q <= share_sum_d;
       share_product_q <= share_product_d;
+      share_rounded_q <= share_rounded_d;
       share_q <= share_d;
     end
   end

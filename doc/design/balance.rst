@@ -94,15 +94,15 @@ through one datapath that serves one phase per clock:
      -
    * - t + 9
      - (A >>> 19) x R_N into ``mean_q``
-     - Share error of phase k, and S - N I_k, in clock t + 9 + k
+     - Share error of phase k, and the running sum X_k, in clock t + 9 + k
    * - t + 10 to t + 17
      -
-     - Shift by h_k and subtract the mean, and (S - N I_k) x R_N, in
-       clock t + 10 + k
+     - Shift by h_k and subtract the mean, and X_k x R_N, in clock
+       t + 10 + k
    * - t + 11 to t + 18
      -
-     - Add to accumulator k and saturate, and round and saturate the
-       share term q_k, in clock t + 11 + k
+     - Add to accumulator k and saturate, and round X_k x R_N and
+       write its step from phase k - 1 as q_k, in clock t + 11 + k
    * - t + 19
      - Round the accumulators, add the share terms and saturate into
        ``trim_q``
@@ -170,9 +170,18 @@ of the two phases would then sink current for hundreds of cycles, which
 the sense reads as 0 A, so the total would read high.
 
 The share term rides along the same serial datapath, with a 4 x 8
-multiply for N I_k, a 12 x 17 multiply by R_N and the rounding and clamp
-in the write clock, so it costs one multiplier, one flag and eight 10-bit
-registers. We chose a proportional term rather than a larger integral
+multiply for N I_k and an add into the running sum, a 16 x 17 multiply by
+R_N, and the rounding, the step from the previous phase and the clamp in
+the write clock. It costs one multiplier, one flag, the running sum, the
+previous rounded sum and eight 10-bit registers. We round the running sum
+rather than each term so that the terms of a pass sum to zero. Rounded
+one by one they can all round the same way (at eight phases with
+S = 4 m + 2 every term is half an LSB high), and with the 5/8 LSB that
+the rounded accumulators can leave, the mean of the trims could reach
+1.125 duty LSB, past the 1 LSB that Phase current band lets a test
+expect.
+
+We chose a proportional term rather than a larger integral
 step because the trim to current path is already an integrator with one
 to two cycles of delay. An integral term fast enough to move 20 A within
 the overcurrent debounce rings, while the proportional term at

@@ -176,7 +176,9 @@ accumulators,
 
 .. code-block:: text
 
-   q_k = sat(((S - N I_k) * R_N + 2^13) >>> 14, -511, 511)   for k < N
+   X_k = (S - N I_0) + (S - N I_1) + ... + (S - N I_k)
+   F_k = (X_k * R_N + 2^13) >>> 14,     F_(-1) = 0
+   q_k = sat(F_k - F_(k-1), -511, 511)                 for k < N
 
 when ``dropping`` is low in clock t and ``freeze_i`` was low in every
 clock from the previous cycle-start clock to clock t (from the first
@@ -198,14 +200,21 @@ phase to the sense limit (code 255). The on-time credit of the DPWM
 takes care of what a fast mode leaves behind. While dropping, the term
 is 0 so that it does not fight the drop steering.
 
-The product is 2 (S / N - I_k) to within the rounding of R_N, that is two
-duty LSB per current code (0.125 A) that phase k lies below the mean,
-and it is exact at N = 2, 4 and 8. The terms sum to zero before rounding
-unless one of them saturates. For example, at N = 2 with I_0 = 240 (30 A)
-and I_1 = 0, S - 2 I_0 = -240 and q_0 = -240, while q_1 = 240. Codes stop
-at 255, so the magnitude of q_k is at most 2 x 255 x (N - 1) / N, that is
-446 at eight phases and 255 at two, and the saturation of q_k at plus or
-minus 511 never acts. The term follows the sense noise of each sample at
+Each term is (S - N I_k) R_N / 2^14 to within one duty LSB, that is
+2 (S / N - I_k) to within the rounding of R_N, or two duty LSB per
+current code (0.125 A) that phase k lies below the mean. The terms are
+the steps of a rounded running sum, and X_(N-1) = N S - N S = 0, so the
+terms of a pass add up to exactly zero and the mean of the trims is that
+of the rounded accumulators. Rounding every term on its own would not
+give this. At N = 8 the exact terms (S - 8 I_k) / 4 all have the same
+fraction, and with S = 4 m + 2 every one of them would round up by half
+an LSB. For example, at N = 2 with I_0 = 240 (30 A) and I_1 = 0, X_0 =
+-240 and X_1 = 0, so q_0 = -240 and q_1 = 240. At N = 8 with I_0 = 255
+and the rest at 0, the sums X_k round to -446, -382, -319, -255, -191,
+-127, -64 and 0, so q_0 = -446 and the other seven get 64, except phases
+2 and 6, which get 63. Codes stop at 255, so the magnitude of q_k is at
+most 2 x 255 x (N - 1) / N + 1, that is 447 at eight phases, and the
+saturation of q_k at plus or minus 511 never acts. The term follows the sense noise of each sample at
 the same two duty LSB per code, and the inductor averages that noise as
 it averages the toggling of the trims.
 

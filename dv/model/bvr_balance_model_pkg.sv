@@ -427,11 +427,18 @@ package bvr_balance_model_pkg;
         for (int k = 0; k < NumPhases; k++) pass.increment[k] = 0;
         for (int k = 0; k < NumPhases; k++) pass.share[k] = 0;
         // A fast mode since the last cycle start leaves the share term at 0
+        // Each term is the step of the rounded running sum, so the terms add up to zero
         if (!fast_seen && !in.dropping) begin
+          longint running;
+          longint rounded;
+          longint rounded_before;
+          running = 0;
+          rounded_before = 0;
           for (int k = 0; k < in.n; k++) begin
-            longint product;
-            product = (longint'(sum) - longint'(in.n) * snapshot[k]) * ReciprocalTable[in.n];
-            pass.share[k] = int'(sat((product + 8192) >>> 14, -ShareMax, ShareMax));
+            running += longint'(sum) - longint'(in.n) * snapshot[k];
+            rounded = (running * ReciprocalTable[in.n] + 8192) >>> 14;
+            pass.share[k] = int'(sat(rounded - rounded_before, -ShareMax, ShareMax));
+            rounded_before = rounded;
           end
         end
         pass_saturated = 0;

@@ -2278,7 +2278,8 @@ module tb_model;
     expect_equal("share cleared with the accumulators", model.share[1], 0);
 
     // The largest term: at N = 8 with one phase at 255 and the rest at 0,
-    // q_0 = -446 and the others 64
+    // q_0 = -446. The running sums -1785, -1530, ... round to -446, -382,
+    // -319, -255, -191, -127, -64 and 0, so the others get 64 or 63.
     model = new();
     model.previous_n = 7;
     in = balance_idle(8);
@@ -2292,7 +2293,8 @@ module tb_model;
     balance_until(model, 20, in);
     expect_equal("largest share at eight phases", model.share[0], -446);
     for (int k = 1; k < NumPhases; k++)
-      expect_equal($sformatf("share of phase %0d at eight phases", k), model.share[k], 64);
+      expect_equal($sformatf("share of phase %0d at eight phases", k), model.share[k],
+                   (k == 2 || k == 6) ? 63 : 64);
   endtask
 
   // Every trim is cleared at a count change, and a pass in flight is dropped.
@@ -2337,7 +2339,8 @@ module tb_model;
     expect_equal("phase 1 at N = 3", model.acc[1], 0);
     expect_equal("phase 2 at N = 3", model.acc[2], -7680);
 
-    // The pass of clock 40 also wrote q = ((60 - 3 I) x 10923 + 2^13) >>> 14, that is 20, 0 and -20
+    // The pass of clock 40 also wrote the share terms. The running sums of 60 - 3 I are 30, 30
+    // and 0, which round to 20, 20 and 0 after the factor 10923 / 2^14, so q is 20, 0 and -20.
     expect_equal("share of phase 0 at N = 3", model.share[0], 20);
     expect_equal("share of phase 1 at N = 3", model.share[1], 0);
     expect_equal("share of phase 2 at N = 3", model.share[2], -20);

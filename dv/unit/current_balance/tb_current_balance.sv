@@ -375,15 +375,29 @@ module tb_current_balance;
     dropping     = 1'b0;
   endtask
 
-  // Share term q_k of a pass
-  function automatic int share_term(input int count, input int sum, input int code);
+  // Share term q_k of a pass, the step at phase k of the rounded running sum
+  function automatic int share_term(input int count, input code_list_t codes, input int index);
     /*verilator no_inline_task*/
-    longint product;
-    product = longint'(sum - count * code) * longint'((32768 + count / 2) / count);
-    product = (product + 8192) >>> 14;
-    if (product > 511) product = 511;
-    if (product < -511) product = -511;
-    return int'(product);
+    longint reciprocal;
+    longint running;
+    longint rounded;
+    longint rounded_before;
+    int sum;
+    sum = 0;
+    for (int k = 0; k < count; k++) sum += codes[k];
+    reciprocal = longint'((32768 + count / 2) / count);
+    running = 0;
+    rounded = 0;
+    rounded_before = 0;
+    for (int k = 0; k <= index; k++) begin
+      rounded_before = rounded;
+      running += longint'(sum - count * codes[k]);
+      rounded = (running * reciprocal + 8192) >>> 14;
+    end
+    rounded -= rounded_before;
+    if (rounded > 511) rounded = 511;
+    if (rounded < -511) rounded = -511;
+    return int'(rounded);
   endfunction
 
   task automatic check_share(input int count, input code_list_t codes, input int passes,
@@ -396,7 +410,7 @@ module tb_current_balance;
     for (int k = 0; k < NumPhases; k++) begin
       error = (k < count) ? longint'(8 * sum - 8 * count * codes[k]) : 0;
       expected = int'((passes * error * 32768 + 2097152) >>> 22);
-      if (k < count) expected += share_term(count, sum, codes[k]);
+      if (k < count) expected += share_term(count, codes, k);
       if (expected > 511) expected = 511;
       if (expected < -511) expected = -511;
       if (int'(trims[k]) != expected) begin
@@ -461,16 +475,17 @@ module tb_current_balance;
   // the few dozen passes of these tests, so the trims show q_k alone
   task automatic check_terms(input int count, input code_list_t codes, input bit written,
                              input string what);
-    int sum;
     int expected;
-    sum = 0;
-    for (int k = 0; k < count; k++) sum += codes[k];
+    int total;
+    total = 0;
     for (int k = 0; k < NumPhases; k++) begin
-      expected = (written && k < count) ? share_term(count, sum, codes[k]) : 0;
+      expected = (written && k < count) ? share_term(count, codes, k) : 0;
       if (int'(trims[k]) != expected) begin
         mismatch($sformatf("%s, trim of phase %0d", what, k), int'(trims[k]), expected);
       end
+      if (k < count) total += int'(trims[k]);
     end
+    if (total != 0) mismatch($sformatf("%s, sum of the terms", what), total, 0);
   endtask
 
   function automatic code_list_t spread_codes(input int pass);
