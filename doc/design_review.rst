@@ -1585,8 +1585,9 @@ column is read from the log of the test named with it.
        repetitive rows fail. The term stays 0 for the whole of a drop,
        and a term from the weighted share error there was not tried.
      - top/repetitive_load_750k_1v0_20a60a_no_fast and _at64, _at128,
-       _at192, the eight 45 to 85 A rows, _264_247clk_0v8_61a101a (known
-       issues)
+       _at192, the eight 45 to 85 A rows (pass), top/limit_in_fast_mode
+       and _264_247clk_0v8_61a101a (known issues),
+       current_balance/share_every_pass, share_after_fast, share_random
    * - DG
      - Under some periodic loads rises get no STEP within 250 ns (one to
        eleven in 300), in three ways. A relock STEP that starts while the
@@ -1613,3 +1614,51 @@ column is read from the log of the test named with it.
        _296_194clk_1v0_20a60a, _519clk_1v0_20a60a, _swing_554clk,
        _pulse_1v0_8ph_20a60a, top/repetitive_sweep_1v2_checked (known
        issues), top/rise_in_step_lockout_*, top/rise_in_release_lockout_*
+   * - DH
+     - The share term is 0 on every pass after a cycle with a fast mode,
+       so under fast modes in most cycles (steps at 1 MHz) the phases are
+       held by the integral trims and the on-time credit alone, and it is
+       0 for the whole of a drop, up to the drop time-out of 255 cycles.
+     - medium
+     - Open for the drop, listed as a known issue. Under repeated fast
+       modes the fast-mode rows at 1 MHz and 750 kHz pass except those
+       listed as known issues.
+     - top/repetitive_load_1mhz_* and _750k_* (pass). None for a drop
+       under a locked load
+   * - DI
+     - Rounded one by one, the share terms do not sum to zero. At eight
+       phases with S = 2 mod 4 every term rounds up by half an LSB, and
+       the mean of the trims could reach 1.125 LSB against the plus or
+       minus 1 LSB of Phase current band.
+     - low
+     - Each term is the step of the rounded running sum of S - N I_j
+       times R_N, so the terms of a pass sum to exactly zero and each is
+       within one LSB of its exact value.
+     - current_balance/share_every_pass and share_random (the sum of the
+       terms checked on every pass), the trim-mean check of every
+       top-level test
+   * - DJ
+     - The share term is not bounded by the trim limit, so a sense that
+       reads far from its phase's current moves that phase by up to 446
+       duty LSB of term. A sense stuck at 0 would push the load onto its
+       phase, and neither the per-phase level nor the total would see it.
+     - medium
+     - Open, listed as a known issue. Bounding the term by the trim limit
+       of 64 LSB lost the 45 to 85 A rows with fast mode off.
+     - top/prot_oc_phase, whose sense offset pulls the real current of
+       its phase to about -21 A within five samples
+   * - DK
+     - After a RELEASE the share term of the next clean pass answers the
+       same difference that the on-time credit pays back, so the two can
+       overshoot by 1 to 2 A for a few cycles.
+     - low
+     - Accepted. The difference stays inside the 384-cycle window after
+       a fast mode.
+     - top/release_rated_* (pass)
+   * - DL
+     - Sentences of the balance chapter still described the window of 32
+       passes, the low damping of the integral loop and noise that the
+       loop could not remove.
+     - low
+     - The chapter was rewritten to the present rule.
+     - None. The fix corrects the specification's text

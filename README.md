@@ -79,9 +79,12 @@ some periodic rated loads and rises without a fast-mode start within
 - Current balance with exact zero-sum share errors N I_k - sum(I), mean
   removal, rounded trims and a trim limit, computed by one datapath shared
   over the phases once per switching cycle and held only while STEP or
-  RELEASE drives the pins, a proportional share term for
-  32 cycles after the active count rises, so that added phases take their
-  share within a few cycles, and a load line that turns the
+  RELEASE drives the pins, and a proportional share term, rounded so
+  that the terms of a pass sum to zero, in every cycle that follows a
+  cycle without fast mode. The share term holds the phase currents
+  together within a few cycles where the integral trims need hundreds,
+  also under loads that repeat in step with the carrier, and lets added
+  phases take their share at once. A load line turns the
   filtered total current into the AVP offset, filtered enough at reset
   that sense noise does not move the reference.
 - Phase management that sheds phases at light load down to a settable
