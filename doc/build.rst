@@ -798,8 +798,8 @@ also exempts the clocks around it.
 Results
 ~~~~~~~
 
-The last ``make gate`` ran on the 60,214-cell netlist of the present RTL
-(the cell count of the ``make synth`` report, setup slack +861.9 ps at the
+The last ``make gate`` ran on the 61,293-cell netlist of the present RTL
+(the cell count of the ``make synth`` report, setup slack +949.8 ps at the
 slow corner), from an empty ``build/gate/``, on an 8-core machine beside
 test runs. Both tests passed. The times are those that the target
 printed.

@@ -87,7 +87,7 @@ kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 smaller than the sum of the units. Note that the synthesis of the whole
 design is not fully repeatable, so a unit that did not change can move by
 a few cells between runs. The last ``make synth-units`` ran on the
-present RTL and gave the counts below, 69,634 in all against 60,214
+present RTL and gave the counts below, 69,634 in all against 61,293
 cells for the flat netlist of ``make synth``. The DPWM is the largest unit,
 because each of its eight channels holds its own on-time credit and pulse
 counters.

@@ -993,435 +993,435 @@ Fast mode is on unless stated.
      - Outcome
    * - ``1mhz_0v6_20a60a``
      - 300
-     - -61.6 to 53.8
-     - 5.51
-     - 145
+     - -59.3 to 53.6
+     - 6.01
+     - 121
      - Passes
    * - ``1mhz_1v0_20a60a``
      - 300
-     - -37.9 to 53.9
-     - 3.10
-     - 104
+     - -37.1 to 59.3
+     - 2.37
+     - 105
      - Passes
    * - ``1mhz_1v2_20a60a``
      - 300
-     - -34.1 to 47.7
-     - 2.47
-     - 124
+     - -29.8 to 41.2
+     - 1.73
+     - 98
      - Passes
    * - ``1mhz_1v0_57a97a``
      - 300
-     - -38.4 to 46.2
-     - 1.62
-     - 163
+     - -38.5 to 50.7
+     - 1.74
+     - 140
      - Passes
    * - ``1mhz_0v6_60a100a``
      - 300
-     - -59.2 to 42.0
-     - 5.72
-     - 171
+     - -56.7 to 50.0
+     - 6.02
+     - 155
      - Passes
    * - ``1mhz_1v2_60a100a``
      - 300
-     - -35.4 to 42.4
-     - 0.82
-     - 136
+     - -44.5 to 45.6
+     - 1.75
+     - 165
      - Passes
    * - ``1mhz_1v0_11a51a``
      - 300
-     - -39.0 to 51.6
-     - 2.33
-     - 86
+     - -43.9 to 50.3
+     - 1.69
+     - 101
      - Passes
    * - ``1mhz_1v0_60a100a_400``
      - 400
-     - -41.1 to 50.0
-     - 2.39
-     - 163
+     - -41.0 to 52.5
+     - 1.69
+     - 139
      - Passes
    * - ``750k_1v0_20a60a_at0``
      - 300
-     - -81.9 to 75.4
-     - 4.66
-     - 200
+     - -53.5 to 83.6
+     - 4.07
+     - 212
      - Passes
    * - ``750k_1v0_20a60a_at64``
      - 300
-     - -77.9 to 58.9
-     - 4.41
-     - 206
+     - -58.7 to 68.4
+     - 2.66
+     - 216
      - Passes
    * - ``750k_1v0_20a60a_at128``
      - 300
-     - -101.1 to 76.7
-     - 6.78
-     - 217
+     - -102.6 to 74.4
+     - 9.44
+     - 208
      - Passes
    * - ``750k_1v0_20a60a_at192``
      - 300
-     - -62.0 to 66.6
-     - 5.15
-     - 186
+     - -97.1 to 70.2
+     - 3.49
+     - 225
      - Passes
    * - ``750k_1v0_60a100a``
      - 300
-     - -49.6 to 68.0
-     - 4.37
-     - 202
-     - Per-phase overcurrent after the last period
+     - -60.1 to 90.1
+     - 5.17
+     - 228
+     - Passes
    * - ``511clk_1v0_20a60a``
      - 300
-     - -77.8 to 78.5
-     - 15.21
-     - 160
-     - A phase average past the band, 4 of 300 rises late
+     - -94.2 to 71.6
+     - 13.49
+     - 151
+     - A phase average past the band, 5 of 300 rises late
    * - ``519clk_1v0_20a60a``
      - 300
-     - -123.4 to 105.1
-     - 4.11
-     - 212
-     - 11 of 300 rises late
+     - -67.3 to 111.1
+     - 4.89
+     - 239
+     - 7 of 300 rises late
    * - ``swing_333clk``
      - 100
-     - -22.4 to 15.5
-     - 0.71
-     - 97
+     - -25.3 to 17.8
+     - 1.25
+     - 92
      - Passes
    * - ``swing_461clk``
      - 100
-     - -35.0 to 24.0
-     - 1.49
-     - 102
+     - -28.2 to 19.8
+     - 1.28
+     - 96
      - Passes
    * - ``swing_491clk``
      - 100
-     - -31.1 to 41.6
-     - 1.44
-     - 114
+     - -35.4 to 35.2
+     - 1.26
+     - 107
      - Passes
    * - ``swing_501clk``
      - 100
-     - -36.5 to 51.0
-     - 1.76
-     - 140
+     - -36.1 to 41.3
+     - 1.52
+     - 118
      - Passes
    * - ``swing_554clk``
      - 100
-     - -123.4 to 90.2
-     - 2.50
-     - 139
+     - -79.2 to 74.7
+     - 2.18
+     - 128
      - 2 of 100 rises late
    * - ``swing_333clk_no_fast``
      - 100
-     - -20.5 to 30.7
-     - 1.23
-     - 87
+     - -19.7 to 30.8
+     - 0.43
+     - 76
      - Passes
    * - ``1mhz_1v0_20a60a_no_fast``
      - 300
-     - -16.7 to 27.0
-     - 2.45
-     - 99
+     - -17.5 to 27.0
+     - 0.12
+     - 62
      - Passes
    * - ``750k_1v0_4ph_20a60a``
      - 300
-     - -43.5 to 33.1
-     - 3.00
-     - 214
+     - -48.4 to 29.3
+     - 3.68
+     - 192
      - Passes
    * - ``750k_1v0_4ph_20a60a_no_fast``
      - 300
-     - -16.1 to 30.1
-     - 0.65
-     - 202
+     - -15.7 to 29.4
+     - 0.05
+     - 160
      - Passes
    * - ``750k_1v0_2ph_10a30a``
      - 300
-     - -24.2 to 29.7
-     - 0.64
-     - 160
-     - Passes, 234 of 300 rises late, not checked
+     - -31.5 to 25.9
+     - 0.50
+     - 173
+     - Passes, 240 of 300 rises late, not checked
    * - ``750k_0v6_2ph_10a30a``
-     - 175 of 300
-     - -24.8 to 8.0
-     - 
-     - 255
-     - Per-phase overcurrent in period 176, a sample reaches the level, 51 of 176 rises late, not checked
+     - 300
+     - -23.7 to 18.5
+     - 6.18
+     - 192
+     - Passes, 109 of 300 rises late, not checked
    * - ``750k_1v2_2ph_10a30a``
      - 300
-     - -25.5 to 19.5
-     - 0.39
-     - 196
-     - Passes, 249 of 300 rises late, not checked
+     - -23.1 to 23.0
+     - 0.18
+     - 155
+     - Passes, 262 of 300 rises late, not checked
    * - ``750k_0v6_4ph_20a60a``
      - 300
-     - -72.0 to 35.6
-     - 6.17
-     - 190
+     - -59.0 to 46.5
+     - 5.87
+     - 197
      - Passes
    * - ``750k_1v2_4ph_20a60a``
      - 300
-     - -49.4 to 39.5
-     - 2.22
-     - 211
+     - -40.5 to 32.7
+     - 1.39
+     - 222
      - Passes
    * - ``750k_1v0_2ph_10a30a_no_fast``
      - 300
-     - -7.4 to 16.6
-     - 0.95
-     - 147
+     - -7.8 to 16.4
+     - 0.05
+     - 128
      - Passes
    * - ``750k_0v6_2ph_10a30a_no_fast``
      - 300
-     - -7.6 to 15.8
-     - 0.60
-     - 158
+     - -8.2 to 15.9
+     - 0.03
+     - 127
      - Passes
    * - ``750k_1v2_2ph_10a30a_no_fast``
      - 300
-     - -7.3 to 16.5
-     - 0.23
-     - 150
+     - -7.8 to 16.5
+     - 0.05
+     - 120
      - Passes
    * - ``750k_0v6_4ph_20a60a_no_fast``
      - 300
-     - -16.2 to 29.3
-     - 1.43
-     - 202
+     - -16.0 to 29.1
+     - 0.08
+     - 160
      - Passes
    * - ``750k_1v2_4ph_20a60a_no_fast``
      - 300
-     - -16.1 to 30.4
-     - 2.29
-     - 206
+     - -15.7 to 30.1
+     - 0.07
+     - 162
      - Passes
    * - ``750k_1v0_3ph_15a45a``
      - 300
-     - -37.6 to 18.7
-     - 1.18
-     - 201
+     - -47.1 to 25.0
+     - 1.76
+     - 203
      - Passes, 9 of 300 rises late, not checked
    * - ``750k_1v0_5ph_20a60a``
      - 300
-     - -47.7 to 31.1
-     - 1.38
-     - 166
+     - -47.0 to 42.9
+     - 2.39
+     - 175
      - Passes
    * - ``750k_1v0_6ph_20a60a``
-     - 44 of 300
-     - -17.7 to 64.4
+     - 81 of 300
+     - -68.8 to 59.7
      - 
      - 255
-     - Per-phase overcurrent in period 45, a sample reaches the level
+     - Per-phase overcurrent in period 82, a sample reaches the level
    * - ``750k_1v0_7ph_20a60a``
      - 300
-     - -47.0 to 46.0
-     - 1.97
-     - 158
+     - -68.0 to 58.6
+     - 2.13
+     - 171
      - Passes
    * - ``750k_1v0_20a60a_no_fast``
-     - 26 of 300
-     - -39.5 to 28.7
-     - 
-     - 255
-     - Per-phase overcurrent in period 27, a sample reaches the level
+     - 300
+     - -16.9 to 28.9
+     - 0.12
+     - 104
+     - Passes
    * - ``1mhz_1v0_4ph_20a60a``
      - 300
-     - -29.7 to 15.7
-     - 1.10
-     - 144
+     - -30.3 to 18.3
+     - 0.75
+     - 140
      - Passes
    * - ``1mhz_1v0_4ph_20a60a_no_fast``
      - 300
-     - -16.5 to 27.0
-     - 0.45
-     - 100
+     - -16.6 to 26.8
+     - 0.08
+     - 108
      - Passes
    * - ``1mhz_1v0_5a45a``
      - 300
-     - -36.6 to 49.4
-     - 2.73
-     - 104
+     - -39.1 to 41.5
+     - 1.53
+     - 88
      - Passes
    * - ``750k_1v0_5a45a``
      - 300
-     - -69.5 to 78.5
-     - 3.45
-     - 180
+     - -60.9 to 67.7
+     - 3.89
+     - 141
      - Passes
    * - ``750k_0v6_20a60a_at0``
      - 300
-     - -130.3 to 56.7
-     - 7.41
-     - 158
+     - -101.0 to 67.4
+     - 3.74
+     - 185
      - Passes
    * - ``750k_1v2_20a60a_at0``
      - 300
-     - -60.9 to 79.2
-     - 2.64
-     - 160
+     - -45.2 to 76.9
+     - 3.11
+     - 196
      - Passes
    * - ``1mhz_0v6_20a60a_no_fast``
      - 300
-     - -16.7 to 26.2
-     - 1.57
-     - 109
+     - -16.6 to 26.6
+     - 0.12
+     - 67
      - Passes
    * - ``1mhz_1v2_20a60a_no_fast``
      - 300
-     - -16.7 to 27.4
-     - 1.49
-     - 105
+     - -16.8 to 27.5
+     - 0.31
+     - 69
      - Passes
    * - ``750k_1v0_20a60a_no_fast_at64``
-     - 27 of 300
-     - -39.2 to 28.8
-     - 
-     - 255
-     - Per-phase overcurrent in period 28, a sample reaches the level
+     - 300
+     - -17.0 to 29.1
+     - 0.11
+     - 106
+     - Passes
    * - ``750k_1v0_20a60a_no_fast_at128``
-     - 26 of 300
-     - -38.5 to 28.9
-     - 
-     - 255
-     - Per-phase overcurrent in period 27, a sample reaches the level
+     - 300
+     - -16.4 to 28.9
+     - 0.08
+     - 101
+     - Passes
    * - ``750k_1v0_20a60a_no_fast_at192``
-     - 28 of 300
-     - -39.8 to 28.8
-     - 
-     - 255
-     - Per-phase overcurrent in period 29, a sample reaches the level
+     - 300
+     - -16.6 to 29.5
+     - 0.07
+     - 107
+     - Passes
    * - ``261_252clk_0v9_45a85a_no_fast``
-     - 21 of 300
-     - -27.4 to 28.9
-     - 
-     - 255
-     - Per-phase overcurrent in period 22, a sample reaches the level
+     - 300
+     - -17.0 to 28.7
+     - 4.20
+     - 135
+     - Passes
    * - ``259_258clk_0v9_45a85a_no_fast``
-     - 21 of 300
-     - -21.8 to 28.6
-     - 
-     - 255
-     - Per-phase overcurrent in period 22, a sample reaches the level
+     - 300
+     - -17.0 to 28.1
+     - 5.52
+     - 160
+     - Passes
    * - ``240_268clk_0v9_45a85a_no_fast``
-     - 20 of 300
-     - -27.3 to 27.6
-     - 
-     - 255
-     - Per-phase overcurrent in period 21, a sample reaches the level
+     - 300
+     - -16.7 to 27.5
+     - 5.94
+     - 157
+     - Passes
    * - ``118_137clk_0v9_45a85a_no_fast``
-     - 60 of 300
+     - 300
      - -13.9 to 24.4
-     - 
-     - 255
-     - Per-phase overcurrent in period 61, a sample reaches the level
+     - 7.07
+     - 132
+     - Passes
    * - ``122_135clk_0v9_45a85a_no_fast``
-     - 42 of 300
-     - -20.2 to 25.3
-     - 
-     - 255
-     - Per-phase overcurrent in period 43, a sample reaches the level
+     - 300
+     - -13.8 to 24.9
+     - 6.08
+     - 133
+     - Passes
    * - ``129_125clk_0v9_45a85a_no_fast``
-     - 247 of 300
-     - -15.3 to 25.9
-     - 
-     - 255
-     - Per-phase overcurrent in period 248, a sample reaches the level
+     - 300
+     - -15.6 to 25.7
+     - 7.28
+     - 151
+     - Passes
    * - ``134_120clk_0v9_45a85a_no_fast``
-     - 251 of 300
-     - -15.6 to 26.4
-     - 
-     - 255
-     - Per-phase overcurrent in period 252, a sample reaches the level
+     - 300
+     - -16.2 to 26.2
+     - 7.12
+     - 150
+     - Passes
    * - ``128_130clk_0v9_45a85a_no_fast``
      - 300
-     - -14.1 to 25.3
-     - 17.56
-     - 250
-     - A sample reaches the level, a phase average past the band
+     - -14.3 to 25.4
+     - 6.00
+     - 144
+     - Passes
    * - ``750k_1v0_3ph_15a45a_no_fast``
      - 300
-     - -15.4 to 25.1
-     - 0.85
-     - 194
+     - -17.0 to 25.7
+     - 0.11
+     - 151
      - Passes
    * - ``750k_1v0_5ph_20a60a_no_fast``
      - 300
-     - -20.4 to 31.0
-     - 2.28
-     - 132
+     - -20.8 to 30.9
+     - 0.09
+     - 107
      - Passes
    * - ``750k_1v0_6ph_20a60a_no_fast``
      - 300
-     - -18.8 to 31.1
-     - 2.54
-     - 120
+     - -18.8 to 31.7
+     - 0.09
+     - 98
      - Passes
    * - ``750k_1v0_7ph_20a60a_no_fast``
      - 300
-     - -17.9 to 32.1
-     - 3.09
-     - 125
+     - -17.9 to 31.3
+     - 0.04
+     - 93
      - Passes
    * - ``151_348clk_0v7_30a70a``
      - 300
-     - -75.3 to 35.7
-     - 6.11
-     - 171
+     - -78.0 to 32.2
+     - 2.65
+     - 159
      - Passes
    * - ``141_115clk_0v64_80a120a``
      - 300
-     - -27.3 to 44.7
-     - 5.85
-     - 214
+     - -24.8 to 47.4
+     - 6.11
+     - 216
      - Passes
    * - ``97_189clk_0v8_3ph_3a43a``
      - 300
-     - -34.9 to 28.5
-     - 2.77
-     - 137
+     - -28.8 to 25.5
+     - 4.65
+     - 148
      - Passes
    * - ``264_247clk_0v8_61a101a``
-     - 300
-     - -67.1 to 56.7
-     - 13.15
-     - 242
-     - A phase average past the band
+     - 233 of 300
+     - -63.5 to 54.8
+     - 
+     - 255
+     - Per-phase overcurrent in period 234, a sample reaches the level
    * - ``pulse_1v0_2ph_4a26a``
      - 300
-     - -21.6 to 16.1
-     - 0.02
+     - -26.3 to 17.9
+     - 3.00
      - 136
      - Passes
    * - ``pulse_1v0_8ph_20a60a``
      - 300
-     - -74.1 to 55.3
-     - 2.40
-     - 142
-     - UV after the last period, 4 of 300 rises late
+     - -78.8 to 60.0
+     - 2.85
+     - 155
+     - UV after the last period, 2 of 300 rises late
    * - ``pulse_1v0_4ph_20a60a``
      - 300
-     - -38.4 to 37.5
-     - 1.67
-     - 174
+     - -39.9 to 32.4
+     - 5.49
+     - 172
      - Passes
    * - ``327_164clk_1v04_20a60a``
      - 300
-     - -44.9 to 39.5
-     - 1.86
-     - 121
+     - -51.2 to 36.0
+     - 1.84
+     - 117
      - Passes
    * - ``325_176clk_1v0_41a81a``
      - 300
-     - -59.3 to 39.2
-     - 3.44
-     - 147
-     - 6 of 300 rises late
+     - -69.9 to 49.5
+     - 1.86
+     - 167
+     - 11 of 300 rises late
    * - ``296_194clk_1v0_20a60a``
      - 300
-     - -40.1 to 39.1
-     - 1.41
-     - 119
+     - -49.9 to 44.1
+     - 0.48
+     - 120
      - 2 of 300 rises late
 
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
@@ -1466,120 +1466,120 @@ sample 240).
      - 1.2 V (A)
      - 1.2 V sample
    * - 0.5
-     - 1.76
-     - 106
-     - 1.61
-     - 98
+     - 2.04
+     - 105
+     - 1.35
+     - 103
    * - 0.6
-     - 1.41
-     - 83
-     - 2.10
-     - 92
+     - 2.46
+     - 93
+     - 2.14
+     - 100
    * - 0.7
-     - 2.54
-     - 87
-     - 2.23
-     - 94
+     - 3.48
+     - 85
+     - 1.61
+     - 96
    * - 0.8
-     - 6.59
-     - 117
-     - 4.72
+     - 5.91
+     - 116
+     - 4.48
      - 108
    * - 0.9
-     - 3.72
-     - 103
-     - 2.96
-     - 104
-   * - 1.0
-     - 6.65
-     - 118
-     - 3.07
-     - 97
-   * - 1.1
-     - 5.49
-     - 109
-     - 3.12
-     - 112
-   * - 1.2
-     - 4.05
-     - 100
-     - 3.24
-     - 108
-   * - 1.3
-     - 3.11
+     - 4.10
      - 106
-     - 3.66
-     - 135
-   * - 1.4
-     - 3.74
-     - 114
-     - 2.35
-     - 143
-   * - 1.5
-     - 2.88
-     - 117
-     - 2.51
-     - 140
-   * - 1.6
-     - 3.90
-     - 124
-     - 4.14
-     - 133
-   * - 1.7
-     - 3.65
-     - 119
-     - 1.95
-     - 119
-   * - 1.8
-     - 3.07
-     - 99
-     - 1.52
-     - 109
-   * - 1.9
-     - 1.98
-     - 111
-     - 2.38
+     - 1.78
+     - 113
+   * - 1.0
+     - 6.46
+     - 128
+     - 2.30
      - 108
+   * - 1.1
+     - 3.60
+     - 97
+     - 2.55
+     - 110
+   * - 1.2
+     - 3.57
+     - 81
+     - 2.99
+     - 119
+   * - 1.3
+     - 2.25
+     - 101
+     - 3.79
+     - 123
+   * - 1.4
+     - 3.79
+     - 137
+     - 2.34
+     - 161
+   * - 1.5
+     - 3.79
+     - 107
+     - 3.66
+     - 166
+   * - 1.6
+     - 4.60
+     - 114
+     - 3.42
+     - 112
+   * - 1.7
+     - 3.97
+     - 106
+     - 2.61
+     - 121
+   * - 1.8
+     - 2.67
+     - 102
+     - 2.84
+     - 118
+   * - 1.9
+     - 1.32
+     - 110
+     - 1.46
+     - 105
    * - 2.0
-     - 8.78
-     - 129
-     - 11.11
-     - 142
+     - 7.09
+     - 140
+     - 9.28
+     - 125
    * - 2.1
-     - 4.74
-     - 135
-     - 4.12
+     - 4.69
+     - 127
+     - 4.92
      - 148
    * - 2.2
-     - 4.43
-     - 115
-     - 5.89
-     - 156
+     - 5.09
+     - 118
+     - 4.53
+     - 136
    * - 2.3
-     - 3.27
-     - 100
-     - 3.56
+     - 2.89
+     - 95
+     - 2.54
      - 115
    * - 2.4
-     - 3.70
-     - 112
-     - 2.00
-     - 101
-   * - 2.5
-     - 2.47
+     - 2.43
+     - 93
+     - 2.10
      - 94
-     - 2.96
-     - 100
+   * - 2.5
+     - 2.31
+     - 102
+     - 2.57
+     - 91
    * - 2.6
-     - 3.18
-     - 103
-     - 3.10
-     - 114
-   * - 2.7
-     - 1.80
+     - 2.35
+     - 95
+     - 2.92
      - 105
-     - 2.82
-     - 136
+   * - 2.7
+     - 1.54
+     - 105
+     - 3.19
+     - 135
 
 Whole block at the top level
 ----------------------------

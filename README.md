@@ -30,7 +30,7 @@ This is release 1.0 of the block. Every feature of the requirements is in
 the RTL, and every result below was measured on the present RTL except
 the layout. Every CI check passes (the known-issue tests below run in it
 and are reported), the RTL meets timing at 384 MHz after synthesis
-(`make synth`, 60,214 cells), and its netlist passes the gate-level
+(`make synth`, 61,293 cells), and its netlist passes the gate-level
 checks (`make gate`). The whole block was laid out flat from one config
 and SDC to a routed layout with no DRC violation and no negative slack at
 either corner (`make pnr`, 66,969 cells), on the RTL before the last
@@ -187,9 +187,9 @@ to the original design by eqy, and coverage gave the figures below.
 | Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.24 % and 0.31 degree of that model. Lowest phase margin 56.68 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,512 of 2,514 (99.9 %), branches 2,908 of 2,920 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
-| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +861.9 ps, 60,214 cells | `make synth` |
+| Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +949.8 ps, 61,293 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | on the RTL before the last change to STEP sizing (not run on the present RTL): 66,969 cells, 8,724 um2 of cells in a 20,594 um2 core (42.4 % utilization), worst setup slack +462.5 ps at WC and +1609.4 ps at BC, worst hold slack +50.9 ps at WC and +19.2 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 60,214-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 61,293-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
 
 ## Known issues
 
@@ -198,48 +198,48 @@ marked `known_issue`, so they run and report but do not fail CI. Items
 without a marked test come from reviews or probes and say so.
 
 - A VID rise from one active phase of eight (0.8 to 1.0 V at the reset
-  slew rate, 5 A) lags the reference by 45.25 mV against the test's
-  limit of 40 mV, with the testbench's ADC converting in every 16th clock
-  and sending each code 16 clocks after its conversion. At one phase the
-  lag depends on where the ADC samples the output ripple. Run again with
-  `+SEED=1` to `16` at strobe position 0 it lags by 42.4 to 51.0 mV at 15
-  seeds and stays within the limit at one, and with `+ADC_PHASE=0` to
-  `15` at seed 1 by 40.5 to 48.4 mV at 10 positions and within the limit
-  at six.
-  Every populated phase is active from four clocks into the rise, and no
-  fault or fast mode occurs. At one phase, phase 0 latches u where the
-  aliased output ripple holds D near its peak, so the integrator settles
-  below the duty that eight phases need. The integrator is kept at the
-  count change, so P makes up the difference through the rise. Test:
-  top/vid_rise_shed.
+  slew rate, 5 A) can lag the reference by more than the test's limit of
+  40 mV, with the testbench's ADC converting in every 16th clock and
+  sending each code 16 clocks after its conversion. At the runner's seed
+  it lags by 39.43 mV and top/vid_rise_shed passes, but run again with
+  `+SEED=2` to `16` it lags by 35.03 to 50.81 mV and exceeds the limit at
+  12 of those 15 seeds (found by probe). At one phase the lag depends on
+  where the ADC samples the output ripple. Every populated phase is
+  active from four clocks into the rise, and no fault or fast mode
+  occurs. At one phase, phase 0 latches u where the aliased output ripple
+  holds D near its peak, so the integrator settles below the duty that
+  eight phases need. The integrator is kept at the count change, so P
+  makes up the difference through the rise.
 - The on-time credit cannot repay a RELEASE locked to the carrier that
   covers a phase's on-window by more than the pulse plus 64 counts in
   every cycle, so that phase keeps a lower duty (design review rows BQ
   and CD, found by review).
-- With fast mode off, a load locked to the carrier at eight phases walks
-  the phase currents apart until a per-phase overcurrent latches: 20 to
-  60 A at 750 kHz and 1.0 V in periods 27 to 29 from all four start
-  positions, and 45 to 85 A at 0.9 V at high and low times within a few
-  clocks of 256 clocks (periods 21 and 22) and of 128 clocks (periods 43
-  to 252). At 128 and 130 clocks no cause latches, but one phase average
-  ends 17.56 A from the mean and a sample reaches the per-phase level
-  (design review row DF). Tests:
-  top/repetitive_load_750k_1v0_20a60a_no_fast, _no_fast_at64,
-  _no_fast_at128 and _no_fast_at192, and the eight
-  top/repetitive_load_*_0v9_45a85a_no_fast rows.
-- With fast mode on, 40 A swings locked to the carrier at 750 kHz still
-  drive phases apart. At eight phases and 1.0 V a per-phase overcurrent
-  latches at 60 to 100 A after the last of the 300 periods, and at six
-  populated phases in period 45. At two phases and 0.6 V a per-phase
-  overcurrent latches in period 176, and 51 of its rises find no
-  fast-mode start within 250 ns, which that row does not check. A period
-  of 511 clocks leaves one phase average 15.21 A from the mean and 4
-  rises of 300 late, and one of 519 clocks has 11 rises of 300 without a
-  fast-mode start within 250 ns. At 61 to 101 A with 264 clocks high and
-  247 low one phase average ends 13.15 A from the mean. Tests:
-  top/repetitive_load_750k_1v0_60a100a, _1v0_6ph_20a60a and
-  _0v6_2ph_10a30a, and top/repetitive_load_511clk_1v0_20a60a,
-  _519clk_1v0_20a60a and _264_247clk_0v8_61a101a.
+- With fast mode on, 40 A swings locked or nearly locked to the carrier
+  still drive phases apart in some runs. At six populated phases and
+  1.0 V (750 kHz) a per-phase overcurrent latches in period 82, with one
+  phase at 40.4 A and another at -37.0 A, and at 61 to 101 A with 264
+  clocks high and 247 low in period 234. A period of 511 clocks leaves
+  one phase average 13.49 A from the mean. Tests:
+  top/repetitive_load_750k_1v0_6ph_20a60a, _264_247clk_0v8_61a101a and
+  _511clk_1v0_20a60a.
+- The share term of the balance is 0 for the whole of a phase drop (up to
+  the drop time-out of 255 cycles), so a load locked to the carrier that
+  meets a drop is held by the integral trims alone until the drop ends
+  (design review row DH, found by review, no test).
+- The share term is not bounded by the trim limit, so a current sense
+  that reads far from its phase's current moves that phase by up to 447
+  duty LSB of term. A sense stuck at 0 would push the load onto its
+  phase without any protection cause seeing it (design review row DJ,
+  found by review). top/prot_oc_phase shows the term pulling its phase to
+  about -21 A while the sense reads high.
+- In top/limit_in_fast_mode, with ``comp.u_min`` written 49 LSB above the
+  duty that 5 A needs and the OV level raised to its largest setting, the
+  overshoot of the release with u held at ``u_min`` reaches the OV level
+  and OV latches. The peak is set by the length of the RELEASE, which
+  ends on the derivative's return, and lies within about 2 mV of the
+  level. At the runner's seed it latches on the present RTL, and run with
+  `+SEED=2` to `7` on the RTL before the share term it latched at four of
+  those six seeds (found by probe). Test: top/limit_in_fast_mode.
 - Under some periodic loads rises find no fast-mode start within 250 ns
   (design review row DG). A relock STEP that starts while the output is
   still above the setpoint after a RELEASE can size at the minimum and
@@ -249,16 +249,17 @@ without a marked test come from reviews or probes and say so.
   that ended early can peak just below the relock level, and its deferred
   step is cleared before the lockout ends. With pulses of 96 clocks at
   eight phases every fall lands in the RELEASE lockout of the rise's STEP,
-  so no RELEASE comes at all. This leaves 6 of 300 rises late at 41 to
+  so no RELEASE comes at all. This leaves 11 of 300 rises late at 41 to
   81 A with 325 clocks high and 176 low, 2 of 300 at 20 to 60 A with 296
-  and 194 clocks, 2 of 100 with swings of 386 and 168 clocks, one of 60 at
-  a period of 1.4 us in the checked sweep at 1.2 V, and 4 of 300 short
+  and 194 clocks, 7 of 300 at a period of 519 clocks and 5 of 300 at 511
+  clocks, 2 of 100 with swings of 386 and 168 clocks, one of 60 at a
+  period of 1.4 us in the checked sweep at 1.2 V, and 2 of 300 short
   pulses of 96 clocks at eight phases, where UV also latches after the
   last period. Single rises placed anywhere in either lockout meet
   target 3 (top/rise_in_step_lockout_* and top/rise_in_release_lockout_*).
   Tests: top/repetitive_load_325_176clk_1v0_41a81a, _296_194clk_1v0_20a60a,
-  _swing_554clk and _pulse_1v0_8ph_20a60a, and
-  top/repetitive_sweep_1v2_checked.
+  _519clk_1v0_20a60a, _511clk_1v0_20a60a, _swing_554clk and
+  _pulse_1v0_8ph_20a60a, and top/repetitive_sweep_1v2_checked.
 - During a VID rise with prediction on, the prediction can remove more
   than the loop lags, so the detector's ``past`` sits below zero while the
   output is below the setpoint. The later lengths of a STEP then measure
@@ -280,14 +281,15 @@ without a marked test come from reviews or probes and say so.
   pins within 223.9 ns (top/rise_after_step_*), so no test shows the
   deep start.
 - The repetitive load rows pass or fail with the random initial state of
-  the flip-flops, which the test runner fixes from each row's name. Run
-  by hand with other seeds, rows that pass at the runner's seed failed
-  at some others (top/repetitive_load_swing_501clk at four of five, and
-  on the RTL before the held duty from I - O also
-  top/repetitive_load_750k_1v0_2ph_10a30a, _20a60a_at192 and
-  top/repetitive_steps_rated_0v6_5a45a and _1v2_5a45a). A passing row
-  shows the block under one start (design review row CT, found by
-  probe, no row runs several seeds).
+  the flip-flops and the ADC noise, which the test runner fixes from each
+  row's name. Run by hand with other seeds, rows that pass at the
+  runner's seed failed at some others: top/repetitive_load_750k_0v6_2ph_10a30a
+  at one of `+SEED=2` to `4` on the present RTL, and on earlier RTL
+  top/repetitive_load_swing_501clk at four of five. The twelve rows with
+  fast mode off at eight phases and top/repetitive_load_750k_1v0_60a100a
+  passed at all three of `+SEED=2` to `4`. A passing row shows the block
+  under one start (design review row CT, found by probe, no row runs
+  several seeds).
 - A held update in the first two clocks of a STEP from a shed count takes
   P at the gain shift of the old count (240 instead of 30 duty LSB from
   one active phase), so that exit hands back about 210 LSB more, which
