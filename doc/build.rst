@@ -801,7 +801,7 @@ Results
 The last ``make gate`` ran on the 61,293-cell netlist of the present RTL
 (the cell count of the ``make synth`` report, setup slack +949.8 ps at the
 slow corner), from an empty ``build/gate/``, on an 8-core machine beside
-test runs. Both tests passed. The times are those that the target
+a layout and test runs. Both tests passed. The times are those that the target
 printed.
 
 .. list-table::
@@ -815,30 +815,30 @@ printed.
    * - Icarus compile
      -
      - 4 s
-     - 4 s
+     - 5 s
    * - ``reset_x``
      - 1,550
-     - 59 s
-     - 59 s
+     - 85 s
+     - 85 s
    * - cell models (Yosys)
      -
-     - 5 s
-     - 5 s
+     - 7 s
+     - 7 s
    * - Verilator build
      -
-     - 108 s
-     - 88 s
+     - 146 s
+     - 119 s
    * - ``soft_start_step``
      - 212,170
-     - 20 s
-     - 20 s
+     - 24 s
+     - 24 s
 
 In ``soft_start_step`` the reference took 122,725 clocks from code 1 to
 1280, the output stayed within 32.1 mV of it while switching and within
-10.0 mV above code 480, and it was within 1.5 mV at 60 A. Every phase was
+10.0 mV above code 480, and it was within 1.7 mV at 60 A. Every phase was
 high at the pins 179.7 ns after the step began, the undershoot was
-15.6 mV, and the output was within 1.4 mV of the reference after it. The
-shortest pulse was 8 clocks and the shortest gap 36.
+15.9 mV, and the output was within 1.4 mV of the reference after it. The
+shortest pulse was 8 clocks and the shortest gap 35.
 
 On an earlier RTL, before the phase manager's demand add, both tests also
 passed on the netlist of that RTL's ``make pnr``, with its clock tree and

@@ -87,7 +87,7 @@ kept as its own hierarchy and lists the cells of each unit of ``bvr_top``
 smaller than the sum of the units. Note that the synthesis of the whole
 design is not fully repeatable, so a unit that did not change can move by
 a few cells between runs. The last ``make synth-units`` ran on the
-present RTL and gave the counts below, 69,634 in all against 61,293
+present RTL and gave the counts below, 69,945 in all against 61,293
 cells for the flat netlist of ``make synth``. The DPWM is the largest unit,
 because each of its eight channels holds its own on-time credit and pulse
 counters.
@@ -103,15 +103,15 @@ counters.
    * - ``u_compensator``
      - 10,619
    * - ``u_current_balance``
-     - 9,563
+     - 9,773
    * - ``u_fast_seq``
      - 5,402
    * - ``u_phase_mgr``
      - 5,385
    * - ``u_step_detector``
-     - 4,215
+     - 4,224
    * - ``u_telemetry``
-     - 3,828
+     - 3,920
    * - ``u_regfile``
      - 3,562
    * - ``u_load_line``
@@ -131,7 +131,7 @@ counters.
    * - ``bvr_top`` and the synchronizers
      - 42
    * - Total
-     - 69,634
+     - 69,945
 
 Units
 -----

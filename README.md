@@ -189,7 +189,7 @@ to the original design by eqy, and coverage gave the figures below.
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +949.8 ps, 61,293 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | on the RTL before the last change to STEP sizing (not run on the present RTL): 66,969 cells, 8,724 um2 of cells in a 20,594 um2 core (42.4 % utilization), worst setup slack +462.5 ps at WC and +1609.4 ps at BC, worst hold slack +50.9 ps at WC and +19.2 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
-| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 61,293-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.6 mV | `make gate` |
+| Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 61,293-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.9 mV | `make gate` |
 
 ## Known issues
 
