@@ -7,9 +7,9 @@
 // count change cancels the pass in flight, which keeps the accumulators
 // steady for the whole pass and lets the mean be summed serially too. Each
 // trim also carries a proportional share term, which holds the phases
-// together within a few cycles where the integral step needs hundreds. It is
-// written only by passes whose last cycle had no fast mode, because the
-// samples of such a cycle show what STEP or RELEASE did, not the balance.
+// together within a few cycles where the integral step needs hundreds. A pass
+// whose last cycle had a fast mode writes it as zero, because the samples of
+// such a cycle show what STEP or RELEASE did, not the balance.
 module bvr_current_balance
   import bvr_pkg::*;
 (
