@@ -150,15 +150,15 @@ CI must finish on a machine with as few as two cores within its limit of
 120 minutes, so ``.ci/run`` must stay under 8,000 CPU seconds (user and
 system time of every process). The last ``make ci``, run through
 ``.ci/run`` from a fresh clone with an empty home folder and an empty
-ccache, used 4,934 CPU seconds (4,751 user and 183 system, timed around
-``.ci/run``). It ran on an 8-core machine with other jobs running beside
-it, with the runners taking eight jobs, and took 12 minutes 22 seconds of
-wall-clock time for lint, elaboration, the 10 formal proofs, 542 tests
+ccache, used 5,258 CPU seconds (5,059 user and 199 system, timed around
+``.ci/run``). It ran on an 8-core machine beside a layout run, with the
+runners taking four jobs, and took 22 minutes 15 seconds of
+wall-clock time for lint, elaboration, the 10 formal proofs, 547 tests
 (18 of them in coverage builds of the top level), 53 mutants in their own
-copies and the coverage report. The runner counted 1,028 CPU seconds of
-Verilator runs, compiles and links and 3,843 of tests and mutant runs.
-The 247 top-level tests took 2,896 of those by the CPU times in their
-logs. Spread over two fully used cores the run would take about 41 minutes,
+copies and the coverage report. The runner counted 1,155 CPU seconds of
+Verilator runs, compiles and links and 4,029 of tests and mutant runs.
+The 247 top-level tests took 2,960 of those by the CPU times in their
+logs. Spread over two fully used cores the run would take about 44 minutes,
 which has not been measured.
 
 The savings come from the compile options (unit and model testbenches at
@@ -505,7 +505,7 @@ Results
 ~~~~~~~
 
 The figures below come from the ``make coverage`` step of the last
-``make ci`` (above). It merged 312 data files: every unit and model test
+``make ci`` (above). It merged 317 data files: every unit and model test
 that passed, and the 18 tagged top-level tests in the coverage builds of
 the four shipped builds. The known issue ``fast_seq/ramp_82a`` failed and
 its data was left out. The one row of ``exclusions.txt`` removed 2 points.
@@ -536,8 +536,8 @@ its data was left out. The one row of ``exclusions.txt`` removed 2 points.
      - every line
      - every branch
    * - total
-     - 2,512 of 2,514 (99.9 %)
-     - 2,908 of 2,920 (99.6 %)
+     - 2,514 of 2,516 (99.9 %)
+     - 2,911 of 2,923 (99.6 %)
 
 All 325 cover points were hit. The misses sit in small saturating
 functions: the clamp of a coefficient scaled by the gain shift (no test
@@ -551,12 +551,12 @@ Run time
 
 Coverage slows the simulation, and the DPWM most, because its eight
 channels run their line counters and cover properties on every clock. At
-the top level ``soft_start`` took 9.1 CPU seconds in its coverage build
+the top level ``soft_start`` took 8.6 CPU seconds in its coverage build
 in the last ``make ci``, against 1.9 in a plain build run by hand
 (``python3 dv/run_tests.py 'top/soft_start$' --no-coverage``). The
-longest test of that run was ``random_whole_seed11`` at 89 CPU seconds,
+longest test of that run was ``random_whole_seed11`` at 97 CPU seconds,
 and the four other ``random`` tests of the top level in coverage builds
-took 36 to 39 s each.
+took 40 to 44 s each.
 
 Synthesis
 ---------

@@ -36,8 +36,8 @@ column is read from the log of the test named with it.
        top/step_from_shed (``phase.min_active`` written to 2), each a 40 A
        step at three positions. No phase driven in STEP may be tri-stated
        in the 20 us after it, and target 3 is measured from that state.
-       Fast mode comes within 216.1 ns from one phase and 190.1 ns from
-       two, and the cut is at least 41.9 % from one phase and 60.7 % from
+       Fast mode comes within 203.1 ns from one phase and 190.1 ns from
+       two, and the cut is at least 53.8 % from one phase and 60.0 % from
        two. One active phase is
        stable with the default compensator because of the gain shift of
        row J
@@ -144,8 +144,8 @@ column is read from the log of the test named with it.
        D = 2, C = 1, step threshold 16 and release threshold 20.
      - top/step_positions_boot, top/step_grid_8ph_0v6 and _8ph_1v2 at
        each of the 16 clock positions. Fast mode reaches the pins within
-       250 ns in every case, 210.9 ns at worst (top/step_grid_8ph_0v6,
-       position 8). The grids also judge the undershoot cut (see R10).
+       250 ns in every case, 216.1 ns at worst (top/step_grid_8ph_0v6 and
+       top/step_positions_boot, position 6). The grids also judge the undershoot cut (see R10).
        At four phases top/step_grid_4ph_0v6 and _4ph_1v2 run positions 3,
        7, 11 and 15 only, so 12 of the 16 positions that the case asks for
        are not run there
@@ -168,7 +168,7 @@ column is read from the log of the test named with it.
        unchanged. The cut reaches 35 % in every case (40 A at 8 phases,
        40 and 60 A at 4 phases, and 80 and 120 A at 8 phases in
        top/step_grid_8ph_0v6_large and _8ph_1v2_large). The smallest is
-       53.7 % (top/step_grid_8ph_0v6, 40 A, position 8)
+       53.1 % (top/step_grid_8ph_0v6, 40 A, position 6)
    * - R11
      - The output keeps moving after a slew ends, so d swings the other
        way. A 1.2 to 1.0 V down-slew at 20 mV/us with 4 phases reaches
@@ -589,9 +589,10 @@ column is read from the log of the test named with it.
        of about 150 mV, and an error code of -256 is still beyond it. The
        specification states the release peaks and the bound.
      - protection/ov (150 mV held without a fault), and the releases at
-       400 A/us of top/release_rated_*, with no fault. The highest peak is
-       141.8 mV with fast mode on and 148.0 mV with it off, at 0.6 V and
-       eight phases (top/release_rated_8ph_0v6)
+       400 A/us of top/release_rated_*, with no fault while fast mode is
+       on. The highest peak is 140.1 mV with fast mode on, at 0.6 V and
+       eight phases (top/release_rated_8ph_0v6). With it off one release
+       there reaches the OV level (157.7 mV) and OV latches
    * - AD
      - A ramp of 5 to 60 A at 15 A/us from one active phase of four
        populated, with adds at a cycle start from the total snapshotted
@@ -720,7 +721,7 @@ column is read from the log of the test named with it.
      - compensator/default_design, compensator/freq_response,
        top/loop_gain_3ph_1v2, top/loop_gain_3ph_0v6_45a,
        top/loop_gain_7ph_1v2 and top/loop_gain_7ph_0v6_105a (measured
-       phase margins of 56.68 to 63.65 degrees)
+       phase margins of 56.41 to 63.94 degrees)
    * - AM
      - Trims run in soft start with every pulse at
        ``ton_min`` or skipped. The trim does not reach the pins, so passes
@@ -819,7 +820,7 @@ column is read from the log of the test named with it.
        strobe of delay, 2.55 degrees at 85 kHz, and the design script
        includes it in the margins at four phases.
      - top/balance_share_30a and top/loop_gain_4ph_1v2 (largest band
-       deviation 2.65 A over the run and 2.82 A at four phases),
+       deviation 1.15 A over the run and 1.23 A at four phases),
        model/pair_average,
        dpwm/average_example, average_count, average_fast,
        average_switching, average_bounds and average_random
@@ -909,8 +910,8 @@ column is read from the log of the test named with it.
        about 1/sqrt(2) and leaves the one-LSB toggling of the trims, so
        the distance might stay above the band.
      - medium
-     - With the average, the band's largest deviation is 2.65 A over the
-       run of top/balance_share_30a and 2.82 A at four phases in
+     - With the average, the band's largest deviation is 1.15 A over the
+       run of top/balance_share_30a and 1.23 A at four phases in
        top/loop_gain_4ph_1v2, inside the 10 A band.
      - top/balance_share_30a, top/loop_gain_4ph_1v2
    * - BA
@@ -1246,7 +1247,7 @@ column is read from the log of the test named with it.
        in every mode. The credit repays at every sampling point with the
        pending flag of row BQ.
      - top/repetitive_load_1mhz_* (all 14 pass, worst phase average
-       5.72 A from the mean), top/repetitive_sweep_0v6 and _1v2,
+       6.02 A from the mean), top/repetitive_sweep_0v6 and _1v2,
        top/repetitive_load_750k_* (known issues where they fail),
        dpwm/ripple_freeze, dpwm/average_fast
    * - CE
@@ -1275,7 +1276,7 @@ column is read from the log of the test named with it.
      - The specification no longer claims that the bias averages out at
        1 MHz and states the bound of a locked load (the load swing divided
        by N between phase averages).
-     - top/repetitive_load_1mhz_* (worst phase average 5.72 A from the
+     - top/repetitive_load_1mhz_* (worst phase average 6.02 A from the
        mean)
    * - CG
      - Under a periodic load the phase current band never applies, because
@@ -1381,8 +1382,8 @@ column is read from the log of the test named with it.
      - top/loop_gain_* and top/rated_step_* were run again and the figures
        replaced. The sweep centres of the three- and seven-phase runs moved
        to the new design crossovers (71 and 86 kHz). The measured loop
-       stays within 0.24 % and 0.31 degree of the model with each phase's
-       own slot, lowest phase margin 56.68 degrees (three phases, 1.2 V).
+       stays within 1.02 % and 1.06 degrees of the model with each phase's
+       own slot, lowest phase margin 56.41 degrees (three phases, 1.2 V).
      - top/loop_gain_*, top/rated_step_*
    * - CP
      - The gain and phase of the canceller near the crossover were
@@ -1470,8 +1471,8 @@ column is read from the log of the test named with it.
      - medium
      - The specification states this limit of target 3 beside the late
        rise after a release. Rises of 40 A 100 to 150 clocks after a STEP's
-       exit reach the pins within 223.9 ns at 0.6 V and 197.9 ns at 1.2 V,
-       and start from d of -19 to 11, so no project test reproduces the
+       exit reach the pins within 216.1 ns at 0.6 V and 197.9 ns at 1.2 V,
+       and start from d of -21 to 5, so no project test reproduces the
        deep start.
      - fast_seq/rise_in_release_lockout, top/rise_after_step_0v6, _1v2,
        _0v6_offset8 and _1v2_offset8
@@ -1609,7 +1610,7 @@ column is read from the log of the test named with it.
        the entering sample's length (a second STEP per period in seven
        1 MHz rows), and a confirmed release that starts RELEASE in the
        RELEASE lockout (chatter at 1 MHz). Single rises placed every 9
-       clocks through either lockout all reach the pins within 231.8 ns.
+       clocks through either lockout all reach the pins within 234.4 ns.
      - top/repetitive_load_325_176clk_1v0_41a81a,
        _296_194clk_1v0_20a60a, _519clk_1v0_20a60a, _swing_554clk,
        _pulse_1v0_8ph_20a60a, top/repetitive_sweep_1v2_checked (known

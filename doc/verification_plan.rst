@@ -748,24 +748,24 @@ here.
    * - Fast mode at the pins after the start of the ramp, worst of all
        positions and steps
      - 250 ns
-     - 213.5 ns at 8 phases, 213.5 ns at 4 phases, 208.3 ns with the
-       reset settings, 190.1 ns from two active phases and 216.1 ns from
+     - 216.1 ns at 8 phases, 213.5 ns at 4 phases, 216.1 ns with the
+       reset settings, 190.1 ns from two active phases and 203.1 ns from
        one
-     - top/step_grid_8ph_1v2_large, top/step_grid_4ph_1v2,
+     - top/step_grid_8ph_0v6, top/step_grid_4ph_0v6,
        top/step_positions_boot, top/step_from_shed, top/step_from_shed_1ph
    * - Undershoot cut, 40 A, 8 phases, worst position
      - 35 %
-     - 53.7 % at 0.6 V, 54.0 % at 1.2 V, one STEP at every position
+     - 53.1 % at 0.6 V, 54.8 % at 1.2 V, one STEP at every position
      - top/step_grid_8ph_0v6, top/step_grid_8ph_1v2
    * - Undershoot cut, 80 A and 120 A, 8 phases
      - 35 %
-     - 58.5 % or more at 80 A and 68.2 % or more at 120 A at 0.6 V,
-       58.6 % and 67.0 % at 1.2 V, two STEPs (entry and follow-on) in
-       every case but 80 A at position 7 and 1.2 V, which has one
+     - 58.2 % or more at 80 A and 67.8 % or more at 120 A at 0.6 V,
+       58.7 % and 67.2 % at 1.2 V, two STEPs (entry and follow-on) in
+       every case but 80 A at position 7, which has one at both voltages
      - top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large
    * - Undershoot cut, 40 A and 60 A, 4 phases
      - 35 %
-     - 53.8 % or more at 0.6 V and 54.2 % or more at 1.2 V, one STEP in
+     - 54.9 % or more at 0.6 V and 54.5 % or more at 1.2 V, one STEP in
        every case
      - top/step_grid_4ph_0v6, top/step_grid_4ph_1v2
    * - Undershoot cut, 40 A from two and from one active phase of 8, at
@@ -778,19 +778,19 @@ here.
    * - Largest current sample of any phase in a rated step and its
        recovery, fast mode on (off in parentheses)
      - below 250
-     - 154 (186) at 8 phases, 1.2 V, 80 and 120 A. 150 (204) at 8
-       phases, 0.6 V, 80 and 120 A. 147 (180) and 145 (173) at 4 phases,
-       1.2 and 0.6 V. 71 (75) and 67 (75) at 8 phases, 40 A, 1.2 and
-       0.6 V. 125 with the reset settings. 73 (177) from two active
-       phases and 82 (189) from one
+     - 147 (177) at 8 phases, 1.2 V, 80 and 120 A. 151 (170) at 8
+       phases, 0.6 V, 80 and 120 A. 151 (167) and 138 (171) at 4 phases,
+       1.2 and 0.6 V. 59 (63) and 75 (64) at 8 phases, 40 A, 1.2 and
+       0.6 V. 125 with the reset settings. 91 (196) from two active
+       phases and 84 (194) from one
      - top/step_grid_*, top/step_positions_boot, top/step_from_shed,
        top/step_from_shed_1ph
    * - Largest current sample in a ramp from shed phases and the 200
        cycles after it
      - below 250
-     - 191 from one phase to 120 A (at 40 A/us), 139 from one phase to
-       60 A (at 40 A/us), 96 in the sweep of 16 start positions, 167
-       from two phases to 120 A (at 40 A/us) and 98 from two phases to
+     - 168 from one phase to 120 A (at 40 A/us), 110 from one phase to
+       60 A (at 40 A/us), 107 in the sweep of 16 start positions, 169
+       from two phases to 120 A (at 40 A/us) and 97 from two phases to
        60 A (at 40 A/us)
      - top/ramp_from_shed_1ph_120a, top/ramp_from_shed_1ph_60a,
        top/ramp_from_shed_1ph_sweep, top/ramp_from_shed_2ph_120a,
@@ -798,8 +798,8 @@ here.
    * - Largest current sample in the ramps at 16 start positions, the
        118 A ramp from carrier 173 and the random ramps
      - below 250
-     - 237 from one phase to 120 A at 40 A/us, 159 or less at 5 to
-       20 A/us. 161 in the random ramps (107.8 A at 18.8 A/us, VID 1821)
+     - 246 from one phase to 120 A at 40 A/us, 163 or less at 5 to
+       20 A/us. 165 in the random ramps (116.1 A at 23.7 A/us, VID 1597)
        and 152 in the ramp from carrier 173. The table below gives every
        row
      - top/ramp_from_shed_*_*aus, top/ramp_from_shed_1ph_118a_vid970,
@@ -807,47 +807,47 @@ here.
    * - Fast mode at the pins after a rise of 40 A under the repetitive
        33 and 73 A load, worst of 40 rises
      - 96 clocks (250 ns)
-     - 83 clocks (216.1 ns) at 1.0 V, 84 (218.7 ns) at 0.6 V and 82
-       (213.5 ns) at 1.2 V, 83 (216.1 ns) at 1.2 V with the pattern 11
+     - 83 clocks (216.1 ns) at 1.0 V, 82 (213.5 ns) at 0.6 V and 83
+       (216.1 ns) at 1.2 V, 85 (221.3 ns) at 1.2 V with the pattern 11
        clocks later (seed 2), and 86 (223.9 ns) over 400 rises at 1.0 V
        (seed 3)
      - top/rise_in_recovery_*
    * - Fast mode at the pins after a 40 A rise that follows a 40 A release
      - 96 clocks (250 ns)
-     - 77 clocks (200.5 ns) at 1.0 and 0.6 V, 81 clocks (210.9 ns) in the
+     - 77 clocks (200.5 ns) at 1.0 and 0.6 V, 85 clocks (221.3 ns) in the
        sweep from 240 to 420 clocks
      - top/rise_after_release_1v0, top/rise_after_release_0v6,
        top/rise_after_release_sweep_1v0
    * - Fast mode at the pins after a 40 A rise 100 to 150 clocks after
        a STEP exit, worst of 22 rises
      - 96 clocks (250 ns)
-     - 86 clocks (223.9 ns) at 0.6 V and 76 clocks (197.9 ns) at 1.2 V
+     - 83 clocks (216.1 ns) at 0.6 V and 76 clocks (197.9 ns) at 1.2 V
      - top/rise_after_step_*
    * - Average output minus setpoint over 1,000 cycles at a quarter of
        rated and at rated load, and the spread of the per-cycle means
      - 1 LSB average, 16 LSB spread (the testbench's)
-     - Averages within 0.023 LSB at every count. Spreads of 8.69 and
-       7.89 LSB at one phase, 2.26 and 2.11 at two, 9.16 and 8.24 at
-       three, 2.70 and 3.04 at four, 6.59 and 6.12 at five, 5.11 and
-       5.39 at six, 4.09 and 4.77 at seven, 3.73 and 3.65 at eight
+     - Averages within 0.028 LSB at every count. Spreads of 8.69 and
+       7.89 LSB at one phase, 2.07 and 2.56 at two, 9.08 and 8.42 at
+       three, 2.51 and 2.83 at four, 5.85 and 6.62 at five, 4.44 and
+       4.87 at six, 4.04 and 4.02 at seven, 3.45 and 3.61 at eight
      - top/rated_step_1ph to top/rated_step_8ph
    * - Average output minus setpoint over 1,000 cycles (target 2), no
        load line, 0.8 V
      - 1 LSB
-     - -0.014 LSB at 5 A, -0.012 LSB at 120 A
+     - -0.011 LSB at 5 A, -0.020 LSB at 120 A
      - top/steady_state_5a, top/steady_state_120a
    * - Average output minus setpoint minus load line over 1,000 cycles
        (target 2), 1 mOhm
      - 1 LSB
-     - -0.002 LSB at 0.6 V and 5 A, -0.028 LSB at 0.6 V and 120 A,
-       -0.021 LSB at 1.2 V and 5 A, +0.007 LSB at 1.2 V and 120 A. The AVP
+     - -0.008 LSB at 0.6 V and 5 A, -0.038 LSB at 0.6 V and 120 A,
+       +0.010 LSB at 1.2 V and 5 A, +0.014 LSB at 1.2 V and 120 A. The AVP
        code held still over each window (8, 192, 8 and 192)
      - top/load_line_0v6_light, top/load_line_0v6_full,
        top/load_line_1v2_light, top/load_line_1v2_full
    * - Moves of ``vref_o`` over 2 ms under sense noise, 1 mOhm
      - none
-     - 0 at 60 A (mean sensed total 480.07 codes, exact offset 96.01
-       codes) and 0 at 60.3125 A (482.56 codes, 96.51 codes), with the
+     - 0 at 60 A (mean sensed total 480.05 codes, exact offset 96.01
+       codes) and 0 at 60.3125 A (482.57 codes, 96.51 codes), with the
        AVP code at 96 in both
      - top/avp_noise, top/avp_noise_half_code
    * - u at a limit written in a fast mode, longest run against the error
@@ -863,40 +863,43 @@ here.
        top/repetitive_steps_no_fast_1v2
    * - False triggers, 0.6 and 1.2 V, light and rated load
      - fewer than 1 per million samples
-     - 0 in 123,855 armed samples at one populated phase, 0 in 102,436
-       at four and 0 in 129,473 at eight
+     - 0 in 123,855 armed samples at one populated phase, 0 in 102,453
+       at four and 0 in 129,474 at eight
      - top/false_trigger_1ph, top/false_trigger_4ph, top/false_trigger_8ph
    * - Release overshoot above the setpoint, 120 A at 8 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 141.8 mV (226.8 LSB) on and 148.0 mV (236.8 LSB) off at 0.6 V.
-       89.8 mV (143.7 LSB) on and 110.4 mV (176.7 LSB) off at 1.2 V
+     - 140.1 mV (224.2 LSB) on and 157.7 mV (252.3 LSB) off at 0.6 V,
+       where OV latched with fast mode off. 96.8 mV (154.9 LSB) on and
+       109.7 mV (175.6 LSB) off at 1.2 V
      - top/release_rated_8ph_0v6, top/release_rated_8ph_1v2
    * - Release overshoot above the setpoint, 60 A at 4 phases, largest of
        four positions, fast mode on and off
      - 156.25 mV with fast mode on
-     - 85.4 mV (136.7 LSB) on and 82.5 mV (132.1 LSB) off at 0.6 V.
-       57.7 mV (92.3 LSB) on and 58.0 mV (92.9 LSB) off at 1.2 V
+     - 80.7 mV (129.1 LSB) on and 92.6 mV (148.1 LSB) off at 0.6 V.
+       57.7 mV (92.3 LSB) on and 59.2 mV (94.6 LSB) off at 1.2 V
      - top/release_rated_4ph_0v6, top/release_rated_4ph_1v2
    * - Cut of the release overshoot by fast mode, range over the four
        positions
      - none
-     - 2.2 % to 6.1 % at 8 phases, 0.6 V. 18.5 % to 25.8 % at 8 phases,
-       1.2 V. -3.5 % to 5.7 % at 4 phases, 0.6 V. -2.4 % to 30.2 % at
-       4 phases, 1.2 V. A negative cut is a higher peak with fast mode on
+     - 3.9 % to 12.0 % at 8 phases, 0.6 V. 10.9 % to 25.1 % at 8 phases,
+       1.2 V. 3.4 % to 18.1 % at 4 phases, 0.6 V. 2.4 % to 29.5 % at
+       4 phases, 1.2 V
      - top/release_rated_*
    * - Lowest phase current in a rated release, fast mode on and off
      - none
-     - -9.3 A and -11.1 A at 8 phases, 0.6 V. -11.1 A and -13.3 A at 8
-       phases, 1.2 V. -11.2 A and -12.2 A at 4 phases, 0.6 V. -12.6 A
+     - -8.7 A and -14.9 A at 8 phases, 0.6 V. -10.7 A and -13.8 A at 8
+       phases, 1.2 V. -10.7 A and -14.2 A at 4 phases, 0.6 V. -11.7 A
        and -11.8 A at 4 phases, 1.2 V
      - top/release_rated_*
 
-No release case latched a fault, with fast mode on or off. At 0.6 V
-RELEASE ran for 928 to 1023 clocks, at or near ``fast.release_max_clocks``
+No release case latched a fault with fast mode on. With fast mode off,
+the release at position 15 at eight phases and 0.6 V reached the OV level
+and OV latched, so its 157.7 mV is a lower bound. At 0.6 V
+RELEASE ran for 960 to 1023 clocks, at or near ``fast.release_max_clocks``
 (1023 clocks, 2.66 us), which is shorter than the 3.75 us that the
 inductor total of eight phases needs to fall by 120 A at 0.6 V. At eight
-phases and 0.6 V, 3 to 6 STEP entries followed in the recovery of each
+phases and 0.6 V, 3 to 5 STEP entries followed in the recovery of each
 release, with the load at 0 A and the output still above the setpoint,
 because the sink current pulls the output down as fast as a load step
 does.
@@ -915,32 +918,32 @@ largest of its 16 ramps, against the per-phase level of 250:
      - 20 A/us
      - 40 A/us
    * - 1, 60 A
-     - 94
-     - 90
-     - 101
-     - 125
-     - 167
-   * - 1, 120 A
-     - 139
-     - 150
-     - 156
-     - 158
-     - 237
-   * - 2, 60 A
-     - 94
-     - 79
+     - 93
      - 87
-     - 94
-     - 157
-   * - 2, 120 A
-     - 139
-     - 148
+     - 103
+     - 115
+     - 174
+   * - 1, 120 A
+     - 134
+     - 149
      - 154
      - 159
-     - 196
+     - 246
+   * - 2, 60 A
+     - 121
+     - 83
+     - 88
+     - 97
+     - 141
+   * - 2, 120 A
+     - 135
+     - 149
+     - 154
+     - 163
+     - 217
 
 No cause latched in any ramp. The random row
-(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 161 and the ramp at
+(top/ramp_from_shed_1ph_random, 40 ramps) peaks at 165 and the ramp at
 VID 970 (top/ramp_from_shed_1ph_118a_vid970) at 152. The largest sample
 moves between neighbouring start positions and with the way the rail was
 shed, so 16 positions sample the spread and do not bound it.
@@ -953,7 +956,7 @@ the last sample inside the lockout (d at 17 and 21, below the relock
 level of 24), and got no STEP before the deferred step existed. With the
 deferred step they reached the pins after 52 and 64 clocks. On the
 present RTL the load falls differently against the lockouts, and both
-rows run without a late rise (worst 83 and 86 clocks).
+rows run without a late rise (worst 85 and 86 clocks).
 
 Repetitive load results
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1427,34 +1430,33 @@ Fast mode is on unless stated.
 Test names in the table drop the ``repetitive_load_`` prefix. At 1 MHz
 every row passes, with fast mode on and off, at four and eight phases. A
 load locked to the carrier at 750 kHz with fast mode on passes at eight
-phases from every start position at 1.0 V, from 0 clocks at 0.6 and 1.2 V
-and with 5 to 45 A, and at two, three, four, five and seven phases except
-at two phases and 0.6 V. It still latches a per-phase overcurrent at 60
-to 100 A (after the last period), at six phases and at two phases and
-0.6 V. With fast mode off every row below eight phases passes, while at
-eight phases the locked load latches a per-phase overcurrent from every
-start position, and so does 45 to 85 A at high and low times near 256 and
-128 clocks. The two-phase rows step by 20 A, below the 40 A of target 3,
+phases from every start position at 1.0 V, from 0 clocks at 0.6 and 1.2 V,
+with 5 to 45 A and with 60 to 100 A, and at two, three, four, five and
+seven phases. It latches a per-phase overcurrent at six phases. With fast
+mode off every row passes, also at eight phases from every start position
+and at 45 to 85 A with high and low times near 256 and 128 clocks. The
+two- and three-phase rows step by 20 and 30 A, below the 40 A of target 3,
 and do not check rise timing. Short pulses of 96 clocks pass at two and
-four phases, and at eight phases 4 rises of 300 are late and UV latches
-after the last period. The periods of 511 and 519 clocks, 264/247,
-325/176 and 296/194 fail on the band or on late rises, and at 386/168 two
-rises of 100 are late.
+four phases, and at eight phases 2 rises of 300 are late and UV latches
+after the last period. The period of 511 clocks fails on the band and on
+late rises, and the period of 519 clocks, 325/176 and 296/194 fail on late
+rises. At 264/247 a per-phase overcurrent latches in period 234, and at
+386/168 two rises of 100 are late.
 
 The sweep gives the worst phase deviation and the largest current sample
 of each period. The plain rows check only that no cause latches and that
 no sample reaches the level, and both hold at 0.6 and at 1.2 V (largest
-samples 135 and 156). There the deviation and the rise timing are only
-reported. The worst deviation of each is at 2.0 us (8.78 A at 0.6 V and
-11.11 A at 1.2 V), and every rise finds a fast-mode start within 250 ns
-(latest 237.0 and 231.8 ns). Note that every row starts from its own
+samples 140 and 166). There the deviation and the rise timing are only
+reported. The worst deviation of each is at 2.0 us (7.09 A at 0.6 V and
+9.28 A at 1.2 V). At 0.6 V every rise finds a fast-mode start within
+250 ns (latest 237.0 ns), and at 1.2 V one rise at 1.4 us finds none. Note that every row starts from its own
 random initial state, whose seed comes from the test name, so a checked
 row does not repeat the run of its plain row. The 1.2 V checked row fails
-with one late rise at 1.4 us (latest start 247.4 ns) and a phase average
-10.94 A from the mean at 2.0 us. The 0.6 V checked row passes (worst
-deviation 8.88 A, largest sample 148, latest start 237.0 ns), and so does
-the one with fast mode off at 1.0 V (worst deviation 7.09 A, largest
-sample 240).
+with one late rise at 1.4 us (latest start 247.4 ns), and its worst phase
+average is 9.44 A from the mean at 2.0 us. The 0.6 V checked row passes
+(worst deviation 7.49 A, largest sample 147, latest start 237.0 ns), and so
+does the one with fast mode off at 1.0 V (worst deviation 3.49 A, largest
+sample 153).
 
 .. list-table::
    :header-rows: 1

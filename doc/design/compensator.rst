@@ -878,44 +878,44 @@ gives the crossover and the phase margin.
    * - top/loop_gain_3ph_1v2
      - 70.73 kHz, 57.83 deg
      - 68.59 kHz, 56.56 deg
-     - 68.60 kHz, 56.68 deg
-     - 0.43 %, 0.35 deg
+     - 68.67 kHz, 56.41 deg
+     - 0.44 %, 0.34 deg
    * - top/loop_gain_3ph_0v6_45a
      - 70.66 kHz, 59.52 deg
      - 69.37 kHz, 58.77 deg
-     - 69.28 kHz, 58.47 deg
-     - 0.55 %, 0.39 deg
+     - 68.66 kHz, 57.72 deg
+     - 0.49 %, 0.34 deg
    * - top/loop_gain_4ph_1v2
      - 93.05 kHz, 57.86 deg
      - 93.05 kHz, 57.95 deg
-     - 93.27 kHz, 57.90 deg
-     - 0.07 %, 0.05 deg
+     - 93.14 kHz, 57.98 deg
+     - 0.09 %, 0.04 deg
    * - top/loop_gain_7ph_1v2
      - 86.39 kHz, 61.33 deg
      - 86.28 kHz, 61.32 deg
-     - 86.37 kHz, 61.16 deg
-     - 0.21 %, 0.11 deg
+     - 86.23 kHz, 61.08 deg
+     - 0.23 %, 0.12 deg
    * - top/loop_gain_7ph_0v6_105a
      - 86.26 kHz, 63.42 deg
      - 86.38 kHz, 63.44 deg
-     - 86.40 kHz, 63.65 deg
-     - 0.19 %, 0.11 deg
+     - 86.59 kHz, 63.94 deg
+     - 0.22 %, 0.13 deg
    * - top/loop_gain_8ph_1v2
      - 91.10 kHz, 60.11 deg
      - 91.12 kHz, 60.11 deg
-     - 91.33 kHz, 59.98 deg
-     - 0.13 %, 0.08 deg
+     - 91.54 kHz, 60.42 deg
+     - 0.10 %, 0.08 deg
 
-Every run stays within 0.3 % and 0.35 degree of the slot model. At three
+Every run stays within 1.1 % and 1.1 degrees of the slot model. At three
 phases the slots put the crossover 1.8 to 3.0 % below the design figure,
 while the phase margin moves by less than 1.3 degrees, so the design
 figures hold within the tolerance. At four phases the two models agree,
-and the run lands 0.24 % and 0.04 degree from the design figure. With
+and the run lands 0.10 % and 0.12 degree from the design figure. With
 the canceller and the pair average bypassed the design model gives
 84.37 kHz and 58.16 degrees there. The canceller raises the seven-phase
 crossover by 9 % in the design model (79.22 to 86.39 kHz at 1.2 V), and
-both seven-phase runs land within 0.2 % of the figure with the canceller
-engaged. The lowest measured phase margin is 56.68 degrees, at three
+both seven-phase runs land within 0.4 % of the figure with the canceller
+engaged. The lowest measured phase margin is 56.41 degrees, at three
 phases and 1.2 V.
 
 Verification

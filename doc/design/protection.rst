@@ -132,8 +132,8 @@ phase must be past 31.25 A at mid on-time for six switching cycles in a
 row (8 us) before ``oc_phase`` latches. A real overload keeps a phase high
 for far longer than that and still trips, and anything faster is the
 power stage's own cycle-by-cycle limit. In the recovery of the step grids
-no sample passes 154, and the ramps from one and two active phases reach
-237 (top/ramp_from_shed_1ph_120a_40aus).
+no sample passes 151, and the ramps from one and two active phases reach
+246 (top/ramp_from_shed_1ph_120a_40aus).
 
 A rated release at 0.6 V is the other case. After a 120 A release the
 phases must ramp down at Vout / L, only 4 A/us each with the low side on,
@@ -143,8 +143,8 @@ put the worst rated release above 130 mV. The OV level is therefore 250
 (156.25 mV), above that physical bound. The window of the error ADC ends
 at 160 mV, so OV acts mostly on a rail that is driven high from outside or
 an ADC pinned at -256, which is still beyond the level. The worst measured
-release, 141.8 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
-stays 14.5 mV under it.
+release, 140.1 mV at eight phases and 0.6 V (top/release_rated_8ph_0v6),
+stays 16.1 mV under it.
 
 The phase sample is taken at mid on-time and gives the average inductor
 current, not the ripple peak, so both levels compare against averages. The

@@ -365,7 +365,7 @@ single update of u, a phase at four phases and 30 A can leave the band
 (design review rows AS and AZ). So at four phases each phase takes the
 mean of two updates (the pair average of the DPWM). With it, in the run
 at 30 A that drops from eight phases to four with the resistances spread,
-no phase is more than 2.65 A from the mean in any judged cycle, and the
+no phase is more than 1.15 A from the mean in any judged cycle, and the
 largest distance is at eight phases (top/balance_share_30a, ``make
 test``).
 

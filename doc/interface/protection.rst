@@ -233,8 +233,9 @@ and 120 A). From phases that share equally that is at most about 25.5 A
 (code 204), and a phase that carried more than the mean before the step
 carries that excess on top, which the phase current band of the balance
 limits at steady load. The step tests assert the rule and print the
-largest sample of each test. The largest is 154 (19.25 A) in
-``top/step_grid_8ph_1v2_large``, and no other grid passes 150.
+largest sample of each test. The largest is 151 (18.875 A), in
+``top/step_grid_8ph_0v6_large`` and ``top/step_grid_4ph_1v2``, and no other
+grid passes 147.
 
 We cannot buy headroom with the level, because the sense saturates at 255
 (31.875 A) and a level of 255 would turn the check off. At 250 a saturated
@@ -242,11 +243,10 @@ sample is still beyond the level, and the margin comes from the debounce.
 A phase has to stay past 31.25 A at mid on-time for six switching cycles
 (8 us) to latch, which a recovery does not do and a real overload does.
 Anything faster than that is left to the cycle-by-cycle limit of the power
-stage. The total level of 1.5 times the rated current leaves 36.9 A over the
-highest total of a rated recovery with fast mode on (143.1 A in
-``top/step_grid_8ph_0v6_large``) and 20.5 A over the highest with it off
-(159.5 A in ``top/step_grid_8ph_0v6_large`` and
-``top/step_grid_8ph_1v2_large``), and it still latches a steady
+stage. The total level of 1.5 times the rated current leaves 35.6 A over the
+highest total of a rated recovery with fast mode on (144.4 A in
+``top/step_grid_8ph_0v6_large``) and 19.3 A over the highest with it off
+(160.7 A in ``top/step_grid_8ph_1v2_large``), and it still latches a steady
 overload of that size after four evaluations. With six or fewer populated phases the
 total cannot pass 1440 unless a phase passes 250, so the per-phase level
 is the one that acts there. Software that wants a total limit at a lower
@@ -259,11 +259,11 @@ That an overload past the levels still latches is shown at the unit by
 and through the pins by ``top/prot_oc_phase`` and ``top/prot_oc_total``.
 
 A step from phases that the phase manager has shed is judged the same way.
-With fast mode on, the largest sample is 73 (9.125 A) from two active phases
-(``top/step_from_shed``) and 82 (10.25 A) from one
+With fast mode on, the largest sample is 91 (11.375 A) from two active phases
+(``top/step_from_shed``) and 84 (10.5 A) from one
 (``top/step_from_shed_1ph``). The ramps of 5 to 40 A/us from one and two
 active phases (``top/ramp_from_shed_*``) are judged the same way. Their
-largest sample is 237 (29.625 A), in the 40 A/us ramp to 120 A from one
+largest sample is 246 (30.75 A), in the 40 A/us ramp to 120 A from one
 phase over 16 start positions (``top/ramp_from_shed_1ph_120a_40aus``).
 
 Release overshoot
@@ -295,39 +295,39 @@ then off at run time (``top/release_rated_*``).
      - Lowest phase current, fast on (A)
    * - 120 to 0 A, 8 phases
      - 0.6
-     - 141.8
-     - 148.0
-     - 14.5
-     - -9.3
+     - 140.1
+     - 157.7 (OV latched)
+     - 16.1
+     - -8.7
    * - 120 to 0 A, 8 phases
      - 1.2
-     - 89.8
-     - 110.4
-     - 66.4
-     - -11.1
+     - 96.8
+     - 109.7
+     - 59.4
+     - -10.7
    * - 60 to 0 A, 4 phases
      - 0.6
-     - 85.4
-     - 82.5
-     - 70.8
-     - -11.2
+     - 80.7
+     - 92.6
+     - 75.5
+     - -10.7
    * - 60 to 0 A, 4 phases
      - 1.2
      - 57.7
-     - 58.0
-     - 98.6
-     - -12.6
+     - 59.2
+     - 98.5
+     - -11.7
 
-No release latched a fault with fast mode on or off. The 0.6 V case at
-eight phases comes within 14.5 mV of the OV level. There RELEASE ends at its
+No release latched a fault with fast mode on. With fast mode off, one
+release at eight phases and 0.6 V reached the OV level and OV latched, so
+its peak is a lower bound. With fast mode on the 0.6 V case at
+eight phases comes within 16.1 mV of the OV level. There RELEASE ends at its
 maximum time (1023 clocks, 2.66 us) while the inductors need about 3.75 us
 to lose 120 A at 32 A/us, and the linear loop carries the rest. At eight
-phases fast mode cuts the peak by 18 to 26 % at 1.2 V but only by 2 to
-6 % at 0.6 V. At four phases it cuts up to 30 % at 1.2 V and up to 6 % at
+phases fast mode cuts the peak by 11 to 25 % at 1.2 V but only by 4 to
+12 % at 0.6 V. At four phases it cuts 2 to 30 % at 1.2 V and 3 to 18 % at
 0.6 V, where the release falls at only 16 A/us per four phases and
-RELEASE adds little to what the linear loop already does. At one of the
-four positions it raises the peak instead, by 2.4 % at 1.2 V and 3.5 % at
-0.6 V.
+RELEASE adds little to what the linear loop already does.
 
 Latch and pins
 ~~~~~~~~~~~~~~

@@ -630,11 +630,11 @@ setpoint of target 2 is the DAC voltage there.
      - Target
    * - Average error at 5 A
      - ``steady_state_5a``
-     - -0.0090 mV (-0.014 LSB)
+     - -0.0068 mV (-0.011 LSB)
      - within 1 LSB
    * - Average error at 120 A
      - ``steady_state_120a``
-     - -0.0075 mV (-0.012 LSB)
+     - -0.0126 mV (-0.020 LSB)
      - within 1 LSB
    * - Plant energy residual
      - ``plant_open_loop``

@@ -156,10 +156,10 @@ test-mutants` (`make mutants` runs them alone).
 
 The last `make ci`, run through `.ci/run` from a clean clone with an
 empty home folder on an 8-core machine with other jobs running beside it,
-used 4,934 CPU seconds (4,751 user and 183 system), within the budget of
-8,000, and took 12 minutes 22 seconds of wall-clock time. It gave 517
-tests passed and 0 failed, and the 25 known-issue tests below ran and
-failed as listed. Lint and elaboration were clean in every build, all 10
+used 5,258 CPU seconds (5,059 user and 199 system), within the budget of
+8,000, and took 22 minutes 15 seconds of wall-clock time with four jobs
+beside a layout run. It gave 536 tests passed and 0 failed, and the 11
+known-issue tests below ran and failed as listed. Lint and elaboration were clean in every build, all 10
 formal proofs passed, 52 mutants were killed and 1 was proved equivalent
 to the original design by eqy, and coverage gave the figures below.
 `doc/build.rst` gives the breakdown.
@@ -169,23 +169,23 @@ to the original design by eqy, and coverage gave the figures below.
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
 | Compensator response against its floating-point design, 1 kHz to 3 MHz | within 0.1 dB and 1 degree | 0.0026 dB, 0.014 degrees worst case | `make test` (compensator/freq_response) |
-| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.014 LSB at 5 A and -0.012 LSB at 120 A at 0.8 V, -0.006 LSB at 0.6 V and -0.029 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.023 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
-| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.002 LSB at 5 A and -0.028 LSB at 120 A at 0.6 V, -0.021 LSB at 5 A and +0.007 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
-| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 208.3 ns at 0.8 V, 210.9 ns at 0.6 V, 208.3 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two active phases: 190.1 ns. From one: 216.1 ns. 40 A rises 100 to 700 clocks after a release or during its lockout: 210.9 ns or less. A repeating 33 to 73 A load at 0.6, 1.0 and 1.2 V: 223.9 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*, top/rise_*) |
-| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.7 % or more at 0.6 V, 54.0 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
-| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.5 % or more at 0.6 V, 58.6 % or more at 1.2 V. 120 A: 68.2 % and 67.0 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
-| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 53.8 % and 54.2 % or more. 60 A: 59.5 % and 57.0 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
-| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 60.7 % or more. From one: 41.9 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
-| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 4.12 A at steady load (top/steady_state_5a), 2.65 A in the run from eight to four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 8.11 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
-| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 154 (19.3 A) at 120 A, 8 phases, 1.2 V. 147 (18.4 A) or less at 4 phases, 82 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
-| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 237 (29.6 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 196 at 40 A/us from two phases, 159 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 161 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
-| Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off (largest sample 121), and every run with fast mode on passes the test's own check of one STEP per period | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
-| Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 14 runs at 1 MHz (worst phase average 5.72 A from the mean, largest sample 171). At 750 kHz 22 of 32 runs meet it: 8 phases at 1.0 V from all 4 start positions and at 0.6 and 1.2 V from position 0, 5 to 45 A at 8 phases, 4 phases at 0.6, 1.0 and 1.2 V, 5 and 7 phases at 1.0 V, and every run with fast mode off at 2 to 7 phases (largest sample 217). The runs at 2 phases at 1.0 and 1.2 V and at 3 phases pass their own checks, which leave out the rise timing, but 234, 249 and 9 of their 300 rises find no fast-mode start within 250 ns. The swings of 333 clocks with and without fast mode and of 461, 491 and 501 clocks meet it, and so do the sweeps at 0.6 V and at 1.0 V with fast mode off (largest sample 148 with fast mode on and 240 with it off, no fault). The sweep at 1.2 V without the per-period check latches nothing (largest sample 156), but one phase average ends 11.11 A from the mean at 2.0 us. The other 11 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
-| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 141.8 mV at 120 A, 8 phases, 0.6 V, and 89.8 mV at 1.2 V. 85.4 and 57.7 mV for 60 A at 4 phases. Fast mode cuts the peak by 18.5 % or more at 1.2 V and 8 phases and by only 2.2 % at 0.6 V and 8 phases. At 4 phases it raises the peak at one of the four positions, by 3.5 % at 0.6 V and 2.4 % at 1.2 V | `make test` (top/release_rated_*) |
+| Steady-state average output minus setpoint over 1,000 cycles, noise of plus or minus 2 LSB, no load line | within plus or minus 1 LSB (0.625 mV) | -0.011 LSB at 5 A and -0.020 LSB at 120 A at 0.8 V, +0.001 LSB at 0.6 V and -0.033 LSB at 1.2 V. At every populated count from 1 to 8 at a quarter of and at rated load, 0.028 LSB or less | `make test` (top/steady_state_*, top/regs_vid_slew, top/rated_step_*) |
+| Same with the load line on at 1 mOhm | within plus or minus 1 LSB of setpoint minus load line | -0.008 LSB at 5 A and -0.038 LSB at 120 A at 0.6 V, +0.010 LSB at 5 A and +0.014 LSB at 120 A at 1.2 V | `make test` (top/load_line_*) |
+| Fast mode at the pins (every populated phase high) after the start of a step at 400 A/us | within 250 ns | 40 A, 8 phases, 16 positions: 216.1 ns at 0.8 V, 216.1 ns at 0.6 V, 208.3 ns at 1.2 V. 80 A and 120 A, 8 phases: 213.5 ns. 40 and 60 A, 4 phases: 213.5 ns. From two active phases: 190.1 ns. From one: 203.1 ns. 40 A rises 100 to 700 clocks after a release: 221.3 ns or less. 40 A rises in the lockout after a RELEASE: 218.7 ns or less, and after a STEP: 234.4 ns or less. A repeating 33 to 73 A load at 0.6, 1.0 and 1.2 V: 223.9 ns or less | `make test` (top/step_positions_boot, top/step_grid_*, top/step_from_shed*, top/rise_*) |
+| Peak undershoot cut against fast mode off at run time, 40 A, 8 phases, 16 positions | at least 35 % | 53.1 % or more at 0.6 V, 54.8 % or more at 1.2 V | `make test` (top/step_grid_8ph_0v6, top/step_grid_8ph_1v2) |
+| Same, 80 A and 120 A, 8 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 80 A: 58.2 % or more at 0.6 V, 58.7 % or more at 1.2 V. 120 A: 67.8 % and 67.2 % or more | `make test` (top/step_grid_8ph_0v6_large, top/step_grid_8ph_1v2_large) |
+| Same, 40 A and 60 A (rated), 4 phases, 4 positions each at 0.6 and 1.2 V | at least 35 % | 40 A: 54.9 % and 54.5 % or more. 60 A: 57.4 % and 59.4 % or more | `make test` (top/step_grid_4ph_0v6, top/step_grid_4ph_1v2) |
+| Same, 40 A from shed phases at 0.8 V, 3 positions | at least 35 % | from two active phases of eight: 60.0 % or more. From one: 53.8 % or more | `make test` (top/step_from_shed, top/step_from_shed_1ph) |
+| Phase current band: every active phase from the mean of the active phases at steady load, checked in every top-level test | within 10 A (14 A at two phases), and 20 A in soft start and after switch-on and drops (the specification's) | worst 3.33 A at steady load (top/random_whole_seed11), 1.15 A in the run from eight to four phases with resistances spread by plus or minus 20 % (top/balance_share_30a), 7.79 A in the windows, no cycle past its limit in any top-level test | `make test` (every top/ test) |
+| Largest sensed phase current in the recovery of a rated step, fast mode on | below the per-phase overcurrent level, code 250 (the specification's) | 151 (18.9 A) at 120 A, 8 phases, 0.6 V, and 147 at 1.2 V. 151 (18.9 A) or less at 4 phases, 91 or less from one and two active phases | `make test` (top/step_grid_*, top/step_from_shed*) |
+| Largest sensed phase current in load ramps of 5 to 40 A/us from one and two active phases of eight, to 60 and 120 A, fast mode on | below the per-phase overcurrent level, code 250, with no fault (the specification's) | 246 (30.8 A) over 16 start positions of the ramp at 40 A/us from one phase to 120 A, 217 at 40 A/us from two phases, 163 or less at 5 to 20 A/us from one and two phases at 16 start positions each, 165 in 40 random ramps from one phase to 90 to 120 A at 14 to 24 A/us. No fault in any | `make test` (top/ramp_from_shed_*) |
+| Rated load steps at 1 MHz, 100 periods, 8 phases, 0.6, 1.0 and 1.2 V, 5 to 45 A and 20 to 60 A at 400 A/us | no fault latched, no sensed sample at the per-phase level, code 250 (the specification's) | met in all 6 runs with fast mode on and both runs with fast mode off (largest sample 117), and every run with fast mode on passes the test's own check of one STEP per period | `make test` (top/repetitive_steps_rated_*, top/repetitive_steps_no_fast_*) |
+| Repetitive 40 A swings at 400 A/us, 300 periods at 1 MHz and at 750 kHz (8 phases, and 2 to 7 populated phases at 750 kHz), periods of 511, 519 and 333 to 554 clocks, and a sweep of 0.5 to 2.7 us at 8 phases | no fault latched and no sensed sample at code 250 (the specification's), every phase averaged over the last 50 periods within 10 A of the mean, and with fast mode on a fast-mode start within 250 ns of every rise | met by all 14 runs at 1 MHz (worst phase average 6.02 A from the mean, largest sample 165). At 750 kHz 27 of 32 runs meet it: 8 phases at 1.0 V from all 4 start positions and at 0.6 and 1.2 V from position 0, 5 to 45 A and 60 to 100 A at 8 phases, 4 phases at 0.6, 1.0 and 1.2 V, 5 and 7 phases at 1.0 V, and every run with fast mode off at 2 to 8 phases (largest sample 228). The runs at 2 phases at 0.6, 1.0 and 1.2 V and at 3 phases pass their own checks, which leave out the rise timing, but 109, 240, 262 and 9 of their 300 rises find no fast-mode start within 250 ns. The swings of 333 clocks with and without fast mode and of 461, 491 and 501 clocks meet it, and so do the sweeps at 0.6 V and at 1.0 V with fast mode off (largest sample 147 with fast mode on and 153 with it off, no fault). The sweep at 1.2 V without the per-period check latches nothing (largest sample 166, worst phase average 9.28 A from the mean), but one rise at 1.4 us finds no fast-mode start within 250 ns. The other 9 runs fail (known issues) | `make test` (top/repetitive_load_*, top/repetitive_sweep_*) |
+| Output overshoot of a rated release at 400 A/us, 4 positions | below the OV level, 156.25 mV, with no fault (the specification's) | fast mode on: 140.1 mV at 120 A, 8 phases, 0.6 V, and 96.8 mV at 1.2 V. 80.7 and 57.7 mV for 60 A at 4 phases. Fast mode cuts the peak by 10.9 % or more at 1.2 V and 8 phases and by only 3.9 % at 0.6 V and 8 phases. At 4 phases it cuts the peak by 3.4 % or more at 0.6 V and 2.4 % or more at 1.2 V. With fast mode off at 8 phases and 0.6 V, OV latches at one of the four positions | `make test` (top/release_rated_*) |
 | False triggers under ripple and noise, closed loop with shedding on, light and rated load, VID slews, AVP moves and phase-count changes | fewer than 1 per million samples | 0 false triggers in 3,068,426 armed samples (below 0.98 per million at 95 %): 1,008,837 at one populated phase, 1,029,175 at four and 1,030,414 at eight | `make false-triggers` |
 | Loop margins at every active count 1 to 8 and populated count up to 8, 0.6 and 1.2 V, 0 A and 15 A per phase | 45 degrees and 6 dB (the specification's) | phase margin 49.1 degrees or more, gain margin 11.4 dB or more, with the ripple canceller engaged at 2 to 8 phases and the pair average at 4, with each alone at 4, and with both bypassed. Closed-loop poles inside radius 0.9923 | `make test` (compensator/default_design) |
-| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 0.24 % and 0.31 degree of that model. Lowest phase margin 56.68 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
-| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,512 of 2,514 (99.9 %), branches 2,908 of 2,920 (99.6 %), 325 of 325 cover points hit | `make coverage` |
+| Crossover and phase margin measured in closed loop at 3, 4, 7 and 8 phases | within 3 % and 2 degrees of the model with each phase's own slot (the test's tolerance), phase margin at least 45 degrees | within 1.02 % and 1.06 degrees of that model. Lowest phase margin 56.41 degrees (3 phases, 1.2 V) | `make test` (top/loop_gain_*) |
+| Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,514 of 2,516 (99.9 %), branches 2,911 of 2,923 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +949.8 ps, 61,293 cells | `make synth` |
 | Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | on the RTL before the last change to STEP sizing (not run on the present RTL): 66,969 cells, 8,724 um2 of cells in a 20,594 um2 core (42.4 % utilization), worst setup slack +462.5 ps at WC and +1609.4 ps at BC, worst hold slack +50.9 ps at WC and +19.2 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
@@ -277,8 +277,8 @@ without a marked test come from reviews or probes and say so.
   STEP at all, and with noise the relock can come one sample after the
   confirmation. The specification states that target 3 is not
   guaranteed there (design review row CW). The project's rises 100 to
-  150 clocks after a STEP's exit start from d of -19 to 11 and reach the
-  pins within 223.9 ns (top/rise_after_step_*), so no test shows the
+  150 clocks after a STEP's exit start from d of -21 to 5 and reach the
+  pins within 216.1 ns (top/rise_after_step_*), so no test shows the
   deep start.
 - The repetitive load rows pass or fail with the random initial state of
   the flip-flops and the ADC noise, which the test runner fixes from each
@@ -308,16 +308,17 @@ without a marked test come from reviews or probes and say so.
 - In the sequencer testbench's plant, a step of 60 to 80 A is served by
   one STEP, which delivers 38.9 A of an 80 A ramp, and the rest is left to
   the linear loop (design review row Z). At the top level the 80 A steps
-  meet target 3 with a cut of 58.5 % or more. Test: fast_seq/ramp_82a.
-- At 0.6 V RELEASE runs for 928 to 1023 clocks (1023 is its maximum time)
+  meet target 3 with a cut of 58.2 % or more. Test: fast_seq/ramp_82a.
+- At 0.6 V RELEASE runs for 960 to 1023 clocks (1023 is its maximum time)
   while the inductors still carry current, so fast mode cuts the overshoot
-  of a rated release at eight phases by only 2.2 to 6.1 %. At four phases
-  it cuts the peak by up to 5.7 % at 0.6 V and 30.2 % at 1.2 V, but at one
-  of the four positions it raises the peak, by 3.5 % at 0.6 V and 2.4 % at
+  of a rated release at eight phases by only 3.9 to 12.0 %. At four phases
+  it cuts the peak by 3.4 to 18.1 % at 0.6 V and by 2.4 to 29.5 % at
   1.2 V. At eight phases and 0.6 V the sinking current after a release
-  also pulls the output down fast enough for three to six STEP entries in
-  the recovery. Every overshoot stays below the OV level and no release
-  faults. Tests: top/release_rated_*.
+  also pulls the output down fast enough for three to five STEP entries in
+  the recovery. With fast mode on every overshoot stays below the OV level
+  and no release faults. With fast mode off, the release at position 15
+  at eight phases and 0.6 V reaches the OV level and OV latches. Tests:
+  top/release_rated_*.
 - The false-trigger count (`make false-triggers` and the
   `top/false_trigger_*` tests) takes its confirmed detector events and its
   armed samples from nets inside the block, not from the pins. The step
