@@ -1656,49 +1656,49 @@ and the pulse check found no cycle off its predicted width in any of them.
      - Band
      - Windows and soft start
    * - ``rated_step_3ph``
-     - 2.45 A, N = 3, 1547 cycles
-     - 2.08 A, N = 3, 60 cycles
+     - 1.31 A, N = 3, 1548 cycles
+     - 0.82 A, N = 3, 60 cycles
    * - ``balance_long_run_n3``
-     - 3.48 A, N = 8, 8984 cycles
-     - 2.68 A, N = 3, 2560 cycles
+     - 1.48 A, N = 3, 8984 cycles
+     - 1.40 A, N = 3, 2560 cycles
    * - ``load_sweep``
-     - 2.40 A, N = 8, 3216 cycles
-     - 2.62 A, N = 3, 4545 cycles
+     - 1.66 A, N = 3, 3216 cycles
+     - 1.26 A, N = 3, 4545 cycles
    * - ``load_line_1v2_light``
-     - 2.42 A, N = 8, 2017 cycles
+     - 1.10 A, N = 3, 2017 cycles
      - 2.62 A, N = 8, 3380 cycles
    * - ``false_trigger_4ph``
      - never applied
-     - 0.98 A, N = 2, 33 cycles
+     - 0.89 A, N = 2, 33 cycles
    * - ``steady_state_5ph_light``
-     - 1.67 A, N = 5, 728 cycles
+     - 0.87 A, N = 5, 728 cycles
      - never applied
    * - ``steady_state_5ph_rated``
-     - 1.86 A, N = 5, 728 cycles
+     - 0.90 A, N = 5, 728 cycles
      - never applied
    * - ``steady_state_7ph_light``
-     - 1.70 A, N = 7, 728 cycles
+     - 0.81 A, N = 7, 728 cycles
      - never applied
    * - ``steady_state_7ph_rated``
-     - 2.03 A, N = 7, 727 cycles
+     - 0.98 A, N = 7, 727 cycles
      - never applied
    * - ``rated_step_5ph``
-     - 2.30 A, N = 5, 1547 cycles
-     - 1.22 A, N = 5, 60 cycles
+     - 0.85 A, N = 5, 1547 cycles
+     - 0.61 A, N = 5, 60 cycles
    * - ``rated_step_7ph``
-     - 2.23 A, N = 7, 1547 cycles
-     - 2.08 A, N = 7, 60 cycles
+     - 0.88 A, N = 7, 1547 cycles
+     - 0.53 A, N = 7, 60 cycles
    * - ``balance_long_run_n5``
-     - 2.53 A, N = 8, 8504 cycles
-     - 2.25 A, N = 6, 1536 cycles
+     - 1.03 A, N = 5, 8504 cycles
+     - 0.97 A, N = 5, 1536 cycles
    * - ``balance_long_run_n7``
-     - 2.58 A, N = 8, 8024 cycles
-     - 2.41 A, N = 7, 512 cycles
+     - 1.03 A, N = 7, 8024 cycles
+     - 1.27 A, N = 7, 512 cycles
    * - ``steady_state_5a``
-     - 4.12 A, N = 8, 476 cycles
-     - 1.74 A, N = 7, 357 cycles
+     - 0.87 A, N = 8, 476 cycles
+     - 0.76 A, N = 7, 363 cycles
    * - ``steady_state_120a``
-     - 2.89 A, N = 8, 727 cycles
+     - 1.01 A, N = 8, 727 cycles
      - never applied
    * - ``soft_start``
      - never applied
@@ -1707,11 +1707,11 @@ and the pulse check found no cycle off its predicted width in any of them.
      - never applied
      - never applied
    * - ``random_seed1``
-     - 2.58 A, N = 8, 144 cycles
-     - 5.79 A, N = 8, 451 cycles
+     - 0.87 A, N = 8, 144 cycles
+     - 6.37 A, N = 8, 451 cycles
    * - ``balance_share_30a``
-     - 2.65 A, N = 8, 8744 cycles
-     - 2.55 A, N = 6, 2048 cycles
+     - 1.15 A, N = 4, 8744 cycles
+     - 1.04 A, N = 7, 2048 cycles
    * - ``step_grid_8ph_1v2``
      - never applied
      - never applied
@@ -1723,7 +1723,7 @@ and the pulse check found no cycle off its predicted width in any of them.
      - never applied
    * - ``step_from_shed``
      - never applied
-     - 0.82 A, N = 2, 24 cycles
+     - never applied
    * - ``step_from_shed_1ph``
      - never applied
      - never applied
