@@ -1647,7 +1647,7 @@ column is read from the log of the test named with it.
      - Open, listed as a known issue. Bounding the term by the trim limit
        of 64 LSB lost the 45 to 85 A rows with fast mode off.
      - top/prot_oc_phase, whose sense offset pulls the real current of
-       its phase to about -21 A within five samples
+       its phase far below its share within one pass
    * - DK
      - After a RELEASE the share term of the next clean pass answers the
        same difference that the on-time credit pays back, so the two can

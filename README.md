@@ -230,8 +230,8 @@ without a marked test come from reviews or probes and say so.
   that reads far from its phase's current moves that phase by up to 447
   duty LSB of term. A sense stuck at 0 would push the load onto its
   phase without any protection cause seeing it (design review row DJ,
-  found by review). top/prot_oc_phase shows the term pulling its phase to
-  about -21 A while the sense reads high.
+  found by review). In top/prot_oc_phase the term answers the sense offset
+  of the test within one pass.
 - In top/limit_in_fast_mode, with ``comp.u_min`` written 49 LSB above the
   duty that 5 A needs and the OV level raised to its largest setting, the
   overshoot of the release with u held at ``u_min`` reaches the OV level
