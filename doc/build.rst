@@ -649,13 +649,12 @@ at either corner, a router DRC violation or an unrouted net.
 Layout results
 ~~~~~~~~~~~~~~
 
-The last ``make pnr`` ran on the RTL before the last change to STEP
-sizing, which changed only the sequencer's reference for later lengths.
-The present RTL has not been laid out. That run was on an 8-core machine
-beside other builds, with four threads. The flow took 1 hour 10 minutes
-of wall-clock time, 43 minutes of them in detailed routing, which peaked
-at 19.5 GB of memory and took four optimization passes after the first
-to clear its 14,529 violations. The target passed.
+The last ``make pnr`` ran on the present RTL, on an 8-core machine
+beside a CI run with four jobs and other builds, with four threads. The
+flow took 1 hour 8 minutes of wall-clock time, 42 minutes of them in
+detailed routing, which peaked at 18.9 GB of memory (19.4 GB for the
+whole target) and took three optimization passes after the first to clear
+its 14,383 violations. The target passed.
 
 .. list-table::
    :header-rows: 1
@@ -664,21 +663,21 @@ to clear its 14,529 violations. The target passed.
    * - Figure
      - Value
    * - Cells without fill and tap cells
-     - 66,969
+     - 67,474
    * - Standard-cell area
-     - 8,724.2 um2
+     - 8,796.2 um2
    * - Core area
-     - 20,593.7 um2
+     - 20,826.8 um2
    * - Utilization
-     - 42.4 %
+     - 42.2 %
    * - Worst setup slack, WC
-     - +462.5 ps
+     - +333.6 ps
    * - Worst hold slack, WC
-     - +50.9 ps
+     - +52.1 ps
    * - Worst setup slack, BC
-     - +1609.4 ps
+     - +1539.9 ps
    * - Worst hold slack, BC
-     - +19.2 ps
+     - +19.8 ps
    * - Router DRC violations
      - 0
    * - Unrouted nets
@@ -686,7 +685,7 @@ to clear its 14,529 violations. The target passed.
 
 The worst setup path at WC is the accumulator add of the current balance
 (from ``step_q`` to ``acc_q``), and the reset's worst recovery check at
-WC keeps 1550.3 ps.
+WC keeps 1515.2 ps.
 
 Gate-level simulation
 ---------------------

@@ -27,15 +27,14 @@ rst_ni      ->|                                                              |
 ## Release 1.0
 
 This is release 1.0 of the block. Every feature of the requirements is in
-the RTL, and every result below was measured on the present RTL except
-the layout. Every CI check passes (the known-issue tests below run in it
-and are reported), the RTL meets timing at 384 MHz after synthesis
-(`make synth`, 61,293 cells), and its netlist passes the gate-level
-checks (`make gate`). The whole block was laid out flat from one config
-and SDC to a routed layout with no DRC violation and no negative slack at
-either corner (`make pnr`, 66,969 cells), on the RTL before the last
-change to STEP sizing. The present RTL has not been laid out. The known
-issues at the end include per-phase overcurrent and UV latches under
+the RTL, and every result below was measured on the present RTL. Every
+CI check passes (the known-issue tests below run in it and are
+reported), the RTL meets timing at 384 MHz after synthesis (`make
+synth`, 61,293 cells), its netlist passes the gate-level checks (`make
+gate`), and the whole block, 67,474 cells after placement and routing,
+was laid out flat from one config and SDC to a routed layout with no DRC
+violation and no negative slack at either corner (`make pnr`). The known
+issues at the end include per-phase overcurrent, OV and UV latches under
 some periodic rated loads and rises without a fast-mode start within
 250 ns under others. Each is listed with its tests and figures.
 
@@ -188,7 +187,7 @@ to the original design by eqy, and coverage gave the figures below.
 | Line and branch coverage of `rtl/`, and the plan's cover points | 90 % and 90 %, every point hit | lines 2,514 of 2,516 (99.9 %), branches 2,911 of 2,923 (99.6 %), 325 of 325 cover points hit | `make coverage` |
 | Formal proofs | every proof closes | 10 of 10 proofs pass: 9 by k-induction, the detector sum bounded at depth 40 | `make formal` |
 | Setup slack at 384 MHz, ASAP7 slow corner, whole block after synthesis with ideal clock and no wires | no negative slack | +949.8 ps, 61,293 cells | `make synth` |
-| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | on the RTL before the last change to STEP sizing (not run on the present RTL): 66,969 cells, 8,724 um2 of cells in a 20,594 um2 core (42.4 % utilization), worst setup slack +462.5 ps at WC and +1609.4 ps at BC, worst hold slack +50.9 ps at WC and +19.2 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
+| Layout of the whole block, flat: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | all met | 67,474 cells, 8,796 um2 of cells in a 20,827 um2 core (42.2 % utilization), worst setup slack +333.6 ps at WC and +1539.9 ps at BC, worst hold slack +52.1 ps at WC and +19.8 ps at BC, 0 DRC violations, 0 unrouted nets | `make pnr` |
 | Gate-level netlist of `make synth`: reset from X in Icarus, and a soft start with a 40 A step in Verilator | every control output known after reset, the test passes | both pass on the 61,293-cell netlist. Every phase high 179.7 ns after the step, undershoot 15.9 mV | `make gate` |
 
 ## Known issues
